@@ -1,0 +1,36 @@
+include tools/flow.mk
+
+TOP        := ipr_top
+RTL_F      := rtl/ipr.f
+BUILD_DIR  ?= $(CURDIR)/build
+VERILATOR  ?= verilator
+SLANG      ?= slang
+export BUILD_DIR
+
+.PHONY: all lint lint-verilator lint-slang test unit elab mutants clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall -Irtl -f $(RTL_F) rtl/lint_waivers.vlt --top-module $(TOP)
+
+lint-slang:
+	$(SLANG) -q -Irtl -f $(RTL_F) --top $(TOP)
+
+test:
+	scripts/run_tests.sh dv/tests.list
+
+unit:
+	scripts/run_tests.sh dv/tests.list $(T)
+
+elab:
+	mkdir -p $(BUILD_DIR)/elab
+	$(ELAB_CMD) --top $(TOP) -f $(RTL_F) > $(BUILD_DIR)/elab/elab.log 2>&1; rc=$$?; cat $(BUILD_DIR)/elab/elab.log; exit $$rc
+
+mutants:
+	scripts/run_mutants.sh
+
+clean:
+	rm -rf $(BUILD_DIR)

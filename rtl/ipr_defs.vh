@@ -1,0 +1,190 @@
+`ifndef IPR_DEFS_VH
+`define IPR_DEFS_VH
+
+// stream and bus widths
+`define IPR_NSTREAM          8
+`define IPR_SAMPLE_W         16
+`define IPR_IQ_W             32
+`define IPR_AXI_AW           40
+`define IPR_AXI_DW           128
+`define IPR_AXI_IDW          4
+`define IPR_AXIL_AW          12
+`define IPR_AXIL_DW          32
+`define IPR_TAG_W            4
+`define IPR_NCTX             16
+`define IPR_TIME_W           32
+
+// numerology
+`define IPR_SLOT_SAMPLES     61440
+`define IPR_SLOT_CYCLES      245760
+`define IPR_FRAME_SAMPLES    1228800
+`define IPR_SLOTS_PER_FRAME  20
+`define IPR_KAPPA_SAMPLES    4
+`define IPR_EXT_SAMPLES      64
+
+// descriptor layout in memory (bytes)
+`define IPR_DESC_BYTES       1024
+`define IPR_DESC_BEATS       44
+`define IPR_DESC_HDR_BEATS   4
+`define IPR_DESC_ROOT_BEATS  8
+`define IPR_DESC_PRE_BEATS   32
+
+// record layout in memory (bytes)
+`define IPR_REC_BYTES        1024
+`define IPR_REC_BEATS        34
+
+// subcarrier spacing codes
+`define IPR_SCS_1K25         2'd0
+`define IPR_SCS_5K           2'd1
+`define IPR_SCS_15K          2'd2
+`define IPR_SCS_30K          2'd3
+
+// sequence length codes
+`define IPR_L_139            2'd0
+`define IPR_L_571            2'd1
+`define IPR_L_839            2'd2
+`define IPR_L_1151           2'd3
+
+// decimation modes
+`define IPR_DEC_1            2'd0
+`define IPR_DEC_2            2'd1
+`define IPR_DEC_3            2'd2
+`define IPR_DEC_12           2'd3
+
+// descriptor header word 0
+`define IPR_D0_SCS           1:0
+`define IPR_D0_LCODE         3:2
+`define IPR_D0_WIDE          4
+`define IPR_D0_FDM_LOG2      6:5
+`define IPR_D0_NREP          11:8
+`define IPR_D0_SMASK         23:16
+// descriptor header word 1
+`define IPR_D1_NROOT         6:0
+`define IPR_D1_NPRE          14:8
+`define IPR_D1_COOKIE        31:16
+// descriptor header word 2
+`define IPR_D2_SFN           9:0
+`define IPR_D2_SUBFRAME      13:10
+`define IPR_D2_NSLOT         14
+`define IPR_D2_L0            19:16
+`define IPR_D2_NT            22:20
+`define IPR_D2_NDUR          27:24
+// descriptor header words 3 to 6
+`define IPR_D3_CP            16:0
+`define IPR_D4_NU            16:0
+`define IPR_D5_GUARD         16:0
+// word 6 is the nco phase increment, words 7 to 10 hold the first bins
+
+// root table entry (16 bits)
+`define IPR_RT_U             10:0
+// preamble table entry (64 bits)
+`define IPR_PT_ROOT          5:0
+`define IPR_PT_CV            18:8
+`define IPR_PT_NCS           30:20
+`define IPR_PT_NALIAS        33:32
+`define IPR_PT_ALIAS0        44:34
+`define IPR_PT_ALIAS1        55:45
+`define IPR_PT_W             64
+
+// record status and reasons
+`define IPR_RS_OK            4'd0
+`define IPR_RS_ERROR         4'd1
+`define IPR_RR_NONE          4'd0
+`define IPR_RR_INVALID       4'd1
+`define IPR_RR_REGION        4'd2
+`define IPR_RR_LATE          4'd3
+`define IPR_RR_ORDER         4'd4
+`define IPR_RR_BUDGET        4'd5
+`define IPR_RR_DROPPED       4'd6
+`define IPR_RR_STREAM        4'd7
+`define IPR_RR_TIMEJUMP      4'd8
+
+// context header fields
+`define IPR_CX_SCS           1:0
+`define IPR_CX_LCODE         3:2
+`define IPR_CX_WIDE          4
+`define IPR_CX_LONG          5
+`define IPR_CX_FDM_LOG2      7:6
+`define IPR_CX_NREP          11:8
+`define IPR_CX_SMASK         19:12
+`define IPR_CX_NROOT         26:20
+`define IPR_CX_NPRE          33:27
+`define IPR_CX_DEC           35:34
+`define IPR_CX_FFT_LOG2      39:36
+`define IPR_CX_IFFT_LOG2     43:40
+`define IPR_CX_SFN           53:44
+`define IPR_CX_SUBFRAME      57:54
+`define IPR_CX_NSLOT         58
+`define IPR_CX_LSYM          63:59
+`define IPR_CX_NT            66:64
+`define IPR_CX_COOKIE        82:67
+`define IPR_CX_DINDEX        98:83
+`define IPR_CX_NCO           130:99
+`define IPR_CX_ARM_T         162:131
+`define IPR_CX_SEQ_T         194:163
+`define IPR_CX_LAST_T        226:195
+`define IPR_CX_BOUND         246:227
+`define IPR_CX_BIN0          259:247
+`define IPR_CX_BIN1          272:260
+`define IPR_CX_BIN2          285:273
+`define IPR_CX_BIN3          298:286
+`define IPR_CX_BIN4          311:299
+`define IPR_CX_BIN5          324:312
+`define IPR_CX_BIN6          337:325
+`define IPR_CX_BIN7          350:338
+`define IPR_CX_KEPT          370:351
+`define IPR_CX_W             371
+`define IPR_BIN_W            13
+
+// occasion parameters copied at the arm point
+`define IPR_AX_ALPHA         15:0
+`define IPR_AX_BETA          31:16
+`define IPR_AX_W             32
+
+// shadow set, active copy
+`define IPR_SH_ALPHA         15:0
+`define IPR_SH_BETA          31:16
+`define IPR_SH_LIM_SHORT     51:32
+`define IPR_SH_LIM_LONG      71:52
+`define IPR_SH_TOFFSET       89:72
+`define IPR_SH_FABRIC        105:90
+`define IPR_SH_W             106
+
+// order token
+`define IPR_TK_TAG           3:0
+`define IPR_TK_ACCEPT        4
+`define IPR_TK_REASON        8:5
+`define IPR_TK_FDM_LOG2      10:9
+`define IPR_TK_SFN           20:11
+`define IPR_TK_SUBFRAME      24:21
+`define IPR_TK_NSLOT         25
+`define IPR_TK_LSYM          30:26
+`define IPR_TK_NT            33:31
+`define IPR_TK_COOKIE        49:34
+`define IPR_TK_DINDEX        65:50
+`define IPR_TK_SMASK         73:66
+`define IPR_TK_W             74
+
+// interrupt and status bits
+`define IPR_INT_RECORD       0
+`define IPR_INT_DESC_ERR     1
+`define IPR_INT_WRITE_ERR    2
+`define IPR_INT_STREAM_ERR   3
+`define IPR_INT_SLIP         4
+`define IPR_INT_DROP         5
+`define IPR_INT_REJECT       6
+`define IPR_INT_TIMEJUMP     7
+`define IPR_INT_W            8
+
+// dsp word widths at unit boundaries
+`define IPR_BX_W             16
+`define IPR_RING_W           20
+`define IPR_FFT_IN_W         18
+`define IPR_FFT_OUT_W        18
+`define IPR_EXP_W            8
+`define IPR_ROOT_W           16
+`define IPR_PROF_W           32
+`define IPR_DELAY_W          24
+`define IPR_POWER_W          32
+
+`endif

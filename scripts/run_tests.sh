@@ -1,0 +1,43 @@
+#!/usr/bin/env bash
+# Runs the simulation tests of a list and prints "N passed, N failed".
+# The simulator command comes from the make include: SIM, SIM_SEED_OPT,
+# SIM_RANDINIT_OPT (with @SEED@ and @DUT@ placeholders).
+set -u
+list="$1"; shift
+only=" $* "
+root="$(cd "$(dirname "$0")/.." && pwd)"
+known="$root/dv/known_failing.list"
+build="${BUILD_DIR:-$root/build}/tests"
+mkdir -p "$build"
+pass=0; fail=0; kfail=0
+failed_names=""
+while read -r name flist top dut seed csrcs tmo; do
+    case "$name" in ''|\#*) continue ;; esac
+    if [ -n "${*:-}" ] && [[ "$only" != *" $name "* ]]; then continue; fi
+    log="$build/$name.log"
+    cs=""
+    if [ "$csrcs" != "-" ]; then cs="${csrcs//,/ }"; fi
+    ri="${SIM_RANDINIT_OPT//@SEED@/$seed}"; ri="${ri//@DUT@/$dut}"
+    start=$(date +%s)
+    (cd "$root" && timeout "${tmo:-600}" $SIM -f "$flist" $cs --top "$top" ${SIM_SEED_OPT} "$seed" $ri) > "$log" 2>&1
+    rc=$?
+    secs=$(( $(date +%s) - start ))
+    ok=0
+    if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then ok=1; fi
+    isknown=0
+    if [ -f "$known" ] && grep -qx "$name" <(sed 's/[[:space:]]*#.*//' "$known"); then isknown=1; fi
+    if [ $ok -eq 1 ]; then
+        pass=$((pass+1)); echo "PASS  $name (${secs}s)"
+        [ $isknown -eq 1 ] && echo "      note: $name is listed as a known failure but passed"
+    elif [ $isknown -eq 1 ]; then
+        kfail=$((kfail+1)); echo "KNOWN $name (${secs}s, rc=$rc, listed in doc/known_issues.rst)"
+    else
+        fail=$((fail+1)); failed_names="$failed_names $name"
+        echo "FAIL  $name (${secs}s, rc=$rc, log $log)"
+        tail -n 15 "$log" | sed 's/^/      /'
+    fi
+done < "$list"
+[ -n "$failed_names" ] && echo "failed:$failed_names"
+echo "known failures: $kfail"
+echo "$pass passed, $fail failed"
+[ $fail -eq 0 ]
