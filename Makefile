@@ -19,11 +19,11 @@ lint-verilator:
 lint-slang:
 	$(SLANG) -q -Irtl -f $(RTL_F) --top $(TOP)
 
-test:
-	scripts/run_tests.sh dv/tests.list
+test: | $(BUILD_DIR)
+	cat dv/lists/*.list > $(BUILD_DIR)/tests.list 2>/dev/null; scripts/run_tests.sh $(BUILD_DIR)/tests.list
 
-unit:
-	scripts/run_tests.sh dv/tests.list $(T)
+unit: | $(BUILD_DIR)
+	cat dv/lists/*.list > $(BUILD_DIR)/tests.list 2>/dev/null; scripts/run_tests.sh $(BUILD_DIR)/tests.list $(T)
 
 elab:
 	mkdir -p $(BUILD_DIR)/elab
@@ -34,3 +34,6 @@ mutants:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+$(BUILD_DIR):
+	mkdir -p $(BUILD_DIR)
