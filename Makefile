@@ -20,10 +20,10 @@ lint-slang:
 	$(SLANG) -q -Irtl -f $(RTL_F) --top $(TOP)
 
 test: | $(BUILD_DIR)
-	cat dv/lists/*.list > $(BUILD_DIR)/tests.list 2>/dev/null; scripts/run_tests.sh $(BUILD_DIR)/tests.list
+	l=$(BUILD_DIR)/tests.$$$$.list; cat dv/lists/*.list > $$l; scripts/run_tests.sh $$l; rc=$$?; rm -f $$l; exit $$rc
 
 unit: | $(BUILD_DIR)
-	cat dv/lists/*.list > $(BUILD_DIR)/tests.list 2>/dev/null; scripts/run_tests.sh $(BUILD_DIR)/tests.list $(T)
+	l=$(BUILD_DIR)/tests.$$$$.list; cat dv/lists/*.list > $$l; scripts/run_tests.sh $$l $(T); rc=$$?; rm -f $$l; exit $$rc
 
 elab:
 	mkdir -p $(BUILD_DIR)/elab

@@ -126,8 +126,9 @@ occasion.
        ``CNT_SLIP``, sets ``INT_STATUS.SLIP`` and writes no record for it.
    * - Strobe off period
      - A strobe that arrives other than 245,760 clocks after the previous one
-       realigns the counter and counts in ``CNT_STROBE_ERR``. Every stream is
-       damaged until its next first-of-slot sample.
+       realigns the counter, counts in ``CNT_STROBE_ERR`` and is treated as a
+       time jump as well. Every stream is damaged until its next first-of-slot
+       sample.
    * - Time jump
      - A strobe whose SFN and slot are not the successors of the previous
        strobe's. The counter is realigned to the new SFN and slot, every
@@ -643,8 +644,7 @@ Admission
 
 Admission checks each descriptor in order, from the descriptor and the values
 taken at admission alone. A rejected descriptor yields one error record for
-each frequency occasion, or one record with frequency index 0 if
-``FDM_LOG2`` cannot be used. The first failing check in this order gives the
+each frequency occasion (every value of ``FDM_LOG2`` is usable). The first failing check in this order gives the
 reason:
 
 .. list-table::
