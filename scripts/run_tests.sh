@@ -15,12 +15,18 @@ while read -r name flist top dut seed csrcs tmo; do
     case "$name" in ''|\#*) continue ;; esac
     if [ -n "${*:-}" ] && [[ "$only" != *" $name "* ]]; then continue; fi
     log="$build/$name.log"
-    cs=""
-    if [ "$csrcs" != "-" ]; then cs="${csrcs//,/ }"; fi
-    ri="${SIM_RANDINIT_OPT//@SEED@/$seed}"; ri="${ri//@DUT@/$dut}"
     start=$(date +%s)
-    (cd "$root" && timeout "${tmo:-600}" $SIM -f "$flist" $cs --top "$top" ${SIM_SEED_OPT} "$seed" $ri) > "$log" 2>&1
-    rc=$?
+    if [ "$flist" = "!" ]; then
+        # a command test: the rest of the line is run from the repository root
+        (cd "$root" && timeout 900 bash -c "$top $dut $seed $csrcs $tmo") > "$log" 2>&1
+        rc=$?
+    else
+        cs=""
+        if [ "$csrcs" != "-" ]; then cs="${csrcs//,/ }"; fi
+        ri="${SIM_RANDINIT_OPT//@SEED@/$seed}"; ri="${ri//@DUT@/$dut}"
+        (cd "$root" && timeout "${tmo:-600}" $SIM -f "$flist" $cs --top "$top" ${SIM_SEED_OPT} "$seed" $ri) > "$log" 2>&1
+        rc=$?
+    fi
     secs=$(( $(date +%s) - start ))
     ok=0
     if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then ok=1; fi

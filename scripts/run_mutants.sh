@@ -1,0 +1,51 @@
+#!/usr/bin/env bash
+# Applies each row of the mutant table to a copy of the repository and runs
+# the row's test there. A mutant is killed when that test fails; a build error
+# is reported separately and is never a kill. Prints "N passed, N failed",
+# where a killed mutant passes.
+set -u
+root="$(cd "$(dirname "$0")/.." && pwd)"
+table="$root/dv/mutants/mutants.tsv"
+waived="$root/dv/mutants/waived.tsv"
+work="${BUILD_DIR:-$root/build}/mutants"
+mkdir -p "$work"
+if [ ! -f "$table" ]; then echo "no mutant table"; echo "0 passed, 1 failed"; exit 1; fi
+killed=0; survived=0; broken=0
+while IFS=$'\t' read -r id unit file line kind old new test; do
+    case "$id" in ''|\#*) continue ;; esac
+    copy="$work/$id"
+    rm -rf "$copy"; mkdir -p "$copy"
+    (cd "$root" && tar --exclude=./build --exclude=./.git -cf - .) | (cd "$copy" && tar -xf -)
+    python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
+import sys
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+if lines[number - 1].strip() != old:
+    sys.exit("line changed: " + path + ":" + str(number))
+indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+lines[number - 1] = indent + new
+open(path, "w").write("\n".join(lines))
+PY
+    if [ $? -ne 0 ]; then echo "GONE  $id $file:$line (line no longer matches)"; broken=$((broken+1)); continue; fi
+    if ! (cd "$copy" && ${VERILATOR:-verilator} --lint-only -Wno-fatal -Wno-lint -Wno-style -Irtl -f rtl/ipr.f --top-module ipr_top > "$work/$id.build.log" 2>&1); then
+        echo "NOBUILD $id $file:$line (does not build, row to be removed)"; broken=$((broken+1)); rm -rf "$copy"; continue
+    fi
+    out=$(cd "$copy" && BUILD_DIR="$copy/build" make -s unit T="$test" 2>&1)
+    if echo "$out" | grep -q "^FAIL  $test.*rc=124"; then
+        echo "TIMEOUT $id ($unit, $file:$line): wall-clock time-out is no kill"; survived=$((survived+1))
+    elif echo "$out" | grep -q "^PASS  $test"; then
+        if [ -f "$waived" ] && grep -q "^$id	" "$waived"; then
+            echo "WAIVED $id ($unit, $file:$line) $(grep "^$id	" "$waived" | cut -f2)"; killed=$((killed+1))
+        else
+            echo "SURVIVED $id ($unit, $file:$line) against $test"; survived=$((survived+1))
+        fi
+    elif echo "$out" | grep -q "^FAIL  $test"; then
+        echo "KILLED $id ($unit, $file:$line) by $test"; killed=$((killed+1))
+    else
+        echo "NO RUN $id ($unit): test $test not found or not run"; survived=$((survived+1))
+    fi
+    rm -rf "$copy"
+done < "$table"
+echo "mutants killed $killed, survived $survived, unusable $broken"
+echo "$killed passed, $survived failed"
+[ $survived -eq 0 ]
