@@ -1,0 +1,214 @@
+#ifndef IPR_MODEL_H
+#define IPR_MODEL_H
+
+/* Arguments use only DPI-friendly types. A descriptor is the 1,024-byte ring
+ * entry as 256 little-endian words, a record is 136 words (544 bytes), and
+ * ipr_model_run fills one record per frequency occasion, so its array holds
+ * 8 x 136 words. Times are sample counts at 122.88 Msps modulo 1,024 frames
+ * (SFN * 1,228,800 + sample in frame). */
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define IPR_DESC_WORDS 256
+#define IPR_REC_WORDS 136
+#define IPR_MAX_FO 8
+#define IPR_RECS_WORDS (IPR_MAX_FO * IPR_REC_WORDS)
+#define IPR_FRAME_SAMPLES 1228800
+#define IPR_TIME_WRAP (1024 * IPR_FRAME_SAMPLES)
+
+/* reason codes */
+#define IPR_ACCEPT 0
+#define IPR_REASON_INVALID 1
+#define IPR_REASON_REGION 2
+#define IPR_REASON_LATE 3
+#define IPR_REASON_ORDER 4
+#define IPR_REASON_BUDGET 5
+#define IPR_REASON_DROPPED 6
+#define IPR_REASON_STREAM 7
+#define IPR_REASON_TIMEJUMP 8
+
+/* receiver modes */
+#define IPR_MODE_FIXED 0
+#define IPR_MODE_DOUBLE 1
+
+/* error returns */
+#define IPR_ERR_ARG (-1)
+#define IPR_ERR_DESC (-2)
+#define IPR_ERR_FULL (-3)
+
+/* format codes for ipr_desc_build */
+#define IPR_FMT_0 0
+#define IPR_FMT_1 1
+#define IPR_FMT_2 2
+#define IPR_FMT_3 3
+#define IPR_FMT_A1 4
+#define IPR_FMT_A2 5
+#define IPR_FMT_A3 6
+#define IPR_FMT_B1 7
+#define IPR_FMT_B2 8
+#define IPR_FMT_B3 9
+#define IPR_FMT_B4 10
+#define IPR_FMT_C0 11
+#define IPR_FMT_C2 12
+
+/* descriptor build: header of a standard format */
+/* Returns 0, or IPR_ERR_ARG for a format, SCS or length outside the mode
+ * table. scs and lcode are the descriptor codes. Clears the whole entry,
+ * sets NCO to 0, every BIN[f] to -L/2 and NROOT = NPRE = 0. */
+int ipr_desc_build(unsigned int desc[256], int format, int scs, int lcode,
+                   int wide, int fdm_log2, int smask, int cookie);
+
+/* descriptor build: occasion time */
+/* l0, nt and ndur for short formats. ndur below 0 keeps the format's own
+ * value. */
+int ipr_desc_set_time(unsigned int desc[256], int sfn, int subframe,
+                      int nslot, int l0, int nt, int ndur);
+
+/* descriptor build: oscillator word */
+void ipr_desc_set_nco(unsigned int desc[256], int nco);
+
+/* descriptor build: first bin of a frequency occasion */
+int ipr_desc_set_bin(unsigned int desc[256], int fo, int bin);
+
+/* descriptor build: one root table entry */
+int ipr_desc_set_root(unsigned int desc[256], int slot, int u);
+
+/* descriptor build: one preamble table entry */
+int ipr_desc_set_preamble(unsigned int desc[256], int p, int root_slot,
+                          int cv, int ncs, int nalias, int alias0,
+                          int alias1);
+
+/* descriptor build: preambles in NR order */
+/* Fills npre preambles of the unrestricted set, C_v = v * ncs (one per root
+ * when ncs is 0), taking roots u0, L - u0, u0 + 1, L - u0 - 1 and so on as
+ * each root runs out of shifts. Sets NROOT and NPRE. Returns the number of
+ * roots used or a negative error. */
+int ipr_desc_set_preambles(unsigned int desc[256], int u0, int ncs,
+                           int npre);
+
+/* descriptor field read */
+/* Named fields: "SCS", "LCODE", "WIDE", "FDM_LOG2", "NREP", "SMASK",
+ * "NROOT", "NPRE", "COOKIE", "SFN", "SUBFRAME", "NSLOT", "L0", "NT", "NDUR",
+ * "CP", "NU", "GUARD", "NCO". Returns 0 for an unknown name. */
+int ipr_desc_field(const unsigned int desc[256], const char *name);
+
+/* occasion timing */
+/* Computes the occasion symbol l, t_sym(l), the extended prefix CP', and
+ * seq_start, last and arm as times, all with the given timing offset.
+ * Returns 0, or IPR_REASON_INVALID when the descriptor fails the field
+ * checks. */
+int ipr_occasion_times(const unsigned int desc[256], int timing_offset,
+                       int *lsym, int *t_sym, int *cp_ext, int *seq_start,
+                       int *last, int *arm);
+
+/* time helpers */
+int ipr_time(int sfn, int fsample);
+int ipr_time_sfn(int time);
+int ipr_time_fsample(int time);
+/* signed distance a - b on the wrapped time line */
+int ipr_time_diff(int a, int b);
+
+/* generator: reset */
+/* Removes every UE, sets noise off, gain 0 dB and seeds the per-stream
+ * random phases and the noise. Samples are a pure function of the seed and
+ * the UE list, so they can be pulled in any order. */
+void ipr_gen_reset(int seed);
+
+/* generator: noise */
+/* Complex white noise power per stream in dBFS (0 dBFS is a mean |x|^2 of
+ * 2^30, a full-scale complex tone). Below -200 turns noise off. */
+void ipr_gen_set_noise(double noise_dbfs);
+
+/* generator: gain before quantisation */
+/* Multiplies the sum of signals and noise by gain_db before rounding to s16.
+ * Values past full scale saturate, so a high gain produces clipped input. */
+void ipr_gen_set_gain(double gain_db);
+
+/* generator: saturation count */
+/* Number of I or Q values clipped so far by ipr_gen_sample. */
+int ipr_gen_clip_count(void);
+
+/* generator: add a UE */
+/* Sends preamble index `preamble` of frequency occasion fo of the
+ * descriptor's occasion on every stream in stream_mask. delay is in samples
+ * at 122.88 Msps (fractional allowed, 0 arrives at the nominal symbol start,
+ * the timing offset is not applied), power_dbfs is the mean power per stream
+ * of the first path, foff_hz a frequency offset. npaths is 1 to 4, path k
+ * defaults to delay + 4k samples and -3k dB. Each path gets its own random
+ * phase per stream. Returns the UE id (0 and up) or a negative error. */
+int ipr_gen_add_ue(const unsigned int desc[256], int fo, int preamble,
+                   double delay, double power_dbfs, double foff_hz,
+                   int npaths, int stream_mask);
+
+/* generator: override one path of a UE */
+/* delay relative to the UE delay in samples, gain in dB relative to the UE
+ * power. */
+int ipr_gen_set_path(int ue, int path, double delay, double gain_db);
+
+/* generator: one sample */
+/* Returns I in bits [15:0] and Q in [31:16], two's complement. */
+unsigned ipr_gen_sample(int stream, int sfn, int fsample);
+
+/* generator: one sample before quantisation */
+/* Signal plus noise times the gain, in s16 units, as used by the double
+ * precision receiver when raw input is selected. */
+void ipr_gen_sample_raw(int stream, int sfn, int fsample, double *re,
+                        double *im);
+
+/* model: reset */
+/* Clears the admission schedule and sets the active values to their reset
+ * defaults (limits 24576 and 73728, offset 0, allowance 4096). */
+void ipr_model_reset(void);
+
+/* model: values taken at admission */
+void ipr_model_set_active(int timing_offset, int limit_short,
+                          int limit_long, int fabric_allow);
+
+/* model: admission of one descriptor */
+/* now is the count when the descriptor is checked, locked the counter
+ * state. Returns IPR_ACCEPT or the reason code. seq_start, last and arm are
+ * times (valid whenever the fields decode), bound the latency bound in
+ * clocks (0 when not computed). An accepted descriptor enters the schedule
+ * that the order check and the bound of later occasions see. */
+int ipr_model_admit(const unsigned int desc[256], int dindex, int now_sfn,
+                    int now_fsample, int locked, int *seq_start, int *last,
+                    int *arm, int *bound);
+
+/* model: latency bound without admission */
+/* Bound in clocks of the descriptor if it were admitted now, without
+ * changing the schedule. Negative for an invalid descriptor. */
+int ipr_model_bound(const unsigned int desc[256]);
+
+/* model: receiver */
+/* Computes the records of every frequency occasion of an accepted
+ * descriptor from the generator's samples, using the timing offset of the
+ * last ipr_model_set_active. mode is IPR_MODE_FIXED or IPR_MODE_DOUBLE.
+ * recs holds 8 x 136 words, record f at word 136 f. Returns the number of
+ * records written or a negative error. */
+int ipr_model_run(const unsigned int desc[256], int dindex, int alpha,
+                  int beta, int mode, unsigned int recs[1088]);
+
+/* model: error records */
+/* One error record per frequency occasion with the given reason. LSYM is
+ * zero when the descriptor is invalid. Returns the number of records. */
+int ipr_model_error_records(const unsigned int desc[256], int dindex,
+                            int reason, unsigned int recs[1088]);
+
+/* model: record field read */
+/* Named fields of a record: "STATUS", "REASON", "FO", "FDM_LOG2", "NDET",
+ * "COOKIE", "DINDEX", "SFN", "SUBFRAME", "NSLOT", "LSYM", "NT", "SMASK",
+ * "NOISE", "EXP". */
+unsigned ipr_rec_field(const unsigned int rec[136], const char *name);
+
+/* model: preamble entry of a record */
+/* Returns DET, and the delay in 1/16 sample and the power mantissa. */
+int ipr_rec_preamble(const unsigned int rec[136], int p, int *delay,
+                     unsigned *power);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
