@@ -5,115 +5,115 @@ module ipr_ram_dp #(
 ) (
     input  wire             clk,
     input  wire             wr_en,
-    input  wire [AW-1:0]    wr_addr,
+    input  wire [   AW-1:0] wr_addr,
     input  wire [WIDTH-1:0] wr_data,
     input  wire             rd_en,
-    input  wire [AW-1:0]    rd_addr,
+    input  wire [   AW-1:0] rd_addr,
     output wire [WIDTH-1:0] rd_data
 );
 
 `ifdef IPR_MACROS
-    // fakeregfile tiles for arrays over 4,096 bits, flops below
-    localparam BITS = DEPTH * WIDTH;
-    localparam MD = (DEPTH > 64) ? 128 : 64;
-    localparam MW = 64;
-    localparam MA = (DEPTH > 64) ? 7 : 6;
-    localparam NDT = (DEPTH + MD - 1) / MD;
-    localparam NWT = (WIDTH + MW - 1) / MW;
-    localparam TSEL_W = (NDT > 1) ? $clog2(NDT) : 1;
+  // fakeregfile tiles for arrays over 4,096 bits, flops below
+  localparam BITS = DEPTH * WIDTH;
+  localparam MD = (DEPTH > 64) ? 128 : 64;
+  localparam MW = 64;
+  localparam MA = (DEPTH > 64) ? 7 : 6;
+  localparam NDT = (DEPTH + MD - 1) / MD;
+  localparam NWT = (WIDTH + MW - 1) / MW;
+  localparam TSEL_W = (NDT > 1) ? $clog2(NDT) : 1;
 
-    generate
-        if (BITS <= 4096) begin : g_flops
-    // a read of the address written in the same cycle returns the old word
-    reg [WIDTH-1:0] mem[0:DEPTH-1];
-    reg [WIDTH-1:0] rd_data_reg;
+  generate
+    if (BITS <= 4096) begin : g_flops
+      // a read of the address written in the same cycle returns the old word
+      reg [WIDTH-1:0] mem[0:DEPTH-1];
+      reg [WIDTH-1:0] rd_data_reg;
 
-    always @(posedge clk) begin
+      always @(posedge clk) begin
         if (wr_en) begin
-            mem[wr_addr] <= wr_data;
+          mem[wr_addr] <= wr_data;
         end
-    end
+      end
 
-    always @(posedge clk) begin
+      always @(posedge clk) begin
         if (rd_en) begin
-            rd_data_reg <= mem[rd_addr];
+          rd_data_reg <= mem[rd_addr];
         end
+      end
+
+      assign rd_data = rd_data_reg;
+    end else begin : g_macro
+      wire [NWT*MW-1:0] wide_wdata = {{(NWT * MW - WIDTH) {1'b0}}, wr_data};
+      wire [NDT*NWT*MW-1:0] tile_rdata;
+      wire [TSEL_W-1:0] wsel;
+      wire [TSEL_W-1:0] rsel;
+      reg [TSEL_W-1:0] rsel_reg;
+      genvar d, w;
+
+      if (NDT > 1) begin : g_sel
+        assign wsel = wr_addr[AW-1:MA];
+        assign rsel = rd_addr[AW-1:MA];
+      end else begin : g_nosel
+        assign wsel = 1'b0;
+        assign rsel = 1'b0;
+      end
+
+      always @(posedge clk) begin
+        if (rd_en) begin
+          rsel_reg <= rsel;
+        end
+      end
+
+      for (d = 0; d < NDT; d = d + 1) begin : g_depth
+        for (w = 0; w < NWT; w = w + 1) begin : g_width
+          if (MD == 128) begin : g_128
+            fakeregfile_128x64 u_macro (
+                .wclk     (clk),
+                .wen_in   (wr_en && (wsel == d)),
+                .waddr_in (wr_addr[MA-1:0]),
+                .wdata_in (wide_wdata[w*MW+:MW]),
+                .wmask_in ({MW{1'b1}}),
+                .rclk     (clk),
+                .ren_in   (rd_en && (rsel == d)),
+                .raddr_in (rd_addr[MA-1:0]),
+                .rdata_out(tile_rdata[(d*NWT+w)*MW+:MW])
+            );
+          end else begin : g_64
+            fakeregfile_64x64 u_macro (
+                .wclk     (clk),
+                .wen_in   (wr_en && (wsel == d)),
+                .waddr_in (wr_addr[MA-1:0]),
+                .wdata_in (wide_wdata[w*MW+:MW]),
+                .wmask_in ({MW{1'b1}}),
+                .rclk     (clk),
+                .ren_in   (rd_en && (rsel == d)),
+                .raddr_in (rd_addr[MA-1:0]),
+                .rdata_out(tile_rdata[(d*NWT+w)*MW+:MW])
+            );
+          end
+        end
+      end
+
+      assign rd_data = tile_rdata[rsel_reg*NWT*MW+:WIDTH];
     end
-
-    assign rd_data = rd_data_reg;
-        end else begin : g_macro
-            wire [NWT*MW-1:0] wide_wdata = {{(NWT * MW - WIDTH) {1'b0}}, wr_data};
-            wire [NDT*NWT*MW-1:0] tile_rdata;
-            wire [TSEL_W-1:0] wsel;
-            wire [TSEL_W-1:0] rsel;
-            reg [TSEL_W-1:0] rsel_reg;
-            genvar d, w;
-
-            if (NDT > 1) begin : g_sel
-                assign wsel = wr_addr[AW-1:MA];
-                assign rsel = rd_addr[AW-1:MA];
-            end else begin : g_nosel
-                assign wsel = 1'b0;
-                assign rsel = 1'b0;
-            end
-
-            always @(posedge clk) begin
-                if (rd_en) begin
-                    rsel_reg <= rsel;
-                end
-            end
-
-            for (d = 0; d < NDT; d = d + 1) begin : g_depth
-                for (w = 0; w < NWT; w = w + 1) begin : g_width
-                    if (MD == 128) begin : g_128
-                        fakeregfile_128x64 u_macro (
-                            .wclk     (clk),
-                            .wen_in   (wr_en && (wsel == d)),
-                            .waddr_in (wr_addr[MA-1:0]),
-                            .wdata_in (wide_wdata[w*MW+:MW]),
-                            .wmask_in ({MW{1'b1}}),
-                            .rclk     (clk),
-                            .ren_in   (rd_en && (rsel == d)),
-                            .raddr_in (rd_addr[MA-1:0]),
-                            .rdata_out(tile_rdata[(d*NWT+w)*MW+:MW])
-                        );
-                    end else begin : g_64
-                        fakeregfile_64x64 u_macro (
-                            .wclk     (clk),
-                            .wen_in   (wr_en && (wsel == d)),
-                            .waddr_in (wr_addr[MA-1:0]),
-                            .wdata_in (wide_wdata[w*MW+:MW]),
-                            .wmask_in ({MW{1'b1}}),
-                            .rclk     (clk),
-                            .ren_in   (rd_en && (rsel == d)),
-                            .raddr_in (rd_addr[MA-1:0]),
-                            .rdata_out(tile_rdata[(d*NWT+w)*MW+:MW])
-                        );
-                    end
-                end
-            end
-
-            assign rd_data = tile_rdata[rsel_reg*NWT*MW+:WIDTH];
-        end
-    endgenerate
+  endgenerate
 `else
-    // a read of the address written in the same cycle returns the old word
-    reg [WIDTH-1:0] mem[0:DEPTH-1];
-    reg [WIDTH-1:0] rd_data_reg;
+  // a read of the address written in the same cycle returns the old word
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  reg [WIDTH-1:0] rd_data_reg;
 
-    always @(posedge clk) begin
-        if (wr_en) begin
-            mem[wr_addr] <= wr_data;
-        end
+  always @(posedge clk) begin
+    if (wr_en) begin
+      mem[wr_addr] <= wr_data;
     end
+  end
 
-    always @(posedge clk) begin
-        if (rd_en) begin
-            rd_data_reg <= mem[rd_addr];
-        end
+  always @(posedge clk) begin
+    if (rd_en) begin
+      rd_data_reg <= mem[rd_addr];
     end
+  end
 
-    assign rd_data = rd_data_reg;
+  assign rd_data = rd_data_reg;
 `endif
 
 endmodule
