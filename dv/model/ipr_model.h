@@ -166,6 +166,11 @@ void ipr_model_reset(void);
 void ipr_model_set_active(int timing_offset, int limit_short,
                           int limit_long, int fabric_allow);
 
+/* model: time jump */
+/* Drops the order reference and the committed schedule, as admission does
+ * when the counter is realigned. */
+void ipr_model_time_jump(void);
+
 /* model: admission of one descriptor */
 /* now is the count when the descriptor is checked, locked the counter
  * state. Returns IPR_ACCEPT or the reason code. seq_start, last and arm are

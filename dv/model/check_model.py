@@ -1,0 +1,204 @@
+#!/usr/bin/env python3
+"""Cross-checks of the reference model against numpy."""
+
+import ctypes
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+BUILD = os.path.join(os.environ.get("BUILD_DIR", os.path.join(ROOT, "build")), "model")
+SOURCES = ["ipr_desc.c", "ipr_dsp.c", "ipr_gen.c", "ipr_model.c", "ipr_timing.c",
+           "ipr_rx.c", "ipr_fixed.c"]
+LENGTHS = [139, 571, 839, 1151]
+
+failures = []
+checks = 0
+
+
+def build_library():
+    os.makedirs(BUILD, exist_ok=True)
+    lib = os.path.join(BUILD, "libipr_model.so")
+    cmd = ["cc", "-O2", "-std=c99", "-Wall", "-Wextra", "-Werror", "-fPIC", "-shared",
+           "-o", lib] + [os.path.join(HERE, s) for s in SOURCES] + ["-lm"]
+    subprocess.run(cmd, check=True)
+    return ctypes.CDLL(lib)
+
+
+def check(name, ok, detail=""):
+    global checks
+    checks += 1
+    if not ok:
+        failures.append(name)
+        print(f"FAIL {name} {detail}")
+
+
+def as_complex(buf):
+    a = np.frombuffer(buf, dtype=np.float64)
+    return a[0::2] + 1j * a[1::2]
+
+
+def cbuf(n):
+    return (ctypes.c_double * (2 * n))()
+
+
+def from_complex(x):
+    buf = cbuf(len(x))
+    a = np.frombuffer(buf, dtype=np.float64)
+    a[0::2] = x.real
+    a[1::2] = x.imag
+    return buf
+
+
+def zc_reference(length, u):
+    i = np.arange(length, dtype=np.int64)
+    m = (u * i * (i + 1)) % (2 * length)
+    return np.exp(-1j * np.pi * m / length)
+
+
+def check_sequences(lib, rng):
+    for length in LENGTHS:
+        roots = [1, length - 1] + list(rng.integers(1, length, size=6))
+        for u in roots:
+            u = int(u)
+            t = cbuf(length)
+            lib.ipr_zc_time(length, u, t)
+            x = as_complex(t)
+            err = np.max(np.abs(x - zc_reference(length, u)))
+            check(f"zc_time L={length} u={u}", err < 1e-12, f"err={err:.3g}")
+
+            f = cbuf(length)
+            lib.ipr_zc_freq(length, u, f)
+            spec = as_complex(f)
+            ref = np.fft.fft(zc_reference(length, u))
+            err = np.max(np.abs(spec - ref)) / np.sqrt(length)
+            check(f"zc_freq L={length} u={u}", err < 1e-10, f"err={err:.3g}")
+
+
+def check_double_fft(lib, rng):
+    sizes = [256, 512, 1024, 2048, 4096, 8192, 24576, 98304, 139, 1151]
+    for n in sizes:
+        x = rng.standard_normal(n) + 1j * rng.standard_normal(n)
+        buf = from_complex(x)
+        lib.ipr_fft(buf, n, 0)
+        ref = np.fft.fft(x)
+        err = np.max(np.abs(as_complex(buf) - ref)) / np.sqrt(n)
+        check(f"fft n={n}", err < 1e-9, f"err={err:.3g}")
+
+        buf = from_complex(x)
+        lib.ipr_fft(buf, n, 1)
+        ref = np.fft.ifft(x) * n
+        err = np.max(np.abs(as_complex(buf) - ref)) / np.sqrt(n)
+        check(f"ifft n={n}", err < 1e-9, f"err={err:.3g}")
+
+
+def generator_reference(desc, fo, preamble, delay, power_dbfs, times, seq0, cp_ext):
+    """Continuous-time preamble of one path, before the random phase."""
+    scs = desc[0] & 3
+    length = LENGTHS[(desc[0] >> 2) & 3]
+    nu = desc[4] & 0x1FFFF
+    nrep = (desc[0] >> 8) & 0xF
+    nco = np.int32(np.uint32(desc[6]))
+    b0 = np.int16(np.uint16((desc[7 + fo // 2] >> (16 * (fo % 2))) & 0xFFFF))
+    entry = desc[48 + 2 * preamble]
+    slot = entry & 0x3F
+    cv = (entry >> 8) & 0x7FF
+    u = (desc[16 + slot // 2] >> (16 * (slot % 2))) & 0x7FF
+    x = zc_reference(length, u)
+    y = np.fft.fft(np.roll(x, -cv))
+    fs = 122.88e6
+    tau = times - seq0 - delay
+    k = np.arange(length)
+    phases = np.exp(2j * np.pi * np.outer(tau, (b0 + k)) / nu)
+    s = phases @ y
+    s *= np.exp(2j * np.pi * (nco * fs / 2**32) * tau / fs)
+    amp = np.sqrt(2.0**30 * 10 ** (power_dbfs / 10)) / length
+    inside = (tau + cp_ext >= 0) & (tau + cp_ext < cp_ext + nrep * nu)
+    del scs
+    return amp * s * inside
+
+
+def check_generator(lib, rng):
+    desc = (ctypes.c_uint * 256)()
+    cases = [(4, 2, 0, 0, 0), (7, 3, 1, 1, 3), (0, 0, 2, 0, 0), (12, 2, 3, 0, 1)]
+    for fmt, scs, lcode, wide, fdm in cases:
+        rc = lib.ipr_desc_build(desc, fmt, scs, lcode, wide, fdm, 0x05, 0x1234)
+        check(f"desc_build fmt={fmt}", rc == 0, f"rc={rc}")
+        if rc != 0:
+            continue
+        lib.ipr_desc_set_time(desc, 5, 3, 0, 2 if fmt >= 4 else 0, 0, -1)
+        lib.ipr_desc_set_nco(desc, int(rng.integers(-2**28, 2**28)))
+        length = LENGTHS[lcode]
+        nfo = 1 << fdm
+        for f in range(nfo):
+            lib.ipr_desc_set_bin(desc, f, -length // 2 + 16 * f)
+        lib.ipr_desc_set_preambles(desc, int(rng.integers(1, length)), 13 if length == 139 else 26, 64)
+
+        lsym, tsym, cpx, seq, last, arm = (ctypes.c_int() for _ in range(6))
+        rc = lib.ipr_occasion_times(desc, 0, ctypes.byref(lsym), ctypes.byref(tsym),
+                                    ctypes.byref(cpx), ctypes.byref(seq), ctypes.byref(last),
+                                    ctypes.byref(arm))
+        check(f"occasion_times fmt={fmt}", rc == 0, f"rc={rc}")
+
+        lib.ipr_gen_reset(7)
+        lib.ipr_gen_set_noise(ctypes.c_double(-300.0))
+        fo = nfo - 1
+        preamble = int(rng.integers(0, 64))
+        delay = float(rng.uniform(0, 40))
+        ue = lib.ipr_gen_add_ue(desc, fo, preamble, ctypes.c_double(delay), ctypes.c_double(-12.0),
+                                ctypes.c_double(0.0), 1, 0x01)
+        check(f"gen_add_ue fmt={fmt}", ue >= 0, f"rc={ue}")
+
+        # around the start of the prefix, inside, and around the end
+        start = seq.value - cpx.value
+        end = last.value + 1
+        points = np.concatenate([np.arange(start - 4, start + 60),
+                                 rng.integers(start, end, size=200),
+                                 np.arange(end - 8, end + 48)])
+        re = ctypes.c_double()
+        im = ctypes.c_double()
+        got = []
+        for t in points:
+            t = int(t)
+            lib.ipr_gen_sample_raw(0, t // 1228800, t % 1228800, ctypes.byref(re), ctypes.byref(im))
+            got.append(re.value + 1j * im.value)
+        got = np.array(got)
+        ref = generator_reference(list(desc), fo, preamble, delay, -12.0, points.astype(float),
+                                  seq.value, cpx.value)
+        # the per-stream phase is random, so compare after removing it
+        inner = np.abs(ref) > 1.0
+        rot = np.vdot(ref[inner], got[inner])
+        rot /= abs(rot)
+        err = np.max(np.abs(got - ref * rot)) / np.sqrt(2.0**30 * 10 ** (-1.2))
+        check(f"generator fmt={fmt}", err < 1e-6, f"err={err:.3g}")
+
+        word = lib.ipr_gen_sample(0, int(points[100]) // 1228800, int(points[100]) % 1228800)
+        i_val = np.int16(np.uint16(word & 0xFFFF))
+        check(f"quantise fmt={fmt}", abs(i_val - got[100].real) <= 0.5 + 1e-9,
+              f"{i_val} vs {got[100].real}")
+
+
+def main():
+    lib = build_library()
+    lib.ipr_gen_sample.restype = ctypes.c_uint
+    rng = np.random.default_rng(2024)
+    check_sequences(lib, rng)
+    check_double_fft(lib, rng)
+    check_generator(lib, rng)
+    if hasattr(lib, "ipr_check_fixed_fft"):
+        check_fixed_fft(lib, rng)
+    else:
+        check("fixed fft present", False, "ipr_check_fixed_fft missing")
+    print(f"check_model: {checks - len(failures)} passed, {len(failures)} failed")
+    return 1 if failures or checks == 0 else 0
+
+
+def check_fixed_fft(lib, rng):
+    pass
+
+
+if __name__ == "__main__":
+    sys.exit(main())

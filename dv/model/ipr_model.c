@@ -1,0 +1,210 @@
+#include <string.h>
+
+#include "ipr_internal.h"
+
+static struct {
+    int timing_offset;
+    int limit_short;
+    int limit_long;
+    int fabric_allow;
+    int have_prev;
+    int prev_end;
+    ipr_sched sched;
+} model = {0, 24576, 73728, 4096, 0, 0, {0}};
+
+void ipr_model_reset(void)
+{
+    memset(&model, 0, sizeof(model));
+    model.limit_short = 24576;
+    model.limit_long = 73728;
+    model.fabric_allow = 4096;
+}
+
+void ipr_model_set_active(int timing_offset, int limit_short, int limit_long,
+                          int fabric_allow)
+{
+    /* registers are 18 bits signed, 20 and 16 bits unsigned */
+    timing_offset &= 0x3ffff;
+    if (timing_offset & 0x20000)
+        timing_offset -= 0x40000;
+    model.timing_offset = timing_offset;
+    model.limit_short = limit_short & 0xfffff;
+    model.limit_long = limit_long & 0xfffff;
+    model.fabric_allow = fabric_allow & 0xffff;
+}
+
+void ipr_model_time_jump(void)
+{
+    model.have_prev = 0;
+    ipr_sched_clear(&model.sched);
+}
+
+int ipr_model_bound(const unsigned int desc[256])
+{
+    ipr_desc_t d;
+    int seq;
+    int last;
+    int arm;
+
+    if (ipr_desc_decode(desc, &d) != 0)
+        return -1;
+    ipr_occasion_times(desc, model.timing_offset, NULL, NULL, NULL, &seq, &last, &arm);
+    return ipr_bound(&model.sched, &d, arm, last, model.fabric_allow, 0);
+}
+
+int ipr_model_admit(const unsigned int desc[256], int dindex, int now_sfn,
+                    int now_fsample, int locked, int *seq_start, int *last,
+                    int *arm, int *bound)
+{
+    ipr_desc_t d;
+    int now = ipr_time(now_sfn, now_fsample);
+    int seq = 0;
+    int end = 0;
+    int arm_t = 0;
+    int b = 0;
+    int limit;
+
+    (void)dindex;
+    if (seq_start)
+        *seq_start = 0;
+    if (last)
+        *last = 0;
+    if (arm)
+        *arm = 0;
+    if (bound)
+        *bound = 0;
+
+    if (ipr_desc_decode(desc, &d) != 0)
+        return IPR_REASON_INVALID;
+
+    ipr_occasion_times(desc, model.timing_offset, NULL, NULL, NULL, &seq, &end, &arm_t);
+    if (seq_start)
+        *seq_start = seq;
+    if (last)
+        *last = end;
+    if (arm)
+        *arm = arm_t;
+
+    if (ipr_desc_check_region(&d) != 0)
+        return IPR_REASON_REGION;
+
+    if (!locked || ipr_time_diff(arm_t, now) < 64)
+        return IPR_REASON_LATE;
+
+    if (model.have_prev && ipr_time_diff(arm_t, model.prev_end) < 0)
+        return IPR_REASON_ORDER;
+
+    b = ipr_bound(&model.sched, &d, arm_t, end, model.fabric_allow, 0);
+    if (bound)
+        *bound = b;
+    limit = d.long_class ? model.limit_long : model.limit_short;
+    if (b > limit)
+        return IPR_REASON_BUDGET;
+
+    ipr_bound(&model.sched, &d, arm_t, end, model.fabric_allow, 1);
+    model.have_prev = 1;
+    model.prev_end = ipr_time_wrap((long long)end + ipr_filter_support(d.dec) + 1);
+    return IPR_ACCEPT;
+}
+
+static void put(unsigned int *w, int hi, int lo, unsigned v)
+{
+    unsigned mask = (hi - lo == 31) ? 0xffffffffu : ((1u << (hi - lo + 1)) - 1);
+    *w = (*w & ~(mask << lo)) | ((v & mask) << lo);
+}
+
+void ipr_rec_header(const ipr_desc_t *d, int fo, int dindex, int status,
+                    int reason, unsigned int *rec)
+{
+    memset(rec, 0, IPR_REC_WORDS * sizeof(rec[0]));
+    put(&rec[0], 3, 0, (unsigned)status);
+    put(&rec[0], 7, 4, (unsigned)reason);
+    put(&rec[0], 10, 8, (unsigned)fo);
+    put(&rec[0], 13, 12, (unsigned)d->fdm_log2);
+    put(&rec[1], 15, 0, (unsigned)d->cookie);
+    put(&rec[1], 31, 16, (unsigned)dindex);
+    put(&rec[2], 9, 0, (unsigned)d->sfn);
+    put(&rec[2], 13, 10, (unsigned)d->subframe);
+    put(&rec[2], 14, 14, (unsigned)d->nslot);
+    put(&rec[2], 26, 24, (unsigned)d->nt);
+    put(&rec[3], 7, 0, (unsigned)d->smask);
+    if (status == 0 || reason != IPR_REASON_INVALID)
+        put(&rec[2], 20, 16, (unsigned)d->lsym);
+}
+
+int ipr_model_error_records(const unsigned int desc[256], int dindex,
+                            int reason, unsigned int recs[1088])
+{
+    ipr_desc_t d;
+    int f;
+
+    if (ipr_desc_decode(desc, &d) != 0)
+        d.lsym = 0;
+    for (f = 0; f < d.nfo; f++)
+        ipr_rec_header(&d, f, dindex, 1, reason, &recs[f * IPR_REC_WORDS]);
+    return d.nfo;
+}
+
+int ipr_model_run(const unsigned int desc[256], int dindex, int alpha,
+                  int beta, int mode, unsigned int recs[1088])
+{
+    ipr_desc_t d;
+    int seq;
+    int f;
+    int n;
+
+    if (ipr_desc_decode(desc, &d) != 0 || ipr_desc_check_region(&d) != 0)
+        return IPR_ERR_DESC;
+    ipr_occasion_times(desc, model.timing_offset, NULL, NULL, NULL, &seq, NULL, NULL);
+
+    if (mode == IPR_MODE_DOUBLE)
+        n = ipr_rx_double(&d, seq, alpha & 0xffff, beta & 0xffff, recs);
+    else if (mode == IPR_MODE_FIXED)
+        n = ipr_rx_fixed(&d, seq, alpha & 0xffff, beta & 0xffff, recs);
+    else
+        return IPR_ERR_ARG;
+
+    for (f = 0; f < n; f++)
+        put(&recs[f * IPR_REC_WORDS + 1], 31, 16, (unsigned)dindex);
+    return n;
+}
+
+unsigned ipr_rec_field(const unsigned int rec[136], const char *name)
+{
+    static const struct {
+        const char *name;
+        int word;
+        int hi;
+        int lo;
+    } fields[] = {
+        {"STATUS", 0, 3, 0},    {"REASON", 0, 7, 4},    {"FO", 0, 10, 8},
+        {"FDM_LOG2", 0, 13, 12}, {"NDET", 0, 22, 16},   {"COOKIE", 1, 15, 0},
+        {"DINDEX", 1, 31, 16},  {"SFN", 2, 9, 0},       {"SUBFRAME", 2, 13, 10},
+        {"NSLOT", 2, 14, 14},   {"LSYM", 2, 20, 16},    {"NT", 2, 26, 24},
+        {"SMASK", 3, 7, 0},     {"NOISE", 4, 31, 0},    {"EXP", 5, 7, 0},
+    };
+    int k;
+
+    for (k = 0; k < (int)(sizeof(fields) / sizeof(fields[0])); k++)
+        if (strcmp(fields[k].name, name) == 0) {
+            unsigned w = rec[fields[k].word] >> fields[k].lo;
+            int width = fields[k].hi - fields[k].lo + 1;
+            return width == 32 ? w : (w & ((1u << width) - 1));
+        }
+    return 0;
+}
+
+int ipr_rec_preamble(const unsigned int rec[136], int p, int *delay,
+                     unsigned *power)
+{
+    unsigned lo;
+
+    if (p < 0 || p > 63)
+        return 0;
+    lo = rec[8 + 2 * p];
+    if (delay)
+        *delay = (int)(lo >> 8);
+    if (power)
+        *power = rec[9 + 2 * p];
+    return (int)(lo & 1u);
+}
