@@ -1,0 +1,210 @@
+`include "ipr_defs.vh"
+
+module ipr_ctx_table #(
+    parameter NRD = 5
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    output wire                      free_valid,
+    output wire [    `IPR_TAG_W-1:0] free_tag,
+    output wire                      all_free,
+    input  wire                      wr,
+    input  wire [    `IPR_TAG_W-1:0] wr_tag,
+    input  wire [     `IPR_CX_W-1:0] wr_hdr,
+    input  wire                      rt_we,
+    input  wire [               9:0] rt_addr,
+    input  wire [              15:0] rt_data,
+    input  wire                      pt_we,
+    input  wire [               9:0] pt_addr,
+    input  wire [     `IPR_PT_W-1:0] pt_data,
+    input  wire                      arm_fire,
+    input  wire [    `IPR_TAG_W-1:0] arm_tag,
+    input  wire [     `IPR_SH_W-1:0] shadow_act,
+    input  wire                      bad_set,
+    input  wire [    `IPR_TAG_W-1:0] bad_tag,
+    input  wire                      cancel_valid,
+    input  wire [    `IPR_TAG_W-1:0] cancel_tag,
+    input  wire [               3:0] cancel_reason,
+    input  wire                      done_set,
+    input  wire [    `IPR_TAG_W-1:0] done_tag,
+    input  wire                      rel_valid,
+    input  wire [    `IPR_TAG_W-1:0] rel_tag,
+    input  wire [NRD*`IPR_TAG_W-1:0] rd_tag,
+    output wire [ NRD*`IPR_CX_W-1:0] rd_hdr,
+    output wire [ NRD*`IPR_AX_W-1:0] rd_ax,
+    input  wire                      rt_rd_en,
+    input  wire [               9:0] rt_rd_addr,
+    output wire [              15:0] rt_rd_data,
+    input  wire                      pt_rd_en,
+    input  wire [               9:0] pt_rd_addr,
+    output wire [     `IPR_PT_W-1:0] pt_rd_data,
+    output wire [     `IPR_NCTX-1:0] st_done,
+    output wire [     `IPR_NCTX-1:0] st_bad,
+    output wire [   `IPR_NCTX*4-1:0] st_reason
+);
+
+  localparam TW = `IPR_TAG_W;
+  localparam NC = `IPR_NCTX;
+  localparam CXW = `IPR_CX_W;
+  localparam AXW = `IPR_AX_W;
+
+  integer i;
+
+  // context state
+  reg [NC-1:0] busy_reg;
+  reg [NC-1:0] done_reg;
+  reg [NC-1:0] bad_reg;
+  reg [3:0] reason_reg[0:NC-1];
+  reg [AXW-1:0] ax_reg[0:NC-1];
+  reg free_valid_reg;
+  reg [TW-1:0] free_tag_reg;
+  reg all_free_reg;
+
+  reg [NC-1:0] busy_next;
+  reg free_valid_next;
+  reg [TW-1:0] free_tag_next;
+
+  // a tag released in this cycle is offered from the next
+  always @(*) begin
+    busy_next = busy_reg;
+    if (rel_valid) begin
+      busy_next[rel_tag] = 1'b0;
+    end
+    if (wr) begin
+      busy_next[wr_tag] = 1'b1;
+    end
+  end
+
+  // lowest free tag
+  always @(*) begin
+    free_valid_next = 1'b0;
+    free_tag_next   = {TW{1'b0}};
+    for (i = NC - 1; i >= 0; i = i - 1) begin
+      if (!busy_next[i]) begin
+        free_valid_next = 1'b1;
+        free_tag_next   = i[TW-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg <= {NC{1'b0}};
+      done_reg <= {NC{1'b0}};
+      bad_reg <= {NC{1'b0}};
+      free_valid_reg <= 1'b0;
+      free_tag_reg <= {TW{1'b0}};
+      all_free_reg <= 1'b0;
+      for (i = 0; i < NC; i = i + 1) begin
+        reason_reg[i] <= `IPR_RR_NONE;
+      end
+    end else begin
+      busy_reg <= busy_next;
+      free_valid_reg <= free_valid_next;
+      free_tag_reg <= free_tag_next;
+      all_free_reg <= ~|busy_next;
+
+      // marks; a cancel's reason wins over a stream mark of the same cycle
+      for (i = 0; i < NC; i = i + 1) begin
+        if (cancel_valid && cancel_tag == i[TW-1:0]) begin
+          done_reg[i] <= 1'b1;
+          bad_reg[i]  <= 1'b1;
+          if (!bad_reg[i]) begin
+            reason_reg[i] <= cancel_reason;
+          end
+        end else if (bad_set && bad_tag == i[TW-1:0]) begin
+          bad_reg[i] <= 1'b1;
+          if (!bad_reg[i]) begin
+            reason_reg[i] <= `IPR_RR_STREAM;
+          end
+        end
+        if (done_set && done_tag == i[TW-1:0]) begin
+          done_reg[i] <= 1'b1;
+        end
+        if ((wr && wr_tag == i[TW-1:0]) || (rel_valid && rel_tag == i[TW-1:0])) begin
+          done_reg[i] <= 1'b0;
+          bad_reg[i] <= 1'b0;
+          reason_reg[i] <= `IPR_RR_NONE;
+        end
+      end
+    end
+  end
+
+  assign free_valid = free_valid_reg;
+  assign free_tag = free_tag_reg;
+  assign all_free = all_free_reg;
+  assign st_done = done_reg;
+  assign st_bad = bad_reg;
+
+  genvar k;
+  generate
+    for (k = 0; k < NC; k = k + 1) begin : g_reason
+      assign st_reason[4*k+:4] = reason_reg[k];
+    end
+  endgenerate
+
+  // arm-time copy of alpha and beta
+  always @(posedge clk) begin
+    if (arm_fire) begin
+      ax_reg[arm_tag][`IPR_AX_ALPHA] <= shadow_act[`IPR_SH_ALPHA];
+      ax_reg[arm_tag][`IPR_AX_BETA]  <= shadow_act[`IPR_SH_BETA];
+    end
+  end
+
+  // header copies, one per read port
+  generate
+    for (k = 0; k < NRD; k = k + 1) begin : g_port
+      reg [AXW-1:0] ax_out_reg;
+
+      ipr_ram_dp #(
+          .DEPTH(NC),
+          .WIDTH(CXW)
+      ) u_hdr (
+          .clk    (clk),
+          .wr_en  (wr),
+          .wr_addr(wr_tag),
+          .wr_data(wr_hdr),
+          .rd_en  (1'b1),
+          .rd_addr(rd_tag[k*TW+:TW]),
+          .rd_data(rd_hdr[k*CXW+:CXW])
+      );
+
+      always @(posedge clk) begin
+        ax_out_reg <= ax_reg[rd_tag[k*TW+:TW]];
+      end
+
+      assign rd_ax[k*AXW+:AXW] = ax_out_reg;
+    end
+  endgenerate
+
+  // root and preamble tables, address {tag, slot}
+  ipr_ram_dp #(
+      .DEPTH(NC * 64),
+      .WIDTH(16)
+  ) u_root (
+      .clk    (clk),
+      .wr_en  (rt_we),
+      .wr_addr(rt_addr),
+      .wr_data(rt_data),
+      .rd_en  (rt_rd_en),
+      .rd_addr(rt_rd_addr),
+      .rd_data(rt_rd_data)
+  );
+
+  ipr_ram_dp #(
+      .DEPTH(NC * 64),
+      .WIDTH(`IPR_PT_W)
+  ) u_pre (
+      .clk    (clk),
+      .wr_en  (pt_we),
+      .wr_addr(pt_addr),
+      .wr_data(pt_data),
+      .rd_en  (pt_rd_en),
+      .rd_addr(pt_rd_addr),
+      .rd_data(pt_rd_data)
+  );
+
+  // only alpha and beta are taken at the arm point
+  wire unused_ok = &{1'b0, shadow_act[`IPR_SH_W-1:`IPR_AX_W]};
+
+endmodule
