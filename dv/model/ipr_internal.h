@@ -85,17 +85,22 @@ void ipr_fft(ipr_cplx *x, int n, int inverse);
 void ipr_dft(const ipr_cplx *x, ipr_cplx *y, int n, int inverse);
 
 /* latency bound and committed schedule */
-#define IPR_SCHED_MAX 64
-
 typedef struct {
-    int count;
-    int ready[IPR_SCHED_MAX];
-    int clocks[IPR_SCHED_MAX];
+    int started;
+    long long fft_free;
+    long long corr_free;
+    long long det_free;
+    long long rec_free;
+    long long rec_pend;
+    int have_ref;
+    int ref_time;
+    long long ref_clock;
 } ipr_sched;
 
 void ipr_sched_clear(ipr_sched *s);
-int ipr_bound(ipr_sched *s, const ipr_desc_t *d, int arm, int last,
-              int fabric_allow, int commit);
+long long ipr_bound(ipr_sched *s, const ipr_desc_t *d, int last,
+                    int fabric_allow, int commit);
+void ipr_sched_reject(ipr_sched *s, int nfo);
 
 /* receiver */
 int ipr_rx_double(const ipr_desc_t *d, int seq_start, int alpha, int beta,

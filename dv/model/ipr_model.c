@@ -36,20 +36,28 @@ void ipr_model_set_active(int timing_offset, int limit_short, int limit_long,
 void ipr_model_time_jump(void)
 {
     model.have_prev = 0;
-    ipr_sched_clear(&model.sched);
+}
+
+static int clamp_bound(long long b)
+{
+    return b > 0x7fffffffLL ? 0x7fffffff : (int)b;
 }
 
 int ipr_model_bound(const unsigned int desc[256])
 {
     ipr_desc_t d;
-    int seq;
     int last;
-    int arm;
 
     if (ipr_desc_decode(desc, &d) != 0)
         return -1;
-    ipr_occasion_times(desc, model.timing_offset, NULL, NULL, NULL, &seq, &last, &arm);
-    return ipr_bound(&model.sched, &d, arm, last, model.fabric_allow, 0);
+    ipr_occasion_times(desc, model.timing_offset, NULL, NULL, NULL, NULL, &last, NULL);
+    return clamp_bound(ipr_bound(&model.sched, &d, last, model.fabric_allow, 0));
+}
+
+static int reject(const ipr_desc_t *d, int reason)
+{
+    ipr_sched_reject(&model.sched, d->nfo);
+    return reason;
 }
 
 int ipr_model_admit(const unsigned int desc[256], int dindex, int now_sfn,
@@ -75,7 +83,7 @@ int ipr_model_admit(const unsigned int desc[256], int dindex, int now_sfn,
         *bound = 0;
 
     if (ipr_desc_decode(desc, &d) != 0)
-        return IPR_REASON_INVALID;
+        return reject(&d, IPR_REASON_INVALID);
 
     ipr_occasion_times(desc, model.timing_offset, NULL, NULL, NULL, &seq, &end, &arm_t);
     if (seq_start)
@@ -86,22 +94,22 @@ int ipr_model_admit(const unsigned int desc[256], int dindex, int now_sfn,
         *arm = arm_t;
 
     if (ipr_desc_check_region(&d) != 0)
-        return IPR_REASON_REGION;
+        return reject(&d, IPR_REASON_REGION);
 
     if (!locked || ipr_time_diff(arm_t, now) < 64)
-        return IPR_REASON_LATE;
+        return reject(&d, IPR_REASON_LATE);
 
     if (model.have_prev && ipr_time_diff(arm_t, model.prev_end) < 0)
-        return IPR_REASON_ORDER;
+        return reject(&d, IPR_REASON_ORDER);
 
-    b = ipr_bound(&model.sched, &d, arm_t, end, model.fabric_allow, 0);
+    b = clamp_bound(ipr_bound(&model.sched, &d, end, model.fabric_allow, 0));
     if (bound)
         *bound = b;
     limit = d.long_class ? model.limit_long : model.limit_short;
     if (b > limit)
-        return IPR_REASON_BUDGET;
+        return reject(&d, IPR_REASON_BUDGET);
 
-    ipr_bound(&model.sched, &d, arm_t, end, model.fabric_allow, 1);
+    ipr_bound(&model.sched, &d, end, model.fabric_allow, 1);
     model.have_prev = 1;
     model.prev_end = ipr_time_wrap((long long)end + ipr_filter_support(d.dec) + 1);
     return IPR_ACCEPT;

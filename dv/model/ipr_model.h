@@ -167,16 +167,17 @@ void ipr_model_set_active(int timing_offset, int limit_short,
                           int limit_long, int fabric_allow);
 
 /* model: time jump */
-/* Drops the order reference and the committed schedule, as admission does
- * when the counter is realigned. */
+/* Drops the order reference, as admission does when the counter is
+ * realigned. The committed schedule is kept. */
 void ipr_model_time_jump(void);
 
 /* model: admission of one descriptor */
 /* now is the count when the descriptor is checked, locked the counter
  * state. Returns IPR_ACCEPT or the reason code. seq_start, last and arm are
- * times (valid whenever the fields decode), bound the latency bound in
- * clocks (0 when not computed). An accepted descriptor enters the schedule
- * that the order check and the bound of later occasions see. */
+ * times (valid whenever the fields decode), bound the exact latency bound in
+ * clocks (0 when not computed, the context field saturates at 1,048,575).
+ * Every decision updates the committed schedule that the order check and
+ * the bound of later occasions see. */
 int ipr_model_admit(const unsigned int desc[256], int dindex, int now_sfn,
                     int now_fsample, int locked, int *seq_start, int *last,
                     int *arm, int *bound);

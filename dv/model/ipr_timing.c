@@ -1,0 +1,89 @@
+#include <limits.h>
+
+#include "ipr_internal.h"
+
+#define T_DL 128
+#define T_REC 48
+#define NEVER (LLONG_MIN / 4)
+
+void ipr_sched_clear(ipr_sched *s)
+{
+    s->started = 1;
+    s->fft_free = NEVER;
+    s->corr_free = NEVER;
+    s->det_free = NEVER;
+    s->rec_free = NEVER;
+    s->rec_pend = 0;
+    s->have_ref = 0;
+    s->ref_time = 0;
+    s->ref_clock = 0;
+}
+
+static long long max2(long long a, long long b)
+{
+    return a > b ? a : b;
+}
+
+/* clock of a wrapped sample time, unwrapped against the previous one */
+static long long clock_of(ipr_sched *s, int time, int commit)
+{
+    long long count;
+
+    if (!s->have_ref)
+        count = time;
+    else
+        count = s->ref_clock / 4 + ipr_time_diff(time, s->ref_time);
+    if (commit) {
+        s->have_ref = 1;
+        s->ref_time = time;
+        s->ref_clock = 4 * count;
+    }
+    return 4 * count;
+}
+
+long long ipr_bound(ipr_sched *s, const ipr_desc_t *d, int last,
+                    int fabric_allow, int commit)
+{
+    long long t_fe = d->dec <= 2 ? 768 : 4608;
+    long long job = d->fft_n / 4 + 16;
+    long long t_fl = d->fft_n / 4 + 128;
+    long long corr = d->ifft_n / 4 + 4;
+    long long t_cl = d->ifft_n / 4 + 128;
+    long long streams = 0;
+    long long work;
+    long long e;
+    long long a;
+    long long c_end;
+    long long d_end;
+    long long r_end;
+    int k;
+
+    if (!s->started)
+        ipr_sched_clear(s);
+    for (k = 0; k < 8; k++)
+        streams += (d->smask >> k) & 1;
+    work = (long long)d->nfo * d->nroot * corr;
+
+    e = clock_of(s, last, commit);
+    a = max2(e + t_fe, s->fft_free);
+    c_end = max2(s->corr_free + streams * work,
+                 a + t_fl + job + work + (streams - 1) * max2(job, work));
+    d_end = max2(s->det_free + work, c_end + t_cl + corr) + T_DL;
+    r_end = max2(max2(d_end, s->rec_free + s->rec_pend), e + s->rec_pend) + d->nfo * T_REC;
+
+    if (commit) {
+        s->fft_free = a + streams * job;
+        s->corr_free = c_end;
+        s->det_free = d_end - T_DL;
+        s->rec_free = r_end;
+        s->rec_pend = 0;
+    }
+    return r_end - e + fabric_allow;
+}
+
+void ipr_sched_reject(ipr_sched *s, int nfo)
+{
+    if (!s->started)
+        ipr_sched_clear(s);
+    s->rec_pend += (long long)nfo * T_REC;
+}

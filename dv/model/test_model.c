@@ -1,0 +1,258 @@
+#include <stdio.h>
+#include <string.h>
+
+#include "ipr_model.h"
+
+static int passed;
+static int failed;
+
+static void expect(const char *name, long long got, long long want)
+{
+    if (got == want) {
+        passed++;
+    } else {
+        failed++;
+        printf("FAIL %s: got %lld, expected %lld\n", name, got, want);
+    }
+}
+
+static void short_desc(unsigned int *d, int format, int scs, int lcode, int wide, int fdm_log2,
+                       int smask, int nroot)
+{
+    ipr_desc_build(d, format, scs, lcode, wide, fdm_log2, smask, 0x55);
+    ipr_desc_set_time(d, 10, 1, 0, 0, 0, -1);
+    ipr_desc_set_preambles(d, 1, 0, nroot);
+}
+
+/* prefix extension */
+static void test_prefix(void)
+{
+    unsigned int d[256];
+    int lsym;
+    int tsym;
+    int cp;
+    int seq;
+    int last;
+    int arm;
+
+    ipr_desc_build(d, IPR_FMT_C0, 3, 0, 0, 0, 1, 0);
+    ipr_desc_set_preambles(d, 1, 0, 1);
+    ipr_desc_set_time(d, 3, 2, 1, 0, 0, -1);
+    expect("c0 l14 decode", ipr_occasion_times(d, 0, &lsym, &tsym, &cp, &seq, &last, &arm), 0);
+    expect("c0 l14 symbol", lsym, 14);
+    expect("c0 l14 start", tsym, 61440);
+    expect("c0 l14 prefix", cp, 2544);
+    expect("c0 l14 seq", seq, 3 * 1228800 + 2 * 122880 + 61440 + 2544);
+    expect("c0 l14 last", last, seq + 4096 - 1);
+    expect("c0 l14 arm", arm, seq - 256);
+
+    ipr_desc_build(d, IPR_FMT_A2, 2, 0, 0, 0, 1, 0);
+    ipr_desc_set_preambles(d, 1, 0, 1);
+    ipr_desc_set_time(d, 0, 0, 0, 4, 0, -1);
+    ipr_occasion_times(d, 0, &lsym, &tsym, &cp, &seq, &last, &arm);
+    expect("a2 l4 start", tsym, 4 * 8768 + 64);
+    expect("a2 l4 prefix", cp, 2304 + 64);
+
+    ipr_desc_build(d, IPR_FMT_B4, 2, 0, 0, 0, 1, 0);
+    ipr_desc_set_preambles(d, 1, 0, 1);
+    ipr_desc_set_time(d, 0, 0, 0, 0, 0, -1);
+    ipr_occasion_times(d, -100, &lsym, &tsym, &cp, &seq, &last, &arm);
+    expect("b4 l0 prefix", cp, 3744 + 128);
+    expect("b4 l0 seq with offset", seq, 3744 + 128 - 100);
+
+    ipr_desc_build(d, IPR_FMT_0, 0, 2, 0, 0, 1, 0);
+    ipr_desc_set_preambles(d, 1, 0, 1);
+    ipr_desc_set_time(d, 1023, 9, 0, 0, 0, -1);
+    ipr_occasion_times(d, 0, &lsym, &tsym, &cp, &seq, &last, &arm);
+    expect("fmt0 prefix", cp, 12672);
+    expect("fmt0 arm", arm, 1023 * 1228800 + 9 * 122880 + 12672 - 2048);
+    expect("fmt0 last wraps", last, (int)((1023LL * 1228800 + 9 * 122880 + 12672 + 98304 - 1) % (1024LL * 1228800)));
+}
+
+/* worked numbers of the latency bound */
+static void test_bound(void)
+{
+    unsigned int d[256];
+    int seq;
+    int last;
+    int arm;
+    int bound;
+    int rc;
+
+    ipr_model_reset();
+    short_desc(d, IPR_FMT_A1, 3, 0, 0, 3, 0xff, 4);
+    expect("short bound", ipr_model_bound(d), 24212);
+    rc = ipr_model_admit(d, 0, 9, 0, 1, &seq, &last, &arm, &bound);
+    expect("short accept", rc, IPR_ACCEPT);
+    expect("short admit bound", bound, 24212);
+
+    ipr_model_reset();
+    ipr_desc_build(d, IPR_FMT_0, 0, 2, 0, 0, 0xff, 0);
+    ipr_desc_set_time(d, 10, 1, 0, 0, 0, -1);
+    ipr_desc_set_preambles(d, 1, 0, 8);
+    expect("long bound", ipr_model_bound(d), 30404);
+
+    ipr_model_reset();
+    short_desc(d, IPR_FMT_A1, 3, 1, 0, 2, 0xff, 4);
+    expect("571 dec2 bound", ipr_model_bound(d), 40276);
+    expect("571 dec2 budget", ipr_model_admit(d, 0, 9, 0, 1, &seq, &last, &arm, &bound), IPR_REASON_BUDGET);
+    short_desc(d, IPR_FMT_A1, 3, 1, 1, 2, 0xff, 4);
+    ipr_model_reset();
+    expect("571 dec1 bound", ipr_model_bound(d), 41300);
+    short_desc(d, IPR_FMT_A1, 2, 3, 0, 2, 0xff, 4);
+    expect("1151 dec2 bound", ipr_model_bound(d), 74580);
+    short_desc(d, IPR_FMT_A1, 2, 3, 1, 2, 0xff, 4);
+    expect("1151 dec1 bound", ipr_model_bound(d), 76628);
+}
+
+/* schedule across occasions */
+static void test_schedule(void)
+{
+    unsigned int d[256];
+    unsigned int e[256];
+    int seq;
+    int last;
+    int arm;
+    int bound;
+
+    ipr_model_reset();
+    short_desc(d, IPR_FMT_A1, 3, 0, 0, 3, 0xff, 4);
+    expect("first accept", ipr_model_admit(d, 0, 9, 0, 1, &seq, &last, &arm, &bound), IPR_ACCEPT);
+
+    /* a heavy occasion right behind another waits for the correlator */
+    ipr_model_reset();
+    ipr_model_set_active(0, 0xfffff, 73728, 4096);
+    short_desc(e, IPR_FMT_A1, 2, 3, 0, 1, 0xff, 16);
+    expect("heavy first", ipr_model_admit(e, 0, 9, 0, 1, &seq, &last, &arm, &bound), IPR_ACCEPT);
+    expect("heavy first bound", bound, 140532);
+    ipr_desc_set_time(e, 10, 1, 0, 2, 0, -1);
+    expect("heavy second", ipr_model_admit(e, 1, 9, 0, 1, &seq, &last, &arm, &bound), IPR_ACCEPT);
+    expect("heavy second bound", bound, 202484);
+    ipr_model_set_active(0, 24576, 73728, 4096);
+
+    /* rejected descriptors hold back the next records */
+    ipr_model_reset();
+    short_desc(d, IPR_FMT_A1, 3, 0, 0, 3, 0xff, 4);
+    memcpy(e, d, sizeof(e));
+    e[0] &= ~(0xffu << 16);
+    expect("empty mask invalid", ipr_model_admit(e, 0, 9, 0, 1, &seq, &last, &arm, &bound), IPR_REASON_INVALID);
+    expect("after reject", ipr_model_admit(d, 1, 9, 0, 1, &seq, &last, &arm, &bound), IPR_ACCEPT);
+    expect("after reject bound", bound, 24212);
+
+    /* sixty rejects of eight records each outlast the detector */
+    ipr_model_reset();
+    {
+        int k;
+        for (k = 0; k < 60; k++)
+            ipr_model_admit(e, k, 9, 0, 1, NULL, NULL, NULL, NULL);
+    }
+    expect("pending records bound", ipr_model_bound(d), 60 * 384 + 384 + 4096);
+    expect("pending records budget", ipr_model_admit(d, 60, 9, 0, 1, NULL, NULL, NULL, NULL), IPR_REASON_BUDGET);
+}
+
+/* reasons in order */
+static void test_reasons(void)
+{
+    unsigned int d[256];
+    unsigned int e[256];
+    int seq;
+    int last;
+    int arm;
+    int bound;
+    int now_sfn = 10;
+    int now_fs;
+
+    ipr_model_reset();
+    short_desc(d, IPR_FMT_A1, 3, 0, 0, 0, 0x03, 2);
+    ipr_occasion_times(d, 0, NULL, NULL, NULL, &seq, &last, &arm);
+    now_fs = (arm % 1228800) - 64;
+
+    memcpy(e, d, sizeof(e));
+    e[0] = (e[0] & ~0xfu) | 0x1u;
+    expect("bad mode", ipr_model_admit(e, 0, now_sfn, now_fs, 1, NULL, NULL, NULL, NULL), IPR_REASON_INVALID);
+    memcpy(e, d, sizeof(e));
+    e[4] = 8192;
+    expect("bad nu", ipr_model_admit(e, 0, now_sfn, now_fs, 1, NULL, NULL, NULL, NULL), IPR_REASON_INVALID);
+    memcpy(e, d, sizeof(e));
+    e[0] = (e[0] & ~0xf00u) | (13u << 8);
+    expect("nrep 13", ipr_model_admit(e, 0, now_sfn, now_fs, 1, NULL, NULL, NULL, NULL), IPR_REASON_INVALID);
+    memcpy(e, d, sizeof(e));
+    ipr_desc_set_root(e, 1, 139);
+    expect("root L", ipr_model_admit(e, 0, now_sfn, now_fs, 1, NULL, NULL, NULL, NULL), IPR_REASON_INVALID);
+    memcpy(e, d, sizeof(e));
+    ipr_desc_set_preamble(e, 1, 0, 0, 0, 0, 0, 0);
+    ipr_desc_set_preamble(e, 0, 1, 0, 0, 0, 0, 0);
+    expect("root order", ipr_model_admit(e, 0, now_sfn, now_fs, 1, NULL, NULL, NULL, NULL), IPR_REASON_INVALID);
+    memcpy(e, d, sizeof(e));
+    ipr_desc_set_preamble(e, 0, 0, 10, 20, 3, 0, 0);
+    expect("nalias 3", ipr_model_admit(e, 0, now_sfn, now_fs, 1, NULL, NULL, NULL, NULL), IPR_REASON_INVALID);
+    memcpy(e, d, sizeof(e));
+    ipr_desc_set_time(e, 10, 1, 0, 0, 6, 5);
+    expect("l beyond slot pair", ipr_model_admit(e, 0, now_sfn, now_fs, 1, NULL, NULL, NULL, NULL), IPR_REASON_INVALID);
+
+    /* region before late */
+    memcpy(e, d, sizeof(e));
+    ipr_desc_set_bin(e, 0, 870 - 138);
+    expect("region edge ok", ipr_model_bound(e) > 0, 1);
+    ipr_desc_set_bin(e, 0, 870 - 137);
+    expect("region", ipr_model_admit(e, 0, now_sfn, now_fs + 1000, 0, NULL, NULL, NULL, NULL), IPR_REASON_REGION);
+    ipr_desc_set_bin(e, 0, -871);
+    expect("region low", ipr_model_admit(e, 0, now_sfn, now_fs, 1, NULL, NULL, NULL, NULL), IPR_REASON_REGION);
+
+    expect("late by one", ipr_model_admit(d, 0, now_sfn, now_fs + 1, 1, NULL, NULL, NULL, NULL), IPR_REASON_LATE);
+    expect("unlocked", ipr_model_admit(d, 0, now_sfn, now_fs, 0, NULL, NULL, NULL, NULL), IPR_REASON_LATE);
+    expect("on time", ipr_model_admit(d, 0, now_sfn, now_fs, 1, NULL, NULL, NULL, NULL), IPR_ACCEPT);
+
+    /* next occasion must arm after last + 128 */
+    memcpy(e, d, sizeof(e));
+    ipr_desc_set_time(e, 10, 1, 0, 1, 0, -1);
+    ipr_occasion_times(e, 0, NULL, NULL, NULL, &seq, NULL, &arm);
+    expect("order", ipr_model_admit(e, 1, now_sfn, now_fs, 1, NULL, NULL, NULL, NULL),
+           arm < last + 129 ? IPR_REASON_ORDER : IPR_ACCEPT);
+    ipr_model_time_jump();
+    expect("order after jump", ipr_model_admit(e, 1, now_sfn, now_fs, 1, NULL, NULL, NULL, NULL), IPR_ACCEPT);
+
+    /* tight limit */
+    ipr_model_reset();
+    ipr_model_set_active(0, 5000, 73728, 4096);
+    expect("budget", ipr_model_admit(d, 0, now_sfn, now_fs, 1, NULL, NULL, NULL, &bound), IPR_REASON_BUDGET);
+    expect("budget bound", bound > 5000, 1);
+}
+
+/* error records */
+static void test_records(void)
+{
+    unsigned int d[256];
+    unsigned int r[1088];
+    int n;
+
+    short_desc(d, IPR_FMT_B4, 2, 0, 0, 2, 0x81, 3);
+    ipr_desc_set_time(d, 77, 4, 0, 2, 0, -1);
+    n = ipr_model_error_records(d, 4660, IPR_REASON_LATE, r);
+    expect("error record count", n, 4);
+    expect("status", ipr_rec_field(&r[136 * 3], "STATUS"), 1);
+    expect("reason", ipr_rec_field(&r[136 * 3], "REASON"), IPR_REASON_LATE);
+    expect("fo", ipr_rec_field(&r[136 * 3], "FO"), 3);
+    expect("fdm", ipr_rec_field(&r[136 * 3], "FDM_LOG2"), 2);
+    expect("cookie", ipr_rec_field(&r[136 * 3], "COOKIE"), 0x55);
+    expect("dindex", ipr_rec_field(&r[136 * 3], "DINDEX"), 4660);
+    expect("sfn", ipr_rec_field(&r[136 * 3], "SFN"), 77);
+    expect("subframe", ipr_rec_field(&r[136 * 3], "SUBFRAME"), 4);
+    expect("smask", ipr_rec_field(&r[136 * 3], "SMASK"), 0x81);
+    expect("lsym", ipr_rec_field(&r[136 * 3], "LSYM"), 2);
+    d[0] &= ~(0xffu << 16);
+    ipr_model_error_records(d, 1, IPR_REASON_INVALID, r);
+    expect("invalid lsym", ipr_rec_field(&r[0], "LSYM"), 0);
+    expect("entries zero", r[8] | r[9] | r[135], 0);
+}
+
+int main(void)
+{
+    test_prefix();
+    test_bound();
+    test_schedule();
+    test_reasons();
+    test_records();
+    printf("test_model: %d passed, %d failed\n", passed, failed);
+    return failed != 0 || passed == 0;
+}
