@@ -196,8 +196,51 @@ def main():
     return 1 if failures or checks == 0 else 0
 
 
+def fixed_fft_bound(log2n, peak):
+    """Worst-case error of the fixed transform in output units.
+
+    Each of the log2n + 1 halving layers adds at most sqrt(2)/2, and each of
+    the log2n twiddle layers adds its rounding plus the table error on a
+    point no larger than the input peak plus the rounding growth. The later
+    layers average their inputs, so an error does not grow after it is made."""
+    half = np.sqrt(2) / 2
+    table = (peak + 100) * half / 2**15
+    return (log2n + 1) * half + log2n * (half + table)
+
+
 def check_fixed_fft(lib, rng):
-    pass
+    lib.ipr_check_fixed_fft.restype = ctypes.c_int
+    for log2n in range(8, 14):
+        n = 1 << log2n
+        cases = {
+            "random": (rng.integers(-2**17, 2**17, size=n), rng.integers(-2**17, 2**17, size=n)),
+            "small": (rng.integers(-64, 64, size=n), rng.integers(-64, 64, size=n)),
+        }
+        k0 = int(rng.integers(0, n))
+        tone = np.exp(2j * np.pi * k0 * np.arange(n) / n) * (2**17 - 1)
+        cases["tone"] = (np.round(tone.real).astype(int), np.round(tone.imag).astype(int))
+        cases["extreme"] = (np.where(rng.random(n) < 0.5, -2**17, 2**17 - 1),
+                            np.where(rng.random(n) < 0.5, -2**17, 2**17 - 1))
+        for name, (xi, xq) in cases.items():
+            for inverse in (0, 1):
+                in_i = (ctypes.c_int * n)(*[int(v) for v in xi])
+                in_q = (ctypes.c_int * n)(*[int(v) for v in xq])
+                out_i = (ctypes.c_int * n)()
+                out_q = (ctypes.c_int * n)()
+                shift = lib.ipr_check_fixed_fft(in_i, in_q, log2n, inverse, out_i, out_q)
+                x = np.array(xi, dtype=float) + 1j * np.array(xq, dtype=float)
+                ref = np.fft.ifft(x) * n if inverse else np.fft.fft(x)
+                ref /= 2.0**shift
+                got = np.array(out_i[:], dtype=float) + 1j * np.array(out_q[:], dtype=float)
+                err = np.max(np.abs(got - ref))
+                bound = fixed_fft_bound(log2n, np.max(np.abs(x)))
+                label = f"fixed fft n={n} {name} {'inverse' if inverse else 'forward'}"
+                if os.environ.get("IPR_VERBOSE"):
+                    print(f"{label} err={err:.3f} bound={bound:.1f}")
+                check(label, shift == log2n + 1 and err <= bound,
+                      f"shift={shift} err={err:.3g} bound={bound:.3g}")
+                width_ok = max(np.max(np.abs(out_i[:])), np.max(np.abs(out_q[:]))) < 2**17
+                check(label + " range", width_ok)
 
 
 if __name__ == "__main__":
