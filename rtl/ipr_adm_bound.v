@@ -1,0 +1,208 @@
+`include "ipr_defs.vh"
+
+module ipr_adm_bound (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   clear,
+    input  wire                   start,
+    input  wire [`IPR_TIME_W-1:0] last_time,
+    input  wire [            1:0] dec,
+    input  wire [            3:0] fft_log2,
+    input  wire [            3:0] ifft_log2,
+    input  wire [            1:0] fdm_log2,
+    input  wire [            6:0] nroot,
+    input  wire [            7:0] smask,
+    input  wire                   long_class,
+    input  wire [           19:0] limit_short,
+    input  wire [           19:0] limit_long,
+    input  wire [           15:0] fabric_allow,
+    input  wire [`IPR_TIME_W-1:0] tm_count,
+    input  wire                   commit,
+    input  wire                   reject,
+    output reg                    done,
+    output reg  [           33:0] bound,
+    output reg                    over
+);
+
+  localparam STAGES = 16;
+  localparam CW = 34;
+  localparam DW = 24;
+  localparam [CW-1:0] FE_SHORT = 34'd768;
+  localparam [CW-1:0] FE_LONG = 34'd4608;
+  localparam [DW-1:0] FFT_GAP = 24'd16;
+  localparam [DW-1:0] FFT_LATENCY = 24'd128;
+  localparam [DW-1:0] CORR_GAP = 24'd4;
+  localparam [DW-1:0] CORR_LATENCY = 24'd128;
+  localparam [CW-1:0] DET_LATENCY = 34'd128;
+  localparam [DW-1:0] PEND_MAX = {DW{1'b1}};
+
+  function [CW-1:0] later;
+    input [CW-1:0] a;
+    input [CW-1:0] b;
+    reg [CW-1:0] diff;
+    begin
+      diff  = a - b;
+      later = diff[CW-1] ? b : a;
+    end
+  endfunction
+
+  // committed schedule
+  reg [CW-1:0] fft_free_reg;
+  reg [CW-1:0] corr_free_reg;
+  reg [CW-1:0] det_free_reg;
+  reg [CW-1:0] rec_free_reg;
+  reg [DW-1:0] rec_pend_reg;
+  reg [CW-1:0] now_reg;
+
+  // valid chain
+  reg [STAGES-1:0] valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {STAGES{1'b0}};
+      done <= 1'b0;
+    end else if (clear || commit || reject) begin
+      valid_reg <= {STAGES{1'b0}};
+      done <= 1'b0;
+    end else if (start) begin
+      valid_reg <= {{(STAGES - 1) {1'b0}}, 1'b1};
+      done <= 1'b0;
+    end else begin
+      valid_reg <= {valid_reg[STAGES-2:0], 1'b0};
+      done <= done | valid_reg[STAGES-1];
+    end
+  end
+
+  // stage 1: origin and job times
+  reg [CW-1:0] origin_reg;
+  reg [CW-1:0] ring_reg;
+  reg [DW-1:0] fft_job_reg;
+  reg [DW-1:0] fft_lat_reg;
+  reg [DW-1:0] stream_work_reg;
+  reg [DW-1:0] corr_tail_reg;
+  reg [DW-1:0] rec_work_reg;
+  reg [3:0] streams_reg;
+
+  wire [DW-1:0] quarter_n = {{(DW - 1) {1'b0}}, 1'b1} << (fft_log2 - 4'd2);
+  wire [DW-1:0] quarter_m = {{(DW - 1) {1'b0}}, 1'b1} << (ifft_log2 - 4'd2);
+  wire [DW-1:0] root_count = {{(DW - 7) {1'b0}}, nroot};
+  wire [DW-1:0] fo_count = {{(DW - 1) {1'b0}}, 1'b1} << fdm_log2;
+  wire [3:0] stream_count = {3'd0, smask[0]} + {3'd0, smask[1]} + {3'd0, smask[2]} +
+      {3'd0, smask[3]} + {3'd0, smask[4]} + {3'd0, smask[5]} + {3'd0, smask[6]} + {3'd0, smask[7]};
+
+  always @(posedge clk) begin
+    origin_reg <= {last_time, 2'b00};
+    ring_reg <= {last_time, 2'b00} + ((dec == `IPR_DEC_1 || dec == `IPR_DEC_2) ? FE_SHORT : FE_LONG);
+    fft_job_reg <= quarter_n + FFT_GAP;
+    fft_lat_reg <= quarter_n + FFT_LATENCY;
+    stream_work_reg <= (root_count << (ifft_log2 - 4'd2 + {2'd0, fdm_log2})) +
+        (root_count << (4'd2 + {2'd0, fdm_log2}));
+    corr_tail_reg <= (quarter_m << 1) + CORR_LATENCY + CORR_GAP;
+    rec_work_reg <= (fo_count << 5) + (fo_count << 4);
+    streams_reg <= stream_count;
+  end
+
+  // stage 2: transform start and stream products
+  reg [CW-1:0] fft_start_reg;
+  reg [DW-1:0] corr_all_reg;
+  reg [DW-1:0] fft_all_reg;
+  reg [DW-1:0] step_reg;
+  reg [DW-1:0] first_spectrum_reg;
+
+  always @(posedge clk) begin
+    fft_start_reg <= later(ring_reg, fft_free_reg);
+    corr_all_reg <= stream_work_reg * {20'd0, streams_reg};
+    fft_all_reg <= fft_job_reg * {20'd0, streams_reg};
+    step_reg <= (stream_work_reg > fft_job_reg) ? stream_work_reg : fft_job_reg;
+    first_spectrum_reg <= fft_lat_reg + fft_job_reg + stream_work_reg;
+  end
+
+  // stage 3
+  reg [CW-1:0] chain_base_reg;
+  reg [CW-1:0] corr_busy_reg;
+  reg [DW-1:0] chain_steps_reg;
+  reg [CW-1:0] fft_next_reg;
+
+  always @(posedge clk) begin
+    chain_base_reg <= fft_start_reg + {{(CW - DW) {1'b0}}, first_spectrum_reg};
+    corr_busy_reg <= corr_free_reg + {{(CW - DW) {1'b0}}, corr_all_reg};
+    chain_steps_reg <= step_reg * {20'd0, streams_reg - 4'd1};
+    fft_next_reg <= fft_start_reg + {{(CW - DW) {1'b0}}, fft_all_reg};
+  end
+
+  // stage 4 and 5: correlator end
+  reg [CW-1:0] chain_end_reg;
+  reg [CW-1:0] corr_end_reg;
+
+  always @(posedge clk) begin
+    chain_end_reg <= chain_base_reg + {{(CW - DW) {1'b0}}, chain_steps_reg};
+    corr_end_reg  <= later(corr_busy_reg, chain_end_reg);
+  end
+
+  // stage 6 and 7: detector scan end
+  reg [CW-1:0] profile_end_reg;
+  reg [CW-1:0] det_busy_reg;
+  reg [CW-1:0] scan_end_reg;
+
+  always @(posedge clk) begin
+    profile_end_reg <= corr_end_reg + {{(CW - DW) {1'b0}}, corr_tail_reg};
+    det_busy_reg <= det_free_reg + {{(CW - DW) {1'b0}}, stream_work_reg};
+    scan_end_reg <= later(profile_end_reg, det_busy_reg);
+  end
+
+  // stage 8 to 11: records
+  reg [CW-1:0] det_end_reg;
+  reg [CW-1:0] rec_after_reg;
+  reg [CW-1:0] rec_after_origin_reg;
+  reg [CW-1:0] rec_start_a_reg;
+  reg [CW-1:0] rec_start_reg;
+  reg [CW-1:0] rec_end_reg;
+
+  always @(posedge clk) begin
+    det_end_reg <= scan_end_reg + DET_LATENCY;
+    rec_after_reg <= rec_free_reg + {{(CW - DW) {1'b0}}, rec_pend_reg};
+    rec_after_origin_reg <= origin_reg + {{(CW - DW) {1'b0}}, rec_pend_reg};
+    rec_start_a_reg <= later(det_end_reg, rec_after_reg);
+    rec_start_reg <= later(rec_start_a_reg, rec_after_origin_reg);
+    rec_end_reg <= rec_start_reg + {{(CW - DW) {1'b0}}, rec_work_reg};
+  end
+
+  // stage 12 to 14: bound and limit
+  reg [CW-1:0] span_reg;
+
+  always @(posedge clk) begin
+    span_reg <= rec_end_reg - origin_reg;
+    bound <= span_reg + {{(CW - 16) {1'b0}}, fabric_allow};
+    over <= bound > {{(CW - 20) {1'b0}}, (long_class ? limit_long : limit_short)};
+  end
+
+  // schedule update
+  // entries left behind the count are pulled up to it every cycle, which
+  // keeps the modulo comparisons valid and cannot change a later bound
+  // because every term they are compared with lies after the count
+  wire [DW-1:0] pend_sum = rec_pend_reg + rec_work_reg;
+
+  always @(posedge clk) begin
+    now_reg <= {tm_count, 2'b00};
+    if (!rst_n) begin
+      fft_free_reg  <= {CW{1'b0}};
+      corr_free_reg <= {CW{1'b0}};
+      det_free_reg  <= {CW{1'b0}};
+      rec_free_reg  <= {CW{1'b0}};
+      rec_pend_reg  <= {DW{1'b0}};
+    end else if (commit) begin
+      fft_free_reg  <= fft_next_reg;
+      corr_free_reg <= corr_end_reg;
+      det_free_reg  <= scan_end_reg;
+      rec_free_reg  <= rec_end_reg;
+      rec_pend_reg  <= {DW{1'b0}};
+    end else begin
+      fft_free_reg  <= later(fft_free_reg, now_reg);
+      corr_free_reg <= later(corr_free_reg, now_reg);
+      det_free_reg  <= later(det_free_reg, now_reg);
+      rec_free_reg  <= later(rec_free_reg, now_reg);
+      if (reject) rec_pend_reg <= (pend_sum < rec_pend_reg) ? PEND_MAX : pend_sum;
+    end
+  end
+
+endmodule
