@@ -329,7 +329,8 @@ module ipr_csr (
   end
 
   // control, soft reset and queue reset
-  wire enter_reset = soft_reset_reg && !core_hold_reg && axi_idle;
+  wire soft_clear = wr_ctrl && !wr_merged[B_SOFT_RESET];
+  wire enter_reset = soft_reset_reg && !core_hold_reg && axi_idle && !soft_clear;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -344,7 +345,7 @@ module ipr_csr (
         enable_reg <= wr_merged[B_ENABLE];
         soft_reset_reg <= wr_merged[B_SOFT_RESET];
       end
-      if (wr_ctrl && !wr_merged[B_SOFT_RESET]) begin
+      if (soft_clear) begin
         core_hold_reg <= 1'b0;
         idle_reg <= 1'b0;
       end else if (enter_reset) begin
