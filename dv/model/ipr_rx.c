@@ -1,0 +1,522 @@
+#include <math.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "ipr_detect.h"
+#include "ipr_fixed.h"
+
+static int sat(long long v, int bits)
+{
+    long long hi = (1LL << (bits - 1)) - 1;
+    long long lo = -(1LL << (bits - 1));
+    return (int)(v > hi ? hi : (v < lo ? lo : v));
+}
+
+static int log2_of(int n)
+{
+    int k = 0;
+
+    while ((1 << k) < n)
+        k++;
+    return k;
+}
+
+/* root sequence, 16-bit words */
+void ipr_fx_root(int length, int u, int *x_i, int *x_q)
+{
+    int q = ipr_mod_inverse(u % length, length);
+    int h = (length + 1) / 2;
+    int n_l = ipr_len_bits(length);
+    int s_l = n_l + 3;
+    long long k_l = ipr_len_k(length);
+    int k;
+
+    for (k = 0; k < length; k++) {
+        long long r = (long long)k * (((long long)q * k + 1) % length) % length * h % length;
+        int idx = (int)(((r * k_l + (1LL << (s_l - 1))) >> s_l) & 4095);
+        int f = idx & 1023;
+        int c = (int)floor(32767.0 * cos(2.0 * IPR_PI * f / 4096.0) + 0.5);
+        int s = (int)floor(32767.0 * sin(2.0 * IPR_PI * f / 4096.0) + 0.5);
+        switch (idx >> 10) {
+        case 0:
+            x_i[k] = c;
+            x_q[k] = s;
+            break;
+        case 1:
+            x_i[k] = -s;
+            x_q[k] = c;
+            break;
+        case 2:
+            x_i[k] = -c;
+            x_q[k] = -s;
+            break;
+        default:
+            x_i[k] = s;
+            x_q[k] = -c;
+            break;
+        }
+    }
+}
+
+/* root sequence, exact phasor */
+static void root_exact(int length, int u, ipr_cplx *x)
+{
+    int q = ipr_mod_inverse(u % length, length);
+    int h = (length + 1) / 2;
+    int k;
+
+    for (k = 0; k < length; k++) {
+        long long r = (long long)k * (((long long)q * k + 1) % length) % length * h % length;
+        x[k].re = cos(2.0 * IPR_PI * (double)r / length);
+        x[k].im = sin(2.0 * IPR_PI * (double)r / length);
+    }
+}
+
+static void det_context(const ipr_desc_t *d, int alpha, int beta, ipr_det_ctx *c, int fixed)
+{
+    int k;
+
+    c->length = d->length;
+    c->log2m = log2_of(d->ifft_n);
+    c->log2n = log2_of(d->fft_n);
+    c->dec = d->dec;
+    c->alpha = alpha;
+    c->beta = beta;
+    c->npre = d->npre;
+    c->pre = d->pre;
+    for (k = 0; k <= 32; k++)
+        c->bias[k] = fixed ? ipr_bias_entry(d->length, d->ifft_n, k) : 0;
+}
+
+static void put(unsigned int *w, int hi, int lo, unsigned v)
+{
+    unsigned mask = (hi - lo == 31) ? 0xffffffffu : ((1u << (hi - lo + 1)) - 1);
+    *w = (*w & ~(mask << lo)) | ((v & mask) << lo);
+}
+
+static int stream_list(const ipr_desc_t *d, int *streams)
+{
+    int n = 0;
+    int s;
+
+    for (s = 0; s < 8; s++)
+        if ((d->smask >> s) & 1)
+            streams[n++] = s;
+    return n;
+}
+
+/* double mode: band extraction without rounding */
+static int band_extract_double(const ipr_desc_t *d, int seq_start, int stream, ipr_cplx *out)
+{
+    const ipr_filter *chain[3];
+    int stages = 0;
+    int kept = d->nrep * d->fft_n;
+    int lead = ipr_arm_lead(d->dec);
+    int span = lead + kept * d->dec + ipr_filter_support(d->dec);
+    ipr_cplx *buf = malloc(sizeof(ipr_cplx) * (size_t)span);
+    int lo = -lead;
+    int count = span;
+    int n;
+    int k;
+
+    if (buf == NULL)
+        return IPR_ERR_FULL;
+    if (d->dec == 2) {
+        chain[stages++] = &ipr_filter_hb;
+    } else if (d->dec == 3) {
+        chain[stages++] = &ipr_filter_d3;
+    } else if (d->dec == 12) {
+        chain[stages++] = &ipr_filter_d3;
+        chain[stages++] = &ipr_filter_hbs;
+        chain[stages++] = &ipr_filter_hb;
+    }
+
+    for (n = 0; n < span; n++) {
+        int t = ipr_time_wrap((long long)seq_start + lo + n);
+        unsigned w = ipr_gen_sample(stream, ipr_time_sfn(t), ipr_time_fsample(t));
+        unsigned phase = (unsigned)(lo + n) * d->nco;
+        double a = -2.0 * IPR_PI * (double)phase / 4294967296.0;
+        double xi = (short)(w & 0xffffu);
+        double xq = (short)(w >> 16);
+        buf[n].re = xi * cos(a) - xq * sin(a);
+        buf[n].im = xi * sin(a) + xq * cos(a);
+    }
+
+    for (k = 0; k < stages; k++) {
+        const ipr_filter *f = chain[k];
+        int taps = 2 * f->half + 1;
+        int out_lo = -((-lo) / f->decim);
+        int out_hi = (lo + count - 1) / f->decim;
+        int out_count = out_hi - out_lo + 1;
+        ipr_cplx *next = malloc(sizeof(ipr_cplx) * (size_t)out_count);
+        int m;
+
+        if (next == NULL) {
+            free(buf);
+            return IPR_ERR_FULL;
+        }
+        for (m = 0; m < out_count; m++) {
+            int centre = (out_lo + m) * f->decim + f->half;
+            double re = 0.0;
+            double im = 0.0;
+            int j;
+            for (j = 0; j < taps; j++) {
+                int idx = centre - j - lo;
+                if (idx >= 0 && idx < count) {
+                    re += f->taps[j] * buf[idx].re;
+                    im += f->taps[j] * buf[idx].im;
+                }
+            }
+            next[m].re = re / 32768.0;
+            next[m].im = im / 32768.0;
+        }
+        free(buf);
+        buf = next;
+        lo = out_lo;
+        count = out_count;
+    }
+
+    for (n = 0; n < kept; n++)
+        out[n] = buf[n - lo];
+    free(buf);
+    return 0;
+}
+
+static void finish_record(const ipr_desc_t *d, int fo, const ipr_det_result *res, int nprof,
+                          const int *exps, unsigned int *rec, int fixed)
+{
+    int ndet = 0;
+    int p;
+
+    ipr_rec_header(d, fo, 0, 0, 0, rec);
+    if (fixed) {
+        int e_max = exps[0];
+        unsigned long long sigma = (unsigned long long)res[0].noise;
+        int e_run = exps[0];
+        int r;
+        for (r = 1; r < nprof; r++)
+            if (exps[r] > e_max)
+                e_max = exps[r];
+        for (r = 1; r < nprof; r++) {
+            unsigned long long noise = (unsigned long long)res[r].noise;
+            if (exps[r] > e_run) {
+                int sh = exps[r] - e_run;
+                sigma = (sh >= 38 ? 0 : sigma >> sh) + noise;
+                e_run = exps[r];
+            } else {
+                int sh = e_run - exps[r];
+                sigma += sh >= 38 ? 0 : noise >> sh;
+            }
+            sigma &= (1ULL << 38) - 1;
+        }
+        rec[4] = (unsigned)(sigma / (unsigned long long)nprof);
+        put(&rec[5], 7, 0, (unsigned)e_max);
+        for (p = 0; p < d->npre; p++) {
+            int slot = d->pre[p].root;
+            const ipr_det_result *rr = &res[slot];
+            int sh;
+            if (!rr->det[p])
+                continue;
+            sh = e_max - exps[slot];
+            ndet++;
+            rec[8 + 2 * p] = 1u | (((unsigned)rr->delay[p] & 0xffffffu) << 8);
+            rec[9 + 2 * p] = sh >= 32 ? 0u : (unsigned)((unsigned long long)rr->power[p] >> sh);
+        }
+    } else {
+        double peak = 0.0;
+        double noise = 0.0;
+        int e;
+        int r;
+        for (r = 0; r < nprof; r++)
+            noise += res[r].noise / nprof;
+        peak = noise;
+        for (p = 0; p < d->npre; p++)
+            if (res[d->pre[p].root].det[p] && res[d->pre[p].root].power[p] > peak)
+                peak = res[d->pre[p].root].power[p];
+        e = peak > 0.0 ? (int)ceil(log2(peak / 4294967295.0)) : 0;
+        if (e < -128)
+            e = -128;
+        if (e > 127)
+            e = 127;
+        rec[4] = (unsigned)floor(noise / ldexp(1.0, e) + 0.5);
+        put(&rec[5], 7, 0, (unsigned)e);
+        for (p = 0; p < d->npre; p++) {
+            const ipr_det_result *rr = &res[d->pre[p].root];
+            double v;
+            if (!rr->det[p])
+                continue;
+            ndet++;
+            v = floor(rr->power[p] / ldexp(1.0, e) + 0.5);
+            rec[8 + 2 * p] = 1u | (((unsigned)floor(rr->delay[p] + 0.5) & 0xffffffu) << 8);
+            rec[9 + 2 * p] = v > 4294967295.0 ? 0xffffffffu : (unsigned)v;
+        }
+    }
+    put(&rec[0], 22, 16, (unsigned)ndet);
+}
+
+/* detector results of the double mode, kept for the accuracy program */
+ipr_det_result ipr_last_double[IPR_MAX_FO][64];
+ipr_det_result ipr_last_fixed[IPR_MAX_FO][64];
+
+int ipr_rx_double(const ipr_desc_t *d, int seq_start, int alpha, int beta,
+                  unsigned int *recs)
+{
+    int streams[8];
+    int ns = stream_list(d, streams);
+    int n = d->fft_n;
+    int m = d->ifft_n;
+    int length = d->length;
+    int kept = d->nrep * n;
+    ipr_cplx *spec = malloc(sizeof(ipr_cplx) * (size_t)n * (size_t)ns);
+    ipr_cplx *bx = malloc(sizeof(ipr_cplx) * (size_t)kept);
+    ipr_cplx *root = malloc(sizeof(ipr_cplx) * (size_t)length);
+    ipr_cplx *work = malloc(sizeof(ipr_cplx) * (size_t)m);
+    double *prof = malloc(sizeof(double) * (size_t)m);
+    ipr_det_ctx ctx;
+    int exps[64];
+    int i;
+    int f;
+    int r;
+    int k;
+
+    if (spec == NULL || bx == NULL || root == NULL || work == NULL || prof == NULL) {
+        free(spec);
+        free(bx);
+        free(root);
+        free(work);
+        free(prof);
+        return IPR_ERR_FULL;
+    }
+
+    /* band extraction, repetition sum and forward transform */
+    for (i = 0; i < ns; i++) {
+        ipr_cplx *y = spec + (size_t)i * n;
+        int p;
+        band_extract_double(d, seq_start, streams[i], bx);
+        memset(y, 0, sizeof(ipr_cplx) * (size_t)n);
+        for (p = 0; p < kept; p++) {
+            y[p % n].re += bx[p].re;
+            y[p % n].im += bx[p].im;
+        }
+        ipr_fft(y, n, 0);
+    }
+
+    det_context(d, alpha, beta, &ctx, 0);
+    memset(exps, 0, sizeof(exps));
+    for (f = 0; f < d->nfo; f++) {
+        for (r = 0; r < d->nroot; r++) {
+            ipr_profile pf;
+            root_exact(length, d->root[r], root);
+            memset(prof, 0, sizeof(double) * (size_t)m);
+            for (i = 0; i < ns; i++) {
+                const ipr_cplx *y = spec + (size_t)i * n;
+                memset(work, 0, sizeof(ipr_cplx) * (size_t)m);
+                for (k = 0; k < length; k++) {
+                    ipr_cplx v = y[((d->bin[f] + k) % n + n) % n];
+                    work[k].re = v.re * root[k].re + v.im * root[k].im;
+                    work[k].im = v.im * root[k].re - v.re * root[k].im;
+                }
+                ipr_fft(work, m, 1);
+                for (k = 0; k < m; k++)
+                    prof[k] += work[k].re * work[k].re + work[k].im * work[k].im;
+            }
+            pf.root_slot = r;
+            pf.exponent = 0;
+            pf.power = prof;
+            pf.sum = 0.0;
+            for (k = 0; k < m; k++)
+                pf.sum += prof[k];
+            ipr_detect_profile(&ctx, &pf, 0, &ipr_last_double[f][r]);
+        }
+        finish_record(d, f, ipr_last_double[f], d->nroot, exps, recs + f * IPR_REC_WORDS, 0);
+    }
+
+    free(spec);
+    free(bx);
+    free(root);
+    free(work);
+    free(prof);
+    return d->nfo;
+}
+
+int ipr_rx_fixed(const ipr_desc_t *d, int seq_start, int alpha, int beta,
+                 unsigned int *recs)
+{
+    int streams[8];
+    int ns = stream_list(d, streams);
+    int n = d->fft_n;
+    int log2n = log2_of(n);
+    int m = d->ifft_n;
+    int log2m = log2_of(m);
+    int length = d->length;
+    int kept = d->nrep * n;
+    int *spec_i = malloc(sizeof(int) * (size_t)n * (size_t)ns);
+    int *spec_q = malloc(sizeof(int) * (size_t)n * (size_t)ns);
+    int spec_exp[8];
+    short *bx_i = malloc(sizeof(short) * (size_t)kept);
+    short *bx_q = malloc(sizeof(short) * (size_t)kept);
+    int *ring_i = malloc(sizeof(int) * (size_t)n);
+    int *ring_q = malloc(sizeof(int) * (size_t)n);
+    int *root_i = malloc(sizeof(int) * (size_t)length);
+    int *root_q = malloc(sizeof(int) * (size_t)length);
+    int *a_i = malloc(sizeof(int) * (size_t)length * 8);
+    int *a_q = malloc(sizeof(int) * (size_t)length * 8);
+    int *z_i = malloc(sizeof(int) * (size_t)m);
+    int *z_q = malloc(sizeof(int) * (size_t)m);
+    int *w_i = malloc(sizeof(int) * (size_t)m);
+    int *w_q = malloc(sizeof(int) * (size_t)m);
+    unsigned long long *acc = malloc(sizeof(unsigned long long) * (size_t)m);
+    double *prof = malloc(sizeof(double) * (size_t)m);
+    int a_exp[8];
+    ipr_det_ctx ctx;
+    int exps[64];
+    int i;
+    int f;
+    int r;
+    int k;
+    int rc = d->nfo;
+
+    if (!spec_i || !spec_q || !bx_i || !bx_q || !ring_i || !ring_q || !root_i || !root_q ||
+        !a_i || !a_q || !z_i || !z_q || !w_i || !w_q || !acc || !prof) {
+        rc = IPR_ERR_FULL;
+        goto done;
+    }
+
+    /* band extraction, repetition sum, normalisation and forward transform */
+    for (i = 0; i < ns; i++) {
+        unsigned orv = 0;
+        int sh;
+        int p;
+
+        ipr_fx_band_extract(d, seq_start, streams[i], bx_i, bx_q);
+        memset(ring_i, 0, sizeof(int) * (size_t)n);
+        memset(ring_q, 0, sizeof(int) * (size_t)n);
+        for (p = 0; p < kept; p++) {
+            ring_i[p % n] += bx_i[p];
+            ring_q[p % n] += bx_q[p];
+        }
+        for (p = 0; p < n; p++) {
+            orv |= (unsigned)(ring_i[p] >= 0 ? ring_i[p] : -ring_i[p] - 1);
+            orv |= (unsigned)(ring_q[p] >= 0 ? ring_q[p] : -ring_q[p] - 1);
+        }
+        sh = ipr_len_bits(orv) - 17;
+        if (orv == 0)
+            sh = -17;
+        for (p = 0; p < n; p++) {
+            if (sh <= 0) {
+                ring_i[p] = ring_i[p] * (1 << -sh);
+                ring_q[p] = ring_q[p] * (1 << -sh);
+            } else {
+                ring_i[p] = sat(((long long)ring_i[p] + (1LL << (sh - 1))) >> sh, 18);
+                ring_q[p] = sat(((long long)ring_q[p] + (1LL << (sh - 1))) >> sh, 18);
+            }
+        }
+        spec_exp[i] = sh + ipr_fx_fft(ring_i, ring_q, log2n, 0, spec_i + (size_t)i * n, spec_q + (size_t)i * n);
+    }
+
+    det_context(d, alpha, beta, &ctx, 1);
+    for (f = 0; f < d->nfo; f++) {
+        /* subcarrier extraction and normalisation per stream */
+        for (i = 0; i < ns; i++) {
+            unsigned orv = 0;
+            int sh;
+            for (k = 0; k < length; k++) {
+                int b = ((d->bin[f] + k) % n + n) % n;
+                int vi = spec_i[(size_t)i * n + b];
+                int vq = spec_q[(size_t)i * n + b];
+                orv |= (unsigned)(vi >= 0 ? vi : -vi - 1);
+                orv |= (unsigned)(vq >= 0 ? vq : -vq - 1);
+                a_i[i * length + k] = vi;
+                a_q[i * length + k] = vq;
+            }
+            sh = 17 - ipr_len_bits(orv);
+            for (k = 0; k < length; k++) {
+                long long vi = (long long)a_i[i * length + k] * (1LL << sh);
+                long long vq = (long long)a_q[i * length + k] * (1LL << sh);
+                a_i[i * length + k] = sat((vi + 2) >> 2, 16);
+                a_q[i * length + k] = sat((vq + 2) >> 2, 16);
+            }
+            a_exp[i] = sat((long long)spec_exp[i] - sh + 1, 8);
+        }
+
+        for (r = 0; r < d->nroot; r++) {
+            ipr_profile pf;
+            int e_run = 0;
+            double total = 0.0;
+
+            ipr_fx_root(length, d->root[r], root_i, root_q);
+            for (i = 0; i < ns; i++) {
+                int e_i;
+                int t_i;
+                for (k = 0; k < m; k++) {
+                    z_i[k] = 0;
+                    z_q[k] = 0;
+                }
+                for (k = 0; k < length; k++) {
+                    long long ai = a_i[i * length + k];
+                    long long aq = a_q[i * length + k];
+                    long long p_i = ai * root_i[k] + aq * root_q[k];
+                    long long p_q = aq * root_i[k] - ai * root_q[k];
+                    z_i[k] = sat((p_i + (1 << 13)) >> 14, 18);
+                    z_q[k] = sat((p_q + (1 << 13)) >> 14, 18);
+                }
+                e_i = a_exp[i] + ipr_fx_fft(z_i, z_q, log2m, 1, w_i, w_q);
+                e_i = (signed char)(unsigned char)(e_i & 0xff);
+                t_i = 2 * e_i + 6;
+                for (k = 0; k < m; k++) {
+                    unsigned long long pw = (unsigned long long)((long long)w_i[k] * w_i[k] + (long long)w_q[k] * w_q[k]);
+                    int shift_p;
+                    unsigned long long term;
+                    if (i == 0) {
+                        shift_p = t_i - 2 * e_i;
+                        acc[k] = shift_p >= 37 ? 0 : (pw + (1ULL << (shift_p - 1))) >> shift_p;
+                    } else {
+                        int e_new = t_i > e_run ? t_i : e_run;
+                        int shift_a = e_new - e_run;
+                        unsigned long long prev = acc[k];
+                        unsigned long long sum;
+                        if (shift_a >= 37)
+                            prev = 0;
+                        else if (shift_a > 0)
+                            prev = (prev + (1ULL << (shift_a - 1))) >> shift_a;
+                        shift_p = e_new - 2 * e_i;
+                        term = shift_p >= 37 ? 0 : (pw + (1ULL << (shift_p - 1))) >> shift_p;
+                        sum = prev + term;
+                        acc[k] = sum > 0xffffffffull ? 0xffffffffull : sum;
+                    }
+                }
+                e_run = i == 0 ? t_i : (t_i > e_run ? t_i : e_run);
+            }
+            for (k = 0; k < m; k++) {
+                prof[k] = (double)acc[k];
+                total += prof[k];
+            }
+            pf.root_slot = r;
+            pf.exponent = sat(e_run, 8);
+            pf.power = prof;
+            pf.sum = total;
+            exps[r] = pf.exponent;
+            ipr_detect_profile(&ctx, &pf, 1, &ipr_last_fixed[f][r]);
+        }
+        finish_record(d, f, ipr_last_fixed[f], d->nroot, exps, recs + f * IPR_REC_WORDS, 1);
+    }
+
+done:
+    free(spec_i);
+    free(spec_q);
+    free(bx_i);
+    free(bx_q);
+    free(ring_i);
+    free(ring_q);
+    free(root_i);
+    free(root_q);
+    free(a_i);
+    free(a_q);
+    free(z_i);
+    free(z_q);
+    free(w_i);
+    free(w_q);
+    free(acc);
+    free(prof);
+    return rc;
+}
