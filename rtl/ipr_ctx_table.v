@@ -92,9 +92,9 @@ module ipr_ctx_table #(
       busy_reg <= {NC{1'b0}};
       done_reg <= {NC{1'b0}};
       bad_reg <= {NC{1'b0}};
-      free_valid_reg <= 1'b0;
+      free_valid_reg <= 1'b1;
       free_tag_reg <= {TW{1'b0}};
-      all_free_reg <= 1'b0;
+      all_free_reg <= 1'b1;
       for (i = 0; i < NC; i = i + 1) begin
         reason_reg[i] <= `IPR_RR_NONE;
       end
