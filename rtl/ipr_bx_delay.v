@@ -1,0 +1,29 @@
+module ipr_bx_delay #(
+    parameter WIDTH = 8,
+    parameter DEPTH = 4
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire [WIDTH-1:0] in_data,
+    output wire [WIDTH-1:0] out_data
+);
+
+  reg [WIDTH-1:0] stage_reg[0:DEPTH-1];
+
+  integer i;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < DEPTH; i = i + 1) begin
+        stage_reg[i] <= {WIDTH{1'b0}};
+      end
+    end else begin
+      stage_reg[0] <= in_data;
+      for (i = 1; i < DEPTH; i = i + 1) begin
+        stage_reg[i] <= stage_reg[i-1];
+      end
+    end
+  end
+
+  assign out_data = stage_reg[DEPTH-1];
+
+endmodule

@@ -1,0 +1,200 @@
+`include "ipr_defs.vh"
+
+module ipr_bx_fir #(
+    parameter FILTER = 0,
+    parameter DECIM  = 2,
+    parameter NACC   = 34
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // branch of the first input round after an arm
+    input wire [1:0] rho0,
+
+    input wire                   in_valid,
+    input wire [            1:0] in_pair,
+    input wire                   in_arm,
+    input wire [2*`IPR_IQ_W-1:0] in_data,
+
+    output reg                   out_valid,
+    output reg [            1:0] out_pair,
+    output reg                   out_arm,
+    output reg [2*`IPR_IQ_W-1:0] out_data
+);
+
+  localparam SW = `IPR_SAMPLE_W;
+  localparam CW = 16;
+  localparam ACC_W = 32;
+  localparam NSLOT = 2 * 4 * NACC;
+  localparam [1:0] BRANCH_LAST = DECIM - 1;
+  localparam [ACC_W-1:0] ROUND_HALF = 32'd16384;
+  localparam signed [ACC_W-SW:0] SAT_MAX = 17'sd32767;
+  localparam signed [ACC_W-SW:0] SAT_MIN = -17'sd32768;
+
+  reg        [            1:0] rho_reg;
+  reg                          arm_pend_reg;
+  wire       [            1:0] rho = in_arm ? rho0 : rho_reg;
+  wire                         complete = in_valid & (rho == 2'd0);
+
+  wire       [    NACC*CW-1:0] coef;
+
+  // input stage
+  reg                          e1_valid_reg;
+  reg        [            1:0] e1_pair_reg;
+  reg                          e1_done_reg;
+  reg                          e1_arm_reg;
+  reg        [    NACC*CW-1:0] e1_coef_reg;
+  reg        [2*`IPR_IQ_W-1:0] e1_data_reg;
+
+  // products
+  reg                          e2_valid_reg;
+  reg        [            1:0] e2_pair_reg;
+  reg                          e2_done_reg;
+  reg                          e2_arm_reg;
+  reg signed [      ACC_W-1:0] prod_reg                            [ 0:4*NACC-1];
+
+  // accumulation
+  reg signed [      ACC_W-1:0] acc_reg                             [0:2*NSLOT-1];
+  reg signed [      ACC_W-1:0] sum                                 [ 0:4*NACC-1];
+  reg                          e3_valid_reg;
+  reg        [            1:0] e3_pair_reg;
+  reg                          e3_arm_reg;
+  reg signed [      ACC_W-1:0] result_reg                          [        0:3];
+
+  reg signed [      ACC_W-1:0] rounded                             [        0:3];
+  reg signed [     ACC_W-SW:0] scaled                              [        0:3];
+
+  integer                      lane;
+  integer                      comp;
+  integer                      a;
+  integer                      base;
+
+  generate
+    if (FILTER == 0) begin : g_hb
+      ipr_bx_coef_hb u_coef (
+          .branch(rho),
+          .coef  (coef)
+      );
+    end else if (FILTER == 1) begin : g_d3
+      ipr_bx_coef_d3 u_coef (
+          .branch(rho),
+          .coef  (coef)
+      );
+    end else begin : g_hbs
+      ipr_bx_coef_hbs u_coef (
+          .branch(rho),
+          .coef  (coef)
+      );
+    end
+  endgenerate
+
+  // branch of each round, counted down once per round
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rho_reg      <= 2'd0;
+      arm_pend_reg <= 1'b0;
+    end else if (in_valid) begin
+      if (in_pair == 2'd3) begin
+        rho_reg <= (rho == 2'd0) ? BRANCH_LAST : rho - 1'b1;
+      end
+      if (complete & (in_pair == 2'd3)) begin
+        arm_pend_reg <= 1'b0;
+      end else if (in_arm) begin
+        arm_pend_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      e1_valid_reg <= 1'b0;
+      e2_valid_reg <= 1'b0;
+      e3_valid_reg <= 1'b0;
+      out_valid    <= 1'b0;
+    end else begin
+      e1_valid_reg <= in_valid;
+      e2_valid_reg <= e1_valid_reg;
+      e3_valid_reg <= e2_valid_reg & e2_done_reg;
+      out_valid    <= e3_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    e1_pair_reg <= in_pair;
+    e1_done_reg <= complete;
+    e1_arm_reg  <= complete & (in_arm | arm_pend_reg);
+    e1_coef_reg <= coef;
+    e1_data_reg <= in_data;
+  end
+
+  always @(posedge clk) begin
+    e2_pair_reg <= e1_pair_reg;
+    e2_done_reg <= e1_done_reg;
+    e2_arm_reg  <= e1_arm_reg;
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      for (comp = 0; comp < 2; comp = comp + 1) begin
+        for (a = 0; a < NACC; a = a + 1) begin
+          prod_reg[(2*lane+comp)*NACC+a] <= $signed(e1_data_reg[32*lane+SW*comp+:SW]) *
+              $signed(e1_coef_reg[CW*a+:CW]);
+        end
+      end
+    end
+  end
+
+  // add the products to the partial sums of this stream pair
+  always @(*) begin
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      for (comp = 0; comp < 2; comp = comp + 1) begin
+        base = ((2 * lane + comp) * 4 + {30'd0, e2_pair_reg}) * NACC;
+        for (a = 0; a < NACC; a = a + 1) begin
+          sum[(2*lane+comp)*NACC+a] = acc_reg[base+a] + prod_reg[(2*lane+comp)*NACC+a];
+        end
+      end
+    end
+  end
+
+  // the completed sum leaves and the others move down one place
+  always @(posedge clk) begin
+    e3_pair_reg <= e2_pair_reg;
+    e3_arm_reg  <= e2_arm_reg;
+    if (e2_valid_reg) begin
+      for (lane = 0; lane < 2; lane = lane + 1) begin
+        for (comp = 0; comp < 2; comp = comp + 1) begin
+          result_reg[2*lane+comp] <= sum[(2*lane+comp)*NACC];
+          for (a = 0; a < NACC; a = a + 1) begin
+            if (!e2_done_reg) begin
+              acc_reg[((2*lane+comp)*4+{30'd0, e2_pair_reg})*NACC+a] <= sum[(2*lane+comp)*NACC+a];
+            end else if (a < NACC - 1) begin
+              acc_reg[((2*lane+comp)*4+{30'd0, e2_pair_reg})*NACC+a] <= sum[(2*lane+comp)*NACC+a+1];
+            end else begin
+              acc_reg[((2*lane+comp)*4+{30'd0, e2_pair_reg})*NACC+a] <= {ACC_W{1'b0}};
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // round and saturate
+  always @(*) begin
+    for (comp = 0; comp < 4; comp = comp + 1) begin
+      rounded[comp] = result_reg[comp] + $signed(ROUND_HALF);
+      scaled[comp]  = rounded[comp][ACC_W-1:SW-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    out_pair <= e3_pair_reg;
+    out_arm  <= e3_arm_reg;
+    for (comp = 0; comp < 4; comp = comp + 1) begin
+      if (scaled[comp] > SAT_MAX) begin
+        out_data[SW*comp+:SW] <= SAT_MAX[SW-1:0];
+      end else if (scaled[comp] < SAT_MIN) begin
+        out_data[SW*comp+:SW] <= SAT_MIN[SW-1:0];
+      end else begin
+        out_data[SW*comp+:SW] <= scaled[comp][SW-1:0];
+      end
+    end
+  end
+
+endmodule
