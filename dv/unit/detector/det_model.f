@@ -1,0 +1,2 @@
++incdir+rtl
+dv/unit/detector/tb_det_model.sv

@@ -1,0 +1,294 @@
+#include "det_ref.h"
+
+#include <math.h>
+#include <stdlib.h>
+
+#define MASK_ENTRIES 32
+#define MASK_SET 4
+
+typedef struct {
+    int lag;      /* start lag c */
+    int width;    /* N */
+    int first;    /* b_s */
+    int pre;      /* position among the profile's preambles */
+    int ordinal;
+} window_t;
+
+typedef struct {
+    int valid;
+    int bin;
+    uint32_t power;
+    int ordinal;  /* window that found it */
+    int holder;   /* window that holds it after assignment */
+    int64_t t64;
+} peak_t;
+
+static int bit_length64(uint64_t value)
+{
+    int n = 0;
+    while (value) {
+        n++;
+        value >>= 1;
+    }
+    return n;
+}
+
+static double ideal_power(double x, int len, int size)
+{
+    if (x == 0.0)
+        return 1.0;
+    double ratio = sin(M_PI * x * len / size) / (len * sin(M_PI * x / size));
+    return ratio * ratio;
+}
+
+static double estimate(double t, int len, int size)
+{
+    double left = ideal_power(-1.0 - t, len, size);
+    double centre = ideal_power(-t, len, size);
+    double right = ideal_power(1.0 - t, len, size);
+    return (right - left) / (2.0 * (2.0 * centre - left - right));
+}
+
+int det_bias(int len, int m, int q)
+{
+    int size = 1 << m;
+    double target = q / 64.0;
+    double t;
+    if (estimate(0.5, len, size) < target) {
+        t = 0.5;
+    } else {
+        double low = 0.0, high = 0.5;
+        for (int step = 0; step < 60; step++) {
+            double mid = 0.5 * (low + high);
+            if (estimate(mid, len, size) < target)
+                low = mid;
+            else
+                high = mid;
+        }
+        t = 0.5 * (low + high);
+    }
+    return (int)floor(64.0 * t + 0.5);
+}
+
+int det_mask(int x)
+{
+    if (x >= MASK_ENTRIES)
+        return 0;
+    if (x == 0)
+        return 65535;
+    double v = floor(65536.0 * 4.0 / ((M_PI * x) * (M_PI * x)));
+    return v > 65535.0 ? 65535 : (int)v;
+}
+
+static int lag_cell(int bin, int len, int m)
+{
+    return (int)(((int64_t)bin * len) >> m);
+}
+
+static int64_t pos64(int64_t x, int len, int m)
+{
+    int n = bit_length64((uint64_t)len);
+    int64_t recip = ((((int64_t)1 << (n + 16)) / len) + 1) >> 1;
+    int h = n + 9 - m;
+    return (x * recip + ((int64_t)1 << (h - 1))) >> h;
+}
+
+/* peak o stronger than peak c */
+static int stronger(const peak_t *o, const peak_t *c)
+{
+    if (o->power != c->power)
+        return o->power > c->power;
+    return o->ordinal < c->ordinal;
+}
+
+uint32_t det_ref_profile(const det_cfg_t *cfg, const uint32_t *bins, uint64_t pf_sum,
+                         const det_pre_t *pre, int npre, det_res_t *out)
+{
+    int len = cfg->len, m = cfg->log2m, size = 1 << m;
+    window_t win[DET_MAX_WIN];
+    peak_t peak[DET_MAX_WIN];
+    int nwin = 0;
+
+    /* noise floor */
+    uint64_t mean = pf_sum >> m;
+    if (mean > 0xffffffffull)
+        mean = 0xffffffffull;
+    uint64_t t_alpha = ((uint64_t)cfg->alpha * mean) >> 8;
+    uint64_t noise_sum = 0;
+    int noise_count = 0;
+    for (int b = 0; b < size; b++) {
+        if (bins[b] < t_alpha) {
+            noise_sum += bins[b];
+            noise_count++;
+        }
+    }
+    uint32_t noise = noise_count ? (uint32_t)(noise_sum / (uint64_t)noise_count) : (uint32_t)mean;
+    uint64_t t_beta = ((uint64_t)cfg->beta * noise) >> 8;
+
+    /* windows */
+    for (int i = 0; i < npre; i++) {
+        for (int kind = 0; kind <= pre[i].nalias && kind < 3; kind++) {
+            int offset = kind == 0 ? 0 : pre[i].alias[kind - 1];
+            int shift = (pre[i].cv + offset) % len;
+            window_t *w = &win[nwin++];
+            w->lag = (len - shift) % len;
+            w->width = pre[i].ncs ? pre[i].ncs : len;
+            w->pre = i;
+            w->ordinal = 3 * i + kind;
+            w->first = 0;
+            while (lag_cell(w->first, len, m) != w->lag)
+                w->first++;
+        }
+    }
+
+    /* window maxima, peak test, interpolation, assignment */
+    for (int k = 0; k < nwin; k++) {
+        window_t *w = &win[k];
+        peak_t *p = &peak[k];
+        int best = w->first;
+        for (int t = 1; t < size; t++) {
+            int b = (w->first + t) & (size - 1);
+            int rel_lag = ((lag_cell(b, len, m) - w->lag) % len + len) % len;
+            if (rel_lag >= w->width)
+                break;
+            if (bins[b] > bins[best])
+                best = b;
+        }
+        uint32_t centre = bins[best];
+        uint32_t left = bins[(best - 1) & (size - 1)];
+        uint32_t right = bins[(best + 1) & (size - 1)];
+        p->valid = centre > t_beta && centre > left && centre >= right;
+        p->bin = best;
+        p->power = centre;
+        p->ordinal = w->ordinal;
+        p->holder = k;
+        if (!p->valid)
+            continue;
+
+        int64_t num = (int64_t)right - (int64_t)left;
+        int64_t den = 2 * (2 * (int64_t)centre - (int64_t)left - (int64_t)right);
+        int s = bit_length64((uint64_t)den) - 16;
+        if (s < 0)
+            s = 0;
+        int64_t num_abs = (num < 0 ? -num : num) >> s;
+        int64_t den_s = den >> s;
+        int64_t q = (64 * num_abs) / den_s;
+        if (q > 32)
+            q = 32;
+        int qc = det_bias(len, m, (int)q);
+        if (num < 0)
+            qc = -qc;
+        if (num == 0)
+            qc = 0;
+
+        int64_t x64 = 64 * (int64_t)best + qc;
+        int64_t rel = x64 - pos64(w->lag, len, m) + (best < w->first ? 64 * (int64_t)size : 0);
+        int64_t span = pos64((int64_t)w->lag + w->width, len, m) - pos64(w->lag, len, m);
+        int64_t t64 = rel;
+        if (w->width < len && rel + 32 >= span) {
+            int next_lag = (w->lag + w->width) % len;
+            for (int j = 0; j < nwin; j++) {
+                if (win[j].lag == next_lag) {
+                    p->holder = j;
+                    t64 = rel - span;
+                    break;
+                }
+            }
+        }
+        p->t64 = t64 < 0 ? 0 : t64;
+    }
+
+    /* masking set */
+    int top[MASK_SET];
+    int ntop = 0;
+    for (int k = 0; k < nwin; k++) {
+        if (!peak[k].valid)
+            continue;
+        int pos = ntop;
+        while (pos > 0 && stronger(&peak[k], &peak[top[pos - 1]]))
+            pos--;
+        if (pos >= MASK_SET)
+            continue;
+        for (int j = (ntop < MASK_SET ? ntop : MASK_SET - 1); j > pos; j--)
+            top[j] = top[j - 1];
+        top[pos] = k;
+        if (ntop < MASK_SET)
+            ntop++;
+    }
+
+    int kept[DET_MAX_WIN];
+    for (int k = 0; k < nwin; k++) {
+        kept[k] = peak[k].valid;
+        if (!kept[k])
+            continue;
+        for (int j = 0; j < ntop; j++) {
+            const peak_t *o = &peak[top[j]];
+            if (top[j] == k || !stronger(o, &peak[k]))
+                continue;
+            int dist = abs(peak[k].bin - o->bin);
+            if (size - dist < dist)
+                dist = size - dist;
+            int x = (int)(((int64_t)dist * len) >> m);
+            uint64_t level = ((uint64_t)o->power * (uint64_t)det_mask(x)) >> 16;
+            if ((uint64_t)peak[k].power < level)
+                kept[k] = 0;
+        }
+    }
+
+    /* decision per preamble */
+    for (int i = 0; i < npre; i++) {
+        int choice = -1;
+        for (int k = 0; k < nwin; k++) {
+            if (!kept[k] || win[peak[k].holder].pre != i)
+                continue;
+            if (choice < 0 || stronger(&peak[k], &peak[choice]))
+                choice = k;
+        }
+        out[i].detect = choice >= 0;
+        out[i].delay = 0;
+        out[i].power = 0;
+        if (choice >= 0) {
+            int64_t scaled = peak[choice].t64 * cfg->dec * ((int64_t)1 << (cfg->fft_log2 + 4));
+            out[i].delay = (uint32_t)((scaled + ((int64_t)1 << (m + 5))) >> (m + 6));
+            out[i].power = peak[choice].power;
+        }
+    }
+    return noise;
+}
+
+void det_fo_start(det_fo_t *fo)
+{
+    fo->count = 0;
+    fo->exp = 0;
+    fo->sum = 0;
+}
+
+static uint64_t shift_down(uint64_t value, int shift)
+{
+    return shift >= 38 ? 0 : value >> shift;
+}
+
+void det_fo_add(det_fo_t *fo, uint32_t noise, int exp)
+{
+    if (fo->count == 0) {
+        fo->sum = noise;
+        fo->exp = exp;
+    } else if (exp > fo->exp) {
+        fo->sum = shift_down(fo->sum, exp - fo->exp) + noise;
+        fo->exp = exp;
+    } else {
+        fo->sum += shift_down(noise, fo->exp - exp);
+    }
+    fo->count++;
+}
+
+uint32_t det_fo_noise(const det_fo_t *fo)
+{
+    return fo->count ? (uint32_t)(fo->sum / (uint64_t)fo->count) : 0;
+}
+
+uint32_t det_fo_power(uint32_t power, int exp, int fo_exp)
+{
+    int shift = fo_exp - exp;
+    return shift >= 32 ? 0 : power >> shift;
+}
