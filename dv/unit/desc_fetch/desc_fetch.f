@@ -1,0 +1,6 @@
++incdir+rtl
+rtl/ipr_ram_dp.v
+rtl/ipr_fifo.v
+rtl/ipr_desc_fetch.v
+dv/checkers/ipr_ctrl_fetch_chk.sv
+dv/unit/desc_fetch/tb_desc_fetch.sv
