@@ -153,8 +153,10 @@ tag, frequency occasion, root slot, base word address in the profile buffer,
 size, exponent and first-pass sum, and ``pf_last`` for the occasion's last
 profile. Profiles of an occasion are announced with the frequency occasion
 outermost and the root inner. The detector reads words ``pf_base`` to
-``pf_base + N/4 - 1`` with ``pb_rd_en`` and ``pb_rd_addr``. Word w returns
-bins 4w to 4w + 3 (bin j in bits ``[32j+31:32j]``) two cycles later. The
+``pf_base + M/4 - 1`` with ``pb_rd_en`` and ``pb_rd_addr``, M being the
+inverse transform size. Word w returns the bins w, w + M/4, w + M/2 and
+w + 3M/4 (bin q·M/4 + w in bits ``[32q+31:32q]``) two cycles later, which is
+the order in which the inverse transform delivers them. The
 detector pulses ``pf_done`` once per announced profile, in order, when it no
 longer reads it, and the storage may be reused after that.
 
