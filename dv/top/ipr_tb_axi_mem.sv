@@ -138,7 +138,7 @@ module ipr_tb_axi_mem (
     end else begin
       // address and data acceptance
       if (arvalid && arready) begin
-        burst_t b;
+        automatic burst_t b;
         b.addr = araddr;
         b.len = arlen;
         b.id = arid;
@@ -150,7 +150,7 @@ module ipr_tb_axi_mem (
         ar_queue.push_back(b);
       end
       if (awvalid && awready) begin
-        burst_t b;
+        automatic burst_t b;
         b.addr = awaddr;
         b.len = awlen;
         b.id = awid;
@@ -169,9 +169,9 @@ module ipr_tb_axi_mem (
 
       // complete write bursts
       if (aw_queue.size() > 0 && w_data.size() > aw_queue[0].len) begin
-        burst_t b = aw_queue.pop_front();
-        ipr_tb_write e = new();
-        bresp_t r;
+        automatic burst_t b = aw_queue.pop_front();
+        automatic ipr_tb_write e = new();
+        automatic bresp_t r;
         e.addr = b.addr;
         e.len = b.len;
         e.size = 4;
@@ -180,10 +180,10 @@ module ipr_tb_axi_mem (
         e.strb_full = 1'b1;
         e.aw_cycle = b.due;
         for (int i = 0; i <= b.len; i++) begin
-          bit [127:0] d = w_data.pop_front();
-          bit [15:0] s = w_strb.pop_front();
-          bit l = w_last_seen.pop_front();
-          bit [127:0] old = mem.exists((b.addr >> 4) + i) ? mem[(b.addr>>4)+i] : '0;
+          automatic bit [127:0] d = w_data.pop_front();
+          automatic bit [15:0] s = w_strb.pop_front();
+          automatic bit l = w_last_seen.pop_front();
+          automatic bit [127:0] old = mem.exists((b.addr >> 4) + i) ? mem[(b.addr>>4)+i] : '0;
           if (l != (i == b.len)) begin
             $error("mem: WLAST %0d on beat %0d of %0d at %h", l, i, b.len + 1, b.addr);
             protocol_errors++;
@@ -203,7 +203,7 @@ module ipr_tb_axi_mem (
 
       // write response
       if (bvalid && bready) begin
-        bresp_t r = b_queue.pop_front();
+        automatic bresp_t r = b_queue.pop_front();
         r.entry.resp = r.resp;
         r.entry.b_cycle = cycle;
         log.push_back(r.entry);
@@ -227,7 +227,7 @@ module ipr_tb_axi_mem (
       end
       if (!(rvalid && !rready)) begin
         if (ar_queue.size() > 0 && ar_queue[0].due <= cycle && !chance(r_gap_pct)) begin
-          longint unsigned a = (ar_queue[0].addr >> 4) + r_beat;
+          automatic longint unsigned a = (ar_queue[0].addr >> 4) + r_beat;
           rvalid <= 1'b1;
           rid <= ar_queue[0].id[3:0];
           rdata <= mem.exists(a) ? mem[a] : '0;

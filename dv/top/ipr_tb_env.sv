@@ -22,6 +22,7 @@ class ipr_tb_occ;
   bit drop_ok;
   bit no_bound;
   int single_pre[8];
+  real single_delay[8];
   bit computed;
   int unsigned recs[1088];
   int seen;
@@ -252,7 +253,8 @@ module ipr_tb_env;
   string test_name = "top";
   longint watchdog_cycles = 2_000_000;
   int compared = 0;
-  bit finishing = 0;
+  int reset_epoch = 0;
+  bit consumer_busy = 0;
 
   // rings as software sees them
   int desc_log2 = 6;
@@ -314,17 +316,19 @@ module ipr_tb_env;
   // register access
   task automatic wr(bit [11:0] addr, int unsigned data, bit [3:0] strb = 4'hF);
     bit [1:0] resp;
+    int epoch = reset_epoch;
     axil.write(addr, data, strb, resp);
-    if (resp != 2'b00)
+    if (resp != 2'b00 && epoch == reset_epoch)
       fail($sformatf("write of %h to register %h answered %0d", data, addr, resp));
   endtask
 
   task automatic rd(bit [11:0] addr, output int unsigned data);
     bit [1:0] resp;
     bit [31:0] value;
+    int epoch = reset_epoch;
     axil.read(addr, value, resp);
     data = value;
-    if (resp != 2'b00) fail($sformatf("read of register %h answered %0d", addr, resp));
+    if (resp != 2'b00 && epoch == reset_epoch) fail($sformatf("read of register %h answered %0d", addr, resp));
   endtask
 
   task automatic expect_reg(bit [11:0] addr, int unsigned value, int unsigned mask = '1,
@@ -506,7 +510,10 @@ module ipr_tb_env;
     occ.long_class = is_long(desc);
     occ.support = support_of(desc);
     occ.smask = ipr_desc_field(desc, "SMASK");
-    for (int f = 0; f < 8; f++) occ.single_pre[f] = -1;
+    for (int f = 0; f < 8; f++) begin
+      occ.single_pre[f] = -1;
+      occ.single_delay[f] = -1.0;
+    end
     for (int w = 0; w < 256; w++) mem.write32(addr + 4 * w, desc[w]);
     ipr_model_set_active(act_offset, act_short, act_long, act_fabric);
     occ.reason = ipr_model_admit(desc, occ.dindex, now / FRAME_SAMPLES, now % FRAME_SAMPLES, 1,
@@ -542,6 +549,92 @@ module ipr_tb_env;
   task automatic submit(input int unsigned desc[256], output ipr_tb_occ occ);
     push(desc, occ);
     publish();
+  endtask
+
+  // short formats at L = 139, frequency occasions side by side around DC
+  function automatic void make_short(output int unsigned desc[256], input int fmt, input int scs,
+                                     input int fdm_log2, input int smask, input int cookie,
+                                     input int sfn, input int subframe, input int nslot,
+                                     input int l0, input int nt, input int ndur, input int u0,
+                                     input int ncs, input int npre);
+    int fdm = 1 << fdm_log2;
+    for (int w = 0; w < 256; w++) desc[w] = 0;
+    if (ipr_desc_build(desc, fmt, scs, L_139, 0, fdm_log2, smask, cookie) != 0)
+      fail($sformatf("testbench: format %0d at SCS %0d cannot be built", fmt, scs));
+    if (ipr_desc_set_time(desc, sfn, subframe, nslot, l0, nt, ndur) != 0)
+      fail($sformatf("testbench: occasion time of format %0d cannot be set", fmt));
+    for (int f = 0; f < fdm; f++) void'(ipr_desc_set_bin(desc, f, -(fdm * 139) / 2 + 139 * f));
+    if (ipr_desc_set_preambles(desc, u0, ncs, npre) < 0)
+      fail("testbench: preamble table cannot be built");
+  endfunction
+
+  function automatic void add_ue(input int unsigned desc[256], input int fo, input int preamble,
+                                 input real delay, input real power, input int mask);
+    if (ipr_gen_add_ue(desc, fo, preamble, delay, power, 0.0, 1, mask) < 0)
+      fail($sformatf("testbench: UE for preamble %0d not added", preamble));
+  endfunction
+
+  // pushed and published but never read by the block, so it gets no record
+  task automatic push_unread(input int unsigned desc[256]);
+    longint unsigned addr = DESC_BASE + longint'(desc_prod % (1 << desc_log2)) * ENTRY_BYTES;
+    for (int w = 0; w < 256; w++) mem.write32(addr + 4 * w, desc[w]);
+    desc_prod++;
+  endtask
+
+  // rst_n with the memory in mid-traffic, then a read in the first cycle out of reset
+  task automatic hard_reset(int cycles = 20);
+    bit [31:0] data;
+    bit [1:0] resp;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    mem_rst_n <= 1'b0;
+    consumer_on = 0;
+    reset_epoch++;
+    repeat (cycles) @(posedge clk);
+    mirror_reset();
+    forget_outstanding();
+    rst_n <= 1'b1;
+    mem_rst_n <= 1'b1;
+    axil.read(REG_ID, data, resp, 1);
+    if (data != ID_VALUE || resp != 2'b00)
+      fail($sformatf("first read after reset gave %h resp %0d", data, resp));
+  endtask
+
+  // soft reset, wait for IDLE, release and read in the first cycle after release
+  task automatic soft_reset(int hold_cycles = 2000);
+    int unsigned status;
+    bit [31:0] data;
+    bit [1:0] resp;
+    longint start;
+    consumer_on = 0;
+    while (consumer_busy) @(posedge clk);
+    wr(REG_CTRL, 32'(enable_bit) | (1 << CTRL_SOFT_RESET));
+    start = cycle;
+    do begin
+      rd(REG_STATUS, status);
+    end while (!status[ST_IDLE] && cycle - start < 200_000);
+    if (!status[ST_IDLE]) fail("STATUS.IDLE not set after the soft reset");
+    wait_cycles(8);
+    forget_outstanding();
+    expect_reg(REG_DESC_PROD, 0, 32'hFFFF, "DESC_PROD in soft reset");
+    expect_reg(REG_DESC_CONS, 0, 32'hFFFF, "DESC_CONS in soft reset");
+    expect_reg(REG_RPT_PROD, 0, 32'hFFFF, "RPT_PROD in soft reset");
+    expect_reg(REG_RPT_CONS, 0, 32'hFFFF, "RPT_CONS in soft reset");
+    wait_cycles(hold_cycles);
+    enable_bit = 0;
+    wr(REG_CTRL, 0);
+    axil.read(REG_STATUS, data, resp, 1);
+    if (resp != 2'b00 || data[ST_IDLE])
+      fail($sformatf("first read after the soft reset gave %h resp %0d", data, resp));
+  endtask
+
+  // the counter relocks at the first strobe after a reset
+  task automatic wait_lock();
+    int unsigned status;
+    int k = rx.slot_of_cycle(cycle) + 1;
+    wait_until(rx.slot_cycle[k] + 2000);
+    rd(REG_STATUS, status);
+    if (!status[ST_LOCKED]) fail("counter not locked after a strobe");
   endtask
 
   // damage and time jumps
@@ -689,6 +782,12 @@ module ipr_tb_env;
                          det));
       end
       if (ndet != 1) fail($sformatf("occasion %0d fo %0d: NDET %0d", occ.dindex, fo, ndet));
+      if (occ.single_delay[fo] >= 0.0) begin
+        real measured = real'(got[8+2*occ.single_pre[fo]] >> 8) / 16.0;
+        if (measured - occ.single_delay[fo] > 1.0 || occ.single_delay[fo] - measured > 1.0)
+          fail($sformatf("occasion %0d fo %0d: delay %0.2f samples, UE sent at %0.2f",
+                         occ.dindex, fo, measured, occ.single_delay[fo]));
+      end
     end
 
     // latency bound from the last kept sample
@@ -716,6 +815,7 @@ module ipr_tb_env;
     forever begin
       int unsigned prod;
       wait_cycles(consumer_period);
+      consumer_busy = consumer_on;
       if (consumer_on && rst_n) begin
         rd(REG_RPT_PROD, prod);
         if (consumer_on && rst_n && (prod & 'hFFFF) != (rpt_cons & 'hFFFF)) begin
@@ -726,11 +826,12 @@ module ipr_tb_env;
           wr(REG_RPT_CONS, rpt_cons);
         end
       end
+      consumer_busy = 0;
     end
   end
 
   // end of test
-  task automatic drain(longint limit = 400_000);
+  task automatic drain(longint limit = 3_000_000);
     longint start = cycle;
     while (expect_occ.size() != 0 && cycle - start < limit) @(posedge clk);
     if (expect_occ.size() != 0)

@@ -217,9 +217,9 @@ module ipr_tb_rx
           tvalid[s] <= 1'b0;
         end
         if (!(tvalid[s] && !tready[s]) && present_at[s] <= cycle + 1) begin
-          int k = cur_slot[s];
-          int n = cur_sample[s];
-          bit first = n == 0 && extra_left[s] == 0;
+          automatic int k = cur_slot[s];
+          automatic int n = cur_sample[s];
+          automatic bit first = n == 0 && extra_left[s] == 0;
           if (inj_kind[s] == INJ_SLIP && k == inj_slot[s] && n == inj_sample[s]) begin
             first = 1;
             inj_kind[s] = INJ_NONE;

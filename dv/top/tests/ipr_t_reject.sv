@@ -1,0 +1,104 @@
+module ipr_t_reject;
+  import ipr_tb_pkg::*;
+
+  ipr_tb_env env ();
+
+  task automatic base(output int unsigned desc[256], input int slot, input int l0, input int cookie);
+    env.make_short(desc, FMT_C0, SCS_30K, 0, 8'h01, cookie, 0, slot / 2, slot % 2, l0, 0, -1, 19,
+                   2, 64);
+  endtask
+
+  task automatic submit_as(input int unsigned desc[256], input int reason, input int pre = -1);
+    ipr_tb_occ occ;
+    env.push(desc, occ);
+    if (occ.reason != reason)
+      env.fail($sformatf("descriptor %0d: model gives %s, the test built %s", occ.dindex,
+                         reason_name(occ.reason), reason_name(reason)));
+    if (pre >= 0) begin
+      env.add_ue(desc, 0, pre, 0.0, -20.0, 8'h01);
+      occ.single_pre[0] = pre;
+    end
+  endtask
+
+  initial begin
+    int unsigned desc[256];
+    int accepted = 0;
+    int rejected = 0;
+
+    env.test_name = "reject";
+    env.watchdog_cycles = 1_300_000;
+    env.bring_up();
+    ipr_gen_set_noise(-40.0);
+
+    base(desc, 0, 6, 'hB00);
+    submit_as(desc, R_ACCEPT, 4);
+
+    // field checks
+    base(desc, 0, 8, 'hB01);
+    desc[0][11:8] = 0;
+    submit_as(desc, R_INVALID);
+    base(desc, 0, 8, 'hB02);
+    desc[0][23:16] = 0;
+    submit_as(desc, R_INVALID);
+    env.make_short(desc, FMT_C0, SCS_15K, 0, 8'h01, 'hB03, 0, 1, 0, 2, 0, -1, 19, 2, 64);
+    desc[2][14] = 1;
+    submit_as(desc, R_INVALID);
+    base(desc, 0, 8, 'hB04);
+    void'(ipr_desc_set_root(desc, 0, 0));
+    submit_as(desc, R_INVALID);
+    base(desc, 0, 8, 'hB05);
+    void'(ipr_desc_set_preamble(desc, 1, 0, 139, 2, 0, 0, 0));
+    submit_as(desc, R_INVALID);
+    base(desc, 0, 8, 'hB06);
+    desc[0][1:0] = SCS_1K25;
+    submit_as(desc, R_INVALID);
+    base(desc, 0, 8, 'hB07);
+    desc[2][19:16] = 14;
+    submit_as(desc, R_INVALID);
+    rejected += 7;
+
+    // region, order
+    base(desc, 0, 8, 'hB08);
+    void'(ipr_desc_set_bin(desc, 0, 800));
+    submit_as(desc, R_REGION);
+    base(desc, 1, 4, 'hB09);
+    submit_as(desc, R_ACCEPT, 9);
+    base(desc, 1, 3, 'hB0A);
+    submit_as(desc, R_ORDER);
+    env.publish();
+    accepted += 2;
+    rejected += 2;
+
+    // late
+    env.wait_until(env.rx.slot_cycle[0] + 80_000);
+    base(desc, 0, 0, 'hB0B);
+    submit_as(desc, R_LATE);
+    base(desc, 1, 10, 'hB0C);
+    submit_as(desc, R_ACCEPT, 33);
+    env.publish();
+    accepted += 1;
+    rejected += 1;
+    env.drain();
+
+    // budget, with a short limit below the bound
+    env.stage(REG_LIMIT_SHORT, 2000);
+    env.commit();
+    while (env.held_pending || env.commit_pending) env.wait_cycles(1000);
+    env.wait_until(env.held_cycle + 1000);
+    begin
+      int k = env.rx.slot_of_cycle(env.cycle) + 1;
+      base(desc, env.rx.plan_slot[k], 2, 'hB0D);
+      desc[2][9:0] = env.rx.plan_sfn[k];
+    end
+    submit_as(desc, R_BUDGET);
+    env.publish();
+    rejected += 1;
+    env.drain();
+
+    env.check_counter(REG_CNT_ACCEPT, accepted, "CNT_ACCEPT");
+    env.check_counter(REG_CNT_REJECT, rejected, "CNT_REJECT");
+    env.check_counter(REG_CNT_RECORD, accepted + rejected, "CNT_RECORD");
+    env.expect_reg(REG_INT_STATUS, 1 << INT_REJECT, 1 << INT_REJECT, "INT_STATUS.REJECT");
+    env.report_end();
+  end
+endmodule
