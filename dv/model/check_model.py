@@ -78,6 +78,24 @@ def check_sequences(lib, rng):
             check(f"zc_freq L={length} u={u}", err < 1e-10, f"err={err:.3g}")
 
 
+def check_root_generator(lib, rng):
+    spec_k = {139: 60350, 571: 58764, 839: 39993, 1151: 58305}
+    for length in LENGTHS:
+        check(f"K_L L={length}", lib.ipr_len_k(length) == spec_k[length], f"{lib.ipr_len_k(length)}")
+        for u in [1, length - 1] + list(rng.integers(1, length, size=4)):
+            u = int(u)
+            xi = (ctypes.c_int * length)()
+            xq = (ctypes.c_int * length)()
+            lib.ipr_fx_root(length, u, xi, xq)
+            got = (np.array(xi[:]) + 1j * np.array(xq[:])) / 32767.0
+            spec = np.fft.fft(zc_reference(length, u))
+            ref = spec / spec[0]
+            # phase index may be one cell off, plus the amplitude rounding
+            err = np.max(np.abs(got - ref))
+            bound = 1.5 * 2 * np.pi / 4096 + 1.0 / 32767
+            check(f"root gen L={length} u={u}", err <= bound, f"err={err:.3g}")
+
+
 def check_double_fft(lib, rng):
     sizes = [256, 512, 1024, 2048, 4096, 8192, 24576, 98304, 139, 1151]
     for n in sizes:
@@ -187,6 +205,7 @@ def main():
     rng = np.random.default_rng(2024)
     check_sequences(lib, rng)
     check_double_fft(lib, rng)
+    check_root_generator(lib, rng)
     check_generator(lib, rng)
     if hasattr(lib, "ipr_check_fixed_fft"):
         check_fixed_fft(lib, rng)

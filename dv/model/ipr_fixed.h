@@ -24,6 +24,13 @@ int ipr_fx_fft(const int *in_i, const int *in_q, int log2n, int inverse,
                int *out_i, int *out_q);
 void ipr_fx_twiddle(int e, int *c, int *s);
 
+/* root sequence words */
+void ipr_fx_root(int length, int u, int *x_i, int *x_q);
+
+/* entry for the numpy cross-check */
+int ipr_check_fixed_fft(const int *in_i, const int *in_q, int log2n, int inverse,
+                        int *out_i, int *out_q);
+
 /* sine table of the oscillator */
 int ipr_fx_sine(int k);
 

@@ -246,6 +246,57 @@ static void test_records(void)
     expect("entries zero", r[8] | r[9] | r[135], 0);
 }
 
+/* one clean UE per mode, reported in its own window */
+static void test_receiver(void)
+{
+    static const int modes[][4] = {
+        {IPR_FMT_A1, 3, 0, 0}, {IPR_FMT_B4, 2, 3, 1}, {IPR_FMT_C2, 3, 1, 0}, {IPR_FMT_3, 1, 2, 1},
+    };
+    unsigned int d[256];
+    unsigned int r[1088];
+    int k;
+
+    for (k = 0; k < 4; k++) {
+        int mode;
+        ipr_desc_build(d, modes[k][0], modes[k][1], modes[k][2], modes[k][3], 1, 0x22, 9);
+        ipr_desc_set_time(d, 100, 5, 0, 0, 0, -1);
+        ipr_desc_set_nco(d, -0x02000000);
+        {
+            static const int lengths[4] = {139, 571, 839, 1151};
+            ipr_desc_set_bin(d, 0, -lengths[modes[k][2]] - 10);
+        }
+        ipr_desc_set_bin(d, 1, 5);
+        ipr_desc_set_preambles(d, 7, 13, 20);
+        ipr_gen_reset(k);
+        ipr_gen_set_noise(-35.0);
+        ipr_gen_add_ue(d, 1, 11, 7.25, -15.0, 0.0, 1, 0xff);
+        for (mode = 0; mode < 2; mode++) {
+            char name[64];
+            int p;
+            int hits = 0;
+            int delay = -1;
+            expect("receiver records", ipr_model_run(d, 3, 0x300, 0xa00, mode, r), 2);
+            for (p = 0; p < 64; p++) {
+                int dl;
+                if (ipr_rec_preamble(&r[136], p, &dl, NULL)) {
+                    hits++;
+                    if (p == 11)
+                        delay = dl;
+                }
+                hits += ipr_rec_preamble(&r[0], p, NULL, NULL);
+            }
+            sprintf(name, "receiver %d mode %d detections", k, mode);
+            expect(name, hits, 1);
+            sprintf(name, "receiver %d mode %d ndet", k, mode);
+            expect(name, ipr_rec_field(&r[136], "NDET"), 1);
+            sprintf(name, "receiver %d mode %d delay near 116/16", k, mode);
+            expect(name, delay >= 116 - 24 && delay <= 116 + 24, 1);
+            sprintf(name, "receiver %d mode %d dindex", k, mode);
+            expect(name, ipr_rec_field(&r[136], "DINDEX"), 3);
+        }
+    }
+}
+
 int main(void)
 {
     test_prefix();
@@ -253,6 +304,7 @@ int main(void)
     test_schedule();
     test_reasons();
     test_records();
+    test_receiver();
     printf("test_model: %d passed, %d failed\n", passed, failed);
     return failed != 0 || passed == 0;
 }
