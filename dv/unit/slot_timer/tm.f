@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/ipr_tm_arm_queue.v
+rtl/ipr_slot_timer.v
+dv/unit/slot_timer/tb_tm.sv
