@@ -1,0 +1,21 @@
+bind ipr_admission ipr_adm_chk u_adm_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .soft_stop (soft_stop),
+    .desc_valid(desc_valid),
+    .desc_ready(desc_ready),
+    .desc_data (desc_data),
+    .desc_last (desc_last),
+    .desc_index(desc_index),
+    .tok_valid (tok_valid),
+    .tok_ready (tok_ready),
+    .tok_data  (tok_data),
+    .arm_valid (arm_valid),
+    .arm_ready (arm_ready),
+    .ctx_wr    (ctx_wr),
+    .rt_we     (rt_we),
+    .pt_we     (pt_we),
+    .ev_accept (ev_accept),
+    .ev_reject (ev_reject),
+    .adm_idle  (adm_idle)
+);

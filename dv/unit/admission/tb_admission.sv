@@ -1,0 +1,835 @@
+`include "ipr_defs.vh"
+
+module tb_admission;
+
+  import "DPI-C" function void adm_ref_reset();
+  import "DPI-C" function void adm_ref_word(
+    input int i,
+    input int w
+  );
+  import "DPI-C" function void adm_ref_jump();
+  import "DPI-C" function longint adm_ref_get(input int what);
+  import "DPI-C" function int adm_ref_decide(
+    input int map_count,
+    input int map_sfn,
+    input int map_fsample,
+    input int now,
+    input int locked,
+    input int toffset,
+    input int limit_short,
+    input int limit_long,
+    input int fabric
+  );
+  import "DPI-C" function int adm_ref_selftest();
+
+  localparam int MAXD = 600;
+  localparam int FRAME = 1228800;
+  localparam int SUBFRAME = 122880;
+  localparam longint WATCHDOG = 8000000;
+
+  localparam int G_ARM = 0, G_SEQ = 1, G_LAST = 2, G_LSYM = 3, G_BOUND = 4, G_DEC = 5;
+  localparam int G_FFT = 6, G_IFFT = 7, G_LONG = 8, G_KEPT = 9, G_BOUND_FIELD = 10;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // dut ports
+  logic soft_stop = 1'b0;
+  logic desc_valid = 1'b0;
+  logic desc_ready;
+  logic [127:0] desc_data = '0;
+  logic desc_last = 1'b0;
+  logic [15:0] desc_index = '0;
+  logic [`IPR_SH_W-1:0] shadow_act;
+  logic tm_locked = 1'b1;
+  logic tm_jump = 1'b0;
+  logic [31:0] tm_count;
+  logic [9:0] tm_sfn;
+  logic [20:0] tm_fsample;
+  logic ctx_free_valid;
+  logic [3:0] ctx_free_tag;
+  logic ctx_wr;
+  logic [3:0] ctx_tag;
+  logic [`IPR_CX_W-1:0] ctx_hdr;
+  logic rt_we;
+  logic [9:0] rt_addr;
+  logic [15:0] rt_data;
+  logic pt_we;
+  logic [9:0] pt_addr;
+  logic [63:0] pt_data;
+  logic tok_valid;
+  logic tok_ready;
+  logic [`IPR_TK_W-1:0] tok_data;
+  logic arm_valid;
+  logic arm_ready;
+  logic [3:0] arm_tag;
+  logic [31:0] arm_time;
+  logic ev_accept;
+  logic ev_reject;
+  logic adm_idle;
+
+  ipr_admission dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .soft_stop     (soft_stop),
+      .desc_valid    (desc_valid),
+      .desc_ready    (desc_ready),
+      .desc_data     (desc_data),
+      .desc_last     (desc_last),
+      .desc_index    (desc_index),
+      .shadow_act    (shadow_act),
+      .tm_locked     (tm_locked),
+      .tm_jump       (tm_jump),
+      .tm_count      (tm_count),
+      .tm_sfn        (tm_sfn),
+      .tm_fsample    (tm_fsample),
+      .ctx_free_valid(ctx_free_valid),
+      .ctx_free_tag  (ctx_free_tag),
+      .ctx_wr        (ctx_wr),
+      .ctx_tag       (ctx_tag),
+      .ctx_hdr       (ctx_hdr),
+      .rt_we         (rt_we),
+      .rt_addr       (rt_addr),
+      .rt_data       (rt_data),
+      .pt_we         (pt_we),
+      .pt_addr       (pt_addr),
+      .pt_data       (pt_data),
+      .tok_valid     (tok_valid),
+      .tok_ready     (tok_ready),
+      .tok_data      (tok_data),
+      .arm_valid     (arm_valid),
+      .arm_ready     (arm_ready),
+      .arm_tag       (arm_tag),
+      .arm_time      (arm_time),
+      .ev_accept     (ev_accept),
+      .ev_reject     (ev_reject),
+      .adm_idle      (adm_idle)
+  );
+
+  int errors = 0;
+  int compares = 0;
+  longint cycle = 0;
+
+  task automatic fail(input string what);
+    errors++;
+    $error("%0t: %s", $time, what);
+  endtask
+
+  task automatic check(input string what, input longint got, input longint exp);
+    compares++;
+    if (got !== exp) fail($sformatf("%s: got %0d expected %0d", what, got, exp));
+  endtask
+
+  // shadow set
+  int toffset = 0;
+  int limit_short = 24576;
+  int limit_long = 73728;
+  int fabric = 4096;
+  always_comb begin
+    shadow_act = '0;
+    shadow_act[`IPR_SH_ALPHA] = 16'h0300;
+    shadow_act[`IPR_SH_BETA] = 16'h0a00;
+    shadow_act[`IPR_SH_LIM_SHORT] = limit_short[19:0];
+    shadow_act[`IPR_SH_LIM_LONG] = limit_long[19:0];
+    shadow_act[`IPR_SH_TOFFSET] = toffset[17:0];
+    shadow_act[`IPR_SH_FABRIC] = fabric[15:0];
+  end
+
+  // time base, the count runs on through a jump and only the labels move
+  longint count = 64'd3000000;
+  longint label_off = 64'd0;
+  int phase = 0;
+  always @(posedge clk) begin
+    phase <= (phase + 1) % 4;
+    if (phase == 3) count <= count + 1;
+  end
+  always_comb begin
+    tm_count = count[31:0];
+    tm_fsample = 21'((count + label_off) % FRAME);
+    tm_sfn = 10'(((count + label_off) / FRAME) % 1024);
+  end
+
+  function automatic longint labelled_now();
+    return count + label_off;
+  endfunction
+
+  // context table model
+  bit busy[16];
+  longint release_at[16];
+  bit hold_release = 1'b0;
+  logic [15:0] rt_mem[1024];
+  logic [63:0] pt_mem[1024];
+  logic free_valid_q;
+  logic [3:0] free_tag_q;
+
+  always @(posedge clk) begin
+    free_valid_q = 1'b0;
+    free_tag_q   = 4'd0;
+    for (int t = 15; t >= 0; t--) begin
+      if (!busy[t]) begin
+        free_valid_q = 1'b1;
+        free_tag_q   = 4'(t);
+      end
+    end
+    ctx_free_valid <= rst_n && free_valid_q;
+    ctx_free_tag   <= free_tag_q;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rt_we) begin
+        if (busy[rt_addr[9:6]]) fail("root table write into a busy context");
+        rt_mem[rt_addr] <= rt_data;
+      end
+      if (pt_we) begin
+        if (busy[pt_addr[9:6]]) fail("preamble table write into a busy context");
+        pt_mem[pt_addr] <= pt_data;
+      end
+      for (int t = 0; t < 16; t++) begin
+        if (busy[t] && !hold_release && release_at[t] <= cycle) busy[t] <= 1'b0;
+      end
+      if (ctx_wr) begin
+        if (busy[ctx_tag]) fail("context allocated twice");
+        busy[ctx_tag] <= 1'b1;
+        release_at[ctx_tag] <= cycle + 40 + $urandom_range(0, 1500);
+      end
+    end
+  end
+
+  // token and arm sinks
+  int tok_ready_pct = 80;
+  int arm_ready_pct = 80;
+  always @(posedge clk) begin
+    tok_ready <= ($urandom_range(0, 99) < tok_ready_pct);
+    arm_ready <= ($urandom_range(0, 99) < arm_ready_pct);
+  end
+
+  // descriptor store
+  bit [31:0] dmem[MAXD][176];
+  int n_built = 0;
+  int n_sent = 0;
+  int n_done = 0;
+  int gap_pct = 20;
+
+  int dut_beat = 0;
+  logic fired = 1'b0;
+  logic [3:0] arm_tag_q;
+  int reason_of[MAXD];
+
+  // frame mapping sample of the descriptor in flight
+  longint map_count;
+  int map_sfn;
+  int map_fsample;
+  bit header_seen = 1'b0;
+  logic jump_q = 1'b0;
+  longint count_q;
+  logic locked_q;
+
+  always @(posedge clk) begin
+    jump_q   <= tm_jump;
+    count_q  <= count;
+    locked_q <= tm_locked;
+    if (desc_valid && desc_ready && dut_beat == 2) begin
+      map_count <= count;
+      map_sfn <= tm_sfn;
+      map_fsample <= tm_fsample;
+      header_seen <= 1'b1;
+    end else if (jump_q && header_seen) begin
+      map_count <= count;
+      map_sfn <= tm_sfn;
+      map_fsample <= tm_fsample;
+    end
+    if (tok_valid && tok_ready) header_seen <= 1'b0;
+  end
+
+  // beat driver
+  always @(posedge clk) begin
+    fired <= desc_valid && desc_ready;
+    if (rst_n) begin
+      if (desc_valid && desc_ready) begin
+        if (dut_beat == 43) begin
+          dut_beat <= 0;
+          n_sent   <= n_sent + 1;
+        end else begin
+          dut_beat <= dut_beat + 1;
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    int d;
+    int b;
+    d = n_sent;
+    b = dut_beat;
+    if (desc_valid && !fired) begin
+      desc_valid <= 1'b1;
+    end else if (rst_n && d < n_built && $urandom_range(0, 99) >= gap_pct) begin
+      desc_valid <= 1'b1;
+      desc_data  <= {dmem[d][4*b+3], dmem[d][4*b+2], dmem[d][4*b+1], dmem[d][4*b]};
+      desc_last  <= (b == 43);
+      desc_index <= 16'(d);
+    end else begin
+      desc_valid <= 1'b0;
+      desc_last  <= 1'b0;
+    end
+  end
+
+  // reference check at every token
+  int reason_seen[8];
+  int accepted_budget_case[4];
+  int pending_ctx = 0;
+  int pending_d = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && tok_valid) begin
+      int d;
+      int reason;
+      longint arm;
+      if (!tok_ready) fail("token offered without ready");
+      d = n_done;
+      check("token index", tok_data[`IPR_TK_DINDEX], d);
+      for (int i = 0; i < 176; i++) adm_ref_word(i, dmem[d][i]);
+      reason = adm_ref_decide(
+        int'(map_count),
+        map_sfn,
+        map_fsample,
+        int'(count_q),
+        locked_q,
+        toffset,
+        limit_short,
+        limit_long,
+        fabric
+      );
+      check($sformatf("descriptor %0d reason", d), tok_data[`IPR_TK_REASON], reason);
+      reason_seen[reason]++;
+      reason_of[d] = reason;
+      check("accept flag", tok_data[`IPR_TK_ACCEPT], reason == 0);
+      check("token lsym", tok_data[`IPR_TK_LSYM], adm_ref_get(G_LSYM));
+      check("token fdm", tok_data[`IPR_TK_FDM_LOG2], dmem[d][0][6:5]);
+      check("token sfn", tok_data[`IPR_TK_SFN], dmem[d][2][9:0]);
+      check("token subframe", tok_data[`IPR_TK_SUBFRAME], dmem[d][2][13:10]);
+      check("token nslot", tok_data[`IPR_TK_NSLOT], dmem[d][2][14]);
+      check("token nt", tok_data[`IPR_TK_NT], dmem[d][2][22:20]);
+      check("token cookie", tok_data[`IPR_TK_COOKIE], dmem[d][1][31:16]);
+      check("token smask", tok_data[`IPR_TK_SMASK], dmem[d][0][23:16]);
+      check("arm with accept", arm_valid, reason == 0);
+      if (reason == 0) begin
+        if (!arm_ready) fail("arm entry offered without ready");
+        check("arm time", arm_time, adm_ref_get(G_ARM) & 32'hffffffff);
+        check("arm tag", arm_tag, tok_data[`IPR_TK_TAG]);
+        pending_ctx <= 1;
+        pending_d   <= d;
+      end
+      n_done <= n_done + 1;
+    end else if (rst_n && arm_valid) begin
+      fail("arm entry without token");
+    end
+  end
+
+  // context header and tables, one cycle after the accept
+  always @(posedge clk) begin
+    if (rst_n && pending_ctx) begin
+      int d;
+      d = pending_d;
+      pending_ctx <= 0;
+      check("context write", ctx_wr, 1);
+      check("context tag", ctx_tag, arm_tag_q);
+      check("cx arm", ctx_hdr[`IPR_CX_ARM_T], adm_ref_get(G_ARM) & 32'hffffffff);
+      check("cx seq", ctx_hdr[`IPR_CX_SEQ_T], adm_ref_get(G_SEQ) & 32'hffffffff);
+      check("cx last", ctx_hdr[`IPR_CX_LAST_T], adm_ref_get(G_LAST) & 32'hffffffff);
+      check("cx bound", ctx_hdr[`IPR_CX_BOUND], adm_ref_get(G_BOUND_FIELD));
+      check("cx lsym", ctx_hdr[`IPR_CX_LSYM], adm_ref_get(G_LSYM));
+      check("cx dec", ctx_hdr[`IPR_CX_DEC], adm_ref_get(G_DEC));
+      check("cx fft", ctx_hdr[`IPR_CX_FFT_LOG2], adm_ref_get(G_FFT));
+      check("cx ifft", ctx_hdr[`IPR_CX_IFFT_LOG2], adm_ref_get(G_IFFT));
+      check("cx long", ctx_hdr[`IPR_CX_LONG], adm_ref_get(G_LONG));
+      check("cx kept", ctx_hdr[`IPR_CX_KEPT], adm_ref_get(G_KEPT));
+      check("cx scs", ctx_hdr[`IPR_CX_SCS], dmem[d][0][1:0]);
+      check("cx lcode", ctx_hdr[`IPR_CX_LCODE], dmem[d][0][3:2]);
+      check("cx wide", ctx_hdr[`IPR_CX_WIDE], dmem[d][0][4]);
+      check("cx nrep", ctx_hdr[`IPR_CX_NREP], dmem[d][0][11:8]);
+      check("cx nroot", ctx_hdr[`IPR_CX_NROOT], dmem[d][1][6:0]);
+      check("cx npre", ctx_hdr[`IPR_CX_NPRE], dmem[d][1][14:8]);
+      check("cx nco", ctx_hdr[`IPR_CX_NCO], dmem[d][6]);
+      check("cx dindex", ctx_hdr[`IPR_CX_DINDEX], d);
+      check("cx bin0", ctx_hdr[`IPR_CX_BIN0], dmem[d][7][12:0]);
+      check("cx bin7", ctx_hdr[`IPR_CX_BIN7], dmem[d][10][28:16]);
+      for (int r = 0; r < dmem[d][1][6:0]; r++) begin
+        check("root table", rt_mem[{ctx_tag, 6'(r)}], dmem[d][16+r/2][16*(r%2)+:16]);
+      end
+      for (int p = 0; p < dmem[d][1][14:8]; p++) begin
+        check("preamble table", pt_mem[{ctx_tag, 6'(p)}], {dmem[d][49+2*p], dmem[d][48+2*p]});
+      end
+    end
+  end
+
+  always @(posedge clk) arm_tag_q <= arm_tag;
+
+  // descriptor construction
+  typedef struct {
+    int scs, lcode, wide, fdm_log2, nrep, smask, nroot, npre;
+    int sfn, subframe, nslot, l0, nt, ndur, cp, nu;
+    int bin0;
+  } desc_t;
+
+  function automatic int seq_len(int lcode);
+    case (lcode)
+      0: return 139;
+      1: return 571;
+      2: return 839;
+      default: return 1151;
+    endcase
+  endfunction
+
+  function automatic int fft_of(int scs, int lcode, int wide);
+    if (scs == 0) return 8192;
+    if (scs == 1) return wide ? 8192 : 2048;
+    if (scs == 2) return wide ? 8192 : 4096;
+    return wide ? 4096 : 2048;
+  endfunction
+
+  function automatic int nu_of(int scs);
+    case (scs)
+      0: return 98304;
+      1: return 24576;
+      2: return 8192;
+      default: return 4096;
+    endcase
+  endfunction
+
+  // a default descriptor of the given mode, FDM 1, one stream, one root
+  function automatic desc_t base_desc(int scs, int lcode, int wide, int nrep, int cp);
+    desc_t x;
+    x.scs = scs;
+    x.lcode = lcode;
+    x.wide = wide;
+    x.fdm_log2 = 0;
+    x.nrep = nrep;
+    x.smask = 1;
+    x.nroot = 1;
+    x.npre = 1;
+    x.sfn = 0;
+    x.subframe = 0;
+    x.nslot = 0;
+    x.l0 = 0;
+    x.nt = 0;
+    x.ndur = 0;
+    x.cp = cp;
+    x.nu = nu_of(scs);
+    x.bin0 = -(seq_len(lcode) / 2);
+    return x;
+  endfunction
+
+  // place the subframe of the occasion at least ahead samples from now
+  longint plan_pos = 0;
+  function automatic void place(inout desc_t x, input longint ahead, input int spacing);
+    longint pos;
+    pos = labelled_now() + ahead;
+    if (plan_pos > pos) pos = plan_pos;
+    pos = ((pos + SUBFRAME - 1) / SUBFRAME) * SUBFRAME;
+    x.sfn = int'((pos / FRAME) % 1024);
+    x.subframe = int'((pos % FRAME) / SUBFRAME);
+    plan_pos = pos + longint'(spacing) * SUBFRAME;
+  endfunction
+
+  task automatic build(input desc_t x, input int mutate = 0);
+    int d;
+    int len;
+    int fo;
+    d   = n_built;
+    len = seq_len(x.lcode);
+    fo  = 1 << x.fdm_log2;
+    for (int i = 0; i < 176; i++) dmem[d][i] = $urandom();
+    for (int i = 0; i < 16; i++) dmem[d][i] = 32'd0;
+    dmem[d][0] = x.scs | (x.lcode << 2) | (x.wide << 4) | (x.fdm_log2 << 5) | (x.nrep << 8) |
+        (x.smask << 16);
+    dmem[d][1] = x.nroot | (x.npre << 8) | (($urandom() & 32'hffff) << 16);
+    dmem[d][2] = x.sfn | (x.subframe << 10) | (x.nslot << 14) | (x.l0 << 16) | (x.nt << 20) |
+        (x.ndur << 24);
+    dmem[d][3] = x.cp;
+    dmem[d][4] = x.nu;
+    dmem[d][5] = 1000;
+    dmem[d][6] = $urandom();
+    for (int f = 0; f < 8; f++) begin
+      int b;
+      b = x.bin0 + f * (len + 2) - (fo - 1) * (len + 2) / 2;
+      dmem[d][7+f/2][16*(f%2)+:16] = 16'(b);
+    end
+    for (int r = 0; r < 64; r++) begin
+      dmem[d][16+r/2][16*(r%2)+:16] = 16'($urandom_range(1, len - 1));
+    end
+    for (int p = 0; p < 64; p++) begin
+      bit [63:0] e;
+      int root;
+      int nalias;
+      root = (p * x.nroot) / (x.npre > 0 ? x.npre : 1);
+      if (root > 63) root = 63;
+      nalias = $urandom_range(0, 2);
+      e = {$urandom(), $urandom()};
+      e[5:0] = 6'(root);
+      e[7:6] = 2'd0;
+      e[18:8] = 11'($urandom_range(0, len - 1));
+      e[19] = 1'b0;
+      e[30:20] = 11'($urandom_range(0, len));
+      e[31] = 1'b0;
+      e[33:32] = 2'(nalias);
+      e[44:34] = 11'($urandom_range(0, len - 1));
+      e[55:45] = 11'($urandom_range(0, len - 1));
+      {dmem[d][49+2*p], dmem[d][48+2*p]} = e;
+    end
+    apply_mutation(d, mutate, len);
+    n_built++;
+  endtask
+
+  // invalid and region variants, numbered from 1
+  localparam int N_MUTATIONS = 25;
+  task automatic apply_mutation(input int d, input int mutate, input int len);
+    int nroot;
+    int npre;
+    nroot = dmem[d][1][6:0];
+    npre  = dmem[d][1][14:8];
+    case (mutate)
+      1: dmem[d][0][1:0] = 2'd0;  // mode outside the table
+      2: dmem[d][4] = dmem[d][4] + 1;
+      3: dmem[d][0][11:8] = 4'd0;
+      4: dmem[d][0][11:8] = 4'd13;
+      5: dmem[d][0][23:16] = 8'd0;
+      6: dmem[d][1][6:0] = 7'd0;
+      7: dmem[d][1][6:0] = 7'd65;
+      8: dmem[d][1][14:8] = 7'd0;
+      9: dmem[d][1][14:8] = 7'd65;
+      10: dmem[d][2][19:16] = 4'd14;
+      11: dmem[d][2][13:10] = 4'd10;
+      12: begin  // l beyond the subframe
+        dmem[d][2][19:16] = 4'd13;
+        dmem[d][2][22:20] = 3'd6;
+        dmem[d][2][27:24] = 4'd4;
+      end
+      13: dmem[d][16+(nroot-1)/2][16*((nroot-1)%2)+:16] = 16'd0;
+      14: dmem[d][16+(nroot-1)/2][16*((nroot-1)%2)+:11] = 11'(len);
+      15: dmem[d][48+2*(npre-1)][5:0] = 6'(nroot);
+      16: begin
+        dmem[d][48][5:0] = 6'd1;
+        dmem[d][50][5:0] = 6'd0;
+        dmem[d][1][6:0]  = 7'd2;
+        dmem[d][1][14:8] = 7'd2;
+      end
+      17: dmem[d][48+2*(npre-1)][18:8] = 11'(len);
+      18: dmem[d][48+2*(npre-1)][30:20] = 11'(len + 1);
+      19: dmem[d][49+2*(npre-1)][1:0] = 2'd3;
+      20: begin
+        dmem[d][49+2*(npre-1)][1:0]  = 2'd1;
+        dmem[d][49+2*(npre-1)][12:2] = 11'(len);
+      end
+      21: begin
+        dmem[d][49+2*(npre-1)][1:0]   = 2'd2;
+        dmem[d][49+2*(npre-1)][23:13] = 11'(len);
+      end
+      22: dmem[d][7][15:0] = 16'hf000;  // region, below the band
+      23: dmem[d][7][15:0] = 16'(870 - len + 2);  // region, one bin above
+      25: dmem[d][7][15:0] = 16'(870 - len + 1);  // highest bin on the limit
+      24: dmem[d][2][14] = 1'b1;  // nslot with mu 0 on a 15 kHz mode
+      default: ;
+    endcase
+  endtask
+
+  task automatic wait_done(input int target);
+    while (n_done < target) @(posedge clk);
+  endtask
+
+  task automatic wait_idle();
+    wait_done(n_built);
+    repeat (4) @(posedge clk);
+  endtask
+
+  // 38.211 formats: cyclic prefix in kappa units and repetitions
+  int short_cp[9] = '{288, 576, 864, 216, 360, 504, 936, 1240, 2048};
+  int short_rep[9] = '{2, 4, 6, 2, 4, 6, 12, 1, 4};
+  int long_cp[4] = '{3168, 21024, 4688, 3168};
+  int long_rep[4] = '{1, 2, 4, 4};
+
+  desc_t x;
+  int budget_index[4];
+  int late_index;
+
+  initial begin
+    for (int t = 0; t < 16; t++) begin
+      busy[t] = 1'b0;
+      release_at[t] = 0;
+    end
+    if (adm_ref_selftest() != 0) fail("reference model disagrees with the specified numbers");
+    compares++;
+    adm_ref_reset();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    // waiting for contexts, then late while waiting
+    hold_release = 1'b1;
+    begin
+      longint start;
+      start = ((labelled_now() + 20000 + SUBFRAME - 1) / SUBFRAME) * SUBFRAME;
+      if (plan_pos > start) start = plan_pos;
+      // sixteen C0 occasions two symbols apart take every context
+      for (int n = 0; n < 17; n++) begin
+        int l;
+        l = (2 * n) % 28;
+        x = base_desc(3, 0, 0, 1, 2480);
+        x.sfn = int'(((start + (n / 14) * SUBFRAME) / FRAME) % 1024);
+        x.subframe = int'(((start + (n / 14) * SUBFRAME) % FRAME) / SUBFRAME);
+        x.l0 = l % 14;
+        x.nslot = l / 14;
+        if (n == 16) begin
+          x.l0 = 8;
+          x.nslot = 0;
+          late_index = n_built;
+        end
+        build(x);
+      end
+      plan_pos = start + 2 * SUBFRAME;
+    end
+    wait_done(n_built - 1);
+    repeat (4) @(posedge clk);
+    check("contexts all taken", ctx_free_valid, 0);
+    x = base_desc(3, 0, 0, 2, 576);
+    place(x, 300000, 1);
+    build(x);
+    wait_done(n_built - 1);
+    check("late while waiting", reason_of[late_index], 3);
+    repeat (3000) @(posedge clk);
+    check("descriptor held while no context is free", n_done, n_built - 1);
+    hold_release = 1'b0;
+    wait_idle();
+    check("accepted after a context is freed", reason_of[n_built-1], 0);
+
+    // every format at its spacings, l = 0 and a later symbol
+    for (int k = 0; k < 4; k++) begin
+      for (int w = 0; w < ((k == 3) ? 2 : 1); w++) begin
+        x = base_desc(k == 3 ? 1 : 0, 2, w, long_rep[k], 4 * long_cp[k]);
+        x.l0 = (k == 1) ? 0 : 2;
+        place(x, 40000, 5);
+        build(x);
+      end
+    end
+    for (int k = 0; k < 9; k++) begin
+      for (int scs = 2; scs <= 3; scs++) begin
+        for (int l = 0; l < 2; l++) begin
+          x = base_desc(scs, 0, 0, short_rep[k], (scs == 2 ? 4 : 2) * short_cp[k]);
+          x.l0 = l ? 2 : 0;
+          x.nslot = (scs == 3) ? l : 0;
+          place(x, 40000, 2);
+          build(x);
+        end
+      end
+    end
+
+    // C0 at 30 kHz, l = 14, starting on the 0.5 ms instant
+    x = base_desc(3, 0, 0, 1, 2480);
+    x.nslot = 1;
+    place(x, 40000, 2);
+    build(x);
+
+    // configuration 76, A3 at l = 0, 6, 14, 20
+    for (int n = 0; n < 4; n++) begin
+      x = base_desc(3, 0, 0, 6, 1728);
+      place(x, 40000, 0);
+      x.nt = n % 2;
+      x.ndur = 6;
+      x.nslot = n / 2;
+      build(x);
+    end
+    plan_pos += 2 * SUBFRAME;
+
+    // configuration 149 at 30 kHz, C0 at l = 14 to 26
+    for (int n = 0; n < 7; n++) begin
+      x = base_desc(3, 0, 0, 1, 2480);
+      place(x, 40000, 0);
+      x.nt = n;
+      x.ndur = 2;
+      x.nslot = 1;
+      build(x);
+    end
+    plan_pos += 2 * SUBFRAME;
+
+    // A2 at 15 kHz, l = 4, the repetitions cross the 0.5 ms instant
+    x = base_desc(2, 0, 0, 4, 2304);
+    x.l0 = 4;
+    place(x, 40000, 2);
+    build(x);
+
+    // B4 at l = 0 for both spacings
+    for (int scs = 2; scs <= 3; scs++) begin
+      x = base_desc(scs, 0, 0, 12, (scs == 2 ? 4 : 2) * 936);
+      place(x, 40000, 2);
+      build(x);
+    end
+    wait_idle();
+
+    // every invalid and region variant
+    for (int m = 1; m <= N_MUTATIONS; m++) begin
+      x = base_desc(m == 24 ? 2 : 3, 0, 0, 2, 576);
+      x.nroot = 3;
+      x.npre = 5;
+      place(x, 40000, 2);
+      build(x, m);
+    end
+    wait_idle();
+
+    // late: arm in the past, a frame 512 or more behind, counter not locked
+    x = base_desc(3, 0, 0, 2, 576);
+    x.sfn = int'(((labelled_now() - 2 * SUBFRAME) / FRAME) % 1024);
+    x.subframe = int'(((labelled_now() - 2 * SUBFRAME) % FRAME) / SUBFRAME);
+    build(x);
+    x = base_desc(3, 0, 0, 2, 576);
+    x.sfn = int'((labelled_now() / FRAME + 600) % 1024);
+    build(x);
+    wait_idle();
+    tm_locked <= 1'b0;
+    x = base_desc(3, 0, 0, 2, 576);
+    place(x, 40000, 2);
+    build(x);
+    wait_idle();
+    tm_locked <= 1'b1;
+
+    // order: an occasion that overlaps the previous one
+    x = base_desc(3, 0, 0, 2, 576);
+    place(x, 40000, 0);
+    build(x);
+    x.l0 = 1;
+    build(x);
+    plan_pos += 2 * SUBFRAME;
+    wait_idle();
+
+    // budget cases: accepted targets and rejected cases, 8 streams
+    x = base_desc(3, 0, 0, 2, 576);
+    x.fdm_log2 = 3;
+    x.smask = 8'hff;
+    x.nroot = 4;
+    x.npre = 64;
+    place(x, 40000, 4);
+    budget_index[0] = n_built;
+    build(x);
+    x = base_desc(0, 2, 0, 1, 4 * 3168);
+    x.smask = 8'hff;
+    x.nroot = 8;
+    x.npre = 64;
+    place(x, 40000, 4);
+    budget_index[1] = n_built;
+    build(x);
+    x = base_desc(3, 1, 1, 2, 576);
+    x.fdm_log2 = 2;
+    x.smask = 8'hff;
+    x.nroot = 4;
+    x.npre = 16;
+    place(x, 40000, 4);
+    budget_index[2] = n_built;
+    build(x);
+    x = base_desc(2, 3, 1, 2, 4 * 288);
+    x.fdm_log2 = 2;
+    x.smask = 8'hff;
+    x.nroot = 4;
+    x.npre = 16;
+    place(x, 40000, 4);
+    budget_index[3] = n_built;
+    build(x);
+    wait_idle();
+    check("short target accepted", reason_of[budget_index[0]], 0);
+    check("format 0 target accepted", reason_of[budget_index[1]], 0);
+    check("L 571 FDM 4 over budget", reason_of[budget_index[2]], 5);
+    check("L 1151 FDM 4 over budget", reason_of[budget_index[3]], 5);
+
+    // time jump: the labels move, and an occasion at the same count as the
+    // previous one passes because the order reference is dropped
+    x = base_desc(3, 0, 0, 2, 576);
+    place(x, 40000, 0);
+    build(x);
+    wait_idle();
+    @(posedge clk);
+    label_off <= label_off + 3 * FRAME + 7 * SUBFRAME;
+    tm_jump   <= 1'b1;
+    adm_ref_jump();
+    @(posedge clk);
+    tm_jump <= 1'b0;
+    repeat (4) @(posedge clk);
+    plan_pos += 3 * FRAME + 7 * SUBFRAME;
+    x.sfn = int'((plan_pos / FRAME) % 1024);
+    x.subframe = int'((plan_pos % FRAME) / SUBFRAME);
+    build(x);
+    wait_idle();
+    check("same count accepted after the jump", reason_of[n_built-1], 0);
+    plan_pos += 4 * SUBFRAME;
+
+    // random mix with back pressure and offsets
+    toffset = -3000;
+    for (int n = 0; n < 150; n++) begin
+      int scs;
+      scs = $urandom_range(0, 3);
+      tok_ready_pct = $urandom_range(20, 100);
+      arm_ready_pct = $urandom_range(20, 100);
+      if (scs <= 1) begin
+        x = base_desc(
+            scs,
+            2,
+            scs == 1 ? $urandom_range(
+                0, 1
+            ) : 0,
+            $urandom_range(
+                1, 4
+            ),
+            4 * long_cp[$urandom_range(
+                0, 3)]
+        );
+      end else begin
+        int k;
+        int lcode;
+        k = $urandom_range(0, 8);
+        lcode = (scs == 2) ? ($urandom_range(0, 1) ? 3 : 0) : $urandom_range(0, 1);
+        x = base_desc(
+            scs,
+            lcode,
+            lcode != 0 ? $urandom_range(
+                0, 1
+            ) : 0,
+            short_rep[k],
+            (scs == 2 ? 4 : 2) * short_cp[k]
+        );
+        x.l0 = $urandom_range(0, 3);
+      end
+      x.fdm_log2 = $urandom_range(0, (x.lcode == 0) ? 3 : 1);
+      x.smask = $urandom_range(1, 255);
+      x.nroot = $urandom_range(1, 8);
+      x.npre = $urandom_range(1, 64);
+      x.bin0 = -(seq_len(x.lcode) / 2);
+      place(x, $urandom_range(1000, 200000), $urandom_range(0, 3));
+      build(x, ($urandom_range(0, 9) == 0) ? $urandom_range(1, N_MUTATIONS) : 0);
+      if (n % 20 == 0) wait_idle();
+    end
+    wait_idle();
+
+    // coverage of the scenario
+    $display("reasons: none %0d invalid %0d region %0d late %0d order %0d budget %0d",
+             reason_seen[0], reason_seen[1], reason_seen[2], reason_seen[3], reason_seen[4],
+             reason_seen[5]);
+    for (int r = 0; r <= 5; r++) begin
+      if (reason_seen[r] == 0) fail($sformatf("reason %0d never seen", r));
+    end
+    if (n_done != n_built) fail("not every descriptor produced a token");
+    compares++;
+
+    if (errors == 0 && compares > 0) $display("TEST PASSED (%0d comparisons)", compares);
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $error("watchdog at cycle %0d, %0d of %0d descriptors done", cycle, n_done, n_built);
+      $display("TEST FAILED (watchdog)");
+      $finish;
+    end
+  end
+
+endmodule
