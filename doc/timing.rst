@@ -217,7 +217,8 @@ Long target: format 0 (1.25 kHz, decimation 12, N = 8192, M = 1024), FDM 1,
      - 30,404, below ``LIMIT_LONG`` = 73,728, accepted
 
 Under the default limits the following cases with 8 streams and 4 roots are
-rejected with ``BUDGET``:
+rejected with ``BUDGET``. At decimation 2 the same cases occupy more bins than
+the region allows and are rejected with ``REGION`` first.
 
 .. list-table::
    :header-rows: 1
@@ -227,19 +228,13 @@ rejected with ``BUDGET``:
      - W
      - BOUND
      - Limit
-   * - L_RA = 571, 30 kHz, FDM 4, decimation 2
-     - 4,160
-     - 40,276
-     - 24,576
    * - L_RA = 571, 30 kHz, FDM 4, decimation 1
      - 4,160
      - 41,300
-     - 24,576
-   * - L_RA = 1151, 15 kHz, FDM 4, decimation 2
-     - 8,256
-     - 74,580
      - 24,576
    * - L_RA = 1151, 15 kHz, FDM 4, decimation 1
      - 8,256
      - 76,628
      - 24,576
+
+Without the region check the decimation 2 variants give 40,276 and 74,580.
