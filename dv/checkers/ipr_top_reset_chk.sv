@@ -23,7 +23,10 @@ module ipr_top_reset_chk (
   assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !any_handshake_out)
   else begin
     ipr_tb_pkg::errors++;
-    $error("reset: a valid or ready output is high while rst_n is low");
+    $error("reset: output high in reset (axil aw w b ar r %b%b%b%b%b, axi aw w b ar r %b%b%b%b%b, tready %b)",
+           s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid,
+           m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready,
+           s_axis_rx_tready);
   end
 
 endmodule
