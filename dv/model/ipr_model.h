@@ -152,8 +152,8 @@ int ipr_gen_set_path(int ue, int path, double delay, double gain_db);
 unsigned ipr_gen_sample(int stream, int sfn, int fsample);
 
 /* generator: one sample before quantisation */
-/* Signal plus noise times the gain, in s16 units, as used by the double
- * precision receiver when raw input is selected. */
+/* Signal plus noise times the gain, in s16 units, before rounding and
+ * saturation. Both receiver modes read the quantised samples. */
 void ipr_gen_sample_raw(int stream, int sfn, int fsample, double *re,
                         double *im);
 
