@@ -24,18 +24,28 @@ module ipr_ctrl_csr_chk (
   default disable iff (!rst_n);
 
   // responses held until taken
-  a_b_hold: assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
-  a_r_hold: assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata) &&
-                             $stable(s_axil_rresp));
+  a_b_hold :
+  assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
+  a_r_hold :
+  assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
 
   // one access of each kind at a time
-  a_one_read: assert property (s_axil_rvalid |-> !s_axil_arready);
-  a_one_write: assert property (s_axil_bvalid |-> !s_axil_awready && !s_axil_wready);
+  a_one_read :
+  assert property (s_axil_rvalid |-> !s_axil_arready);
+  a_one_write :
+  assert property (s_axil_bvalid |-> !s_axil_awready && !s_axil_wready);
 
   // resets and pulses
-  a_core_rst: assert property (@(posedge clk) !rst_n |-> !core_rst_n);
-  a_hold_needs_stop: assert property (rst_n && !core_rst_n |-> soft_stop);
-  a_qreset_pulse: assert property (cfg_qreset |=> !cfg_qreset);
+  a_core_rst :
+  assert property (@(posedge clk) !rst_n |-> !core_rst_n);
+  a_hold_needs_stop :
+  assert property (rst_n && !core_rst_n |-> soft_stop);
+  a_qreset_pulse :
+  assert property (cfg_qreset |=> !cfg_qreset);
 
 endmodule
 

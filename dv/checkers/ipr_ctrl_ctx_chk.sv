@@ -23,14 +23,22 @@ module ipr_ctrl_ctx_chk (
   default disable iff (!rst_n);
 
   // allocation takes the offered tag, every other request names a held context
-  a_alloc_offered: assert property (wr |-> free_valid && wr_tag == free_tag);
-  a_alloc_free: assert property (wr |-> !busy_reg[wr_tag]);
-  a_rel_busy: assert property (rel_valid |-> busy_reg[rel_tag]);
-  a_arm_busy: assert property (arm_fire |-> busy_reg[arm_tag]);
-  a_bad_busy: assert property (bad_set |-> busy_reg[bad_tag]);
-  a_cancel_busy: assert property (cancel_valid |-> busy_reg[cancel_tag]);
-  a_done_busy: assert property (done_set |-> busy_reg[done_tag]);
-  a_offer_free: assert property (free_valid |-> !busy_reg[free_tag]);
+  a_alloc_offered :
+  assert property (wr |-> free_valid && wr_tag == free_tag);
+  a_alloc_free :
+  assert property (wr |-> !busy_reg[wr_tag]);
+  a_rel_busy :
+  assert property (rel_valid |-> busy_reg[rel_tag]);
+  a_arm_busy :
+  assert property (arm_fire |-> busy_reg[arm_tag]);
+  a_bad_busy :
+  assert property (bad_set |-> busy_reg[bad_tag]);
+  a_cancel_busy :
+  assert property (cancel_valid |-> busy_reg[cancel_tag]);
+  a_done_busy :
+  assert property (done_set |-> busy_reg[done_tag]);
+  a_offer_free :
+  assert property (free_valid |-> !busy_reg[free_tag]);
 
 endmodule
 

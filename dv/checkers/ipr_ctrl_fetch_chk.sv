@@ -27,23 +27,38 @@ module ipr_ctrl_fetch_chk (
   default disable iff (!rst_n);
 
   // request and descriptor handshakes
-  a_ar_hold: assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(m_axi_araddr));
-  a_desc_hold: assert property (desc_valid && !desc_ready |=> desc_valid && $stable(desc_data) &&
-                                $stable(desc_last) && $stable(desc_index));
+  a_ar_hold :
+  assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(m_axi_araddr));
+  a_desc_hold :
+  assert property (desc_valid && !desc_ready |=> desc_valid && $stable(
+      desc_data
+  ) && $stable(
+      desc_last
+  ) && $stable(
+      desc_index
+  ));
 
   // at most two bursts, and beats only for a burst that was requested
-  a_bursts: assert property (burst_count_reg <= 2);
-  a_beat_owned: assert property (m_axi_rvalid && m_axi_rready |-> burst_count_reg != 0);
-  a_no_new_request: assert property (soft_stop && !m_axi_arvalid |=> !m_axi_arvalid);
+  a_bursts :
+  assert property (burst_count_reg <= 2);
+  a_beat_owned :
+  assert property (m_axi_rvalid && m_axi_rready |-> burst_count_reg != 0);
+  a_no_new_request :
+  assert property (soft_stop && !m_axi_arvalid |=> !m_axi_arvalid);
 
   // ram pointers stay ordered and within the depth
-  a_reserve: assert property (8'(alloc_ptr_reg - rd_ptr_reg) <= 8'd128);
-  a_order_wr: assert property (8'(alloc_ptr_reg - wr_ptr_reg) <= 8'(alloc_ptr_reg - rd_ptr_reg));
-  a_order_commit: assert property (8'(wr_ptr_reg - commit_ptr_reg) <= 8'(wr_ptr_reg - rd_ptr_reg));
-  a_index_fifo: assert property (idx_count_reg <= 3'd2);
+  a_reserve :
+  assert property (8'(alloc_ptr_reg - rd_ptr_reg) <= 8'd128);
+  a_order_wr :
+  assert property (8'(alloc_ptr_reg - wr_ptr_reg) <= 8'(alloc_ptr_reg - rd_ptr_reg));
+  a_order_commit :
+  assert property (8'(wr_ptr_reg - commit_ptr_reg) <= 8'(wr_ptr_reg - rd_ptr_reg));
+  a_index_fifo :
+  assert property (idx_count_reg <= 3'd2);
 
   // output fifo never overflows
-  a_out_room: assert property (rd_inflight_reg |-> ipr_desc_fetch.u_out.in_ready);
+  a_out_room :
+  assert property (rd_inflight_reg |-> ipr_desc_fetch.u_out.in_ready);
 
   // 44 beats a descriptor, one index for all of them
   int beat;

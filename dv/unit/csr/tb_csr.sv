@@ -17,7 +17,7 @@ module tb_csr #(
   logic [11:0] awaddr, araddr;
   logic awvalid, wvalid, bready, arvalid, rready;
   logic [31:0] wdata;
-  logic [3:0] wstrb;
+  logic [ 3:0] wstrb;
   wire awready, wready, bvalid, arready, rvalid;
   wire [1:0] bresp, rresp;
   wire [31:0] rdata;
@@ -26,7 +26,15 @@ module tb_csr #(
   logic axi_idle, commit_idle, tm_strobe;
   logic [15:0] st_desc_cons, st_rpt_prod;
   logic st_desc_halt, st_rpt_wait, st_locked;
-  logic ev_record, ev_desc_err, ev_write_err, ev_drop, ev_accept, ev_reject, ev_timejump, ev_strobe_err;
+  logic
+      ev_record,
+      ev_desc_err,
+      ev_write_err,
+      ev_drop,
+      ev_accept,
+      ev_reject,
+      ev_timejump,
+      ev_strobe_err;
   logic [NS-1:0] ev_stream_err, ev_slip;
 
   wire irq, core_rst_n, soft_stop, cfg_enable, cfg_qreset;
@@ -112,8 +120,22 @@ module tb_csr #(
   logic [31:0] m_cnt[16];
   int m_slip_late;
 
-  localparam logic [31:0] STAGE_RESET[6] = '{32'h0300, 32'h0A00, 32'd24576, 32'd73728, 32'd0, 32'd4096};
-  localparam logic [31:0] STAGE_MASK[6] = '{32'hFFFF, 32'hFFFF, 32'hFFFFF, 32'hFFFFF, 32'h3FFFF, 32'hFFFF};
+  localparam logic [31:0] STAGE_RESET[6] = '{
+      32'h0300,
+      32'h0A00,
+      32'd24576,
+      32'd73728,
+      32'd0,
+      32'd4096
+  };
+  localparam logic [31:0] STAGE_MASK[6] = '{
+      32'hFFFF,
+      32'hFFFF,
+      32'hFFFFF,
+      32'hFFFFF,
+      32'h3FFFF,
+      32'hFFFF
+  };
 
   task automatic model_reset();
     m_enable = 0;
@@ -136,7 +158,7 @@ module tb_csr #(
     m_rpt_cons = 0;
     for (int k = 0; k < 6; k++) begin
       m_stage[k] = STAGE_RESET[k];
-      m_act[k] = STAGE_RESET[k];
+      m_act[k]   = STAGE_RESET[k];
     end
     for (int k = 0; k < 16; k++) m_cnt[k] = 0;
     m_slip_late = 0;
@@ -151,7 +173,13 @@ module tb_csr #(
       10'h001: return {28'd0, 1'b0, m_pend_ab | m_pend_rest, m_soft, m_enable};
       10'h002:
       return {
-        26'd0, m_pend_rest & ~m_pend_ab, st_rpt_wait, m_pend_ab | m_pend_rest, st_locked, st_desc_halt, m_idle
+        26'd0,
+        m_pend_rest & ~m_pend_ab,
+        st_rpt_wait,
+        m_pend_ab | m_pend_rest,
+        st_locked,
+        st_desc_halt,
+        m_idle
       };
       10'h003: return {24'd0, m_int_status};
       10'h004: return {24'd0, m_int_enable};
@@ -181,7 +209,8 @@ module tb_csr #(
     unused = model_read(addr, ok);
     mapped = ok;
     case (addr[11:2])
-      10'h001, 10'h004, 10'h008, 10'h009, 10'h00A, 10'h00B, 10'h010, 10'h011, 10'h012, 10'h014: return RW;
+      10'h001, 10'h004, 10'h008, 10'h009, 10'h00A, 10'h00B, 10'h010, 10'h011, 10'h012, 10'h014:
+      return RW;
       10'h003: return W1C;
       default: return (addr[11:2] >= 10'h018 && addr[11:2] <= 10'h01D) ? RW : RO;
     endcase
@@ -197,7 +226,7 @@ module tb_csr #(
   // stimulus state
   logic [11:0] w_addr_q;
   logic [31:0] w_data_q;
-  logic [3:0] w_strb_q;
+  logic [ 3:0] w_strb_q;
   logic w_busy, aw_done, w_done, b_expect_err;
   logic b_wait;
   logic [11:0] r_addr_q;
@@ -229,7 +258,8 @@ module tb_csr #(
   endfunction
 
   // write applied by the model at the edge where the unit raises bvalid
-  task automatic model_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb);
+  task automatic model_write(input logic [11:0] addr, input logic [31:0] data,
+                             input logic [3:0] strb);
     logic mapped;
     access_t acc;
     logic [31:0] md;
@@ -307,7 +337,13 @@ module tb_csr #(
       check("cfg_rpt_size", cfg_rpt_size_log2, m_rpt_size);
       check("cfg_rpt_cons", cfg_rpt_cons, m_rpt_cons);
       check("shadow_act", shadow_act, {
-            m_act[5][15:0], m_act[4][17:0], m_act[3][19:0], m_act[2][19:0], m_act[1][15:0], m_act[0][15:0]});
+            m_act[5][15:0],
+            m_act[4][17:0],
+            m_act[3][19:0],
+            m_act[2][19:0],
+            m_act[1][15:0],
+            m_act[0][15:0]
+            });
       check("irq", irq, m_irq);
 
       // read data captured one cycle after the address handshake
@@ -398,19 +434,19 @@ module tb_csr #(
   end
 
   // bus and event stimulus, driven after each edge
-  int cyc;
+  int   cyc;
   logic pend_commit_seen;
   always @(posedge clk) begin
     if (!rst_n) begin
       awvalid <= 0;
-      wvalid <= 0;
+      wvalid  <= 0;
       arvalid <= 0;
-      bready <= 0;
-      rready <= 0;
-      w_busy <= 0;
+      bready  <= 0;
+      rready  <= 0;
+      w_busy  <= 0;
       aw_done <= 0;
-      w_done <= 0;
-      b_wait <= 0;
+      w_done  <= 0;
+      b_wait  <= 0;
       r_outstanding = 0;
       r_capture <= 0;
       r_expect_q.delete();
@@ -426,7 +462,7 @@ module tb_csr #(
         aw_done <= 1;
       end
       if (wvalid && wready) begin
-        wvalid  <= 0;
+        wvalid <= 0;
         w_done <= 1;
       end
       if (bvalid && bready) begin
@@ -440,7 +476,7 @@ module tb_csr #(
         w_addr_q <= a;
         w_data_q <= pick_data(a);
         w_strb_q <= ($urandom_range(0, 3) == 0) ? 4'($urandom) : 4'hF;
-        w_busy <= 1;
+        w_busy   <= 1;
       end
       if (w_busy && !aw_done && !awvalid && $urandom_range(0, 2) == 0) begin
         awvalid <= 1;

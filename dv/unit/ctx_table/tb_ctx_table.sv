@@ -137,7 +137,9 @@ module tb_ctx_table;
       // allocation of the offered tag, computed by the model after this edge
       wr <= 0;
       rel_valid <= 0;
-      if (lowest_free() >= 0 && $urandom_range(0, 9) < (fill_bias == 0 ? 2 : (fill_bias == 1 ? 5 : 8))) begin
+      if (lowest_free() >= 0 && $urandom_range(
+              0, 9
+          ) < (fill_bias == 0 ? 2 : (fill_bias == 1 ? 5 : 8))) begin
         wr <= 1;
         wr_tag <= TW'(lowest_free());
         wr_hdr <= random_hdr();
@@ -166,17 +168,17 @@ module tb_ctx_table;
       done_tag <= t;
 
       t = random_busy(f);
-      rt_we <= f && $urandom_range(0, 1);
+      rt_we   <= f && $urandom_range(0, 1);
       rt_addr <= {t, 6'($urandom)};
       rt_data <= 16'($urandom);
-      pt_we <= f && $urandom_range(0, 1);
+      pt_we   <= f && $urandom_range(0, 1);
       pt_addr <= {t, 6'($urandom)};
       pt_data <= {$urandom, $urandom};
 
       for (int p = 0; p < NRD; p++) rd_tag[p*TW+:TW] <= TW'($urandom);
-      rt_rd_en <= $urandom_range(0, 1);
+      rt_rd_en   <= $urandom_range(0, 1);
       rt_rd_addr <= 10'($urandom);
-      pt_rd_en <= $urandom_range(0, 1);
+      pt_rd_en   <= $urandom_range(0, 1);
       pt_rd_addr <= 10'($urandom);
     end
   endtask
@@ -195,7 +197,8 @@ module tb_ctx_table;
       check("all_free", all_free, m_busy == '0);
       check("st_done", st_done, m_done);
       check("st_bad", st_bad, m_bad);
-      for (int k = 0; k < NC; k++) check($sformatf("st_reason[%0d]", k), st_reason[4*k+:4], m_reason[k]);
+      for (int k = 0; k < NC; k++)
+      check($sformatf("st_reason[%0d]", k), st_reason[4*k+:4], m_reason[k]);
       for (int p = 0; p < NRD; p++) begin
         if (e_hdr_ok[p]) check($sformatf("rd_hdr[%0d]", p), rd_hdr[p*CXW+:CXW], e_hdr[p]);
         if (e_ax_ok[p]) check($sformatf("rd_ax[%0d]", p), rd_ax[p*AXW+:AXW], e_ax[p]);
@@ -281,7 +284,7 @@ module tb_ctx_table;
   endfunction
 
   // reset, reset in mid-traffic, allocation in the first cycle after reset
-  int first_alloc = 0;
+  int   first_alloc = 0;
   logic rst_n_prev = 1'b0;
   always @(posedge clk) begin
     rst_n_prev <= rst_n;

@@ -32,12 +32,12 @@ module tb_desc_fetch #(
 
   logic cfg_enable, cfg_qreset, soft_stop, desc_ready;
   logic [39:0] cfg_base;
-  logic [3:0] cfg_size_log2;
+  logic [ 3:0] cfg_size_log2;
   logic [15:0] cfg_prod;
-  wire [15:0] st_cons;
+  wire  [15:0] st_cons;
   wire st_halt, ev_desc_err, axi_idle, fetch_idle, desc_valid, desc_last;
   wire [DW-1:0] desc_data;
-  wire [15:0] desc_index;
+  wire [  15:0] desc_index;
 
   ipr_desc_fetch dut (
       .clk          (clk),
@@ -92,7 +92,8 @@ module tb_desc_fetch #(
   int unsigned salt;
   function automatic logic [DW-1:0] content(input logic [15:0] index, input int beat);
     logic [DW-1:0] d;
-    for (int k = 0; k < 4; k++) d[32*k+:32] = (salt ^ {index, 16'(beat)}) * (2 * k + 3) + 32'h9E37_79B9 * k;
+    for (int k = 0; k < 4; k++)
+    d[32*k+:32] = (salt ^ {index, 16'(beat)}) * (2 * k + 3) + 32'h9E37_79B9 * k;
     return d;
   endfunction
 
@@ -170,8 +171,8 @@ module tb_desc_fetch #(
         off = araddr - cfg_base;
         check("araddr alignment", araddr[9:0], 10'd0);
         check("araddr in ring", (off >> 10) < (40'd1 << cfg_size_log2), 1'b1);
-        b.addr = araddr;
-        b.beat = 0;
+        b.addr  = araddr;
+        b.beat  = 0;
         b.delay = $urandom_range(0, (MODE == 0) ? 40 : 10);
         bursts.push_back(b);
         check("outstanding bursts", bursts.size() <= 2, 1'b1);
@@ -191,7 +192,11 @@ module tb_desc_fetch #(
           rvalid <= 1;
           rdata <= content(entry_index[entry], bursts[0].beat);
           rlast <= (bursts[0].beat == BEATS - 1);
-          rresp <= (err_rate > 0 && $urandom_range(0, err_rate) == 0) ? 2'($urandom_range(2, 3)) : 2'b00;
+          rresp <= (err_rate > 0 && $urandom_range(
+              0, err_rate
+          ) == 0) ? 2'($urandom_range(
+              2, 3
+          )) : 2'b00;
         end
       end else if (rvalid && !rready) begin
         rvalid <= 1;
@@ -227,8 +232,8 @@ module tb_desc_fetch #(
           check("descriptor before consumer index", 16'(st_cons - desc_index - 1) < 16'h8000, 1'b1);
         end
         check("index held", desc_index, cur_index);
-        check($sformatf("data of %0d beat %0d", cur_index, beat_in_desc), desc_data, content(cur_index, beat_in_desc
-              ));
+        check($sformatf("data of %0d beat %0d", cur_index, beat_in_desc), desc_data, content(
+              cur_index, beat_in_desc));
         check("last", desc_last, beat_in_desc == BEATS - 1);
         beat_in_desc++;
         if (beat_in_desc == BEATS) begin
@@ -288,7 +293,7 @@ module tb_desc_fetch #(
   logic qreset_prev;
   logic [15:0] qreset_target;
   always @(posedge clk) begin
-    qreset_prev <= rst_n && cfg_qreset;
+    qreset_prev   <= rst_n && cfg_qreset;
     qreset_target <= cfg_prod;
     if (rst_n && qreset_prev) begin
       check("consumer after queue reset", st_cons, qreset_target);
@@ -296,7 +301,7 @@ module tb_desc_fetch #(
     end
   end
 
-  int first_desc = 0;
+  int   first_desc = 0;
   logic rst_n_prev = 1'b0;
   always @(posedge clk) rst_n_prev <= rst_n;
   always @(negedge clk) begin
@@ -333,7 +338,8 @@ module tb_desc_fetch #(
     repeat (500) @(posedge clk);
     cfg_enable <= 1;
     repeat (CYCLES / 3) @(posedge clk);
-    $display("descriptors: %0d, errors: %0d, queue resets: %0d, soft stops: %0d", n_desc, n_err, n_qreset, n_stop);
+    $display("descriptors: %0d, errors: %0d, queue resets: %0d, soft stops: %0d", n_desc, n_err,
+             n_qreset, n_stop);
     if (n_desc < 100 || (MODE == 1 && (n_err == 0 || n_qreset == 0)) || (MODE == 0 && n_stop == 0) ||
         first_desc != 2) begin
       errors++;

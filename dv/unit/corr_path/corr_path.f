@@ -1,0 +1,13 @@
++incdir+rtl
+rtl/ipr_fifo.v
+rtl/ipr_ram_sp.v
+rtl/ipr_ram_dp.v
+rtl/ipr_sc_extract.v
+rtl/ipr_spec_store.v
+rtl/ipr_correlator.v
+rtl/ipr_combiner.v
+rtl/ipr_prof_buf.v
+rtl/ipr_corr_path.v
+dv/unit/corr/corr_tb_pkg.sv
+dv/unit/corr/ipr_fft_core_stub.sv
+dv/unit/corr_path/tb_corr_path.sv
