@@ -1,0 +1,164 @@
+Admission
+=========
+
+``ipr_admission`` takes one descriptor at a time from the descriptor queue,
+checks it, writes its tables into a free context while it streams in, and
+ends it with exactly one order token. An accepted descriptor also gets its
+context header and an arm queue entry. The unit contains two submodules:
+``ipr_adm_timing`` decodes the mode and computes the occasion timing, and
+``ipr_adm_bound`` computes the latency bound of :doc:`../timing` and holds
+the committed schedule.
+
+Descriptor flow
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - State
+     - Action
+   * - ``IDLE``
+     - Waits for beat 0. ``adm_idle`` is high only here.
+   * - ``HEAD``
+     - Takes beats 0 to 3 at full rate and keeps header words 0 to 10.
+       The handshake of beat 2 starts the timing pipeline.
+   * - ``GATE``
+     - Holds beat 4 until a context is free. It also lets the descriptor
+       pass without a context once the header verdict is known and is a
+       reject, or once the arm point has passed. The tag offered by the
+       context table is latched here.
+   * - ``TABLE``
+     - Takes beats 4 to 43 and unpacks them into one table entry a cycle.
+       Only the used entries (below ``NROOT`` or ``NPRE``) are checked and
+       written, so a beat without used entries costs one cycle.
+   * - ``DECIDE``
+     - Waits for the bound and for the last entry check, then pushes the
+       token.
+
+The root table and the preamble table are written speculatively at
+``{tag, slot}`` of the latched free context. The context stays free until
+``ctx_wr``, because only admission allocates, so a rejected descriptor leaves
+it free with stale table contents. A descriptor that passed the gate without a
+context writes nothing and can only end rejected. It keeps the verdict that
+let it pass, because a time jump can clear the ``ORDER`` reference after its
+tables went unwritten.
+
+A descriptor with all 64 roots and 64 preambles takes about 130 cycles. A
+descriptor with few entries takes the 44 beats plus the wait for the bound.
+
+Timing pipeline
+---------------
+
+``ipr_adm_timing`` has nine register stages with at most one 32-bit add in a path, and its result is marked valid ten cycles after the start.
+The stages recompute every cycle from header words that stay unchanged until
+the next descriptor, and a shift register marks the result valid. The count,
+SFN and frame sample are taken in the cycle of the start, so the frame
+mapping of a descriptor belongs to one count. A time jump restarts the
+pipeline one cycle after ``tm_jump`` when the header is loaded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - 1
+     - Mode table, l = L0 + NT·NDUR + 14·NSLOT, field checks, frame base
+       (count minus frame sample), frame difference, NREP·NU, region
+       compares of the eight bins.
+   * - 2
+     - l·(N_u + N_CP) by shifts and adds, e(l), frame difference times 75.
+   * - 3
+     - t_0, frame start, subframe offset (SUBFRAME·15·2^13).
+   * - 4
+     - End of the repetitions t_0 + CP + NREP·NU, subframe start.
+   * - 5
+     - Prefix extension for the short formats, occasion start.
+   * - 6 to 8
+     - Prefix plus timing offset, ``seq_start``, ``last`` and ``arm``.
+   * - 9
+     - ``ORDER`` end (last plus filter support plus one) and the verdicts.
+
+Unused alias fields are not checked: ``ALIAS0`` is checked when ``NALIAS`` is
+at least 1 and ``ALIAS1`` when it is 2.
+
+Bound and schedule
+------------------
+
+``ipr_adm_bound`` starts when the timing result is valid and takes 16 cycles.
+Times are kept in clocks modulo 2^34 on the scale of :doc:`../timing`, and a
+later-of-two operation compares by the sign of the difference. The schedule
+registers are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Register
+     - Bits
+     - Content
+   * - ``fft_free_reg``
+     - 34
+     - End of the forward transform input of the last accepted occasion.
+   * - ``corr_free_reg``
+     - 34
+     - End of its correlator work.
+   * - ``det_free_reg``
+     - 34
+     - End of its detector scan.
+   * - ``rec_free_reg``
+     - 34
+     - End of its records.
+   * - ``rec_pend_reg``
+     - 24
+     - Writer time of the error records of descriptors rejected since, which
+       saturates.
+
+Every entry that falls behind four times the count is pulled up to it each
+cycle. This cannot change a bound, because every term it is compared with
+lies after the count, and it keeps every stored time within reach of the
+modulo comparison. The schedule is kept through a time jump.
+
+Late and order verdicts
+-----------------------
+
+The ``LATE`` and ``ORDER`` verdicts are registered every cycle from the
+current count (``arm - 64 - tm_count`` negative, ``tm_locked`` low or a frame
+difference of 512 or more) and from the ``ORDER`` reference. The decision
+therefore uses the count of the cycle before the push. While a descriptor
+waits for token or arm queue space the verdict is re-evaluated, so an
+occasion whose arm point passes meanwhile is rejected ``LATE``. ``tm_jump``
+clears the ``ORDER`` reference, and no token is pushed in the cycle of a jump
+or the cycle after it.
+
+Outputs
+-------
+
+``tok_valid`` is raised only in a cycle in which ``tok_ready`` is high, and an
+accepted token also needs ``arm_ready``. Token and arm entry therefore move in
+the same cycle, and the sinks must drive ready without waiting for valid.
+``ctx_wr``, ``ctx_hdr``, ``ev_accept`` and ``ev_reject`` follow one cycle
+after the push. ``BOUND`` in the context holds 1,048,575 when the bound does
+not fit in 20 bits. ``LSYM`` is zero in the token when the reason is
+``INVALID``. ``soft_stop`` holds ``desc_ready`` low and stops the push.
+
+Verification
+------------
+
+The unit test (``adm_main`` and ``adm_seed7`` in ``dv/lists/adm.list``)
+drives descriptors with random gaps into the unit with a behavioural context
+table, token sink and arm sink with random ready. A C reference written from
+:doc:`../interface` and :doc:`../timing` computes every verdict, time and
+bound over DPI, and the testbench compares every token, arm entry, context
+header and table entry with it. The reference also checks itself against the
+worked numbers of :doc:`../timing`. The checker ``ipr_adm_chk`` covers the
+descriptor handshake, one token per descriptor, tokens and arm entries, and
+the context write.
+
+The directed cases are every long and short format at its spacings, C0 at
+30 kHz on l = 14, configurations 76 and 149, A2 at 15 kHz on l = 4, B4 on
+l = 0, every ``INVALID`` and ``REGION`` variant, late and unlocked cases, an
+``ORDER`` overlap, the budget cases of :doc:`../timing`, a wait for contexts
+with an occasion that turns late meanwhile, and a time jump. A random mix with
+back pressure and a negative timing offset follows.
