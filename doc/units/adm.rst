@@ -50,8 +50,9 @@ descriptor with few entries takes the 44 beats plus the wait for the bound.
 Timing pipeline
 ---------------
 
-``ipr_adm_timing`` has nine register stages with at most one 32-bit add in a path, and its result is marked valid ten cycles after the start.
-The stages recompute every cycle from header words that stay unchanged until
+``ipr_adm_timing`` has nine register stages with at most one 32-bit add in a
+path, and its result is marked valid ten cycles after the start. The stages
+recompute every cycle from header words that stay unchanged until
 the next descriptor, and a shift register marks the result valid. The count,
 SFN and frame sample are taken in the cycle of the start, so the frame
 mapping of a descriptor belongs to one count. A time jump restarts the
