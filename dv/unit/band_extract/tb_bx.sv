@@ -6,20 +6,9 @@ module tb_bx #(
 );
 
   import "DPI-C" function void bx_ref_clear();
-  import "DPI-C" function void bx_ref_put(
-    input int stream,
-    input int n,
-    input int iq
-  );
-  import "DPI-C" function int bx_ref_run(
-    input int mode,
-    input int nco,
-    input int kept
-  );
-  import "DPI-C" function int bx_ref_get(
-    input int stream,
-    input int index
-  );
+  import "DPI-C" function void bx_ref_put(input int stream, input int n, input int iq);
+  import "DPI-C" function int bx_ref_run(input int mode, input int nco, input int kept);
+  import "DPI-C" function int bx_ref_get(input int stream, input int index);
 
   localparam int CXW = `IPR_CX_W;
   localparam int MAX_ROUNDS = 60000;
@@ -30,23 +19,23 @@ module tb_bx #(
   logic rst_n = 0;
   always #1 clk = ~clk;
 
-  logic           ing_valid;
-  logic [    1:0] ing_phase;
-  logic [   63:0] ing_data;
-  logic [    1:0] ing_bad;
-  logic [   31:0] ing_time;
-  logic           arm_fire;
-  logic [    3:0] arm_tag;
-  logic [    3:0] ctx_rd_tag;
-  logic [CXW-1:0] ctx_rd_hdr;
-  logic           bad_set;
-  logic [    3:0] bad_tag;
-  logic [    1:0] bx_valid;
-  logic [    5:0] bx_stream;
-  logic [   63:0] bx_data;
-  logic [   39:0] bx_index;
-  logic [    3:0] bx_tag;
-  logic           bx_idle;
+  logic                  ing_valid;
+  logic [           1:0] ing_phase;
+  logic [          63:0] ing_data;
+  logic [           1:0] ing_bad;
+  logic [          31:0] ing_time;
+  logic                  arm_fire;
+  logic [           3:0] arm_tag;
+  logic [           3:0] ctx_rd_tag;
+  logic [     CXW-1:0] ctx_rd_hdr;
+  logic                  bad_set;
+  logic [           3:0] bad_tag;
+  logic [           1:0] bx_valid;
+  logic [           5:0] bx_stream;
+  logic [          63:0] bx_data;
+  logic [          39:0] bx_index;
+  logic [           3:0] bx_tag;
+  logic                  bx_idle;
 
   ipr_band_extract dut (.*);
 
@@ -117,7 +106,7 @@ module tb_bx #(
     occ_tone[o] = tone;
     occ_expect_bad[o] = 0;
     if (inject_bad) begin
-      bad_round  = arm + $urandom_range(0, span - 1);
+      bad_round = arm + $urandom_range(0, span - 1);
       bad_stream = 0;
       for (int s = 0; s < 8; s++) if (bad_unmasked ? !mask[s] : mask[s]) bad_stream = s;
       if (bad_unmasked && mask == 255) begin
@@ -134,7 +123,7 @@ module tb_bx #(
     hdr[`IPR_CX_FFT_LOG2] = fft_log2;
     hdr[`IPR_CX_ARM_T] = arm;
     hdr[`IPR_CX_SEQ_T] = arm + a;
-    ctx_mem[o%16] = hdr;
+    ctx_mem[o % 16] = hdr;
     // junk before the arm point
     for (int r = n_rounds; r < arm; r++)
       for (int s = 0; s < 8; s++) begin
@@ -191,18 +180,18 @@ module tb_bx #(
   always @(posedge clk) begin
     int r, p, rl;
     if (rst_n) cyc <= cyc + 1;
-    r = cyc / 4;
-    p = cyc % 4;
-    arm_fire  <= 0;
+    r  = cyc / 4;
+    p  = cyc % 4;
+    arm_fire <= 0;
     ing_valid <= 0;
     if (rst_n) begin
       if (p == 3) begin
         for (int o = 0; o < occ_n; o++)
-        if (occ_arm[o] == r + 1) begin
-          arm_fire <= 1;
-          arm_tag  <= o % 16;
-          tag_occ[o%16] = o;
-        end
+          if (occ_arm[o] == r + 1) begin
+            arm_fire <= 1;
+            arm_tag  <= o % 16;
+            tag_occ[o%16] = o;
+          end
       end
       rl = (cyc - 1) / 4;
       if (cyc >= 1 && rl < n_rounds) begin
@@ -210,9 +199,9 @@ module tb_bx #(
         ph = (cyc - 1) % 4;
         ing_valid <= 1;
         ing_phase <= ph;
-        ing_time  <= rl;
-        ing_data  <= {smp[rl][2*ph+1], smp[rl][2*ph]};
-        ing_bad   <= {smp_bad[rl][2*ph+1], smp_bad[rl][2*ph]};
+        ing_time <= rl;
+        ing_data <= {smp[rl][2*ph+1], smp[rl][2*ph]};
+        ing_bad <= {smp_bad[rl][2*ph+1], smp_bad[rl][2*ph]};
       end
     end
   end
@@ -225,10 +214,10 @@ module tb_bx #(
         if (bx_valid[k]) begin
           int o, s, idx;
           longint kk;
-          o   = tag_occ[bx_tag];
-          s   = bx_stream[3*k+:3];
+          o = tag_occ[bx_tag];
+          s = bx_stream[3*k+:3];
           idx = bx_index[20*k+:20];
-          kk  = key(o, s, idx);
+          kk = key(o, s, idx);
           if (!expv.exists(kk)) begin
             $error("unexpected output occ %0d stream %0d index %0d", o, s, idx);
             errors++;
@@ -257,7 +246,7 @@ module tb_bx #(
       real re = 0, im = 0, g, db;
       f = f - $floor(f + 0.5);
       for (int k = 0; k < occ_kept[o]; k++) begin
-        int  v = gotv[key(o, s, k)];
+        int v = gotv[key(o, s, k)];
         real yi = $itor($signed(v[15:0]));
         real yq = $itor($signed(v[31:16]));
         re += yi * $cos(2.0 * PI * f * k) + yq * $sin(2.0 * PI * f * k);
@@ -317,8 +306,7 @@ module tb_bx #(
       $error("not idle at the end");
       errors++;
     end
-    foreach (expv[kk])
-    if (!gotv.exists(kk)) begin
+    foreach (expv[kk]) if (!gotv.exists(kk)) begin
       $error("missing output %0d", kk);
       errors++;
       break;

@@ -34,10 +34,10 @@ module tb_det_div;
   logic        pp_valid;
   logic [15:0] pp_num;
   logic [15:0] pp_den;
-  logic [ 7:0] pp_tag;
+  logic [7:0]  pp_tag;
   logic        pq_valid;
-  logic [ 5:0] pq_quot;
-  logic [ 7:0] pq_tag;
+  logic [5:0]  pq_quot;
+  logic [7:0]  pq_tag;
 
   ipr_div_pipe #(
       .WIDTH (16),
@@ -99,9 +99,9 @@ module tb_det_div;
       num = $urandom_range(den - 1, 0);
       if (n % 7 == 0) num = den / 2;
       pp_valid <= 1'b1;
-      pp_num   <= 16'(num);
-      pp_den   <= 16'(den);
-      pp_tag   <= 8'(n);
+      pp_num <= 16'(num);
+      pp_den <= 16'(den);
+      pp_tag <= 8'(n);
       pipe_expected[n%256] = 6'((longint'(num) * 64) / den);
       @(posedge clk);
     end
@@ -115,11 +115,11 @@ module tb_det_div;
     // iterative divider with noise floor operands
     for (int n = 0; n < RUNS; n++) begin
       count = $urandom_range(2048, 1);
-      sum   = ({$urandom, $urandom} % (count << 32));
+      sum = ({$urandom, $urandom} % (count << 32));
       if (n % 9 == 0) sum = (count << 32) - 1;
       it_start <= 1'b1;
-      it_num   <= 43'(sum);
-      it_den   <= 12'(count);
+      it_num <= 43'(sum);
+      it_den <= 12'(count);
       @(posedge clk);
       it_start <= 1'b0;
       @(posedge clk);

@@ -2,11 +2,7 @@
 
 module tb_root_gen;
 
-  import "DPI-C" function int rg_ref_point(
-    input int len,
-    input int u,
-    input int k
-  );
+  import "DPI-C" function int rg_ref_point(input int len, input int u, input int k);
 
   localparam int LENGTHS[4] = '{139, 571, 839, 1151};
   localparam int RANDOM_ROOTS = 24;
@@ -18,12 +14,12 @@ module tb_root_gen;
 
   logic         req_valid;
   logic         req_ready;
-  logic [  3:0] req_tag;
-  logic [  5:0] req_root;
-  logic [  1:0] req_lcode;
+  logic [3:0]   req_tag;
+  logic [5:0]   req_root;
+  logic [1:0]   req_lcode;
   logic         rt_rd_en;
-  logic [  9:0] rt_rd_addr;
-  logic [ 15:0] rt_rd_data;
+  logic [9:0]   rt_rd_addr;
+  logic [15:0]  rt_rd_data;
   logic         out_valid;
   logic         out_ready;
   logic [127:0] out_data;
@@ -104,8 +100,8 @@ module tb_root_gen;
     for (int n = 0; n < req_u.size(); n++) begin
       while ($urandom_range(3) == 0) @(posedge clk);
       req_valid <= 1'b1;
-      req_tag   <= 4'(n >> 6);
-      req_root  <= 6'(n & 63);
+      req_tag <= 4'(n >> 6);
+      req_root <= 6'(n & 63);
       req_lcode <= 2'(req_code[n]);
       @(posedge clk);
       while (!req_ready) @(posedge clk);
@@ -118,7 +114,7 @@ module tb_root_gen;
   // sink with phases of full rate and of random back-pressure
   always @(posedge clk) begin
     stall_mode <= (cycles / 5000) % 2 == 1;
-    out_ready  <= stall_mode ? ($urandom_range(2) != 0) : 1'b1;
+    out_ready <= stall_mode ? ($urandom_range(2) != 0) : 1'b1;
   end
 
   always @(posedge clk) begin
@@ -135,7 +131,7 @@ module tb_root_gen;
         errors++;
       end else begin
         len = exp_len[0];
-        u   = exp_u[0];
+        u = exp_u[0];
         for (int j = 0; j < 4; j++) begin
           k = 4 * beat + j;
           expected = rg_ref_point(len, u, k);

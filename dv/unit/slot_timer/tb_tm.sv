@@ -10,10 +10,10 @@ module tb_tm;
   logic rst_n = 0;
   always #1 clk = ~clk;
 
-  logic       slot_strobe = 0;
-  logic [9:0] slot_sfn = 0;
-  logic [4:0] slot_num = 0;
-  logic tm_locked, tm_strobe, tm_jump, tm_round, ev_strobe_err;
+  logic        slot_strobe = 0;
+  logic [ 9:0] slot_sfn = 0;
+  logic [ 4:0] slot_num = 0;
+  logic        tm_locked, tm_strobe, tm_jump, tm_round, ev_strobe_err;
   logic [ 1:0] tm_phase;
   logic [31:0] tm_count;
   logic [ 9:0] tm_sfn;
@@ -24,8 +24,8 @@ module tb_tm;
   logic        arm_ready;
   logic [ 3:0] arm_tag = 0;
   logic [31:0] arm_time = 0;
-  logic arm_fire, cancel_valid;
-  logic [3:0] arm_fire_tag, cancel_tag, cancel_reason;
+  logic        arm_fire, cancel_valid;
+  logic [ 3:0] arm_fire_tag, cancel_tag, cancel_reason;
 
   ipr_slot_timer dut (.*);
 
@@ -99,7 +99,7 @@ module tb_tm;
 
   task automatic expect_realign(longint s_cycle, int sfn, int slot);
     // the strobe is sampled in cycle s_cycle, sample 0 is consumed 64 clocks later
-    exp_base = -1;
+    exp_base  = -1;
     wait (cyc == s_cycle + 64);
     exp_start = s_cycle + 64;
     exp_base  = slot_count(sfn, slot);
@@ -107,8 +107,8 @@ module tb_tm;
 
   task automatic push(int tag, longint t);
     arm_valid <= 1;
-    arm_tag   <= tag;
-    arm_time  <= t[31:0];
+    arm_tag <= tag;
+    arm_time <= t[31:0];
     @(posedge clk);
     while (!arm_ready) @(posedge clk);
     arm_valid <= 0;
