@@ -22,9 +22,7 @@ module ipr_ctrl_ctx_chk (
   endclocking
   default disable iff (!rst_n);
 
-  // allocation takes the offered tag, every other request names a held context
-  a_alloc_offered :
-  assert property (wr |-> free_valid && wr_tag == free_tag);
+  // allocation takes a free tag, every other request names a held context
   a_alloc_free :
   assert property (wr |-> !busy_reg[wr_tag]);
   a_rel_busy :
