@@ -84,6 +84,12 @@ module ipr_ing_stream (
       if (round) begin
         bad_next = 1'b1;
       end
+      // a first-of-slot sample held past the buffer's headroom cannot be
+      // aligned any more, so it is dropped and the next one is awaited
+      if ((state_reg == ST_SYNC) & (fill > FILL_MAX)) begin
+        state_next = ST_FLUSH;
+        flush_pop  = 1'b1;
+      end
       if ((state_reg == ST_FLUSH) & ~empty) begin
         if (head_first) begin
           state_next = ST_SYNC;

@@ -1,0 +1,7 @@
++incdir+rtl
+rtl/ipr_ram_dp.v
+rtl/ipr_ing_stream.v
+rtl/ipr_stream_ingest.v
+rtl/ipr_tm_arm_queue.v
+rtl/ipr_slot_timer.v
+dv/unit/ingest/tb_ing.sv
