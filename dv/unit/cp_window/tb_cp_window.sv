@@ -280,13 +280,13 @@ module tb_cp_window #(
       add(12, 1, 8'h0f, 0, 1, 1, 20);
       add(11, 1, 8'h80, 0, 0, 1, 20);
     end else if (SCENARIO == 1) begin
-      for (int m = 1; m < 256; m++) add(11, 1, m, 0, 1 << (m % 16), 1, 4);
+      for (int m = 1; m < 256; m++) add(11, 1, m, 0, (1 << (m % 16)) - (m % 16 == 15), 1, 4);
     end else begin
       add(13, 1, 8'hff, 0, 32767, 4, 4 * 385);
       add(13, 2, 8'hff, 0, 2000, 4, 4 * 385);
       add(12, 1, 8'hff, 0, 32767, 4, 4 * 385);
       add(13, 1, 8'hff, 0, 32767, 4, 4 * 385);
-      add(11, 1, 8'hff, 0, 32767, 4, 4 * 385);
+      add(11, 1, 8'hff, 0, 32767, 8, 4 * 385);
       add(13, 1, 8'hff, 0, 500, 4, 4 * 385);
     end
     repeat (4) @(posedge clk);
