@@ -811,7 +811,7 @@ module ipr_tb_env;
   end
 
   // software consumer of the report ring
-  initial begin
+  task automatic consume();
     forever begin
       int unsigned prod;
       wait_cycles(consumer_period);
@@ -828,7 +828,9 @@ module ipr_tb_env;
       end
       consumer_busy = 0;
     end
-  end
+  endtask
+
+  initial consume();
 
   // end of test
   task automatic drain(longint limit = 3_000_000);

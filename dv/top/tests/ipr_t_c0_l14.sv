@@ -3,7 +3,7 @@ module ipr_t_c0_l14;
 
   ipr_tb_env env ();
 
-  initial begin
+  task automatic run();
     int unsigned desc[256];
     ipr_tb_occ occ;
     int lsym, t_sym, cp_ext, seq_start, last, arm;
@@ -24,5 +24,7 @@ module ipr_t_c0_l14;
     occ.single_pre[0] = 12;
 
     env.finish();
-  end
+  endtask
+
+  initial run();
 endmodule

@@ -3,7 +3,7 @@ module ipr_t_commit;
 
   ipr_tb_env env ();
 
-  initial begin
+  task automatic run();
     int unsigned desc[256];
     int unsigned status;
     ipr_tb_occ early;
@@ -67,5 +67,7 @@ module ipr_t_commit;
     env.add_ue(desc, 0, 20, 0.0, -20.0, 8'h01);
     env.submit(desc, occ);
     env.finish();
-  end
+  endtask
+
+  initial run();
 endmodule

@@ -3,7 +3,7 @@ module ipr_t_desc_error;
 
   ipr_tb_env env ();
 
-  initial begin
+  task automatic run();
     int unsigned desc[256];
     int unsigned value;
     ipr_tb_occ occ;
@@ -57,5 +57,7 @@ module ipr_t_desc_error;
     occ.single_pre[0] = 3;
     env.publish();
     env.finish();
-  end
+  endtask
+
+  initial run();
 endmodule

@@ -18,7 +18,7 @@ module ipr_t_hard_reset;
     env.publish();
   endtask
 
-  initial begin
+  task automatic run();
     env.test_name = "hard_reset";
     env.watchdog_cycles = 1_400_000;
     env.bring_up();
@@ -36,5 +36,7 @@ module ipr_t_hard_reset;
 
     traffic(env.rx.slot_of_cycle(env.cycle) + 1, 0, 7, 'h600);
     env.finish();
-  end
+  endtask
+
+  initial run();
 endmodule

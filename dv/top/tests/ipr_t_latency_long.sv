@@ -5,7 +5,7 @@ module ipr_t_latency_long;
 
   ipr_tb_env env ();
 
-  initial begin
+  task automatic run();
     int unsigned desc[256];
     ipr_tb_occ occ;
 
@@ -32,5 +32,7 @@ module ipr_t_latency_long;
     if (env.worst_long > TARGET)
       env.fail($sformatf("latency %0d clocks exceeds %0d", env.worst_long, TARGET));
     env.report_end();
-  end
+  endtask
+
+  initial run();
 endmodule

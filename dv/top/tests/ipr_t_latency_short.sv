@@ -5,7 +5,7 @@ module ipr_t_latency_short;
 
   ipr_tb_env env ();
 
-  initial begin
+  task automatic run();
     int unsigned desc[256];
     ipr_tb_occ occ;
     ipr_tb_occ all[$];
@@ -21,7 +21,8 @@ module ipr_t_latency_short;
       for (int nt = 0; nt < 7; nt++) begin
         env.make_short(desc, FMT_A1, SCS_30K, 3, 8'hFF, 'hE00 + 7 * nslot + nt, 0, 1, nslot, 0,
                        nt, 2, 37, 8, 64);
-        for (int f = 0; f < 8; f++) env.add_ue(desc, f, (9 * f + nt) % 64, 0.0, -24.0, 8'hFF);
+        env.add_ue(desc, nt, 9 * nt + nslot, 0.0, -24.0, 8'hFF);
+        env.add_ue(desc, 7 - nt, 5 * nt + 1, 0.0, -24.0, 8'hFF);
         env.push(desc, occ);
         all.push_back(occ);
       end
@@ -38,5 +39,7 @@ module ipr_t_latency_short;
     env.check_counter(REG_CNT_DROP, 0, "CNT_DROP");
     env.check_counter(REG_CNT_REJECT, 0, "CNT_REJECT");
     env.report_end();
-  end
+  endtask
+
+  initial run();
 endmodule

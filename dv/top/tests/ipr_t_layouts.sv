@@ -15,7 +15,7 @@ module ipr_t_layouts;
     occ.single_delay[0] = delay;
   endtask
 
-  initial begin
+  task automatic run();
     env.test_name = "layouts";
     env.watchdog_cycles = 1_500_000;
     env.bring_up(0, 1);
@@ -30,5 +30,7 @@ module ipr_t_layouts;
     for (int nt = 0; nt < 7; nt++) occasion(FMT_C0, 2, 1, nt, 2, 5 + 8 * nt, real'(nt) * 5.0, 'h1490 + nt);
     env.publish();
     env.finish();
-  end
+  endtask
+
+  initial run();
 endmodule

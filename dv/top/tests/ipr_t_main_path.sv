@@ -3,7 +3,7 @@ module ipr_t_main_path;
 
   ipr_tb_env env ();
 
-  initial begin
+  task automatic run();
     int unsigned desc[256];
     ipr_tb_occ occ;
 
@@ -39,5 +39,7 @@ module ipr_t_main_path;
     env.wait_cycles(4);
     if (env.irq) env.fail("irq high after every INT_STATUS bit was cleared");
     env.report_end();
-  end
+  endtask
+
+  initial run();
 endmodule

@@ -24,7 +24,7 @@ module ipr_t_random;
     return 0;
   endfunction
 
-  initial begin
+  task automatic run();
     int unsigned desc[256];
     ipr_tb_occ occ;
     int after;
@@ -77,5 +77,7 @@ module ipr_t_random;
     end
     $display("random: seed %0d, %0d occasions", seed, placed);
     env.finish();
-  end
+  endtask
+
+  initial run();
 endmodule

@@ -20,7 +20,7 @@ module ipr_t_reject;
     end
   endtask
 
-  initial begin
+  task automatic run();
     int unsigned desc[256];
     int accepted = 0;
     int rejected = 0;
@@ -100,5 +100,7 @@ module ipr_t_reject;
     env.check_counter(REG_CNT_RECORD, accepted + rejected, "CNT_RECORD");
     env.expect_reg(REG_INT_STATUS, 1 << INT_REJECT, 1 << INT_REJECT, "INT_STATUS.REJECT");
     env.report_end();
-  end
+  endtask
+
+  initial run();
 endmodule

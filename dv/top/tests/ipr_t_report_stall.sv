@@ -3,7 +3,7 @@ module ipr_t_report_stall;
 
   ipr_tb_env env ();
 
-  initial begin
+  task automatic run();
     int unsigned desc[256];
     int unsigned drops;
     int unsigned status;
@@ -64,5 +64,7 @@ module ipr_t_report_stall;
     env.expect_reg(REG_ACT_BASE + 20, 4000, 'hFFFF, "ACT_FABRIC_ALLOW");
     env.expect_reg(REG_STATUS, 0, 1 << ST_COMMIT_PENDING, "COMMIT_PENDING cleared");
     env.report_end();
-  end
+  endtask
+
+  initial run();
 endmodule

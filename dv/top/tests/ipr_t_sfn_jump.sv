@@ -14,7 +14,7 @@ module ipr_t_sfn_jump;
     env.push(desc, occ);
   endtask
 
-  initial begin
+  task automatic run();
     ipr_tb_occ occ;
 
     env.test_name = "sfn_jump";
@@ -48,5 +48,7 @@ module ipr_t_sfn_jump;
     env.check_counter(REG_CNT_STROBE_ERR, 0, "CNT_STROBE_ERR");
     env.expect_reg(REG_INT_STATUS, 1 << INT_TIMEJUMP, 1 << INT_TIMEJUMP, "INT_STATUS.TIMEJUMP");
     env.report_end();
-  end
+  endtask
+
+  initial run();
 endmodule

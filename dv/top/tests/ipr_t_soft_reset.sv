@@ -18,7 +18,7 @@ module ipr_t_soft_reset;
     env.publish();
   endtask
 
-  initial begin
+  task automatic run();
     int unsigned records_before;
     int unsigned value;
 
@@ -52,5 +52,7 @@ module ipr_t_soft_reset;
     env.wait_lock();
     traffic(env.rx.slot_of_cycle(env.cycle) + 1, 0, 7, 'h800);
     env.finish();
-  end
+  endtask
+
+  initial run();
 endmodule

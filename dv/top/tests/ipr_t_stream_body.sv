@@ -15,7 +15,7 @@ module ipr_t_stream_body #(
     env.push(desc, occ);
   endtask
 
-  initial begin
+  task automatic run();
     ipr_tb_occ hit;
     ipr_tb_occ other;
     ipr_tb_occ after;
@@ -62,7 +62,9 @@ module ipr_t_stream_body #(
       env.expect_reg(REG_INT_STATUS, 1 << INT_STREAM_ERR, 1 << INT_STREAM_ERR,
                      "INT_STATUS.STREAM_ERR");
     env.report_end();
-  end
+  endtask
+
+  initial run();
 endmodule
 
 module ipr_t_stream_gap;

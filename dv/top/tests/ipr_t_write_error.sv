@@ -3,7 +3,7 @@ module ipr_t_write_error;
 
   ipr_tb_env env ();
 
-  initial begin
+  task automatic run();
     int unsigned desc[256];
     ipr_tb_occ occ;
 
@@ -29,5 +29,7 @@ module ipr_t_write_error;
     env.expect_reg(REG_RPT_PROD, 3, 'hFFFF, "RPT_PROD");
     env.expect_reg(REG_INT_STATUS, 1 << INT_WRITE_ERR, 1 << INT_WRITE_ERR, "INT_STATUS.WRITE_ERR");
     env.report_end();
-  end
+  endtask
+
+  initial run();
 endmodule
