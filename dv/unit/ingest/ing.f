@@ -5,3 +5,4 @@ rtl/ipr_stream_ingest.v
 rtl/ipr_tm_arm_queue.v
 rtl/ipr_slot_timer.v
 dv/unit/ingest/tb_ing.sv
+dv/checkers/ipr_front_chk.sv
