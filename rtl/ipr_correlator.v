@@ -78,13 +78,13 @@ module ipr_correlator #(
 
     // sequencer states
     localparam [1:0] SEQ_IDLE = 2'd0;
-    localparam [1:0] SEQ_LOAD = 2'd1;
-    localparam [1:0] SEQ_RUN = 2'd2;
+    localparam [1:0] SEQ_TAG = 2'd1;
+    localparam [1:0] SEQ_LOAD = 2'd2;
+    localparam [1:0] SEQ_RUN = 2'd3;
 
     integer i;
 
     // occasion entries, one per store half
-    reg  [              1:0] ent_valid_reg;
     reg  [           2*TW-1:0] ent_tag_reg;
     reg  [              1:0] ent_double_reg;
     reg  [             15:0] ent_ready_reg;
@@ -92,25 +92,21 @@ module ipr_correlator #(
     reg  [       2*8*EW-1:0] ent_exp_reg;
 
     wire sx_entry = sx_double ? 1'b0 : sx_half;
-    wire read_release;
-    wire read_release_half;
+    wire occasion_end;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            ent_valid_reg <= 2'b00;
             ent_ready_reg <= 16'd0;
         end else begin
             if (sx_valid) begin
-                ent_valid_reg[sx_entry] <= 1'b1;
                 if (sx_first) begin
                     ent_ready_reg[sx_entry*8+:8] <= 8'd1 << sx_stream;
                 end else begin
                     ent_ready_reg[sx_entry*8+sx_stream] <= 1'b1;
                 end
             end
-            if (read_release) begin
-                ent_valid_reg[read_release_half] <= 1'b0;
-                ent_ready_reg[read_release_half*8+:8] <= 8'd0;
+            if (occasion_end) begin
+                ent_ready_reg[cur_entry_reg*8+:8] <= 8'd0;
             end
         end
     end
@@ -123,6 +119,26 @@ module ipr_correlator #(
             ent_exp_reg[(sx_entry*8+sx_stream)*EW+:EW] <= sx_exp;
         end
     end
+
+    // occasions in arrival order
+    wire order_valid;
+    wire order_head;
+    wire order_pop = (seq_state_reg == SEQ_IDLE) && order_valid;
+
+    ipr_fifo #(
+        .WIDTH(1),
+        .DEPTH(2)
+    ) u_order (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (sx_valid && sx_first),
+        .in_ready (),
+        .in_data  (sx_entry),
+        .out_valid(order_valid),
+        .out_ready(order_pop),
+        .out_data (order_head),
+        .count    ()
+    );
 
     // sequencer
     reg  [     1:0] seq_state_reg;
@@ -222,6 +238,8 @@ module ipr_correlator #(
     wire issue = (seq_state_reg == SEQ_RUN) && spectrum_ready && storage_ready && read_queue_ready
         && rg_queue_ready;
 
+    assign occasion_end = issue && on_last_stream && last_profile;
+
     always @(posedge clk) begin
         if (!rst_n) begin
             seq_state_reg <= SEQ_IDLE;
@@ -231,21 +249,21 @@ module ipr_correlator #(
             rsv_valid <= issue && on_last_stream;
             case (seq_state_reg)
                 SEQ_IDLE: begin
-                    if (ent_valid_reg[cur_entry_reg]) begin
-                        seq_state_reg <= SEQ_LOAD;
+                    if (order_valid) begin
+                        cur_entry_reg <= order_head;
+                        seq_state_reg <= SEQ_TAG;
                     end
+                end
+                SEQ_TAG: begin
+                    seq_state_reg <= SEQ_LOAD;
                 end
                 SEQ_LOAD: begin
                     seq_state_reg <= SEQ_RUN;
                 end
                 SEQ_RUN: begin
-                    if (issue && last_in_group && on_last_stream && last_profile) begin
+                    if (occasion_end) begin
                         seq_state_reg <= SEQ_IDLE;
-                        cur_entry_reg <= double_reg ? 1'b0 : ~cur_entry_reg;
                     end
-                end
-                default: begin
-                    seq_state_reg <= SEQ_IDLE;
                 end
             endcase
         end
@@ -561,9 +579,6 @@ module ipr_correlator #(
     end
 
     // the half is free once its last read has left the banks
-    assign read_release      = a2_release_reg;
-    assign read_release_half = a2_reg[A_DOUBLE] ? 1'b0 : a2_reg[A_HALF];
-
     always @(posedge clk) begin
         if (!rst_n) begin
             rel_valid <= 1'b0;
@@ -639,7 +654,7 @@ module ipr_correlator #(
     always @(*) begin
         for (k = 0; k < 8; k = k + 1) begin
             shifted = p3_elements_reg[k*DW+:DW] << p3_shift_reg;
-            rounded = ({shifted[DW-1], shifted} + 19'sd2) >>> 2;
+            rounded = ($signed({shifted[DW-1], shifted}) + 19'sd2) >>> 2;
             if ($signed(rounded) > $signed(19'sd32767)) begin
                 normalised[k*RW+:RW] = 16'sd32767;
             end else if ($signed(rounded) < -$signed(19'sd32768)) begin

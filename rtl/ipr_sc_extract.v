@@ -172,7 +172,7 @@ module ipr_sc_extract #(
     assign half_busy = busy_reg;
 
     // signed bins, offsets into every occasion, magnitudes and sub-banks
-    wire [BW-1:0] fft_size = {{(BW - 1) {1'b0}}, 1'b1} << s1_log2n_reg;
+    wire [BW:0] fft_size = {{BW{1'b0}}, 1'b1} << s1_log2n_reg;
     reg  [4*8*DIFW-1:0] diff;
     reg  [    4*MAGW-1:0] magnitude;
     reg  [         4*2-1:0] sub_bank;
@@ -188,8 +188,8 @@ module ipr_sc_extract #(
     always @(*) begin
         for (q = 0; q < 4; q = q + 1) begin
             bin = s1_bin_reg[q*BW+:BW];
-            if ((bin << 1) >= fft_size) begin
-                signed_bin = {1'b0, bin} - {1'b0, fft_size};
+            if ({bin, 1'b0} >= fft_size) begin
+                signed_bin = {1'b0, bin} - fft_size;
             end else begin
                 signed_bin = {1'b0, bin};
             end

@@ -178,11 +178,25 @@ module corr_path_bench #(
   profile_t expected[$];
   int profiles_checked;
 
+  task automatic wait_for_half(input occasion_t o);
+    int words;
+    bit [1:0] needed;
+    words = ((seq_len(o.lcode) + 3) / 4 + 1) * (1 << o.fdm_log2);
+    forever begin
+      needed = (words > 844) ? 2'b11 : (2'b01 << dut.u_sc_extract.next_half_reg);
+      if ((dut.u_sc_extract.half_busy & needed) == 2'b00) break;
+      @(posedge clk);
+    end
+  endtask
+
   // forward transform jobs, bit-reversed quarter columns
   task automatic drive_occasion(input occasion_t o);
     int n;
     int kq;
     n = 1 << o.log2n;
+
+    // the schedule never hands over an occasion before its store half is free
+    wait_for_half(o);
     for (int s = 0; s < 8; s++) begin
       if (!o.smask[s]) continue;
       repeat ($urandom_range(20)) @(posedge clk);
