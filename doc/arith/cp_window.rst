@@ -69,14 +69,17 @@ use different banks. Transform reads take one word a clock from the banks of
 the previous occasion.
 
 A transform read and a word operation meet in a bank only if the two
-occasions share a third. With 2048 or 4096 points on either side they do not,
-because three thirds hold both blocks. When both have 8192 points, the new
-occasion's second third is the old one's first third, and the new occasion
-reaches it only with kept sample 4096. At the highest kept rate (one sample
-per stream every four clocks) that is at least 16,384 clocks after its first
-kept sample, which itself follows the old occasion's last kept sample by at
-least 385 samples (the filter support and the arm lead). The old occasion's
-jobs start after its last kept sample within the window's pipeline delay and
-read that third in the first 1,024 beats of each of at most eight
-back-to-back jobs, so the last read of it comes 15,360 beats after the first
-job starts, more than 2,000 clocks before the first write.
+occasions share a third. Three thirds hold an 8192-point block and any block
+after it, so consecutive occasions share a third only when both have 8192
+points, and then the new occasion reaches the old one's first third only with
+kept sample 4096. An occasion two later can reach it when a short occasion
+lies between two 8192-point occasions. Every occasion keeps at least 16,384
+clocks of samples (the 2048-point modes keep at most one sample per stream
+every eight clocks, the larger modes one every four), and occasions are at
+least 385 kept samples apart (the filter support and the arm lead). The old
+occasion's jobs start within the window's pipeline delay of its last kept
+sample and read its first third in the first 1,024 beats of each of at most
+eight back-to-back jobs, so the last such read comes 15,360 beats after the
+first job starts. That is more than 2,000 clocks before either occasion can
+write the third. The guarantee holds only while the transform takes the jobs
+without stalls. A bound checker flags any clash in simulation.
