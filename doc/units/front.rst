@@ -1,0 +1,187 @@
+Front end
+=========
+
+The front end turns eight jittered sample streams into time-aligned rounds,
+keeps the block's sample count, arms occasions at their arm points, and
+mixes and decimates the streams of the armed occasion. It consists of
+``ipr_stream_ingest``, ``ipr_slot_timer`` and ``ipr_band_extract``. The
+arithmetic of band extraction is given in the band extraction section of
+:doc:`../arithmetic`.
+
+Time base
+---------
+
+A round lasts four clocks and consumes one sample of every stream. The
+count is the sample position in the 1,024-frame SFN cycle:
+
+    count = SFN·1,228,800 + slot·61,440 + sample
+
+It wraps from 1,258,291,199 to 0, so frame SFN starts at count
+SFN·1,228,800. Time comparisons in the arm queue are made modulo this
+wrap, with arm times less than half a wrap ahead counted as future.
+
+A strobe sampled in clock S announces the slot whose sample 0 is consumed in
+the round that starts at clock S + 64. That round carries the count of the
+strobe's SFN and slot with sample 0, and ``tm_strobe`` is asserted in its
+first clock. The first strobe after reset locks the counter. Without a
+strobe the counter runs on and advances slot and SFN by itself.
+
+A strobe that arrives other than 245,760 clocks after the previous one, or
+whose SFN and slot are not the successors of the previous strobe's, asserts
+``tm_jump`` in the same clock as ``tm_strobe``. An off-period strobe also
+asserts ``ev_strobe_err`` and deasserts ``tm_locked`` from the strobe until
+the new alignment starts. A new alignment never shortens a round. The round
+that would otherwise be cut is stretched to between five and seven clocks,
+with ``tm_phase`` held at 3, and the ingest still issues exactly four
+lanes for it.
+
+Arm queue
+---------
+
+The queue holds sixteen entries. ``arm_ready`` is low only when it is full.
+The head's arm time is compared with the count of the next round, and
+``arm_fire`` is asserted in the first clock of the round whose count equals
+it. A head whose arm time has already passed is cancelled with reason
+``LATE``. The lateness check takes three clocks after the head changes, so
+one late entry is cancelled per round. At a time jump every entry present,
+including one pushed in the jump clock, is cancelled with reason
+``TIMEJUMP`` at one entry per clock, and nothing fires meanwhile.
+
+Stream ingest
+-------------
+
+Every stream has a 32-entry buffer in a RAM wrapper, with the first-of-slot
+flags kept in registers. ``s_axis_rx_tready`` is the reset itself, so a
+sample in the first clock after reset is taken. The fill level is checked
+in the first clock of every round, before that round's read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - At a round
+     - Otherwise
+   * - Good
+     - Fill below 4 or above 28 is a gap or overflow (``ev_stream_err``).
+       A head whose first-of-slot flag disagrees with sample 0 is a slip
+       (``ev_slip``). Otherwise the head is read.
+     - A write to a full buffer is an overflow.
+   * - Flush
+     - Damaged.
+     - Heads without the first-of-slot flag are discarded, one a clock,
+       until a flagged one is at the head.
+   * - Sync
+     - At sample 0 the flagged head is checked as in the good state.
+       Otherwise damaged.
+     - If the fill rises above 28 the held sample is dropped and the stream
+       returns to flush.
+
+A slip on an early first-of-slot sample holds it until sample 0, which
+realigns the stream at it. A late one cannot be realigned, so the stream
+waits for its next first-of-slot sample. While the timer is unlocked every
+stream is flushed. Damaged samples reach the lanes with ``ing_bad`` set and
+zero data, and only the transition from good to damaged pulses an event.
+
+The read issued in the first clock of a round returns in the next. Lanes
+for stream pairs 0 to 3 leave in the four following clocks, so phase p of
+the round that starts in clock c appears in clock c + 2 + p.
+
+Band extraction
+---------------
+
+The context header is read in the clock after ``arm_fire`` and held as the
+pending occasion. It takes effect on the lanes whose ``ing_time`` equals its
+arm time, which are the lanes of the round that ``arm_fire`` marked. The
+oscillator phase is kept once per round and shared by the eight streams.
+
+All streams are filtered whatever the mask. Each filter is a polyphase
+transposed FIR shared by the streams in time. Per lane it has one
+multiplier per accumulator and component, and one register set of
+accumulators for each of the four stream pairs, so that one sample per lane
+and clock is accepted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Filter
+     - Accumulators per stream and component
+     - Multipliers
+   * - Mixer
+     - none
+     - 8
+   * - ``d3``
+     - 30
+     - 120
+   * - ``hbs``
+     - 10
+     - 40
+   * - ``hb``
+     - 34
+     - 136
+
+Every mode reaches the output twelve clocks after the mixer. The bypass,
+the decimation 2 path into ``hb`` and the decimation 3 output are delayed
+to match the decimation 12 chain. This keeps the data of consecutive
+occasions in count order inside every filter, so a new occasion can arm one
+sample after the previous window ends even when the modes differ. The mode
+and the arm marker travel with the samples, and each filter reloads its
+branch counter on the first input after the arm marker.
+
+Latency
+~~~~~~~
+
+A kept output leaves 20 clocks after the lane that carries its last input
+sample. Counted from the nominal cycle of that sample, the latency is
+86 + p clocks, where p is the stream pair and the last input sample of
+output i is S + D·i + G (G as in the arithmetic section).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decimation
+     - G (input samples)
+     - From nominal cycle of sample S + D·i to output i (clocks)
+   * - 1
+     - 0
+     - 86 + p
+   * - 2
+     - 33
+     - 218 + p
+   * - 3
+     - 44
+     - 262 + p
+   * - 12
+     - 269
+     - 1,162 + p
+
+Damage
+~~~~~~
+
+From the arm round the rounds of the occasion's window are counted, so a
+time jump inside the window does not end it early. A damaged sample of a
+masked stream in the window asserts ``bad_set`` once. ``bx_idle`` is high
+when no header is pending, no window is open and no kept output is still to
+leave.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - ``bx_modes``
+     - Every mode bit-exact against the C model of the arithmetic section,
+       with random oscillator words, random masks and full-scale and clipped
+       input, and a tone sweep per mode measuring passband gain (±0.1 dB)
+       and alias rejection (60 dB).
+   * - ``bx_damage``
+     - Damaged samples of masked and unmasked streams inside the window.
+   * - ``tm_jump``
+     - Lock, strobes on and off period, an SFN jump, free running, and arm,
+       late and time-jump cancel sequences.
+   * - ``ing_errors``
+     - Skewed and jittered streams across five slots with a gap, an
+       overflow and a slip in mid-slot, reset in mid-traffic and a sample in
+       the first clock after reset.
