@@ -1,0 +1,202 @@
+Control units
+=============
+
+The control path contains the register block (``ipr_csr``), the descriptor
+fetch (``ipr_desc_fetch``), the context table (``ipr_ctx_table``) and the
+report writer (``ipr_report_writer``). The fetch and the writer share a small
+register FIFO (``ipr_fifo``, first word fall-through, power-of-two depth).
+The fetch, the context table and the writer are reset by ``core_rst_n``, and
+the register block by ``rst_n`` only.
+
+Sizes
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Store
+     - Size
+     - Implementation
+   * - Descriptor FIFO
+     - 128 beats of 128 bits
+     - ``ipr_ram_dp``
+   * - Descriptor output FIFO
+     - 4 beats
+     - ``ipr_fifo``
+   * - Context headers
+     - 16 x 371 bits, five copies
+     - ``ipr_ram_dp``, one per read port
+   * - Root table
+     - 1024 x 16 bits
+     - ``ipr_ram_dp``
+   * - Preamble table
+     - 1024 x 64 bits
+     - ``ipr_ram_dp``
+   * - Token queue
+     - 32 tokens
+     - registers
+   * - Report buffer
+     - 16 record slots of 64 entries
+     - two ``ipr_ram_dp`` banks of 512 x 64 bits
+   * - Record output FIFO
+     - 4 beats
+     - ``ipr_fifo``
+
+Register block
+--------------
+
+A write is carried out in the cycle after both its address and its data have
+been taken, and its response is raised in the same cycle. Address and data
+are each taken at once when no write is open. A read returns the register
+values of the cycle after its address was taken. One read and one write are
+open at a time and do not wait for each other.
+
+``irq`` follows ``|(INT_STATUS & INT_ENABLE)`` with one cycle of delay.
+``CNT_SLIP`` adds the number of streams that slipped in a cycle, one cycle
+after the slips, because several streams can slip together. Every other
+counter adds one in the cycle after its event.
+
+A commit that was pending before a strobe applies at that strobe even when
+software writes ``COMMIT`` again in the same cycle. The new write keeps the
+commit pending for the next strobe, so the strobe after it copies the staged
+values once more. ``DESC_SIZE`` and ``RPT_SIZE`` keep the value written, and
+values above 12 are not clipped.
+
+The soft reset is entered in the first cycle in which ``SOFT_RESET`` is set
+and ``axi_idle`` is high. In that cycle ``core_rst_n`` goes low, ``IDLE`` is
+set and ``DESC_PROD`` and ``RPT_CONS`` are cleared. A write that clears
+``SOFT_RESET`` in the same cycle wins, and the reset is not entered.
+
+Descriptor fetch
+----------------
+
+A burst is requested only when the FIFO can take all 44 of its beats in
+addition to the space already reserved, so ``m_axi_rready`` stays high from
+the first cycle after reset. Beats are written as they arrive, and a
+descriptor becomes visible to admission only when its last beat has arrived
+without error. ``DESC_CONS`` advances in the cycle after that beat. The FIFO
+holds two whole descriptors plus 40 beats, so a third request is issued only
+after admission has started to drain the first.
+
+A read error discards the beats of the failed descriptor, marks every
+outstanding burst for discarding, sets ``DESC_HALT`` and pulses
+``ev_desc_err`` once. Beats of marked bursts are accepted and dropped.
+
+``cfg_qreset`` marks every outstanding burst for discarding, sets the
+consumer index to the producer index, clears the halt and empties the FIFO.
+A descriptor whose first beat has already been read from the FIFO memory is
+completed, because admission may already hold its first beats. ``fetch_idle``
+is high when the consumer index equals the producer index, no burst is open
+and the FIFO and its output stage are empty. ``axi_idle`` is high when no
+burst is requested or open.
+
+Context table
+-------------
+
+``free_tag`` offers the lowest free context and ``free_valid`` is high from
+the first cycle after reset. Admission may allocate any free context, not
+only the one offered. A context released in a cycle is offered from the next
+cycle, and a context allocated in the same cycle as another is released is
+busy from the next cycle. ``all_free`` follows the same timing.
+
+When a cancel and a stream mark name the same context in one cycle, the
+cancel's reason is kept. Once a context is bad, later marks keep the first
+reason. Allocation and release clear the done, bad and reason state.
+
+Every read port has its own copy of the header RAM, written by each
+allocation. A write and a read of the same context in one cycle return the
+old header. α and β are copied from ``shadow_act`` by ``arm_fire`` into
+registers and read through a registered multiplexer on every port.
+
+Report writer
+-------------
+
+Tokens enter a 32-entry queue. The head token is examined in order:
+
+#. A rejected token gives error records with the token's reason.
+#. An accepted token whose occasion was dropped gives error records with
+   reason ``DROPPED``, without waiting for the context.
+#. Any other accepted token waits until the context is done. It then gives
+   error records with the context's reason if the context is bad, and valid
+   reports from the buffer if not.
+
+Every token gives ``2^FDM_LOG2`` records, whatever its reason, because every
+value of the field is usable. Records leave strictly in token order and, for
+one token, in frequency occasion order. A dropped occasion that was also
+damaged reports ``DROPPED``, because its context may already be free when its
+token reaches the head.
+
+Report buffer
+~~~~~~~~~~~~~
+
+The buffer is organised as 16 record slots of 64 entries. Even entries are
+placed in one bank and odd entries in the other, so a result is written in
+one cycle and a beat of two entries is read in one cycle. The count of
+results, the count of detections, the noise and the exponent of a slot are
+kept in registers.
+
+The first result of an occasion (frequency occasion 0, preamble 0) reserves
+``2^FDM_LOG2`` slots against a credit counter. If the credit is too small the
+occasion is dropped, its results are discarded and ``ev_drop`` pulses two
+cycles after the result. A slot is taken from a free list at preamble 0 of
+each frequency occasion. It is returned, and the credit of a reserved but
+unused slot is given back, when the record has been read from the buffer.
+
+The drop mark is kept with the token's queue position, not with the tag. A
+dropped occasion's context is released as soon as it is done, and its tag can
+then be reused by a newer occasion whose token is queued behind the dropped
+one.
+
+The writer expects every frequency occasion to start with preamble 0, a
+frequency occasion's ``dr_fo_valid`` to follow its own results, and
+``dr_occ_done`` to follow the last ``dr_fo_valid``.
+
+Record timing
+~~~~~~~~~~~~~
+
+A record is prepared while the previous one is sent and launches when the
+ring has room (``RPT_PROD`` plus the open records less ``RPT_CONS`` below the
+ring size), fewer than two records are open, no soft stop is requested and
+the previous record's beats have been generated. Its address and its 34 data
+beats then leave independently, with one idle cycle between records.
+``RPT_PROD``, ``ev_record`` and ``ev_write_err`` change in the cycle after the
+write response. The context is released in the same cycle for the last record
+of an accepted token. An early release of a dropped occasion waits one cycle
+when it coincides with such a release. ``st_wait`` is high in the cycle after
+a prepared record found the ring full.
+
+Unit tests
+----------
+
+Every test runs from a random register state, applies a reset in the middle
+of traffic and makes an access in the first cycle after each reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Scenario
+   * - ``csr_regs``
+     - Random reads and writes with random strobes, unmapped and read-only
+       addresses, and events on every counter and interrupt bit.
+   * - ``csr_commit``
+     - Frequent commits, staged writes and strobes with a random
+       ``commit_idle``.
+   * - ``csr_soft_reset``
+     - Frequent soft reset entries and exits with a random ``axi_idle``.
+   * - ``ctx_lifecycle``
+     - Random allocation, release, marks, arming and table traffic against a
+       behavioural model, including allocation and release in one cycle.
+   * - ``fetch_flow``
+     - Random read latency, data and descriptor back-pressure, ring sizes and
+       soft stops.
+   * - ``fetch_err``
+     - Read errors, queue resets and a reset in the middle of a burst.
+   * - ``rw_flow``
+     - Random tokens and results, a slow report ring, write back-pressure,
+       write errors, damaged and cancelled occasions and soft stops.
+   * - ``rw_drop``
+     - Results faster than the records, so occasions are dropped and their
+       tags reused behind the dropped tokens.
