@@ -13,38 +13,46 @@ module ipr_cpw_checker (
     input logic fin_last
 );
 
-    int failures = 0;
+  int failures = 0;
 
-    default clocking cb @(posedge clk);
-    endclocking
-    default disable iff (!rst_n);
-
-    no_bank_clash : assert property (bank_clash == '0)
-    else begin
-        failures++;
-        $error("no_bank_clash");
-    end
-    lanes_distinct : assert property (&bx_valid_reg |-> bx_stream_reg[2:0] != bx_stream_reg[5:3])
-    else begin
-        failures++;
-        $error("lanes_distinct");
-    end
-    job_queue_bound : assert property (job_count_reg <= 2)
-    else begin
-        failures++;
-        $error("job_queue_bound");
-    end
-    out_queue_bound : assert property (out_count_reg <= 4)
-    else begin
-        failures++;
-        $error("out_queue_bound");
-    end
-    fin_held : assert property (fin_valid && !fin_ready |=> fin_valid && $stable(fin_data)
-                                && $stable(fin_first) && $stable(fin_last))
-    else begin
-        failures++;
-        $error("fin_held");
-    end
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); no_bank_clash :
+  assert property (bank_clash == '0)
+  else begin
+    failures++;
+    $error("no_bank_clash");
+  end
+  lanes_distinct :
+  assert property (&bx_valid_reg |-> bx_stream_reg[2:0] != bx_stream_reg[5:3])
+  else begin
+    failures++;
+    $error("lanes_distinct");
+  end
+  job_queue_bound :
+  assert property (job_count_reg <= 2)
+  else begin
+    failures++;
+    $error("job_queue_bound");
+  end
+  out_queue_bound :
+  assert property (out_count_reg <= 4)
+  else begin
+    failures++;
+    $error("out_queue_bound");
+  end
+  fin_held :
+  assert property (fin_valid && !fin_ready |=> fin_valid && $stable(
+      fin_data
+  ) && $stable(
+      fin_first
+  ) && $stable(
+      fin_last
+  ))
+  else begin
+    failures++;
+    $error("fin_held");
+  end
 
 endmodule
 

@@ -29,75 +29,97 @@ module ipr_fft_core_checker #(
     input logic [7:0] out_exp
 );
 
-    int failures = 0;
+  int failures = 0;
 
-    default clocking cb @(posedge clk);
-    endclocking
-    default disable iff (!rst_n);
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
 
-    // input handshake and framing
-    ready_in_job : assert property (mid_job_reg |-> in_ready)
-    else begin
-        failures++;
-        $error("ready_in_job");
-    end
-    first_flag : assert property (in_valid && in_ready |-> in_first == !mid_job_reg)
-    else begin
-        failures++;
-        $error("first_flag");
-    end
-    last_flag : assert property (in_valid && in_ready |-> in_last == accept_end)
-    else begin
-        failures++;
-        $error("last_flag");
-    end
-    size_range : assert property (in_valid && !mid_job_reg |->
-                                  in_log2n >= LOG2N_MIN && in_log2n <= LOG2N_MAX)
-    else begin
-        failures++;
-        $error("size_range");
-    end
-    valid_held : assert property (in_valid && !in_ready |=> in_valid)
-    else begin
-        failures++;
-        $error("valid_held");
-    end
-    fields_held : assert property (mid_job_reg |->
-                                   $stable(in_log2n) && $stable(in_inverse) && $stable(in_meta) && $stable(in_exp))
-    else begin
-        failures++;
-        $error("fields_held");
-    end
+  // input handshake and framing
+  ready_in_job :
+  assert property (mid_job_reg |-> in_ready)
+  else begin
+    failures++;
+    $error("ready_in_job");
+  end
+  first_flag :
+  assert property (in_valid && in_ready |-> in_first == !mid_job_reg)
+  else begin
+    failures++;
+    $error("first_flag");
+  end
+  last_flag :
+  assert property (in_valid && in_ready |-> in_last == accept_end)
+  else begin
+    failures++;
+    $error("last_flag");
+  end
+  size_range :
+  assert property (in_valid && !mid_job_reg |-> in_log2n >= LOG2N_MIN && in_log2n <= LOG2N_MAX)
+  else begin
+    failures++;
+    $error("size_range");
+  end
+  valid_held :
+  assert property (in_valid && !in_ready |=> in_valid)
+  else begin
+    failures++;
+    $error("valid_held");
+  end
+  fields_held :
+  assert property (mid_job_reg |-> $stable(
+      in_log2n
+  ) && $stable(
+      in_inverse
+  ) && $stable(
+      in_meta
+  ) && $stable(
+      in_exp
+  ))
+  else begin
+    failures++;
+    $error("fields_held");
+  end
 
-    // job queue
-    job_queue_bound : assert property (job_count_reg <= 4)
-    else begin
-        failures++;
-        $error("job_queue_bound");
-    end
-    no_pop_when_empty : assert property (beat_valid |-> job_count_reg != 0)
-    else begin
-        failures++;
-        $error("no_pop_when_empty");
-    end
+  // job queue
+  job_queue_bound :
+  assert property (job_count_reg <= 4)
+  else begin
+    failures++;
+    $error("job_queue_bound");
+  end
+  no_pop_when_empty :
+  assert property (beat_valid |-> job_count_reg != 0)
+  else begin
+    failures++;
+    $error("no_pop_when_empty");
+  end
 
-    // output position from the data path agrees with the job timing
-    position_match : assert property (beat_valid |-> out_position == out_count_reg)
-    else begin
-        failures++;
-        $error("position_match");
-    end
-    output_fields_held : assert property (out_valid && !out_last ##1 out_valid |->
-                                          $stable(out_log2n) && $stable(out_meta) && $stable(out_exp))
-    else begin
-        failures++;
-        $error("output_fields_held");
-    end
-    first_after_last : assert property (out_valid && out_last ##1 out_valid[->1] |-> out_first)
-    else begin
-        failures++;
-        $error("first_after_last");
-    end
+  // output position from the data path agrees with the job timing
+  position_match :
+  assert property (beat_valid |-> out_position == out_count_reg)
+  else begin
+    failures++;
+    $error("position_match");
+  end
+  output_fields_held :
+  assert property (out_valid && !out_last ##1 out_valid |-> $stable(
+      out_log2n
+  ) && $stable(
+      out_meta
+  ) && $stable(
+      out_exp
+  ))
+  else begin
+    failures++;
+    $error("output_fields_held");
+  end
+  first_after_last :
+  assert property (out_valid && out_last ##1 out_valid [-> 1] |-> out_first)
+  else begin
+    failures++;
+    $error("first_after_last");
+  end
 
 endmodule
 
