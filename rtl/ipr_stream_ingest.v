@@ -42,7 +42,6 @@ module ipr_stream_ingest (
   wire               slot_start = (tm_sample == 16'd0);
 
   reg  [ TIME_W-1:0] round_time_reg;
-  reg                round_locked_reg;
   reg  [        2:0] lane_step_reg;
 
   // tready follows the reset directly so that a sample in the first cycle
@@ -72,23 +71,23 @@ module ipr_stream_ingest (
   // lane schedule, one stream pair per cycle after the round's read
   always @(posedge clk) begin
     if (!rst_n) begin
-      lane_step_reg    <= 3'd0;
-      round_locked_reg <= 1'b0;
-      round_time_reg   <= {TIME_W{1'b0}};
-      ing_valid        <= 1'b0;
-      ing_phase        <= 2'd0;
-      ing_bad          <= 2'b00;
-      ing_time         <= {TIME_W{1'b0}};
+      lane_step_reg  <= 3'd0;
+      round_time_reg <= {TIME_W{1'b0}};
+      ing_valid      <= 1'b0;
+      ing_phase      <= 2'd0;
+      ing_bad        <= 2'b00;
+      ing_time       <= {TIME_W{1'b0}};
     end else begin
       if (tm_round) begin
-        lane_step_reg    <= 3'd4;
-        round_locked_reg <= tm_locked;
-        round_time_reg   <= tm_count;
+        lane_step_reg  <= 3'd4;
+        round_time_reg <= tm_count;
       end else if (lane_step_reg != 3'd0) begin
         lane_step_reg <= lane_step_reg - 1'b1;
       end
 
-      ing_valid <= (lane_step_reg != 3'd0) & round_locked_reg;
+      // lanes run while unlocked as well, all damaged, so that an arm in
+      // that time still meets its round
+      ing_valid <= (lane_step_reg != 3'd0);
       ing_phase <= 2'd0 - lane_step_reg[1:0];
       ing_time  <= round_time_reg;
       case (lane_step_reg)
