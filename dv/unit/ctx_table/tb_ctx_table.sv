@@ -183,8 +183,21 @@ module tb_ctx_table;
     end
   endtask
 
+  // the tables are memories and take writes in reset as well
+  task automatic table_writes();
+    if (rt_we) begin
+      m_rt[rt_addr] = rt_data;
+      m_rt_known[rt_addr] = 1;
+    end
+    if (pt_we) begin
+      m_pt[pt_addr] = pt_data;
+      m_pt_known[pt_addr] = 1;
+    end
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
+      table_writes();
       model_reset();
       {wr, rt_we, pt_we, arm_fire, bad_set, cancel_valid, done_set, rel_valid, rt_rd_en, pt_rd_en} <= '0;
     end else begin
@@ -221,14 +234,7 @@ module tb_ctx_table;
       e_pt = m_pt[pt_rd_addr];
 
       // writes and marks of this edge; a cancel's reason wins over a stream mark
-      if (rt_we) begin
-        m_rt[rt_addr] = rt_data;
-        m_rt_known[rt_addr] = 1;
-      end
-      if (pt_we) begin
-        m_pt[pt_addr] = pt_data;
-        m_pt_known[pt_addr] = 1;
-      end
+      table_writes();
       if (arm_fire) begin
         m_ax[arm_tag] = shadow_act[31:0];
         m_ax_known[arm_tag] = 1;

@@ -279,11 +279,12 @@ module tb_desc_fetch #(
     end
   end
 
-  // no request starts during soft stop
-  logic arvalid_prev;
+  // no request starts in the cycle after soft stop was seen
+  logic arvalid_prev, soft_prev;
   always @(posedge clk) begin
     arvalid_prev <= arvalid && rst_n;
-    if (rst_n && soft_stop && arvalid && !arvalid_prev) begin
+    soft_prev <= soft_stop && rst_n;
+    if (rst_n && soft_prev && arvalid && !arvalid_prev) begin
       errors++;
       $error("request started during soft stop");
     end

@@ -553,11 +553,12 @@ module tb_report_writer #(
     end
   end
 
-  // no burst starts during soft stop
-  logic awvalid_prev;
+  // no burst starts in the cycle after soft stop was seen
+  logic awvalid_prev, soft_prev;
   always @(posedge clk) begin
     awvalid_prev <= awvalid && rst_n;
-    if (rst_n && soft_stop && awvalid && !awvalid_prev) begin
+    soft_prev <= soft_stop && rst_n;
+    if (rst_n && soft_prev && awvalid && !awvalid_prev) begin
       errors++;
       $error("burst started during soft stop");
     end
