@@ -104,7 +104,7 @@ module ipr_ctx_table #(
       free_tag_reg <= free_tag_next;
       all_free_reg <= ~|busy_next;
 
-      // marks; a cancel's reason wins over a stream mark of the same cycle
+      // marks, a cancel's reason ahead of a stream mark of the same cycle
       for (i = 0; i < NC; i = i + 1) begin
         if (cancel_valid && cancel_tag == i[TW-1:0]) begin
           done_reg[i] <= 1'b1;

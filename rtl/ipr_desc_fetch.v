@@ -56,8 +56,8 @@ module ipr_desc_fetch (
   reg halt_reg;
   reg ev_desc_err_reg;
 
-  // ram pointers, one bit wider than the address; each marks the end of
-  // reserved space, written beats, complete descriptors and read beats
+  // ram pointers with a wrap bit, marking the ends of reserved space, written
+  // beats, complete descriptors and read beats
   reg [PW-1:0] alloc_ptr_reg;
   reg [PW-1:0] wr_ptr_reg;
   reg [PW-1:0] commit_ptr_reg;
@@ -102,7 +102,7 @@ module ipr_desc_fetch (
   wire beat_done = beat_keep && m_axi_rlast;
   wire burst_end = beat && m_axi_rlast;
 
-  // ram read decision; the out fifo holds every read in flight
+  // ram read decision, with room in the out fifo for every read in flight
   wire rd_fire = (commit_ptr_reg != rd_ptr_reg) && ({1'b0, out_count} + {3'd0, rd_inflight_reg} < OUT_DEPTH) &&
       !(cfg_qreset && rd_beat_reg == 6'd0);
   wire rd_end = rd_fire && (rd_beat_reg == LAST_BEAT);

@@ -523,7 +523,7 @@ module ipr_report_writer (
         out_count_reg <= out_count_reg - 2'd1;
       end
 
-      // write responses; an error still counts the record as written
+      // write responses, an error still counting the record as written
       ev_record_reg <= b_fire;
       ev_write_err_reg <= b_fire && (m_axi_bresp != RESP_OKAY);
       if (b_fire) begin
