@@ -84,6 +84,9 @@ module ipr_correlator #(
 
     integer i;
 
+    reg [1:0] seq_state_reg;
+    reg       cur_entry_reg;
+
     // occasion entries, one per store half
     reg  [           2*TW-1:0] ent_tag_reg;
     reg  [              1:0] ent_double_reg;
@@ -141,8 +144,6 @@ module ipr_correlator #(
     );
 
     // sequencer
-    reg  [     1:0] seq_state_reg;
-    reg             cur_entry_reg;
     reg  [     1:0] lcode_reg;
     reg  [    10:0] seq_len_reg;
     reg  [     8:0] group_words_reg;
@@ -509,6 +510,16 @@ module ipr_correlator #(
     end
 
     // read pipeline, data returns in a3
+    localparam A_QUARTER = 0;
+    localparam A_OFFSET = A_QUARTER + 2;
+    localparam A_SHIFT = A_OFFSET + 2;
+    localparam A_INDEX = A_SHIFT + SHIFT_W;
+    localparam A_SEQ_LEN = A_INDEX + 11;
+    localparam A_HALF = A_SEQ_LEN + 11;
+    localparam A_DOUBLE = A_HALF + 1;
+    localparam A_ROOT = A_DOUBLE + 1;
+    localparam A_W = A_ROOT + 8 * RW;
+
     reg                a1_valid_reg;
     reg                a1_produce_reg;
     reg                a1_release_reg;
@@ -521,15 +532,6 @@ module ipr_correlator #(
     reg                a3_produce_reg;
     reg  [A_W-1:0]     a3_reg;
 
-    localparam A_QUARTER = 0;
-    localparam A_OFFSET = A_QUARTER + 2;
-    localparam A_SHIFT = A_OFFSET + 2;
-    localparam A_INDEX = A_SHIFT + SHIFT_W;
-    localparam A_SEQ_LEN = A_INDEX + 11;
-    localparam A_HALF = A_SEQ_LEN + 11;
-    localparam A_DOUBLE = A_HALF + 1;
-    localparam A_ROOT = A_DOUBLE + 1;
-    localparam A_W = A_ROOT + 8 * RW;
 
     wire [BW-1:0] rd_bin_top = rd_bin_reg >> (rd_log2n - 4'd2);
     wire [1:0] rd_quarter = rd_bin_top[1:0];

@@ -92,7 +92,7 @@ module ipr_fft_core #(
         want = corr_ref_job_point(tag, k, e);
         if (((longint'(zq[e]) & 'h3FFFF) << 18 | (longint'(zi[e]) & 'h3FFFF)) != want) begin
           check(0, $sformatf(
-                "job %0d tag %0d point %0d: %0d%+0dj, expected %0d%+0dj",
+                "job %0d tag %0d point %0d: (%0d, %0d), expected (%0d, %0d)",
                 k,
                 tag,
                 e,

@@ -11,3 +11,9 @@ rtl/ipr_corr_path.v
 dv/unit/corr/corr_tb_pkg.sv
 dv/unit/corr/ipr_fft_core_stub.sv
 dv/unit/corr_path/tb_corr_path.sv
+dv/checkers/ipr_ctrl_fifo_chk.sv
+dv/checkers/ipr_corr_store_chk.sv
+dv/checkers/ipr_corr_extract_chk.sv
+dv/checkers/ipr_corr_correlator_chk.sv
+dv/checkers/ipr_corr_combiner_chk.sv
+dv/checkers/ipr_corr_profile_chk.sv

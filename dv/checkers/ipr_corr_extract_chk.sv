@@ -1,0 +1,35 @@
+module ipr_corr_extract_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       s3_valid_reg,
+    input logic [3:0] s3_kept_reg,
+    input logic [7:0] s3_sub_bank_reg,
+    input logic       occ_start,
+    input logic [1:0] claim_mask,
+    input logic [1:0] release_mask,
+    input logic [1:0] busy_reg
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // the kept lanes of one beat go to four different sub-banks
+  for (genvar p = 0; p < 4; p++) begin : g_lane
+    for (genvar q = p + 1; q < 4; q++) begin : g_other
+      a_lane_banks :
+      assert property (s3_valid_reg && s3_kept_reg[p] && s3_kept_reg[q]
+                       |-> s3_sub_bank_reg[2*p+:2] != s3_sub_bank_reg[2*q+:2])
+      else $error("lanes %0d and %0d of one beat map to sub-bank %0d", p, q,
+                  s3_sub_bank_reg[2*p+:2]);
+    end
+  end
+
+  // a new occasion only takes a half that the correlator has released
+  a_overrun :
+  assert property (occ_start |-> (claim_mask & busy_reg & ~release_mask) == 2'b00)
+  else $error("spectrum store half still in use when a new occasion arrives");
+
+endmodule
+
+bind ipr_sc_extract ipr_corr_extract_chk u_corr_extract_chk (.*);
