@@ -7,6 +7,8 @@ VERILATOR  ?= verilator
 SLANG      ?= slang
 export BUILD_DIR
 
+include dv/model/model.mk
+
 .PHONY: all lint lint-verilator lint-slang test unit elab mutants clean
 
 all: lint test elab

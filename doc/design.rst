@@ -93,7 +93,9 @@ samples consumed in the current round. ``tm_sfn``, ``tm_slot``,
 ``tm_sample`` (0 to 61,439) and ``tm_fsample`` (sample in the frame) belong
 to the same count. ``tm_strobe`` is a one-cycle pulse for every accepted slot
 strobe, ``tm_jump`` a pulse for a strobe whose SFN and slot were not
-expected.
+expected. ``tm_count`` runs on through a time jump, and only ``tm_sfn``,
+``tm_slot``, ``tm_sample`` and ``tm_fsample`` are realigned. The new labels are
+valid in the cycle of ``tm_jump``.
 
 Arm queue
 ~~~~~~~~~
@@ -121,7 +123,7 @@ Band extraction emits only the kept samples of the armed occasion. Lane k
 high, 16 bits each) and ``bx_index[20k+19:20k]``, the kept-sample index at
 the output rate (0 to NREP·N_FFT - 1). For every index each stream of the
 occasion's mask appears exactly once, streams of one index in increasing
-order. ``bx_tag`` is the occasion's tag.
+order. The two lanes of one cycle carry different streams. ``bx_tag`` is the occasion's tag.
 
 Transform jobs
 ~~~~~~~~~~~~~~
@@ -171,7 +173,9 @@ and the exponent. After the last frequency occasion it pulses
 Order tokens
 ~~~~~~~~~~~~
 
-Admission pushes one token per descriptor, accepted or not. The report writer
+Admission pushes one token per descriptor, accepted or not. Admission raises ``tok_valid`` only in a cycle in which ``tok_ready`` is
+high, and ``arm_valid`` with it, so both sinks must drive ready without
+waiting for valid. The report writer
 takes the head token, waits until its context is done if it was accepted,
 writes one record per frequency occasion from the token and the buffered
 results, and frees the context when every record is acknowledged.

@@ -99,7 +99,7 @@ after its nominal cycle, so the buffer's fill level at a round stays within
 
 The block keeps a sample counter (the *count*) that advances once every
 round of four clocks. Time in this chapter is given in samples of this
-counter. Frame ``SFN`` starts at the count of sample 0 of its slot 0.
+counter. The count of sample n of slot s of frame SFN is SFN·1,228,800 + s·61,440 + n, and it wraps at 1,024 frames (1,258,291,200).
 
 The following stream and strobe events are errors. Each one marks the
 affected occasions bad (see `Errors`_) and never stalls another stream or
@@ -660,7 +660,7 @@ reason:
        ``SUBFRAME`` above 9, a root u of 0 or at least L_RA, a preamble whose
        root slot is not less than ``NROOT`` or is below the previous
        preamble's, ``CV`` at least L_RA, ``NCS`` above L_RA, ``NALIAS``
-       above 2, or an alias offset at least L_RA.
+       above 2, or an alias offset among the first ``NALIAS`` at least L_RA.
    * - ``REGION`` (2)
      - An occupied bin b (``BIN[f]`` to ``BIN[f]`` + L_RA - 1, for every
        frequency occasion) with |b| above the region limit: 870, 1,740 or

@@ -29,7 +29,11 @@ while read -r name flist top dut seed csrcs tmo; do
     fi
     secs=$(( $(date +%s) - start ))
     ok=0
-    if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then ok=1; fi
+    if [ "$flist" = "!" ]; then
+        [ $rc -eq 0 ] && ok=1
+    elif [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then
+        ok=1
+    fi
     isknown=0
     if [ -f "$known" ] && grep -qx "$name" <(sed 's/[[:space:]]*#.*//' "$known"); then isknown=1; fi
     if [ $ok -eq 1 ]; then
