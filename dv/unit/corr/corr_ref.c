@@ -107,6 +107,22 @@ static int shift_of(struct occasion *o, int f, int s)
     return 17 - bits;
 }
 
+/* adds the power of one stream to a profile, aligning the exponents */
+static void accumulate(uint32_t *prof, int *running_exp, int first, const int *wi,
+                       const int *wq, int e_i, int m)
+{
+    int term = 2 * e_i + 6;
+    int e_new = first ? term : (term > *running_exp ? term : *running_exp);
+    int d_acc = first ? 0 : e_new - *running_exp;
+    int d_p = e_new - 2 * e_i;
+    for (int b = 0; b < m; b++) {
+        int64_t p = (int64_t)wi[b] * wi[b] + (int64_t)wq[b] * wq[b];
+        int64_t a = first ? 0 : rsh(prof[b], d_acc);
+        prof[b] = (uint32_t)sat(a + rsh(p, d_p), 0, 0xFFFFFFFFLL);
+    }
+    *running_exp = e_new;
+}
+
 /* transform input of one (frequency occasion, root, stream) */
 static int job_input(struct occasion *o, int f, int r, int s, int *zi, int *zq)
 {
@@ -228,16 +244,7 @@ int corr_ref_compute(int tag)
                 o->job_s[k] = s;
                 o->job_exp[k] = job_input(o, f, r, s, zi, zq);
                 int e_i = corr_ref_ifft(zi, zq, o->log2m, o->job_exp[k], wi, wq);
-                int term = 2 * e_i + 6;
-                int e_new = first ? term : (term > running_exp[j] ? term : running_exp[j]);
-                int d_acc = first ? 0 : e_new - running_exp[j];
-                int d_p = e_new - 2 * e_i;
-                for (int b = 0; b < m; b++) {
-                    int64_t p = (int64_t)wi[b] * wi[b] + (int64_t)wq[b] * wq[b];
-                    int64_t a = first ? 0 : rsh(o->prof[j][b], d_acc);
-                    o->prof[j][b] = (uint32_t)sat(a + rsh(p, d_p), 0, 0xFFFFFFFFLL);
-                }
-                running_exp[j] = e_new;
+                accumulate(o->prof[j], &running_exp[j], first, wi, wq, e_i, m);
             }
             first = 0;
         }
@@ -302,3 +309,30 @@ int corr_ref_ifft_run(int log2m, int in_exp)
 
 int corr_ref_ifft_i(int k) { return stub_wi[k]; }
 int corr_ref_ifft_q(int k) { return stub_wq[k]; }
+
+/* combiner alone: profiles fed with transform outputs given point by point */
+static uint32_t comb_prof[32][MAX_IFFT];
+static int comb_exp[32];
+static int comb_wi[MAX_IFFT], comb_wq[MAX_IFFT];
+
+void corr_ref_comb_point(int k, int wi, int wq)
+{
+    comb_wi[k] = wi;
+    comb_wq[k] = wq;
+}
+
+void corr_ref_comb_job(int slot, int first, int log2m, int out_exp)
+{
+    accumulate(comb_prof[slot], &comb_exp[slot], first, comb_wi, comb_wq, out_exp, 1 << log2m);
+}
+
+unsigned corr_ref_comb_word(int slot, int k) { return comb_prof[slot][k]; }
+int corr_ref_comb_exp(int slot) { return (int)sat(comb_exp[slot], -128, 127); }
+
+long long corr_ref_comb_sum(int slot, int log2m)
+{
+    uint64_t sum = 0;
+    for (int k = 0; k < (1 << log2m); k++)
+        sum += comb_prof[slot][k];
+    return (long long)sum;
+}

@@ -95,6 +95,13 @@ package corr_tb_pkg;
   import "DPI-C" function int corr_ref_ifft_i(input int k);
   import "DPI-C" function int corr_ref_ifft_q(input int k);
 
+  import "DPI-C" function void corr_ref_comb_point(input int k, input int wi, input int wq);
+  import "DPI-C" function void corr_ref_comb_job(input int slot, input int first, input int log2m,
+                                                 input int out_exp);
+  import "DPI-C" function int unsigned corr_ref_comb_word(input int slot, input int k);
+  import "DPI-C" function int corr_ref_comb_exp(input int slot);
+  import "DPI-C" function longint corr_ref_comb_sum(input int slot, input int log2m);
+
   int errors = 0;
   int checks = 0;
 
