@@ -1,5 +1,3 @@
-`timescale 1ps / 1ps
-
 class ipr_tb_occ;
   int unsigned desc[256];
   int dindex;
@@ -41,7 +39,7 @@ module ipr_tb_env;
   logic mem_rst_n = 1'b0;
   longint cycle = 0;
 
-  always #1017 clk = ~clk;
+  always #1 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
   // block ports
