@@ -288,9 +288,30 @@ module ipr_report_writer (
   assign rel_valid = rel_valid_reg;
   assign rel_tag   = rel_tag_reg;
 
-  // report buffer, even and odd preamble entries in their own bank
+  // report buffer with even and odd preamble entries in their own banks, the
+  // write registered once more because the macro inputs are due early
+  reg buf_we_even_reg;
+  reg buf_we_odd_reg;
+  reg [8:0] buf_wr_addr_reg;
+  reg [63:0] buf_wr_data_reg;
   wire gen_rd_en;
-  wire [8:0] gen_rd_addr;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      buf_we_even_reg <= 1'b0;
+      buf_we_odd_reg  <= 1'b0;
+    end else begin
+      buf_we_even_reg <= r_write && !r_pre_reg[0];
+      buf_we_odd_reg  <= r_write && r_pre_reg[0];
+    end
+  end
+
+  always @(posedge clk) begin
+    buf_wr_addr_reg <= buf_wr_addr;
+    buf_wr_data_reg <= r_entry;
+  end
+
+  wire [ 8:0] gen_rd_addr;
   wire [63:0] buf_even;
   wire [63:0] buf_odd;
 
@@ -299,9 +320,9 @@ module ipr_report_writer (
       .WIDTH(64)
   ) u_buf_even (
       .clk    (clk),
-      .wr_en  (r_write && !r_pre_reg[0]),
-      .wr_addr(buf_wr_addr),
-      .wr_data(r_entry),
+      .wr_en  (buf_we_even_reg),
+      .wr_addr(buf_wr_addr_reg),
+      .wr_data(buf_wr_data_reg),
       .rd_en  (gen_rd_en),
       .rd_addr(gen_rd_addr),
       .rd_data(buf_even)
@@ -312,9 +333,9 @@ module ipr_report_writer (
       .WIDTH(64)
   ) u_buf_odd (
       .clk    (clk),
-      .wr_en  (r_write && r_pre_reg[0]),
-      .wr_addr(buf_wr_addr),
-      .wr_data(r_entry),
+      .wr_en  (buf_we_odd_reg),
+      .wr_addr(buf_wr_addr_reg),
+      .wr_data(buf_wr_data_reg),
       .rd_en  (gen_rd_en),
       .rd_addr(gen_rd_addr),
       .rd_data(buf_odd)
@@ -471,11 +492,11 @@ module ipr_report_writer (
   wire [15:0] size_mask = ~(16'hFFFF << cfg_size_log2);
   wire [16:0] ring_size = 17'd1 << cfg_size_log2;
   wire [15:0] ring_used = issue_idx_reg - cfg_cons;
-  wire ring_full = ({1'b0, ring_used} >= ring_size);
+  reg ring_full_reg;
   wire [29:0] slot_addr = cfg_base[`IPR_AXI_AW-1:10] + {14'd0, issue_idx_reg & size_mask};
 
   assign launch = prep_valid_reg && !gen_active_reg && !awvalid_reg && (out_count_reg != 2'd2) && !soft_stop &&
-      !ring_full;
+      !ring_full_reg;
 
   // outstanding records, oldest at burst_head_reg
   reg burst_head_reg;
@@ -504,9 +525,15 @@ module ipr_report_writer (
       ev_write_err_reg <= 1'b0;
       bready_reg <= 1'b0;
       wait_reg <= 1'b0;
+      ring_full_reg <= 1'b1;
     end else begin
       bready_reg <= 1'b1;
-      wait_reg   <= prep_valid_reg && ring_full;
+      wait_reg <= prep_valid_reg && ring_full_reg;
+
+      // the ring check is registered, which is safe because launches are at
+      // least a record apart
+      ring_full_reg <= ({1'b0, ring_used} >= ring_size);
+
       if (m_axi_awvalid && m_axi_awready) begin
         awvalid_reg <= 1'b0;
       end

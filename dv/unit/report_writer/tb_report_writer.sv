@@ -295,8 +295,8 @@ module tb_report_writer #(
   logic draining;
   logic b_prev, b_prev_err;
   logic aw_seen;
-  int rec_launched;
-  logic [15:0] used_prev;
+  int   rec_launched;
+  logic [15:0] used_prev, used_prev2;
   int unsigned n_reuse = 0;
 
   task automatic tb_reset();
@@ -323,6 +323,7 @@ module tb_report_writer #(
     aw_seen = 0;
     rec_launched = 0;
     used_prev = 0;
+    used_prev2 = 0;
   endtask
 
   logic [NC-1:0] done_m, bad_m;
@@ -352,9 +353,10 @@ module tb_report_writer #(
       aw_seen = awvalid && !awready;
       if (st_wait) begin
         n_wait++;
-        check("wait only on a full ring", used_prev >= (17'd1 << cfg_size_log2), 1'b1);
+        check("wait only on a full ring", used_prev2 >= (17'd1 << cfg_size_log2), 1'b1);
       end
-      used_prev = 16'(rec_launched - cfg_cons);
+      used_prev2 = used_prev;
+      used_prev  = 16'(rec_launched - cfg_cons);
 
       // drops, two cycles after the occasion's first result
       if (ev_drop) begin
