@@ -163,8 +163,8 @@ beats then leave independently, with one idle cycle between records.
 ``RPT_PROD``, ``ev_record`` and ``ev_write_err`` change in the cycle after the
 write response. The context is released in the same cycle for the last record
 of an accepted token. An early release of a dropped occasion waits one cycle
-when it coincides with such a release. ``st_wait`` is high in the cycle after
-a prepared record found the ring full.
+when it coincides with such a release. The ring check is registered, so
+``st_wait`` rises two cycles after a prepared record finds the ring full.
 
 Unit tests
 ----------
