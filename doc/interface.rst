@@ -355,7 +355,8 @@ Simultaneous requests
    * - Write to a staged register and the strobe that applies a commit
      - The commit copies the value held before the write.
    * - Write of ``CTRL.COMMIT`` and a strobe
-     - The commit applies at the next strobe, not this one.
+     - A commit that was pending before the strobe applies at it, and the new
+       commit applies at the next strobe.
    * - W1C of an ``INT_STATUS`` bit and a new event of that bit
      - The bit stays set.
    * - Software write of ``DESC_PROD`` and a descriptor fetch decision
@@ -384,7 +385,8 @@ arrived. At most two descriptor bursts are outstanding. A read response other
 than OKAY discards that descriptor, halts the queue (``DESC_HALT``), sets
 ``INT_STATUS.DESC_ERR`` and leaves ``DESC_CONS`` pointing at the failed
 descriptor. ``CTRL.QRESET`` flushes the descriptors not yet admitted, sets
-``DESC_CONS`` to ``DESC_PROD`` and clears ``DESC_HALT``.
+``DESC_CONS`` to ``DESC_PROD`` and clears ``DESC_HALT``. A descriptor whose
+beats admission has already started to take is completed.
 
 Descriptor order must be time order: frequency occasions of one time occasion
 share a descriptor, and descriptors follow the time occasions.
@@ -826,7 +828,7 @@ Errors
    * - Report buffer full when an occasion's results arrive
      - The results are discarded, ``CNT_DROP`` and ``INT_STATUS.DROP``
        count it, and the occasion later gets one error record per frequency
-       occasion with reason ``DROPPED``.
+       occasion with reason ``DROPPED``, even if it was also damaged.
    * - Descriptor read error
      - See `Descriptor ring`_.
    * - Record write error

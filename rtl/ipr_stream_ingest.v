@@ -9,6 +9,7 @@ module ipr_stream_ingest (
     input  wire [          `IPR_NSTREAM-1:0] s_axis_rx_tuser,
     input  wire [          `IPR_NSTREAM-1:0] s_axis_rx_tvalid,
     output wire [          `IPR_NSTREAM-1:0] s_axis_rx_tready,
+    input  wire                              soft_stop,
 
     // time base; rounds are taken from tm_round alone, so the strobe and
     // the phase are not used
@@ -45,8 +46,8 @@ module ipr_stream_ingest (
   reg  [        2:0] lane_step_reg;
 
   // tready follows the reset directly so that a sample in the first cycle
-  // after reset is taken
-  assign s_axis_rx_tready = {NS{rst_n}};
+  // after reset is taken, and drops from the soft-reset request on
+  assign s_axis_rx_tready = {NS{rst_n & ~soft_stop}};
 
   genvar s;
   generate

@@ -470,6 +470,7 @@ module ipr_top (
       .s_axis_rx_tuser (s_axis_rx_tuser),
       .s_axis_rx_tvalid(s_axis_rx_tvalid),
       .s_axis_rx_tready(s_axis_rx_tready),
+      .soft_stop       (soft_stop),
       .tm_locked       (tm_locked),
       .tm_strobe       (tm_strobe),
       .tm_round        (tm_round),

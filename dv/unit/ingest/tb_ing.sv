@@ -40,6 +40,7 @@ module tb_ing;
       .arm_time(32'd0), .arm_fire(arm_fire), .arm_fire_tag(arm_fire_tag),
       .cancel_valid(cancel_valid), .cancel_tag(cancel_tag), .cancel_reason(cancel_reason));
 
+  wire soft_stop = 1'b0;
   ipr_stream_ingest dut (.*);
 
   longint cyc = 0;
