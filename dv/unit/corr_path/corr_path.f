@@ -13,6 +13,7 @@ dv/unit/corr/ipr_fft_core_stub.sv
 dv/unit/corr_path/tb_corr_path.sv
 dv/checkers/ipr_ctrl_fifo_chk.sv
 dv/checkers/ipr_corr_store_chk.sv
+dv/checkers/ipr_corr_store_bind.sv
 dv/checkers/ipr_corr_extract_chk.sv
 dv/checkers/ipr_corr_correlator_chk.sv
 dv/checkers/ipr_corr_combiner_chk.sv

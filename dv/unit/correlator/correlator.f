@@ -1,0 +1,13 @@
++incdir+rtl
+rtl/ipr_fifo.v
+rtl/ipr_ram_sp.v
+rtl/ipr_sc_extract.v
+rtl/ipr_spec_store.v
+rtl/ipr_correlator.v
+dv/unit/corr/corr_tb_pkg.sv
+dv/unit/corr/ipr_fft_core_stub.sv
+dv/checkers/ipr_ctrl_fifo_chk.sv
+dv/checkers/ipr_corr_store_chk.sv
+dv/checkers/ipr_corr_extract_chk.sv
+dv/checkers/ipr_corr_correlator_chk.sv
+dv/unit/correlator/tb_correlator.sv
