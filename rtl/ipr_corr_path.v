@@ -4,295 +4,291 @@ module ipr_corr_path #(
     parameter TW  = `IPR_TAG_W,
     parameter CXW = `IPR_CX_W
 ) (
-    input  wire                            clk,
-    input  wire                            rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // forward transform output
-    input  wire                            fout_valid,
-    input  wire [  8*`IPR_FFT_OUT_W-1:0]   fout_data,
-    input  wire [      4*`IPR_BIN_W-1:0]   fout_bin,
-    input  wire                            fout_first,
-    input  wire                            fout_last,
-    input  wire [                TW-1:0]   fout_tag,
-    input  wire [                   2:0]   fout_stream,
-    input  wire [                   3:0]   fout_log2n,
-    input  wire [        `IPR_EXP_W-1:0]   fout_exp,
+    input wire                        fout_valid,
+    input wire [8*`IPR_FFT_OUT_W-1:0] fout_data,
+    input wire [    4*`IPR_BIN_W-1:0] fout_bin,
+    input wire                        fout_first,
+    input wire                        fout_last,
+    input wire [              TW-1:0] fout_tag,
+    input wire [                 2:0] fout_stream,
+    input wire [                 3:0] fout_log2n,
+    input wire [      `IPR_EXP_W-1:0] fout_exp,
 
     // context reads
-    output wire [                TW-1:0]   sc_rd_tag,
-    input  wire [               CXW-1:0]   sc_rd_hdr,
-    output wire [                TW-1:0]   cr_rd_tag,
-    input  wire [               CXW-1:0]   cr_rd_hdr,
+    output wire [ TW-1:0] sc_rd_tag,
+    input  wire [CXW-1:0] sc_rd_hdr,
+    output wire [ TW-1:0] cr_rd_tag,
+    input  wire [CXW-1:0] cr_rd_hdr,
 
     // root sequences
-    output wire                            rg_req_valid,
-    input  wire                            rg_req_ready,
-    output wire [                TW-1:0]   rg_req_tag,
-    output wire [                   5:0]   rg_req_root,
-    output wire [                   1:0]   rg_req_lcode,
-    input  wire                            rg_valid,
-    output wire                            rg_ready,
-    input  wire [     8*`IPR_ROOT_W-1:0]   rg_data,
-    input  wire                            rg_last,
+    output wire                     rg_req_valid,
+    input  wire                     rg_req_ready,
+    output wire [           TW-1:0] rg_req_tag,
+    output wire [              5:0] rg_req_root,
+    output wire [              1:0] rg_req_lcode,
+    input  wire                     rg_valid,
+    output wire                     rg_ready,
+    input  wire [8*`IPR_ROOT_W-1:0] rg_data,
+    input  wire                     rg_last,
 
     // profiles
-    output wire                            pf_valid,
-    input  wire                            pf_ready,
-    output wire [                TW-1:0]   pf_tag,
-    output wire [                   2:0]   pf_fo,
-    output wire [                   5:0]   pf_root,
-    output wire [                  11:0]   pf_base,
-    output wire [                   3:0]   pf_log2n,
-    output wire [        `IPR_EXP_W-1:0]   pf_exp,
-    output wire [                  47:0]   pf_sum,
-    output wire                            pf_last,
-    input  wire                            pf_done,
-    input  wire                            pb_rd_en,
-    input  wire [                  11:0]   pb_rd_addr,
-    output wire [     4*`IPR_PROF_W-1:0]   pb_rd_data
+    output wire                     pf_valid,
+    input  wire                     pf_ready,
+    output wire [           TW-1:0] pf_tag,
+    output wire [              2:0] pf_fo,
+    output wire [              5:0] pf_root,
+    output wire [             11:0] pf_base,
+    output wire [              3:0] pf_log2n,
+    output wire [   `IPR_EXP_W-1:0] pf_exp,
+    output wire [             47:0] pf_sum,
+    output wire                     pf_last,
+    input  wire                     pf_done,
+    input  wire                     pb_rd_en,
+    input  wire [             11:0] pb_rd_addr,
+    output wire [4*`IPR_PROF_W-1:0] pb_rd_data
 );
 
-    localparam DW = `IPR_FFT_OUT_W;
-    localparam EW = `IPR_EXP_W;
-    localparam PW = `IPR_PROF_W;
-    localparam SADDR_W = 10;
-    localparam SHIFT_W = 5;
-    localparam PADDR_W = 11;
+  localparam DW = `IPR_FFT_OUT_W;
+  localparam EW = `IPR_EXP_W;
+  localparam PW = `IPR_PROF_W;
+  localparam SADDR_W = 10;
+  localparam SHIFT_W = 5;
+  localparam PADDR_W = 11;
 
-    // extraction to store
-    wire [          3:0] st_wr_en;
-    wire [          3:0] st_wr_half;
-    wire [          2:0] st_wr_stream;
-    wire [4*SADDR_W-1:0] st_wr_addr;
-    wire [   4*2*DW-1:0] st_wr_data;
-    wire                 st_rd_en;
-    wire                 st_rd_half;
-    wire [          2:0] st_rd_stream;
-    wire [  SADDR_W-1:0] st_rd_addr;
-    wire [   4*2*DW-1:0] st_rd_data;
+  // extraction to store
+  wire [          3:0] st_wr_en;
+  wire [          3:0] st_wr_half;
+  wire [          2:0] st_wr_stream;
+  wire [4*SADDR_W-1:0] st_wr_addr;
+  wire [   4*2*DW-1:0] st_wr_data;
+  wire                 st_rd_en;
+  wire                 st_rd_half;
+  wire [          2:0] st_rd_stream;
+  wire [  SADDR_W-1:0] st_rd_addr;
+  wire [   4*2*DW-1:0] st_rd_data;
 
-    // extraction to correlator
-    wire                 sx_valid;
-    wire [       TW-1:0] sx_tag;
-    wire [          2:0] sx_stream;
-    wire                 sx_half;
-    wire                 sx_double;
-    wire                 sx_first;
-    wire                 sx_last;
-    wire [8*SHIFT_W-1:0] sx_shift;
-    wire [       EW-1:0] sx_exp;
-    wire                 rel_valid;
-    wire                 rel_half;
-    wire                 rel_double;
-    wire [          1:0] half_busy;
+  // extraction to correlator
+  wire                 sx_valid;
+  wire [       TW-1:0] sx_tag;
+  wire [          2:0] sx_stream;
+  wire                 sx_half;
+  wire                 sx_double;
+  wire                 sx_first;
+  wire [8*SHIFT_W-1:0] sx_shift;
+  wire [       EW-1:0] sx_exp;
+  wire                 rel_valid;
+  wire                 rel_half;
+  wire                 rel_double;
 
-    // correlator to combiner
-    wire                 ix_valid;
-    wire [     8*DW-1:0] ix_data;
-    wire [     4*13-1:0] ix_index;
-    wire                 ix_first;
-    wire                 ix_last;
-    wire [          3:0] ix_log2n;
-    wire [       EW-1:0] ix_exp;
-    wire [       TW-1:0] ix_tag;
-    wire [          2:0] ix_fo;
-    wire [          5:0] ix_root;
-    wire [          4:0] ix_slot;
-    wire                 ix_first_stream;
-    wire                 ix_last_stream;
-    wire                 ix_pf_last;
+  // correlator to combiner
+  wire                 ix_valid;
+  wire [     8*DW-1:0] ix_data;
+  wire [     4*13-1:0] ix_index;
+  wire                 ix_first;
+  wire                 ix_last;
+  wire [          3:0] ix_log2n;
+  wire [       EW-1:0] ix_exp;
+  wire [       TW-1:0] ix_tag;
+  wire [          2:0] ix_fo;
+  wire [          5:0] ix_root;
+  wire [          4:0] ix_slot;
+  wire                 ix_first_stream;
+  wire                 ix_last_stream;
+  wire                 ix_pf_last;
 
-    // profile storage
-    wire                 acc_rd_en;
-    wire [  PADDR_W-1:0] acc_rd_addr;
-    wire [     4*PW-1:0] acc_rd_data;
-    wire                 acc_wr_en;
-    wire [  PADDR_W-1:0] acc_wr_addr;
-    wire [     4*PW-1:0] acc_wr_data;
-    wire                 fin_wr_en;
-    wire [  PADDR_W-1:0] fin_wr_addr;
-    wire [     4*PW-1:0] fin_wr_data;
-    wire                 rsv_valid;
-    wire [         31:0] rsv_mask;
-    wire [         31:0] pb_busy;
+  // profile storage
+  wire                 acc_rd_en;
+  wire [  PADDR_W-1:0] acc_rd_addr;
+  wire [     4*PW-1:0] acc_rd_data;
+  wire                 acc_wr_en;
+  wire [  PADDR_W-1:0] acc_wr_addr;
+  wire [     4*PW-1:0] acc_wr_data;
+  wire                 fin_wr_en;
+  wire [  PADDR_W-1:0] fin_wr_addr;
+  wire [     4*PW-1:0] fin_wr_data;
+  wire                 rsv_valid;
+  wire [         31:0] rsv_mask;
+  wire [         31:0] pb_busy;
 
-    ipr_sc_extract #(
-        .TW     (TW),
-        .CXW    (CXW),
-        .DW     (DW),
-        .ADDR_W (SADDR_W),
-        .SHIFT_W(SHIFT_W)
-    ) u_sc_extract (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .fout_valid  (fout_valid),
-        .fout_data   (fout_data),
-        .fout_bin    (fout_bin),
-        .fout_first  (fout_first),
-        .fout_last   (fout_last),
-        .fout_tag    (fout_tag),
-        .fout_stream (fout_stream),
-        .fout_log2n  (fout_log2n),
-        .fout_exp    (fout_exp),
-        .sc_rd_tag   (sc_rd_tag),
-        .sc_rd_hdr   (sc_rd_hdr),
-        .st_wr_en    (st_wr_en),
-        .st_wr_half  (st_wr_half),
-        .st_wr_stream(st_wr_stream),
-        .st_wr_addr  (st_wr_addr),
-        .st_wr_data  (st_wr_data),
-        .sx_valid    (sx_valid),
-        .sx_tag      (sx_tag),
-        .sx_stream   (sx_stream),
-        .sx_half     (sx_half),
-        .sx_double   (sx_double),
-        .sx_first    (sx_first),
-        .sx_last     (sx_last),
-        .sx_shift    (sx_shift),
-        .sx_exp      (sx_exp),
-        .rel_valid   (rel_valid),
-        .rel_half    (rel_half),
-        .rel_double  (rel_double),
-        .half_busy   (half_busy)
-    );
+  ipr_sc_extract #(
+      .TW     (TW),
+      .CXW    (CXW),
+      .DW     (DW),
+      .ADDR_W (SADDR_W),
+      .SHIFT_W(SHIFT_W)
+  ) u_sc_extract (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .fout_valid  (fout_valid),
+      .fout_data   (fout_data),
+      .fout_bin    (fout_bin),
+      .fout_first  (fout_first),
+      .fout_last   (fout_last),
+      .fout_tag    (fout_tag),
+      .fout_stream (fout_stream),
+      .fout_log2n  (fout_log2n),
+      .fout_exp    (fout_exp),
+      .sc_rd_tag   (sc_rd_tag),
+      .sc_rd_hdr   (sc_rd_hdr),
+      .st_wr_en    (st_wr_en),
+      .st_wr_half  (st_wr_half),
+      .st_wr_stream(st_wr_stream),
+      .st_wr_addr  (st_wr_addr),
+      .st_wr_data  (st_wr_data),
+      .sx_valid    (sx_valid),
+      .sx_tag      (sx_tag),
+      .sx_stream   (sx_stream),
+      .sx_half     (sx_half),
+      .sx_double   (sx_double),
+      .sx_first    (sx_first),
+      .sx_shift    (sx_shift),
+      .sx_exp      (sx_exp),
+      .rel_valid   (rel_valid),
+      .rel_half    (rel_half),
+      .rel_double  (rel_double)
+  );
 
-    ipr_spec_store #(
-        .DATA_W(2 * DW),
-        .ADDR_W(SADDR_W)
-    ) u_spec_store (
-        .clk      (clk),
-        .wr_en    (st_wr_en),
-        .wr_half  (st_wr_half),
-        .wr_stream(st_wr_stream),
-        .wr_addr  (st_wr_addr),
-        .wr_data  (st_wr_data),
-        .rd_en    (st_rd_en),
-        .rd_half  (st_rd_half),
-        .rd_stream(st_rd_stream),
-        .rd_addr  (st_rd_addr),
-        .rd_data  (st_rd_data)
-    );
+  ipr_spec_store #(
+      .DATA_W(2 * DW),
+      .ADDR_W(SADDR_W)
+  ) u_spec_store (
+      .clk      (clk),
+      .wr_en    (st_wr_en),
+      .wr_half  (st_wr_half),
+      .wr_stream(st_wr_stream),
+      .wr_addr  (st_wr_addr),
+      .wr_data  (st_wr_data),
+      .rd_en    (st_rd_en),
+      .rd_half  (st_rd_half),
+      .rd_stream(st_rd_stream),
+      .rd_addr  (st_rd_addr),
+      .rd_data  (st_rd_data)
+  );
 
-    ipr_correlator #(
-        .TW     (TW),
-        .CXW    (CXW),
-        .DW     (DW),
-        .ADDR_W (SADDR_W),
-        .SHIFT_W(SHIFT_W)
-    ) u_correlator (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .sx_valid       (sx_valid),
-        .sx_tag         (sx_tag),
-        .sx_stream      (sx_stream),
-        .sx_half        (sx_half),
-        .sx_double      (sx_double),
-        .sx_first       (sx_first),
-        .sx_shift       (sx_shift),
-        .sx_exp         (sx_exp),
-        .rel_valid      (rel_valid),
-        .rel_half       (rel_half),
-        .rel_double     (rel_double),
-        .cr_rd_tag      (cr_rd_tag),
-        .cr_rd_hdr      (cr_rd_hdr),
-        .st_rd_en       (st_rd_en),
-        .st_rd_half     (st_rd_half),
-        .st_rd_stream   (st_rd_stream),
-        .st_rd_addr     (st_rd_addr),
-        .st_rd_data     (st_rd_data),
-        .rg_req_valid   (rg_req_valid),
-        .rg_req_ready   (rg_req_ready),
-        .rg_req_tag     (rg_req_tag),
-        .rg_req_root    (rg_req_root),
-        .rg_req_lcode   (rg_req_lcode),
-        .rg_valid       (rg_valid),
-        .rg_ready       (rg_ready),
-        .rg_data        (rg_data),
-        .rg_last        (rg_last),
-        .pb_busy        (pb_busy),
-        .rsv_valid      (rsv_valid),
-        .rsv_mask       (rsv_mask),
-        .ix_valid       (ix_valid),
-        .ix_data        (ix_data),
-        .ix_index       (ix_index),
-        .ix_first       (ix_first),
-        .ix_last        (ix_last),
-        .ix_log2n       (ix_log2n),
-        .ix_exp         (ix_exp),
-        .ix_tag         (ix_tag),
-        .ix_fo          (ix_fo),
-        .ix_root        (ix_root),
-        .ix_slot        (ix_slot),
-        .ix_first_stream(ix_first_stream),
-        .ix_last_stream (ix_last_stream),
-        .ix_pf_last     (ix_pf_last)
-    );
+  ipr_correlator #(
+      .TW     (TW),
+      .CXW    (CXW),
+      .DW     (DW),
+      .ADDR_W (SADDR_W),
+      .SHIFT_W(SHIFT_W)
+  ) u_correlator (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sx_valid       (sx_valid),
+      .sx_tag         (sx_tag),
+      .sx_stream      (sx_stream),
+      .sx_half        (sx_half),
+      .sx_double      (sx_double),
+      .sx_first       (sx_first),
+      .sx_shift       (sx_shift),
+      .sx_exp         (sx_exp),
+      .rel_valid      (rel_valid),
+      .rel_half       (rel_half),
+      .rel_double     (rel_double),
+      .cr_rd_tag      (cr_rd_tag),
+      .cr_rd_hdr      (cr_rd_hdr),
+      .st_rd_en       (st_rd_en),
+      .st_rd_half     (st_rd_half),
+      .st_rd_stream   (st_rd_stream),
+      .st_rd_addr     (st_rd_addr),
+      .st_rd_data     (st_rd_data),
+      .rg_req_valid   (rg_req_valid),
+      .rg_req_ready   (rg_req_ready),
+      .rg_req_tag     (rg_req_tag),
+      .rg_req_root    (rg_req_root),
+      .rg_req_lcode   (rg_req_lcode),
+      .rg_valid       (rg_valid),
+      .rg_ready       (rg_ready),
+      .rg_data        (rg_data),
+      .rg_last        (rg_last),
+      .pb_busy        (pb_busy),
+      .rsv_valid      (rsv_valid),
+      .rsv_mask       (rsv_mask),
+      .ix_valid       (ix_valid),
+      .ix_data        (ix_data),
+      .ix_index       (ix_index),
+      .ix_first       (ix_first),
+      .ix_last        (ix_last),
+      .ix_log2n       (ix_log2n),
+      .ix_exp         (ix_exp),
+      .ix_tag         (ix_tag),
+      .ix_fo          (ix_fo),
+      .ix_root        (ix_root),
+      .ix_slot        (ix_slot),
+      .ix_first_stream(ix_first_stream),
+      .ix_last_stream (ix_last_stream),
+      .ix_pf_last     (ix_pf_last)
+  );
 
-    ipr_combiner #(
-        .TW(TW),
-        .DW(DW),
-        .PW(PW),
-        .AW(PADDR_W)
-    ) u_combiner (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .ix_valid       (ix_valid),
-        .ix_data        (ix_data),
-        .ix_index       (ix_index),
-        .ix_first       (ix_first),
-        .ix_last        (ix_last),
-        .ix_log2n       (ix_log2n),
-        .ix_exp         (ix_exp),
-        .ix_tag         (ix_tag),
-        .ix_fo          (ix_fo),
-        .ix_root        (ix_root),
-        .ix_slot        (ix_slot),
-        .ix_first_stream(ix_first_stream),
-        .ix_last_stream (ix_last_stream),
-        .ix_pf_last     (ix_pf_last),
-        .acc_rd_en      (acc_rd_en),
-        .acc_rd_addr    (acc_rd_addr),
-        .acc_rd_data    (acc_rd_data),
-        .acc_wr_en      (acc_wr_en),
-        .acc_wr_addr    (acc_wr_addr),
-        .acc_wr_data    (acc_wr_data),
-        .fin_wr_en      (fin_wr_en),
-        .fin_wr_addr    (fin_wr_addr),
-        .fin_wr_data    (fin_wr_data),
-        .pf_valid       (pf_valid),
-        .pf_ready       (pf_ready),
-        .pf_tag         (pf_tag),
-        .pf_fo          (pf_fo),
-        .pf_root        (pf_root),
-        .pf_base        (pf_base),
-        .pf_log2n       (pf_log2n),
-        .pf_exp         (pf_exp),
-        .pf_sum         (pf_sum),
-        .pf_last        (pf_last)
-    );
+  ipr_combiner #(
+      .TW(TW),
+      .DW(DW),
+      .PW(PW),
+      .AW(PADDR_W)
+  ) u_combiner (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ix_valid       (ix_valid),
+      .ix_data        (ix_data),
+      .ix_index       (ix_index),
+      .ix_first       (ix_first),
+      .ix_last        (ix_last),
+      .ix_log2n       (ix_log2n),
+      .ix_exp         (ix_exp),
+      .ix_tag         (ix_tag),
+      .ix_fo          (ix_fo),
+      .ix_root        (ix_root),
+      .ix_slot        (ix_slot),
+      .ix_first_stream(ix_first_stream),
+      .ix_last_stream (ix_last_stream),
+      .ix_pf_last     (ix_pf_last),
+      .acc_rd_en      (acc_rd_en),
+      .acc_rd_addr    (acc_rd_addr),
+      .acc_rd_data    (acc_rd_data),
+      .acc_wr_en      (acc_wr_en),
+      .acc_wr_addr    (acc_wr_addr),
+      .acc_wr_data    (acc_wr_data),
+      .fin_wr_en      (fin_wr_en),
+      .fin_wr_addr    (fin_wr_addr),
+      .fin_wr_data    (fin_wr_data),
+      .pf_valid       (pf_valid),
+      .pf_ready       (pf_ready),
+      .pf_tag         (pf_tag),
+      .pf_fo          (pf_fo),
+      .pf_root        (pf_root),
+      .pf_base        (pf_base),
+      .pf_log2n       (pf_log2n),
+      .pf_exp         (pf_exp),
+      .pf_sum         (pf_sum),
+      .pf_last        (pf_last)
+  );
 
-    ipr_prof_buf #(
-        .PW(PW),
-        .AW(PADDR_W)
-    ) u_prof_buf (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .acc_rd_en  (acc_rd_en),
-        .acc_rd_addr(acc_rd_addr),
-        .acc_rd_data(acc_rd_data),
-        .acc_wr_en  (acc_wr_en),
-        .acc_wr_addr(acc_wr_addr),
-        .acc_wr_data(acc_wr_data),
-        .fin_wr_en  (fin_wr_en),
-        .fin_wr_addr(fin_wr_addr),
-        .fin_wr_data(fin_wr_data),
-        .pb_rd_en   (pb_rd_en),
-        .pb_rd_addr (pb_rd_addr),
-        .pb_rd_data (pb_rd_data),
-        .rsv_valid  (rsv_valid),
-        .rsv_mask   (rsv_mask),
-        .pf_done    (pf_done),
-        .pb_busy    (pb_busy)
-    );
+  ipr_prof_buf #(
+      .PW(PW),
+      .AW(PADDR_W)
+  ) u_prof_buf (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .acc_rd_en  (acc_rd_en),
+      .acc_rd_addr(acc_rd_addr),
+      .acc_rd_data(acc_rd_data),
+      .acc_wr_en  (acc_wr_en),
+      .acc_wr_addr(acc_wr_addr),
+      .acc_wr_data(acc_wr_data),
+      .fin_wr_en  (fin_wr_en),
+      .fin_wr_addr(fin_wr_addr),
+      .fin_wr_data(fin_wr_data),
+      .pb_rd_en   (pb_rd_en),
+      .pb_rd_addr (pb_rd_addr),
+      .pb_rd_data (pb_rd_data),
+      .rsv_valid  (rsv_valid),
+      .rsv_mask   (rsv_mask),
+      .pf_done    (pf_done),
+      .pb_busy    (pb_busy)
+  );
 
 endmodule

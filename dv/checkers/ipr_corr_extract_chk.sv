@@ -5,9 +5,11 @@ module ipr_corr_extract_chk (
     input logic [3:0] s3_kept_reg,
     input logic [7:0] s3_sub_bank_reg,
     input logic       occ_start,
-    input logic [1:0] claim_mask,
-    input logic [1:0] release_mask,
-    input logic [1:0] busy_reg
+    input logic       occ_double,
+    input logic       next_half_reg,
+    input logic       rel_valid,
+    input logic       rel_half,
+    input logic       rel_double
 );
 
   default clocking cb @(posedge clk);
@@ -26,8 +28,17 @@ module ipr_corr_extract_chk (
   end
 
   // a new occasion only takes a half that the correlator has released
+  logic [1:0] busy;
+  wire  [1:0] claim = !occ_start ? 2'b00 : (occ_double ? 2'b11 : (2'b01 << next_half_reg));
+  wire  [1:0] release_mask = !rel_valid ? 2'b00 : (rel_double ? 2'b11 : (2'b01 << rel_half));
+
+  always @(posedge clk) begin
+    if (!rst_n) busy <= 2'b00;
+    else busy <= (busy & ~release_mask) | claim;
+  end
+
   a_overrun :
-  assert property (occ_start |-> (claim_mask & busy_reg & ~release_mask) == 2'b00)
+  assert property ((claim & busy & ~release_mask) == 2'b00)
   else $error("spectrum store half still in use when a new occasion arrives");
 
 endmodule

@@ -184,7 +184,7 @@ module corr_path_bench #(
     words = ((seq_len(o.lcode) + 3) / 4 + 1) * (1 << o.fdm_log2);
     forever begin
       needed = (words > 844) ? 2'b11 : (2'b01 << dut.u_sc_extract.next_half_reg);
-      if ((dut.u_sc_extract.half_busy & needed) == 2'b00) break;
+      if ((dut.u_sc_extract.u_corr_extract_chk.busy & needed) == 2'b00) break;
       @(posedge clk);
     end
   endtask

@@ -66,13 +66,11 @@ module correlator_bench #(
   wire             sx_half;
   wire             sx_double;
   wire             sx_first;
-  wire             sx_last;
   wire [     39:0] sx_shift;
   wire [      7:0] sx_exp;
   wire             rel_valid;
   wire             rel_half;
   wire             rel_double;
-  wire [      1:0] half_busy;
   wire             rsv_valid;
   wire [     31:0] rsv_mask;
   reg  [     31:0] pb_busy = 32'd0;
@@ -105,13 +103,11 @@ module correlator_bench #(
       .sx_half     (sx_half),
       .sx_double   (sx_double),
       .sx_first    (sx_first),
-      .sx_last     (sx_last),
       .sx_shift    (sx_shift),
       .sx_exp      (sx_exp),
       .rel_valid   (rel_valid),
       .rel_half    (rel_half),
-      .rel_double  (rel_double),
-      .half_busy   (half_busy)
+      .rel_double  (rel_double)
   );
 
   ipr_spec_store u_spec_store (
@@ -301,7 +297,7 @@ module correlator_bench #(
     words = ((seq_len(o.lcode) + 3) / 4 + 1) * (1 << o.fdm_log2);
     forever begin
       needed = (words > 844) ? 2'b11 : (2'b01 << u_sc_extract.next_half_reg);
-      if ((u_sc_extract.half_busy & needed) == 2'b00) break;
+      if ((u_sc_extract.u_corr_extract_chk.busy & needed) == 2'b00) break;
       @(posedge clk);
     end
   endtask

@@ -43,13 +43,11 @@ module tb_sc_extract;
   wire        sx_half;
   wire        sx_double;
   wire        sx_first;
-  wire        sx_last;
   wire [39:0] sx_shift;
   wire [ 7:0] sx_exp;
   reg         rel_valid = 1'b0;
   reg         rel_half;
   reg         rel_double;
-  wire [ 1:0] half_busy;
 
   ipr_sc_extract dut (
       .clk         (clk),
@@ -76,13 +74,11 @@ module tb_sc_extract;
       .sx_half     (sx_half),
       .sx_double   (sx_double),
       .sx_first    (sx_first),
-      .sx_last     (sx_last),
       .sx_shift    (sx_shift),
       .sx_exp      (sx_exp),
       .rel_valid   (rel_valid),
       .rel_half    (rel_half),
-      .rel_double  (rel_double),
-      .half_busy   (half_busy)
+      .rel_double  (rel_double)
   );
 
   ipr_spec_store u_store (
@@ -168,7 +164,7 @@ module tb_sc_extract;
     n = 1 << o.log2n;
     forever begin
       needed = (region_words(o) > 844) ? 2'b11 : (2'b01 << dut.next_half_reg);
-      if ((half_busy & needed) == 2'b00) break;
+      if ((dut.u_corr_extract_chk.busy & needed) == 2'b00) break;
       @(posedge clk);
     end
     for (int s = 0; s < 8; s++) begin
@@ -224,7 +220,7 @@ module tb_sc_extract;
       a.stream = sx_stream;
       a.half = sx_half;
       a.double_half = sx_double;
-      a.last = sx_last;
+      a.last = (sx_stream == $clog2(o.smask + 1) - 1);
       announced.push_back(a);
     end
   end
