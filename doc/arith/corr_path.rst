@@ -88,10 +88,10 @@ where sat8 clips to [-128, 127], so that ``z·2^in_exp`` equals
 Inverse transform
 ~~~~~~~~~~~~~~~~~
 
-The M points go through the inverse transform, whose arithmetic is given in
-the transform section, with ``in_inverse`` set. Its outputs w[k] (k = 0 to M - 1, 18-bit
-w_I, w_Q) and the job's exponent e_I stand for ``w[k]·2^e_I``, where
-``sum_n z[n] exp(+j 2 pi n k / M)·2^in_exp`` is the exact value. The
+The M points go through the inverse transform with ``in_inverse`` set. Its
+arithmetic is given in the transform section. Its outputs w[k] (k = 0 to
+M - 1, 18-bit w_I and w_Q) and the job's exponent e_I stand for
+``w[k]·2^e_I``, whose exact value is ``sum_n z[n] exp(+j 2 pi n k / M)·2^in_exp``. The
 correlation path takes w and e_I from the transform as they are.
 
 Power

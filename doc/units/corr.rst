@@ -1,0 +1,337 @@
+Correlation path
+================
+
+``ipr_corr_path`` takes the forward transform of every (occasion, stream),
+keeps the bins of each frequency occasion in the spectrum store, correlates
+them with every root sequence through the inverse transform, and sums the
+power delay profiles of the streams into the profile buffer, from which the
+detector reads them. Its arithmetic is given in the correlation path section
+of :doc:`../arithmetic`.
+
+::
+
+  fout ─► ipr_sc_extract ─► ipr_spec_store ─► ipr_correlator ─► ipr_fft_core ─► ipr_combiner ─► ipr_prof_buf ─► pb_rd
+               │ shifts, exponent     ▲             │  ▲ rg_*       (inverse)          │ pf_*          ▲ pf_done
+               └──────────────────────┼─────────────┘  │                               └──────────────┘
+                                      └─ half release ─┘
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Function
+   * - ``ipr_sc_extract``
+     - Selects the kept bins of every frequency occasion, writes them into
+       the store, finds the normalisation shift of each (occasion, stream)
+       and announces each complete stream.
+   * - ``ipr_spec_store``
+     - 64 one-port banks of 844 words of 36 bits (I and Q of one bin).
+   * - ``ipr_correlator``
+     - Loop nest, root requests, store reads and realignment,
+       normalisation, conjugate multiply, inverse transform jobs.
+   * - ``ipr_combiner``
+     - Power, exponent alignment, running sums, final profiles,
+       first-pass sum and announcements.
+   * - ``ipr_prof_buf``
+     - Running-sum array and final-profile array (each 2,048 words of four
+       u32 bins, one read and one write port), storage claims.
+
+Subcarrier extraction
+---------------------
+
+A forward beat carries bin ``q·N/4 + k'`` in lane q. The context header is
+read by ``fout_tag`` and returns one cycle later, so the beat is delayed by
+one stage to meet it. Each lane's bin is turned into a signed offset and
+compared with the range ``BIN[f]`` to ``BIN[f] + L - 1`` of all eight
+frequency occasions. A lane is kept by the lowest occasion that contains it.
+Frequency occasions of one descriptor must not overlap, which admission does
+not check.
+
+The OR of the one's complement magnitudes of the kept words is collected per
+frequency occasion during the job, and the shift of every occasion is formed
+after the last beat. The announcement (``sx_*``) carries the tag, the stream,
+the store half, the eight shifts and ``fout_exp``. It is raised four cycles
+after the last beat, when the last write has been issued.
+
+An occasion starts on the first beat of the lowest stream of its mask and
+takes the next half, or both halves if its region is larger than one half
+(see below). Occasions that need one half alternate between the halves, and
+the one after a two-half occasion starts in half 0.
+
+Spectrum store
+--------------
+
+The store has two halves. Each half holds, for each of the eight streams, four
+sub-banks of 844 words. Element n of frequency occasion f sits at bin
+``b = (BIN[f] + n) mod N``. With ``c = BIN[f] mod 4`` and
+``W_L = ceil(L/4) + 1`` words per occasion:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Value
+   * - Stream bank
+     - The job's stream.
+   * - Sub-bank
+     - ``(b + floor(b / (N/4))) mod 4``
+   * - Word
+     - ``f'·W_L + floor((c + n) / 4)``
+   * - Half
+     - The occasion's half, or ``f >= F/2`` for a two-half occasion.
+
+f' is f, or f mod F/2 for a two-half occasion. A word thus holds four
+consecutive bins of one aligned group (``4a`` to ``4a + 3``), each in its own
+sub-bank.
+
+.. list-table:: Words per stream
+   :header-rows: 1
+
+   * - L
+     - W_L
+     - Largest F in one half
+     - Two halves
+   * - 139
+     - 36
+     - 8
+     - never
+   * - 571
+     - 144
+     - 4
+     - F = 8
+   * - 839
+     - 211
+     - 4
+     - F = 8
+   * - 1151
+     - 289
+     - 2
+     - F = 4
+
+Both access patterns are free of bank conflicts:
+
+- A forward beat has four bins ``q·N/4 + k'`` of one stream. N/4 is a multiple
+  of four, so the sub-bank is ``(k' + q) mod 4``, a different one for each
+  lane, whatever occasion keeps the lane.
+- A correlator read fetches one word, the aligned group ``4a`` to ``4a + 3``.
+  An aligned group never crosses a quarter (N/4 is a multiple of four), so
+  the four bins have the same quarter and four different residues mod 4.
+- Writes of stream s and reads of the same half and stream never meet. The
+  correlator reads a stream only after its announcement, and a half is
+  rewritten only after the correlator has released it. The bound checker
+  asserts both.
+
+The half is released (``rel_*``) four cycles after the last read of the
+occasion's final profile is issued, when that read has left the banks. The forward transform has no back-pressure, so the
+latency budget must keep a new occasion's data from reaching a half that has
+not been released. The extraction does not stall or drop data. An overrun
+would overwrite the spectrum in use, and the checker flags it.
+
+Correlator
+----------
+
+Loop nest
+~~~~~~~~~
+
+Profile j = f·R + r of an occasion is processed in groups of
+``G = 8192/M`` profiles (32, 8 or 4). Inside a group the streams of the mask
+run in increasing order, and for each stream the profiles of the group run
+in increasing j. A profile is issued when:
+
+- the spectrum of its stream has been announced,
+- the read queue and the root request queue have room,
+- on the last stream of the mask, its final storage is free (see
+  `Profile buffer`_).
+
+Issue pushes a descriptor into the two-entry read queue and a request (tag,
+root slot, length code) into the two-entry root request queue. Root requests
+therefore run up to three profiles ahead of the reads, and root beats wait in
+an eight-beat queue.
+
+Reads and products
+~~~~~~~~~~~~~~~~~~
+
+For each profile the read engine reads ``W_L`` words, aligned groups
+``floor(BIN[f]/4)`` onwards, one a cycle. From the second word on, each read
+also takes one root beat and produces one product beat (elements 4b to
+4b + 3), so a read waits for a root beat and for a free place in the 16-beat
+product queue, counted by a credit counter. The data returns two cycles after
+the store sees the read.
+
+.. list-table:: Read pipeline
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Work
+   * - a0
+     - Read issued, root beat taken.
+   * - a1, a2
+     - Store banks and output register.
+   * - a3
+     - Sub-bank rotation undone by the quarter, realignment by ``BIN[f] mod 4``
+       with the previous word, elements at or beyond L set to zero.
+   * - p3
+     - Normalisation shift, rounding by two bits, saturation to 16 bits.
+   * - p4, p5
+     - Four 16 x 16 products per element, then the sum and difference.
+   * - p6, p7
+     - Rounding by 14 bits, saturation to 18 bits, into the product queue.
+
+Transform jobs
+~~~~~~~~~~~~~~
+
+The feeder takes one job descriptor at a time and sends M/4 beats to
+``ipr_fft_core`` with ``in_inverse`` set: the first ``ceil(L/4)`` from the
+product queue, the rest zero. Its next job starts in the cycle after the last
+beat is taken. The job carries, in ``in_meta``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [20:17]
+     - Tag
+   * - [16:14]
+     - Frequency occasion
+   * - [13:8]
+     - Root slot
+   * - [7:3]
+     - Slot in the group
+   * - [2]
+     - First stream of the mask
+   * - [1]
+     - Last stream of the mask
+   * - [0]
+     - Last root of the frequency occasion (``pf_last``)
+
+Per-profile timing
+~~~~~~~~~~~~~~~~~~
+
+The reads of a profile take ``W_L`` cycles while its job takes M/4 beats, a
+margin of 28, 112, 45 and 223 cycles for L = 139, 571, 839 and 1151. Root
+requests run ahead and the product queue holds 16 beats, so the first product
+of the next profile is ready before the feeder needs it as long as the root
+generator answers within that margin less the nine cycles of the read
+pipeline. Profiles then follow with no idle cycle at the core input. Between
+occasions the sequencer spends three cycles reading the header.
+
+Profile buffer
+--------------
+
+The buffer has two arrays of 2,048 words, each word four u32 bins. A profile
+of slot p occupies words ``p·M/4`` to ``p·M/4 + M/4 - 1`` in both. Bin
+``q·M/4 + k'`` of the transform output is lane q of word ``p·M/4 + k'``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Array
+     - Written by
+     - Read by
+   * - Running sums
+     - Combiner, every stream but the last
+     - Combiner, every stream but the first
+   * - Final profiles
+     - Combiner, last stream
+     - Detector (``pb_rd_*``, addresses below 2,048)
+
+Each array is a one-read, one-write RAM, so the read-modify-write of the
+combiner (one read and one write a cycle on the running sums, one write on
+the final profiles) and the detector's reads never share a port. Because the
+final pass writes into its own array, a group may accumulate while the
+detector still reads the profiles of the previous group, which is what the
+alternating halves of a single array would otherwise provide.
+
+The final array is claimed in blocks of 64 words. The correlator issues a
+last-stream job only when every block of its slot is free, and claims them in
+the same cycle. A claim is released by the ``pf_done`` of its profile, in
+order. ``pf_base`` is ``p·M/4``.
+
+The combiner re-reads a running sum one job after writing it (at least 64
+cycles), while the write lands five cycles after the read slot.
+
+Combiner
+--------
+
+.. list-table:: Combiner pipeline
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Work
+   * - c0
+     - Exponent of the slot: the first beat computes the new running
+       exponent and both shifts, and stores the exponent per slot.
+   * - c1
+     - Running sum read, squares of I and Q.
+   * - c2, c3
+     - Power (36 bits), running sum returned.
+   * - c4, c5
+     - Alignment shifts keeping one rounding bit, then the rounding adds.
+   * - c6
+     - Sum, saturation, write to the running-sum or final array.
+   * - c7 to c10
+     - First-pass sum of the final words (the carry out of the low 32 bits
+       is added one cycle later), then the announcement.
+
+Announcements wait in a 32-entry queue for ``pf_ready``. There are never more
+than 32 outstanding, because each holds at least one claimed block.
+
+Verification
+------------
+
+Expected values come from ``dv/unit/corr/corr_ref.c``, written from the
+arithmetic section. The inverse transform is the testbench's behavioural
+``ipr_fft_core``: an exact DFT in double precision scaled to 18 bits, with
+outputs in bit-reversed quarter-column order. It checks every job it receives
+(occasion, root, exponent, all M points) against the model and answers with
+the same DFT, so the combiner and the profile buffer are checked against the
+model's own products.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Content
+   * - ``sc_extract``
+     - Extraction and store alone. Every element is read back at the
+       place the bank map gives. Shifts, exponents and two-half
+       decisions are checked. Covers a reset in mid-occasion, L of 139 to
+       1151, FDM 1 to 8, both two-half cases and the bin at -N/2.
+   * - ``correlator_latency``
+     - L = 139, FDM 8, eight streams, four roots: 256 jobs must take at most
+       68 clocks each at the core input (measured: 64).
+   * - ``correlator_slow_detector``
+     - Back-to-back occasions of every size while the final storage is held
+       300 cycles per profile.
+   * - ``combiner``
+     - Combiner and profile buffer driven with random transform outputs,
+       1 to 8 streams, partial groups, exponent changes between streams and
+       a saturating sum.
+   * - ``corr_path_basic``, ``_latency``, ``_sizes``, ``_fdm``
+     - The whole path, bit-exact against the model from forward spectra to
+       the words the detector reads, with random stalls of the root
+       generator, the core input and the detector.
+   * - ``corr_path_reset``
+     - Reset in the middle of an occasion, then the back-to-back sizes
+       scenario.
+
+The bound checkers (``dv/checkers/ipr_corr_*.sv``) assert that no store bank
+is read and written in one cycle, that the four kept lanes of a beat use four
+sub-banks, that no occasion enters an unreleased half, that root requests
+and core input are held until taken, that the product queue cannot
+overflow, that final storage is claimed only when free and written only when
+claimed, that the detector reads only claimed blocks, that rg_last falls on
+the last beat, and that no running sum is read while its update is in
+flight.
+
+The real inverse transform core has not been run in these tests.
