@@ -1,0 +1,358 @@
+`include "ipr_defs.vh"
+
+module ipr_det_prep (
+    input  wire                  clk,
+    input  wire                  rst_n,
+    input  wire                  start,
+    input  wire [`IPR_TAG_W-1:0] tag,
+    input  wire [           5:0] root,
+    input  wire [           6:0] pre_first,
+    input  wire [           6:0] npre,
+    input  wire [           1:0] lcode,
+    input  wire [           3:0] log2n,
+    output wire                  pt_rd_en,
+    output wire [           9:0] pt_rd_addr,
+    input  wire [ `IPR_PT_W-1:0] pt_rd_data,
+    output wire                  done,
+    output wire [           6:0] pre_next,
+    output wire [           6:0] pre_count,
+    output wire [           7:0] win_count,
+    output wire                  win_valid,
+    output wire [           7:0] win_index,
+    output wire [           7:0] win_id,
+    output wire [          10:0] win_start,
+    output wire [          10:0] win_end,
+    output wire [          18:0] win_pos,
+    output wire [          18:0] win_len,
+    output wire                  win_wide
+);
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_READ = 3'd1;
+  localparam [2:0] ST_WAIT = 3'd2;
+  localparam [2:0] ST_EMIT = 3'd3;
+  localparam [2:0] ST_DRAIN = 3'd4;
+  localparam [2:0] ST_DONE = 3'd5;
+  localparam DEPTH = 9;
+
+  reg [2:0] state_reg;
+  reg [2:0] state_next;
+  reg [6:0] ptr_reg;
+  reg [6:0] ptr_next;
+  reg [5:0] index_reg;
+  reg [5:0] index_next;
+  reg [1:0] kind_reg;
+  reg [1:0] kind_next;
+  reg [7:0] count_reg;
+  reg [7:0] count_next;
+  reg [DEPTH-1:0] busy_reg;
+  reg [`IPR_PT_W-1:0] entry_reg;
+  reg [`IPR_TAG_W-1:0] tag_reg;
+  reg [5:0] root_reg;
+  reg [6:0] npre_reg;
+  reg [6:0] first_reg;
+  reg [10:0] len_reg;
+  reg [15:0] recip_reg;
+  reg [4:0] round_reg;
+  reg [3:0] log2n_reg;
+
+  wire [5:0] entry_root = entry_reg[`IPR_PT_ROOT];
+  wire [10:0] entry_cv = entry_reg[`IPR_PT_CV];
+  wire [10:0] entry_ncs = entry_reg[`IPR_PT_NCS];
+  wire [1:0] entry_nalias = entry_reg[`IPR_PT_NALIAS];
+  wire [1:0] last_kind = (entry_nalias > 2'd2) ? 2'd2 : entry_nalias;
+  wire emit = (state_reg == ST_EMIT);
+
+  // per-length constants
+  reg [10:0] len_sel;
+  reg [15:0] recip_sel;
+  reg [3:0] bits_sel;
+  always @(*) begin
+    case (lcode)
+      `IPR_L_139: begin
+        len_sel   = 11'd139;
+        recip_sel = 16'd60350;
+        bits_sel  = 4'd8;
+      end
+      `IPR_L_571: begin
+        len_sel   = 11'd571;
+        recip_sel = 16'd58764;
+        bits_sel  = 4'd10;
+      end
+      `IPR_L_839: begin
+        len_sel   = 11'd839;
+        recip_sel = 16'd39993;
+        bits_sel  = 4'd10;
+      end
+      default: begin
+        len_sel   = 11'd1151;
+        recip_sel = 16'd58305;
+        bits_sel  = 4'd11;
+      end
+    endcase
+  end
+
+  // table walk
+  always @(*) begin
+    state_next = state_reg;
+    ptr_next   = ptr_reg;
+    index_next = index_reg;
+    kind_next  = kind_reg;
+    count_next = count_reg;
+    case (state_reg)
+      ST_IDLE: begin
+        if (start) begin
+          state_next = ST_READ;
+          ptr_next   = pre_first;
+          index_next = 6'd0;
+          count_next = 8'd0;
+        end
+      end
+      ST_READ: begin
+        state_next = (ptr_reg < npre_reg) ? ST_WAIT : ST_DRAIN;
+      end
+      ST_WAIT: begin
+        kind_next = 2'd0;
+        if (entry_root == root_reg) begin
+          state_next = ST_EMIT;
+        end else if (entry_root < root_reg) begin
+          state_next = ST_READ;
+          ptr_next   = ptr_reg + 7'd1;
+        end else begin
+          state_next = ST_DRAIN;
+        end
+      end
+      ST_EMIT: begin
+        count_next = count_reg + 8'd1;
+        kind_next  = kind_reg + 2'd1;
+        if (kind_reg == last_kind) begin
+          state_next = ST_READ;
+          ptr_next   = ptr_reg + 7'd1;
+          index_next = index_reg + 6'd1;
+        end
+      end
+      ST_DRAIN: begin
+        if (busy_reg == {DEPTH{1'b0}}) begin
+          state_next = ST_DONE;
+        end
+      end
+      default: state_next = ST_IDLE;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= ST_IDLE;
+      ptr_reg   <= 7'd0;
+      index_reg <= 6'd0;
+      kind_reg  <= 2'd0;
+      count_reg <= 8'd0;
+      busy_reg  <= {DEPTH{1'b0}};
+    end else begin
+      state_reg <= state_next;
+      ptr_reg   <= ptr_next;
+      index_reg <= index_next;
+      kind_reg  <= kind_next;
+      count_reg <= count_next;
+      busy_reg  <= {busy_reg[DEPTH-2:0], emit};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state_reg == ST_IDLE && start) begin
+      tag_reg   <= tag;
+      root_reg  <= root;
+      npre_reg  <= npre;
+      first_reg <= pre_first;
+      len_reg   <= len_sel;
+      recip_reg <= recip_sel;
+      round_reg <= {1'b0, bits_sel} + 5'd9 - {1'b0, log2n};
+      log2n_reg <= log2n;
+    end
+    if (state_reg == ST_WAIT) begin
+      entry_reg <= pt_rd_data;
+    end
+  end
+
+  // geometry stage 1: shift of the window
+  reg [11:0] g1_shift_reg;
+  reg [10:0] g1_ncs_reg;
+  reg [7:0] g1_id_reg;
+  reg [7:0] g1_index_reg;
+  wire [10:0] alias_offset = (kind_reg == 2'd1) ? entry_reg[`IPR_PT_ALIAS0] :
+      (kind_reg == 2'd2) ? entry_reg[`IPR_PT_ALIAS1] : 11'd0;
+
+  always @(posedge clk) begin
+    g1_shift_reg <= {1'b0, entry_cv} + {1'b0, alias_offset};
+    g1_ncs_reg   <= entry_ncs;
+    g1_id_reg    <= {index_reg, kind_reg};
+    g1_index_reg <= count_reg;
+  end
+
+  // stage 2: reduce mod L, stage 3: start lag
+  reg  [10:0] g2_shift_reg;
+  reg  [10:0] g2_ncs_reg;
+  reg  [ 7:0] g2_id_reg;
+  reg  [ 7:0] g2_index_reg;
+  wire [11:0] g1_reduced = g1_shift_reg - {1'b0, len_reg};
+
+  always @(posedge clk) begin
+    g2_shift_reg <= g1_reduced[11] ? g1_shift_reg[10:0] : g1_reduced[10:0];
+    g2_ncs_reg   <= g1_ncs_reg;
+    g2_id_reg    <= g1_id_reg;
+    g2_index_reg <= g1_index_reg;
+  end
+
+  wire g2_full = (g2_ncs_reg == 11'd0) || (g2_ncs_reg >= len_reg);
+  reg [10:0] g3_lag_reg;
+  reg [10:0] g3_width_reg;
+  reg g3_wide_reg;
+  reg [7:0] g3_id_reg;
+  reg [7:0] g3_index_reg;
+
+  always @(posedge clk) begin
+    g3_lag_reg   <= (g2_shift_reg == 11'd0) ? 11'd0 : len_reg - g2_shift_reg;
+    g3_width_reg <= g2_full ? len_reg : g2_ncs_reg;
+    g3_wide_reg  <= g2_full;
+    g3_id_reg    <= g2_id_reg;
+    g3_index_reg <= g2_index_reg;
+  end
+
+  // stage 4: end lag, stage 5: reciprocal products
+  reg [11:0] g4_lag_reg;
+  reg [11:0] g4_end_reg;
+  reg g4_wide_reg;
+  reg [7:0] g4_id_reg;
+  reg [7:0] g4_index_reg;
+
+  always @(posedge clk) begin
+    g4_lag_reg   <= {1'b0, g3_lag_reg};
+    g4_end_reg   <= {1'b0, g3_lag_reg} + {1'b0, g3_width_reg};
+    g4_wide_reg  <= g3_wide_reg;
+    g4_id_reg    <= g3_id_reg;
+    g4_index_reg <= g3_index_reg;
+  end
+
+  reg [27:0] g5_lag_prod_reg;
+  reg [27:0] g5_end_prod_reg;
+  reg [11:0] g5_lag_reg;
+  reg [11:0] g5_end_reg;
+  reg g5_wide_reg;
+  reg [7:0] g5_id_reg;
+  reg [7:0] g5_index_reg;
+
+  always @(posedge clk) begin
+    g5_lag_prod_reg <= g4_lag_reg * recip_reg;
+    g5_end_prod_reg <= g4_end_reg * recip_reg;
+    g5_lag_reg      <= g4_lag_reg;
+    g5_end_reg      <= g4_end_reg;
+    g5_wide_reg     <= g4_wide_reg;
+    g5_id_reg       <= g4_id_reg;
+    g5_index_reg    <= g4_index_reg;
+  end
+
+  // stage 6: rounded positions in 1/64 bin
+  wire [28:0] half = 29'd1 << (round_reg - 5'd1);
+  wire [28:0] lag_round = {1'b0, g5_lag_prod_reg} + half;
+  wire [28:0] end_round = {1'b0, g5_end_prod_reg} + half;
+  reg [18:0] g6_lag_pos_reg;
+  reg [18:0] g6_end_pos_reg;
+  reg [11:0] g6_lag_reg;
+  reg [11:0] g6_end_reg;
+  reg g6_wide_reg;
+  reg [7:0] g6_id_reg;
+  reg [7:0] g6_index_reg;
+  wire [28:0] lag_shifted = lag_round >> round_reg;
+  wire [28:0] end_shifted = end_round >> round_reg;
+
+  always @(posedge clk) begin
+    g6_lag_pos_reg <= lag_shifted[18:0];
+    g6_end_pos_reg <= end_shifted[18:0];
+    g6_lag_reg     <= g5_lag_reg;
+    g6_end_reg     <= g5_end_reg;
+    g6_wide_reg    <= g5_wide_reg;
+    g6_id_reg      <= g5_id_reg;
+    g6_index_reg   <= g5_index_reg;
+  end
+
+  // stage 7: lag cells of the candidate first bins
+  wire [12:0] lag_guess = g6_lag_pos_reg[18:6];
+  wire [12:0] end_guess = g6_end_pos_reg[18:6];
+  wire [12:0] lag_guess_next = lag_guess + 13'd1;
+  wire [12:0] end_guess_next = end_guess + 13'd1;
+  reg [12:0] g7_lag_guess_reg;
+  reg [12:0] g7_end_guess_reg;
+  reg [23:0] g7_lag_cell_reg[0:1];
+  reg [23:0] g7_end_cell_reg[0:1];
+  reg [22:0] g7_lag_limit_reg;
+  reg [22:0] g7_end_limit_reg;
+  reg [18:0] g7_lag_pos_reg;
+  reg [18:0] g7_len_reg;
+  reg g7_wide_reg;
+  reg [7:0] g7_id_reg;
+  reg [7:0] g7_index_reg;
+
+  always @(posedge clk) begin
+    g7_lag_guess_reg   <= lag_guess;
+    g7_end_guess_reg   <= end_guess;
+    g7_lag_cell_reg[0] <= lag_guess * len_reg;
+    g7_lag_cell_reg[1] <= lag_guess_next * len_reg;
+    g7_end_cell_reg[0] <= end_guess * len_reg;
+    g7_end_cell_reg[1] <= end_guess_next * len_reg;
+    g7_lag_limit_reg   <= {11'd0, g6_lag_reg} << log2n_reg;
+    g7_end_limit_reg   <= {11'd0, g6_end_reg} << log2n_reg;
+    g7_lag_pos_reg     <= g6_lag_pos_reg;
+    g7_len_reg         <= g6_end_pos_reg - g6_lag_pos_reg;
+    g7_wide_reg        <= g6_wide_reg;
+    g7_id_reg          <= g6_id_reg;
+    g7_index_reg       <= g6_index_reg;
+  end
+
+  // stage 8: lowest bin whose lag cell reaches the lag
+  wire [12:0] lag_first = (g7_lag_cell_reg[0] >= {1'b0, g7_lag_limit_reg}) ? g7_lag_guess_reg :
+      (g7_lag_cell_reg[1] >= {1'b0, g7_lag_limit_reg}) ? g7_lag_guess_reg + 13'd1 :
+      g7_lag_guess_reg + 13'd2;
+  wire [12:0] end_first = (g7_end_cell_reg[0] >= {1'b0, g7_end_limit_reg}) ? g7_end_guess_reg :
+      (g7_end_cell_reg[1] >= {1'b0, g7_end_limit_reg}) ? g7_end_guess_reg + 13'd1 :
+      g7_end_guess_reg + 13'd2;
+  wire [12:0] bin_mask = (13'd1 << log2n_reg) - 13'd1;
+  wire [12:0] end_wrapped = end_first & bin_mask;
+  reg g8_valid_reg;
+  reg [7:0] g8_index_reg;
+  reg [7:0] g8_id_reg;
+  reg [10:0] g8_start_reg;
+  reg [10:0] g8_end_reg;
+  reg [18:0] g8_pos_reg;
+  reg [18:0] g8_len_reg;
+  reg g8_wide_reg;
+
+  always @(posedge clk) begin
+    g8_valid_reg <= busy_reg[6] && rst_n;
+    g8_index_reg <= g7_index_reg;
+    g8_id_reg    <= g7_id_reg;
+    g8_start_reg <= lag_first[10:0];
+    g8_end_reg   <= end_wrapped[10:0];
+    g8_pos_reg   <= g7_lag_pos_reg;
+    g8_len_reg   <= g7_len_reg;
+    g8_wide_reg  <= g7_wide_reg;
+  end
+
+  assign pt_rd_en   = (state_reg == ST_READ) && (ptr_reg < npre_reg);
+  assign pt_rd_addr = {tag_reg, ptr_reg[5:0]};
+  assign done       = (state_reg == ST_DONE);
+  assign pre_next   = ptr_reg;
+  assign pre_count  = ptr_reg - first_reg;
+  assign win_count  = count_reg;
+  assign win_valid  = g8_valid_reg;
+  assign win_index  = g8_index_reg;
+  assign win_id     = g8_id_reg;
+  assign win_start  = g8_start_reg;
+  assign win_end    = g8_end_reg;
+  assign win_pos    = g8_pos_reg;
+  assign win_len    = g8_len_reg;
+  assign win_wide   = g8_wide_reg;
+
+  wire unused_ok = &{1'b0, entry_reg, lag_first[12:11], end_wrapped[12:11], lag_shifted[28:19],
+                     end_shifted[28:19]};
+
+endmodule

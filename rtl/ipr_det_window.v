@@ -1,0 +1,484 @@
+`include "ipr_defs.vh"
+
+module ipr_det_window #(
+    parameter PIECE_W = 3 * `IPR_PROF_W + 12
+) (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     win_valid,
+    input  wire [              7:0] win_index,
+    input  wire [              7:0] win_id,
+    input  wire [             10:0] win_start,
+    input  wire [             10:0] win_end,
+    input  wire [             18:0] win_pos,
+    input  wire [             18:0] win_len,
+    input  wire                     win_wide,
+    input  wire                     start,
+    input  wire [              7:0] count,
+    input  wire [              1:0] lcode,
+    input  wire [              3:0] log2n,
+    input  wire [             39:0] beta_level,
+    output wire                     look_en,
+    output wire [             10:0] look_start,
+    output wire [             10:0] look_end,
+    input  wire [              7:0] look_owner,
+    input  wire [              7:0] look_target,
+    input  wire                     look_target_valid,
+    output wire                     piece_rd_en,
+    output wire [              1:0] piece_rd_quarter,
+    output wire [              7:0] piece_rd_id,
+    input  wire [      PIECE_W-1:0] piece_rd_data,
+    input  wire [    4*PIECE_W-1:0] heads,
+    input  wire [              3:0] heads_at_boundary,
+    input  wire [4*`IPR_PROF_W-1:0] first_powers,
+    input  wire [4*`IPR_PROF_W-1:0] last_powers,
+    output wire                     peak_valid,
+    output wire                     peak_found,
+    output wire [  `IPR_PROF_W-1:0] peak_power,
+    output wire [             10:0] peak_bin,
+    output wire [              7:0] peak_finder,
+    output wire [              7:0] peak_holder,
+    output wire [             18:0] peak_t64,
+    output wire                     done
+);
+
+  localparam PW = `IPR_PROF_W;
+  localparam LIST_W = 8 + 11 + 11 + 19 + 19 + 1;
+  // window fields carried along: id, start, pos, len, wide, target, target valid
+  localparam CTX_W = 8 + 11 + 19 + 19 + 1 + 8 + 1;
+  localparam PEAK_W = PW + 11 + 2 * PW;
+
+  reg running_reg;
+  reg [7:0] issue_reg;
+  reg [7:0] count_reg;
+  reg [7:0] out_count_reg;
+  reg done_reg;
+
+  wire [3:0] quarter_shift = log2n - 4'd2;
+  wire [10:0] offset_mask = (11'd1 << quarter_shift) - 11'd1;
+
+  // window list written by the preparation
+  wire [LIST_W-1:0] list_data;
+
+  ipr_ram_dp #(
+      .DEPTH(256),
+      .WIDTH(LIST_W)
+  ) u_list (
+      .clk    (clk),
+      .wr_en  (win_valid),
+      .wr_addr(win_index),
+      .wr_data({win_id, win_start, win_end, win_pos, win_len, win_wide}),
+      .rd_en  (running_reg),
+      .rd_addr(issue_reg),
+      .rd_data(list_data)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      running_reg   <= 1'b0;
+      issue_reg     <= 8'd0;
+      out_count_reg <= 8'd0;
+      done_reg      <= 1'b0;
+    end else begin
+      done_reg <= 1'b0;
+      if (start) begin
+        running_reg   <= (count != 8'd0);
+        issue_reg     <= 8'd0;
+        out_count_reg <= 8'd0;
+        done_reg      <= (count == 8'd0);
+      end else begin
+        if (running_reg) begin
+          issue_reg <= issue_reg + 8'd1;
+          if (issue_reg == count_reg - 8'd1) begin
+            running_reg <= 1'b0;
+          end
+        end
+        if (peak_valid) begin
+          out_count_reg <= out_count_reg + 8'd1;
+          done_reg      <= (out_count_reg == count_reg - 8'd1);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      count_reg <= count;
+    end
+  end
+
+  // stage 1: list entry, owner and target lookups
+  reg s1_valid_reg;
+  always @(posedge clk) begin
+    s1_valid_reg <= running_reg && rst_n;
+  end
+
+  wire [7:0] list_id = list_data[LIST_W-1-:8];
+  wire [10:0] list_start = list_data[LIST_W-9-:11];
+  wire [10:0] list_end = list_data[LIST_W-20-:11];
+  wire [18:0] list_pos = list_data[LIST_W-31-:19];
+  wire [18:0] list_len = list_data[LIST_W-50-:19];
+  wire list_wide = list_data[0];
+  wire [10:0] list_shifted = list_start >> quarter_shift;
+
+  assign look_en    = s1_valid_reg;
+  assign look_start = list_start;
+  assign look_end   = list_end;
+
+  // stage 2: piece read in the quarter of the window start
+  reg s2_valid_reg;
+  reg [7:0] s2_id_reg;
+  reg [10:0] s2_start_reg;
+  reg [18:0] s2_pos_reg;
+  reg [18:0] s2_len_reg;
+  reg s2_wide_reg;
+  reg [1:0] s2_quarter_reg;
+
+  always @(posedge clk) begin
+    s2_valid_reg   <= s1_valid_reg && rst_n;
+    s2_id_reg      <= list_id;
+    s2_start_reg   <= list_start;
+    s2_pos_reg     <= list_pos;
+    s2_len_reg     <= list_len;
+    s2_wide_reg    <= list_wide;
+    s2_quarter_reg <= list_shifted[1:0];
+  end
+
+  assign piece_rd_en      = s2_valid_reg;
+  assign piece_rd_quarter = s2_quarter_reg;
+  assign piece_rd_id      = look_owner;
+
+  // stage 3: which quarter heads continue the window
+  reg s3_valid_reg;
+  reg [CTX_W-1:0] s3_ctx_reg;
+  reg [1:0] s3_quarter_reg;
+
+  always @(posedge clk) begin
+    s3_valid_reg <= s2_valid_reg && rst_n;
+    s3_ctx_reg <= {
+      s2_id_reg, s2_start_reg, s2_pos_reg, s2_len_reg, s2_wide_reg, look_target, look_target_valid
+    };
+    s3_quarter_reg <= s2_quarter_reg;
+  end
+
+  reg [4:0] follow;
+  reg [1:0] next_quarter[1:4];
+  integer step;
+
+  always @(*) begin
+    follow[0] = !piece_rd_data[PIECE_W-1];
+    for (step = 1; step <= 4; step = step + 1) begin
+      next_quarter[step] = s3_quarter_reg + step[1:0];
+      follow[step] = follow[step-1] && !heads_at_boundary[next_quarter[step]] &&
+          !heads[PIECE_W*next_quarter[step]+PIECE_W-1];
+    end
+  end
+
+  // stages 4 to 7: one quarter head compared a stage, the first maximum wins
+  reg c_valid_reg[0:4];
+  reg [CTX_W-1:0] c_ctx_reg[0:4];
+  reg [PEAK_W-1:0] c_best_reg[0:4];
+  reg [3:0] c_take_reg[0:4];
+  reg [1:0] c_quarter_reg[0:4];
+  reg [PEAK_W-1:0] c_head[1:4];
+  reg [1:0] head_quarter[1:4];
+  integer stage;
+
+  always @(*) begin
+    for (stage = 1; stage <= 4; stage = stage + 1) begin
+      head_quarter[stage] = c_quarter_reg[stage-1] + stage[1:0];
+      c_head[stage] = heads[PIECE_W*head_quarter[stage]+:PEAK_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    c_valid_reg[0]   <= s3_valid_reg && rst_n;
+    c_ctx_reg[0]     <= s3_ctx_reg;
+    c_best_reg[0]    <= piece_rd_data[PEAK_W-1:0];
+    c_quarter_reg[0] <= s3_quarter_reg;
+    for (step = 1; step <= 4; step = step + 1) begin
+      c_take_reg[0][step-1] <= follow[step-1] && !heads_at_boundary[next_quarter[step]];
+    end
+    for (stage = 1; stage <= 4; stage = stage + 1) begin
+      c_valid_reg[stage]   <= c_valid_reg[stage-1] && rst_n;
+      c_ctx_reg[stage]     <= c_ctx_reg[stage-1];
+      c_quarter_reg[stage] <= c_quarter_reg[stage-1];
+      c_take_reg[stage]    <= c_take_reg[stage-1];
+      if (c_take_reg[stage-1][stage-1] &&
+          c_head[stage][2*PW+:PW] > c_best_reg[stage-1][2*PW+:PW]) begin
+        c_best_reg[stage] <= c_head[stage];
+      end else begin
+        c_best_reg[stage] <= c_best_reg[stage-1];
+      end
+    end
+  end
+
+  // stage 8: neighbours across quarter edges
+  wire [PEAK_W-1:0] best = c_best_reg[4];
+  wire [10:0] best_bin = best[PEAK_W-1-:11];
+  wire [PW-1:0] best_power = best[2*PW+:PW];
+  wire [10:0] best_offset = best_bin & offset_mask;
+  wire [10:0] best_shifted = best_bin >> quarter_shift;
+  wire [1:0] best_quarter = best_shifted[1:0];
+  wire [1:0] left_quarter = best_quarter - 2'd1;
+  wire [1:0] right_quarter = best_quarter + 2'd1;
+  reg n_valid_reg;
+  reg [CTX_W-1:0] n_ctx_reg;
+  reg [10:0] n_bin_reg;
+  reg [PW-1:0] n_centre_reg;
+  reg [PW-1:0] n_left_reg;
+  reg [PW-1:0] n_right_reg;
+
+  always @(posedge clk) begin
+    n_valid_reg  <= c_valid_reg[4] && rst_n;
+    n_ctx_reg    <= c_ctx_reg[4];
+    n_bin_reg    <= best_bin;
+    n_centre_reg <= best_power;
+    n_left_reg   <= (best_offset == 11'd0) ? last_powers[PW*left_quarter+:PW] : best[PW+:PW];
+    n_right_reg  <= (best_offset == offset_mask) ? first_powers[PW*right_quarter+:PW] : best[0+:PW];
+  end
+
+  // stage 9: peak test, numerator and first half of the denominator
+  reg p_valid_reg;
+  reg p_found_reg;
+  reg [CTX_W-1:0] p_ctx_reg;
+  reg [10:0] p_bin_reg;
+  reg [PW-1:0] p_power_reg;
+  reg [PW:0] p_num_reg;
+  reg [PW+1:0] p_half_reg;
+  reg [PW-1:0] p_right_reg;
+
+  always @(posedge clk) begin
+    p_valid_reg <= n_valid_reg && rst_n;
+    p_found_reg <= ({8'd0, n_centre_reg} > beta_level) && (n_centre_reg > n_left_reg) &&
+        (n_centre_reg >= n_right_reg);
+    p_ctx_reg <= n_ctx_reg;
+    p_bin_reg <= n_bin_reg;
+    p_power_reg <= n_centre_reg;
+    p_num_reg <= {1'b0, n_right_reg} - {1'b0, n_left_reg};
+    p_half_reg <= {1'b0, n_centre_reg, 1'b0} - {2'b00, n_left_reg};
+    p_right_reg <= n_right_reg;
+  end
+
+  // stage 10: denominator and magnitude of the numerator
+  reg d_valid_reg;
+  reg d_found_reg;
+  reg [CTX_W-1:0] d_ctx_reg;
+  reg [10:0] d_bin_reg;
+  reg [PW-1:0] d_power_reg;
+  reg [PW:0] d_num_reg;
+  reg d_negative_reg;
+  reg d_zero_reg;
+  reg [PW+2:0] d_den_reg;
+  wire [PW+1:0] den_half = p_half_reg - {2'b00, p_right_reg};
+
+  always @(posedge clk) begin
+    d_valid_reg    <= p_valid_reg && rst_n;
+    d_found_reg    <= p_found_reg;
+    d_ctx_reg      <= p_ctx_reg;
+    d_bin_reg      <= p_bin_reg;
+    d_power_reg    <= p_power_reg;
+    d_num_reg      <= p_num_reg[PW] ? -p_num_reg : p_num_reg;
+    d_negative_reg <= p_num_reg[PW];
+    d_zero_reg     <= (p_num_reg == {(PW + 1) {1'b0}});
+    d_den_reg      <= {den_half, 1'b0};
+  end
+
+  // stage 11: normalising shift
+  reg [5:0] den_bits;
+  integer bit_index;
+  always @(*) begin
+    den_bits = 6'd0;
+    for (bit_index = 0; bit_index < PW + 3; bit_index = bit_index + 1) begin
+      if (d_den_reg[bit_index]) begin
+        den_bits = bit_index[5:0] + 6'd1;
+      end
+    end
+  end
+
+  reg h_valid_reg;
+  reg h_found_reg;
+  reg [CTX_W-1:0] h_ctx_reg;
+  reg [10:0] h_bin_reg;
+  reg [PW-1:0] h_power_reg;
+  reg [PW:0] h_num_reg;
+  reg h_negative_reg;
+  reg h_zero_reg;
+  reg [PW+2:0] h_den_reg;
+  reg [5:0] h_shift_reg;
+
+  always @(posedge clk) begin
+    h_valid_reg    <= d_valid_reg && rst_n;
+    h_found_reg    <= d_found_reg;
+    h_ctx_reg      <= d_ctx_reg;
+    h_bin_reg      <= d_bin_reg;
+    h_power_reg    <= d_power_reg;
+    h_num_reg      <= d_num_reg;
+    h_negative_reg <= d_negative_reg;
+    h_zero_reg     <= d_zero_reg;
+    h_den_reg      <= d_den_reg;
+    h_shift_reg    <= (den_bits > 6'd16) ? den_bits - 6'd16 : 6'd0;
+  end
+
+  // stage 12: scaled operands, the quotient saturates at 32
+  wire [PW+2:0] num_scaled = {2'b00, h_num_reg} >> h_shift_reg;
+  wire [PW+2:0] den_scaled = h_den_reg >> h_shift_reg;
+  reg q_valid_reg;
+  reg q_found_reg;
+  reg [CTX_W-1:0] q_ctx_reg;
+  reg [10:0] q_bin_reg;
+  reg [PW-1:0] q_power_reg;
+  reg q_negative_reg;
+  reg q_zero_reg;
+  reg [15:0] q_num_reg;
+  reg [15:0] q_den_reg;
+
+  always @(posedge clk) begin
+    q_valid_reg    <= h_valid_reg && rst_n;
+    q_found_reg    <= h_found_reg;
+    q_ctx_reg      <= h_ctx_reg;
+    q_bin_reg      <= h_bin_reg;
+    q_power_reg    <= h_power_reg;
+    q_negative_reg <= h_negative_reg;
+    q_zero_reg     <= h_zero_reg;
+    q_num_reg      <= num_scaled[15:0];
+    q_den_reg      <= den_scaled[15:0];
+  end
+
+  wire saturate = {q_num_reg, 1'b0} >= {1'b0, q_den_reg};
+  localparam DIV_TAG_W = 1 + CTX_W + 11 + PW + 3;
+  wire div_valid;
+  wire [5:0] div_quotient;
+  wire [DIV_TAG_W-1:0] div_tag;
+
+  ipr_div_pipe #(
+      .WIDTH (16),
+      .STAGES(6),
+      .TAG_W (DIV_TAG_W)
+  ) u_div (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(q_valid_reg),
+      .in_num(saturate ? 16'd0 : q_num_reg),
+      .in_den(saturate ? 16'd1 : q_den_reg),
+      .in_tag({
+        q_found_reg, q_ctx_reg, q_bin_reg, q_power_reg, q_negative_reg, q_zero_reg, saturate
+      }),
+      .out_valid(div_valid),
+      .out_quotient(div_quotient),
+      .out_tag(div_tag)
+  );
+
+  // stage 13: bias table, signed offset and refined position
+  wire t_saturate = div_tag[0];
+  wire t_zero = div_tag[1];
+  wire t_negative = div_tag[2];
+  wire [PW-1:0] t_power = div_tag[3+:PW];
+  wire [10:0] t_bin = div_tag[3+PW+:11];
+  wire [CTX_W-1:0] t_ctx = div_tag[14+PW+:CTX_W];
+  wire t_found = div_tag[DIV_TAG_W-1];
+  wire [5:0] bias_index = t_saturate ? 6'd32 : div_quotient;
+  wire [5:0] bias_value;
+
+  ipr_det_bias_rom u_bias (
+      .lcode(lcode),
+      .index(bias_index),
+      .value(bias_value)
+  );
+
+  wire [19:0] offset = t_zero ? 20'd0 : t_negative ? -{14'd0, bias_value} : {14'd0, bias_value};
+  reg b_valid_reg;
+  reg b_found_reg;
+  reg [CTX_W-1:0] b_ctx_reg;
+  reg [10:0] b_bin_reg;
+  reg [PW-1:0] b_power_reg;
+  reg [19:0] b_x64_reg;
+
+  always @(posedge clk) begin
+    b_valid_reg <= div_valid && rst_n;
+    b_found_reg <= t_found;
+    b_ctx_reg   <= t_ctx;
+    b_bin_reg   <= t_bin;
+    b_power_reg <= t_power;
+    b_x64_reg   <= {3'd0, t_bin, 6'd0} + offset;
+  end
+
+  // stages 14 to 16: position in the window and the move to the next window
+  wire [10:0] b_start = b_ctx_reg[CTX_W-9-:11];
+  wire [18:0] b_pos = b_ctx_reg[CTX_W-20-:19];
+  reg r_valid_reg;
+  reg r_found_reg;
+  reg [CTX_W-1:0] r_ctx_reg;
+  reg [10:0] r_bin_reg;
+  reg [PW-1:0] r_power_reg;
+  reg [19:0] r_rel_reg;
+  reg r_wrap_reg;
+
+  always @(posedge clk) begin
+    r_valid_reg <= b_valid_reg && rst_n;
+    r_found_reg <= b_found_reg;
+    r_ctx_reg   <= b_ctx_reg;
+    r_bin_reg   <= b_bin_reg;
+    r_power_reg <= b_power_reg;
+    r_rel_reg   <= b_x64_reg - {1'b0, b_pos};
+    r_wrap_reg  <= (b_bin_reg < b_start);
+  end
+
+  wire [18:0] r_len = r_ctx_reg[10+:19];
+  wire [19:0] wrap_add = {2'd0, 18'd64} << log2n;
+  reg e_valid_reg;
+  reg e_found_reg;
+  reg [CTX_W-1:0] e_ctx_reg;
+  reg [10:0] e_bin_reg;
+  reg [PW-1:0] e_power_reg;
+  reg [19:0] e_rel_reg;
+  reg [18:0] e_len_reg;
+
+  always @(posedge clk) begin
+    e_valid_reg <= r_valid_reg && rst_n;
+    e_found_reg <= r_found_reg;
+    e_ctx_reg   <= r_ctx_reg;
+    e_bin_reg   <= r_bin_reg;
+    e_power_reg <= r_power_reg;
+    e_rel_reg   <= r_rel_reg + (r_wrap_reg ? wrap_add : 20'd0);
+    e_len_reg   <= r_len;
+  end
+
+  wire [19:0] e_moved = e_rel_reg - {1'b0, e_len_reg};
+  wire e_wide = e_ctx_reg[9];
+  wire [7:0] e_target = e_ctx_reg[8:1];
+  wire e_target_valid = e_ctx_reg[0];
+  wire [7:0] e_id = e_ctx_reg[CTX_W-1-:8];
+  wire e_move = !e_wide && e_target_valid && (!e_moved[19] || e_moved >= 20'hfffe0);
+  wire [19:0] e_delay = e_move ? e_moved : e_rel_reg;
+  reg o_valid_reg;
+  reg o_found_reg;
+  reg [PW-1:0] o_power_reg;
+  reg [10:0] o_bin_reg;
+  reg [7:0] o_finder_reg;
+  reg [7:0] o_holder_reg;
+  reg [18:0] o_t64_reg;
+
+  always @(posedge clk) begin
+    o_valid_reg  <= e_valid_reg && rst_n;
+    o_found_reg  <= e_found_reg;
+    o_power_reg  <= e_power_reg;
+    o_bin_reg    <= e_bin_reg;
+    o_finder_reg <= e_id;
+    o_holder_reg <= e_move ? e_target : e_id;
+    o_t64_reg    <= e_delay[19] ? 19'd0 : e_delay[18:0];
+  end
+
+  assign peak_valid  = o_valid_reg;
+  assign peak_found  = o_found_reg;
+  assign peak_power  = o_power_reg;
+  assign peak_bin    = o_bin_reg;
+  assign peak_finder = o_finder_reg;
+  assign peak_holder = o_holder_reg;
+  assign peak_t64    = o_t64_reg;
+  assign done        = done_reg;
+
+  wire unused_ok = &{1'b0, list_shifted[10:2], best_shifted[10:2], num_scaled[PW+2:16],
+      den_scaled[PW+2:16], b_ctx_reg, r_ctx_reg, e_ctx_reg};
+
+endmodule
