@@ -407,6 +407,12 @@ module ipr_tb_env;
     expect_reg(REG_LIMIT_LONG, LIMIT_LONG_RESET, 32'hFFFFF, "LIMIT_LONG");
     expect_reg(REG_TIMING_OFFSET, 0, 32'h3FFFF, "TIMING_OFFSET");
     expect_reg(REG_FABRIC_ALLOW, FABRIC_RESET, 32'hFFFF, "FABRIC_ALLOW");
+    expect_reg(REG_ACT_BASE + 0, ALPHA_RESET, 32'hFFFF, "ACT_ALPHA");
+    expect_reg(REG_ACT_BASE + 4, BETA_RESET, 32'hFFFF, "ACT_BETA");
+    expect_reg(REG_ACT_BASE + 8, LIMIT_SHORT_RESET, 32'hFFFFF, "ACT_LIMIT_SHORT");
+    expect_reg(REG_ACT_BASE + 12, LIMIT_LONG_RESET, 32'hFFFFF, "ACT_LIMIT_LONG");
+    expect_reg(REG_ACT_BASE + 16, 0, 32'h3FFFF, "ACT_TIMING_OFFSET");
+    expect_reg(REG_ACT_BASE + 20, FABRIC_RESET, 32'hFFFF, "ACT_FABRIC_ALLOW");
     for (int i = 0; i < 9; i++) expect_reg(REG_CNT_ACCEPT + 4 * i, 0, '1, "counter");
   endtask
 
@@ -428,7 +434,7 @@ module ipr_tb_env;
   endtask
 
   // start from reset, locked to the strobe
-  task automatic bring_up(int sfn = 0, int slot = 0, int dlog2 = 6, int rlog2 = 4);
+  task automatic bring_up(int sfn = SFN0, int slot = 0, int dlog2 = 6, int rlog2 = 4);
     int unsigned status;
     ipr_gen_reset(7);
     mirror_reset();
@@ -438,7 +444,7 @@ module ipr_tb_env;
     program_rings(dlog2, rlog2);
     set_enable(1);
     consumer_on = 1;
-    rx.start(cycle + 400, sfn, slot);
+    rx.start(cycle + 400 + SLOT_CYCLES, sfn, slot);
     wait_until(rx.slot_cycle[0] + 2000);
     rd(REG_STATUS, status);
     if (!status[ST_LOCKED]) fail("counter not locked after the first strobe");

@@ -156,7 +156,8 @@ package ipr_tb_pkg;
   localparam int INT_REJECT = 6;
   localparam int INT_TIMEJUMP = 7;
 
-  // timing
+  // timing, runs start away from the frame number wrap
+  localparam int SFN0 = 100;
   localparam int SLOT_SAMPLES = 61440;
   localparam int SLOT_CYCLES = 245760;
   localparam int FRAME_SAMPLES = 1228800;

@@ -20,10 +20,10 @@ module ipr_tb_rx
   localparam int INJ_OVERFLOW = 2;
   localparam int INJ_SLIP = 3;
 
-  // slot plan, followed by the strobe and by every stream
-  longint slot_cycle[MAX_SLOTS];
-  int plan_sfn[MAX_SLOTS];
-  int plan_slot[MAX_SLOTS];
+  // slot plan, followed by the strobe and by every stream, from a warm-up slot at index -1
+  longint slot_cycle[-1:MAX_SLOTS-1];
+  int plan_sfn[-1:MAX_SLOTS-1];
+  int plan_slot[-1:MAX_SLOTS-1];
   bit running = 0;
   int strobe_index = 0;
 
@@ -64,7 +64,11 @@ module ipr_tb_rx
 
   // plan of contiguous slots from the first strobe
   function automatic void plan(longint first_cycle, int sfn, int slot);
-    for (int k = 0; k < MAX_SLOTS; k++) begin
+    if (--slot < 0) begin
+      slot = SLOTS_PER_FRAME - 1;
+      sfn = (sfn + 1023) % 1024;
+    end
+    for (int k = -1; k < MAX_SLOTS; k++) begin
       slot_cycle[k] = first_cycle + longint'(k) * SLOT_CYCLES;
       plan_sfn[k] = sfn;
       plan_slot[k] = slot;
@@ -109,28 +113,28 @@ module ipr_tb_rx
 
   // slot whose samples contain time t, searched from the newest slot down
   function automatic int slot_of_time(int t, int upto);
-    for (int k = upto; k >= 0; k--) begin
+    for (int k = upto; k >= -1; k--) begin
       int d = ipr_time_diff(t, slot_time(k));
       if (d >= 0 && d < slot_len(k)) return k;
     end
-    return -1;
+    return -2;
   endfunction
 
   function automatic longint cycle_of_time(int t);
     int k = slot_of_time(t, MAX_SLOTS - 2);
-    if (k < 0) return -1;
+    if (k < -1) return -1;
     return slot_cycle[k] + 4 * longint'(ipr_time_diff(t, slot_time(k)));
   endfunction
 
   function automatic int slot_of_cycle(longint c);
-    for (int k = MAX_SLOTS - 2; k >= 0; k--) if (slot_cycle[k] <= c) return k;
-    return -1;
+    for (int k = MAX_SLOTS - 2; k >= -1; k--) if (slot_cycle[k] <= c) return k;
+    return -2;
   endfunction
 
   // count whose nominal cycle is at or before c
   function automatic int time_of_cycle(longint c);
     int k = slot_of_cycle(c);
-    if (k < 0) k = 0;
+    if (k < -1) k = -1;
     return ipr_time(plan_sfn[k], plan_slot[k] * SLOT_SAMPLES + int'((c - slot_cycle[k]) / 4));
   endfunction
 
@@ -180,13 +184,13 @@ module ipr_tb_rx
 
   function automatic void start(longint first_cycle, int sfn, int slot);
     plan(first_cycle, sfn, slot);
-    strobe_index = 0;
+    strobe_index = -1;
     for (int s = 0; s < NSTREAM; s++) begin
-      cur_slot[s] = 0;
+      cur_slot[s] = -1;
       cur_sample[s] = 0;
       extra_left[s] = 0;
       offset[s] = 0;
-      last_present[s] = first_cycle - 64;
+      last_present[s] = slot_cycle[-1] - 64;
       enter(s);
     end
     running = 1;

@@ -11,20 +11,20 @@ module ipr_t_commit;
     longint s1;
 
     env.test_name = "commit";
-    env.watchdog_cycles = 1_500_000;
+    env.watchdog_cycles = 1_750_000;
     env.bring_up();
     ipr_gen_set_noise(-40.0);
 
     // one occasion before the next strobe, two after it
-    env.make_short(desc, FMT_C0, SCS_30K, 1, 8'h03, 'h300, 0, 0, 0, 4, 0, -1, 5, 2, 64);
+    env.make_short(desc, FMT_C0, SCS_30K, 1, 8'h03, 'h300, SFN0, 0, 0, 4, 0, -1, 5, 2, 64);
     env.add_ue(desc, 0, 3, 0.0, -24.0, 8'h03);
     env.add_ue(desc, 1, 50, 0.0, -30.0, 8'h03);
     env.push(desc, early);
-    env.make_short(desc, FMT_C0, SCS_30K, 1, 8'h03, 'h301, 0, 0, 1, 2, 0, -1, 5, 2, 64);
+    env.make_short(desc, FMT_C0, SCS_30K, 1, 8'h03, 'h301, SFN0, 0, 1, 2, 0, -1, 5, 2, 64);
     env.add_ue(desc, 0, 3, 0.0, -24.0, 8'h03);
     env.add_ue(desc, 1, 50, 0.0, -30.0, 8'h03);
     env.push(desc, occ);
-    env.make_short(desc, FMT_C0, SCS_30K, 1, 8'h03, 'h302, 0, 1, 0, 2, 0, -1, 5, 2, 64);
+    env.make_short(desc, FMT_C0, SCS_30K, 1, 8'h03, 'h302, SFN0, 1, 0, 2, 0, -1, 5, 2, 64);
     env.add_ue(desc, 0, 9, 0.0, -24.0, 8'h03);
     env.push(desc, occ);
     env.publish();

@@ -20,7 +20,7 @@ module ipr_t_hard_reset;
 
   task automatic run();
     env.test_name = "hard_reset";
-    env.watchdog_cycles = 1_400_000;
+    env.watchdog_cycles = 1_650_000;
     env.bring_up();
     ipr_gen_set_noise(-40.0);
     traffic(0, 1, 6, 'h500);

@@ -10,14 +10,14 @@ module ipr_t_latency_long;
     ipr_tb_occ occ;
 
     env.test_name = "latency_long";
-    env.watchdog_cycles = 1_400_000;
-    env.bring_up(0, 1);
+    env.watchdog_cycles = 1_650_000;
+    env.bring_up(SFN0, 1);
     ipr_gen_set_noise(-40.0);
 
     // format 0 in subframe 1, FDM 1, 8 streams, 8 roots
     if (ipr_desc_build(desc, FMT_0, SCS_1K25, L_839, 0, 0, 8'hFF, 'hF00) != 0)
       env.fail("testbench: format 0 cannot be built");
-    void'(ipr_desc_set_time(desc, 0, 1, 0, 0, 0, -1));
+    void'(ipr_desc_set_time(desc, SFN0, 1, 0, 0, 0, -1));
     void'(ipr_desc_set_bin(desc, 0, -420));
     if (ipr_desc_set_preambles(desc, 129, 104, 64) != 8)
       env.fail("testbench: format 0 table does not use 8 roots");

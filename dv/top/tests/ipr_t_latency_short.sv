@@ -11,15 +11,15 @@ module ipr_t_latency_short;
     ipr_tb_occ all[$];
 
     env.test_name = "latency_short";
-    env.watchdog_cycles = 1_000_000;
-    env.bring_up(0, 1, 6, 6);
+    env.watchdog_cycles = 1_250_000;
+    env.bring_up(SFN0, 1, 6, 6);
     env.consumer_period = 600;
     ipr_gen_set_noise(-40.0);
 
     // back-to-back two-symbol occasions over subframe 1, FDM 8, 8 streams, 4 roots
     for (int nslot = 0; nslot < 2; nslot++) begin
       for (int nt = 0; nt < 7; nt++) begin
-        env.make_short(desc, FMT_A1, SCS_30K, 3, 8'hFF, 'hE00 + 7 * nslot + nt, 0, 1, nslot, 0,
+        env.make_short(desc, FMT_A1, SCS_30K, 3, 8'hFF, 'hE00 + 7 * nslot + nt, SFN0, 1, nslot, 0,
                        nt, 2, 37, 8, 64);
         env.add_ue(desc, nt, 9 * nt + nslot, 0.0, -24.0, 8'hFF);
         env.add_ue(desc, 7 - nt, 5 * nt + 1, 0.0, -24.0, 8'hFF);

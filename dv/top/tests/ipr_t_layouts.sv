@@ -7,7 +7,7 @@ module ipr_t_layouts;
                           int cookie);
     int unsigned desc[256];
     ipr_tb_occ occ;
-    env.make_short(desc, fmt, SCS_30K, 0, 8'h05, cookie, 0, subframe, nslot, 0, nt, ndur, 23, 4,
+    env.make_short(desc, fmt, SCS_30K, 0, 8'h05, cookie, SFN0, subframe, nslot, 0, nt, ndur, 23, 4,
                    64);
     env.add_ue(desc, 0, pre, delay, -18.0, 8'h05);
     env.push(desc, occ);
@@ -17,8 +17,8 @@ module ipr_t_layouts;
 
   task automatic run();
     env.test_name = "layouts";
-    env.watchdog_cycles = 1_500_000;
-    env.bring_up(0, 1);
+    env.watchdog_cycles = 1_750_000;
+    env.bring_up(SFN0, 1);
     ipr_gen_set_noise(-42.0);
 
     // configuration 76, A3 at l = 0, 6, 14 and 20 of subframe 1

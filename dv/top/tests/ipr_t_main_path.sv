@@ -1,5 +1,8 @@
-module ipr_t_main_path;
+module ipr_t_main_path_body
   import ipr_tb_pkg::*;
+#(
+    parameter int FRAME = SFN0
+);
 
   ipr_tb_env env ();
 
@@ -7,14 +10,14 @@ module ipr_t_main_path;
     int unsigned desc[256];
     ipr_tb_occ occ;
 
-    env.test_name = "main_path";
-    env.watchdog_cycles = 600_000;
-    env.bring_up();
+    env.test_name = FRAME == 0 ? "sfn_wrap" : "main_path";
+    env.watchdog_cycles = 850_000;
+    env.bring_up(FRAME, 0);
     ipr_gen_set_noise(-45.0);
 
     // C0 at symbol 2 of slot 0
     void'(ipr_desc_build(desc, FMT_C0, SCS_30K, L_139, 0, 0, 8'h01, 'h1C0));
-    void'(ipr_desc_set_time(desc, 0, 0, 0, 2, 0, -1));
+    void'(ipr_desc_set_time(desc, FRAME, 0, 0, 2, 0, -1));
     void'(ipr_desc_set_preambles(desc, 17, 2, 64));
     void'(ipr_gen_add_ue(desc, 0, 5, 0.0, -18.0, 0.0, 1, 8'h01));
     env.push(desc, occ);
@@ -22,7 +25,7 @@ module ipr_t_main_path;
 
     // A1 at symbol 8 of slot 0
     void'(ipr_desc_build(desc, FMT_A1, SCS_30K, L_139, 0, 0, 8'h01, 'h1A1));
-    void'(ipr_desc_set_time(desc, 0, 0, 0, 8, 0, -1));
+    void'(ipr_desc_set_time(desc, FRAME, 0, 0, 8, 0, -1));
     void'(ipr_desc_set_preambles(desc, 17, 2, 64));
     void'(ipr_gen_add_ue(desc, 0, 41, 0.0, -18.0, 0.0, 1, 8'h01));
     env.push(desc, occ);
@@ -42,4 +45,13 @@ module ipr_t_main_path;
   endtask
 
   initial run();
+endmodule
+
+module ipr_t_main_path;
+  ipr_t_main_path_body #(.FRAME(ipr_tb_pkg::SFN0)) body ();
+endmodule
+
+// frame 0 follows frame 1023 in the warm-up slot
+module ipr_t_sfn_wrap;
+  ipr_t_main_path_body #(.FRAME(0)) body ();
 endmodule

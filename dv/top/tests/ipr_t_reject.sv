@@ -4,7 +4,7 @@ module ipr_t_reject;
   ipr_tb_env env ();
 
   task automatic base(output int unsigned desc[256], input int slot, input int l0, input int cookie);
-    env.make_short(desc, FMT_C0, SCS_30K, 0, 8'h01, cookie, 0, slot / 2, slot % 2, l0, 0, -1, 19,
+    env.make_short(desc, FMT_C0, SCS_30K, 0, 8'h01, cookie, SFN0, slot / 2, slot % 2, l0, 0, -1, 19,
                    2, 64);
   endtask
 
@@ -26,7 +26,7 @@ module ipr_t_reject;
     int rejected = 0;
 
     env.test_name = "reject";
-    env.watchdog_cycles = 1_300_000;
+    env.watchdog_cycles = 1_550_000;
     env.bring_up();
     ipr_gen_set_noise(-40.0);
 
@@ -40,7 +40,7 @@ module ipr_t_reject;
     base(desc, 0, 8, 'hB02);
     desc[0][23:16] = 0;
     submit_as(desc, R_INVALID);
-    env.make_short(desc, FMT_C0, SCS_15K, 0, 8'h01, 'hB03, 0, 1, 0, 2, 0, -1, 19, 2, 64);
+    env.make_short(desc, FMT_C0, SCS_15K, 0, 8'h01, 'hB03, SFN0, 1, 0, 2, 0, -1, 19, 2, 64);
     desc[2][14] = 1;
     submit_as(desc, R_INVALID);
     base(desc, 0, 8, 'hB04);

@@ -12,15 +12,15 @@ module ipr_t_report_stall;
     int dropped_occasions = 0;
 
     env.test_name = "report_stall";
-    env.watchdog_cycles = 2_400_000;
-    env.bring_up(0, 0, 6, 4);
+    env.watchdog_cycles = 2_650_000;
+    env.bring_up(SFN0, 0, 6, 4);
     ipr_gen_set_noise(-40.0);
 
     // twelve two-symbol occasions of eight records each over slots 0 and 1
     for (int i = 0; i < 12; i++) begin
       int nslot = i / 6;
       int nt = 1 + i % 6;
-      env.make_short(desc, FMT_A1, SCS_30K, 3, 8'h0F, 'h400 + i, 0, 0, nslot, 0, nt, 2, 7, 2,
+      env.make_short(desc, FMT_A1, SCS_30K, 3, 8'h0F, 'h400 + i, SFN0, 0, nslot, 0, nt, 2, 7, 2,
                      64);
       env.add_ue(desc, i % 8, i, 0.0, -20.0, 8'h0F);
       env.push(desc, occ);
@@ -39,7 +39,7 @@ module ipr_t_report_stall;
 
     // normal service after the stall
     for (int i = 0; i < 14; i++) begin
-      env.make_short(desc, FMT_A1, SCS_30K, 0, 8'h01, 'h500 + i, 0, 2, i / 7, 0, i % 7, 2, 7, 2,
+      env.make_short(desc, FMT_A1, SCS_30K, 0, 8'h01, 'h500 + i, SFN0, 2, i / 7, 0, i % 7, 2, 7, 2,
                      64);
       env.add_ue(desc, 0, 30, 0.0, -20.0, 8'h01);
       env.push(desc, occ);

@@ -18,16 +18,16 @@ module ipr_t_sfn_jump;
     ipr_tb_occ occ;
 
     env.test_name = "sfn_jump";
-    env.watchdog_cycles = 1_400_000;
+    env.watchdog_cycles = 1_650_000;
     env.bring_up();
     ipr_gen_set_noise(-40.0);
 
     // one occasion before the jump, three queued behind it
-    occasion(0, 1, 2, 'hD01, occ);
+    occasion(SFN0, 1, 2, 'hD01, occ);
     occ.single_pre[1] = 'hD01 % 64;
-    occasion(0, 2, 2, 'hD02, occ);
-    occasion(0, 2, 8, 'hD03, occ);
-    occasion(0, 3, 2, 'hD04, occ);
+    occasion(SFN0, 2, 2, 'hD02, occ);
+    occasion(SFN0, 2, 8, 'hD03, occ);
+    occasion(SFN0, 3, 2, 'hD04, occ);
     env.publish();
 
     // strobe 2 announces another frame and slot at the right period

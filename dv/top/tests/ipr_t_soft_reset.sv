@@ -23,7 +23,7 @@ module ipr_t_soft_reset;
     int unsigned value;
 
     env.test_name = "soft_reset";
-    env.watchdog_cycles = 1_400_000;
+    env.watchdog_cycles = 1_650_000;
     env.bring_up();
     ipr_gen_set_noise(-40.0);
     env.stage(REG_BETA, 'h0900);

@@ -9,7 +9,7 @@ module ipr_t_stream_body #(
 
   task automatic occasion(int slot, int l0, int mask, int cookie, output ipr_tb_occ occ);
     int unsigned desc[256];
-    env.make_short(desc, FMT_C0, SCS_30K, 0, mask, cookie, 0, slot / 2, slot % 2, l0, 0, -1, 41,
+    env.make_short(desc, FMT_C0, SCS_30K, 0, mask, cookie, SFN0, slot / 2, slot % 2, l0, 0, -1, 41,
                    2, 64);
     env.add_ue(desc, 0, cookie % 64, 0.0, -18.0, mask);
     env.push(desc, occ);
@@ -26,7 +26,7 @@ module ipr_t_stream_body #(
     string names[4] = '{"", "gap", "overflow", "slip"};
 
     env.test_name = {"stream_", names[KIND]};
-    env.watchdog_cycles = 1_100_000;
+    env.watchdog_cycles = 1_350_000;
     env.bring_up();
     ipr_gen_set_noise(-40.0);
 
