@@ -34,6 +34,9 @@ elab:
 mutants:
 	scripts/run_mutants.sh
 
+formal: | $(BUILD_DIR)
+	scripts/run_formal.sh
+
 clean:
 	rm -rf $(BUILD_DIR)
 

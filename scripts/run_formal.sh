@@ -1,0 +1,36 @@
+#!/usr/bin/env bash
+# Runs every SymbiYosys job under dv/formal and prints "N passed, N failed".
+# A job counts as passed only when every task of it reports PASS.
+set -u
+root="$(cd "$(dirname "$0")/.." && pwd)"
+build="${BUILD_DIR:-$root/build}/formal"
+only=" $* "
+mkdir -p "$build"
+pass=0; fail=0
+failed_names=""
+
+for sby in $(find "$root/dv/formal" -name '*.sby' | sort); do
+    name="$(basename "$sby" .sby)"
+    if [ -n "${*:-}" ] && [[ "$only" != *" $name "* ]]; then continue; fi
+    dir="$(dirname "$sby")"
+    log="$build/$name.log"
+    start=$(date +%s)
+    (cd "$dir" && timeout 900 sby -f --prefix "$build/$name" "$name.sby") > "$log" 2>&1
+    rc=$?
+    secs=$(( $(date +%s) - start ))
+
+    # every task must end in PASS, and an unknown or missing status fails
+    tasks=$(grep -c 'DONE (' "$log")
+    passed=$(grep -c 'DONE (PASS' "$log")
+    if [ $rc -eq 0 ] && [ "$tasks" -gt 0 ] && [ "$tasks" -eq "$passed" ]; then
+        pass=$((pass+1)); echo "PASS  $name (${secs}s, $passed tasks)"
+    else
+        fail=$((fail+1)); failed_names="$failed_names $name"
+        echo "FAIL  $name (${secs}s, rc=$rc, log $log)"
+        grep -E 'DONE|summary: .*(FAIL|failed|UNKNOWN|ERROR)|ERROR' "$log" | tail -n 15 | sed 's/^/      /'
+    fi
+done
+
+[ -n "$failed_names" ] && echo "failed:$failed_names"
+echo "$pass passed, $fail failed"
+[ $fail -eq 0 ]
