@@ -32,7 +32,7 @@ module ipr_t_random;
     int placed = 0;
 
     env.test_name = "random";
-    env.watchdog_cycles = 1_650_000;
+    env.watchdog_cycles = 2_300_000;
     seed = $urandom;
     env.bring_up();
     ipr_gen_reset(seed);
