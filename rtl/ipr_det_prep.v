@@ -56,7 +56,7 @@ module ipr_det_prep (
   reg [4:0] round_reg;
   reg [3:0] log2n_reg;
 
-  wire [5:0] entry_root = entry_reg[`IPR_PT_ROOT];
+  wire [5:0] read_root = pt_rd_data[`IPR_PT_ROOT];
   wire [10:0] entry_cv = entry_reg[`IPR_PT_CV];
   wire [10:0] entry_ncs = entry_reg[`IPR_PT_NCS];
   wire [1:0] entry_nalias = entry_reg[`IPR_PT_NALIAS];
@@ -113,9 +113,9 @@ module ipr_det_prep (
       end
       ST_WAIT: begin
         kind_next = 2'd0;
-        if (entry_root == root_reg) begin
+        if (read_root == root_reg) begin
           state_next = ST_EMIT;
-        end else if (entry_root < root_reg) begin
+        end else if (read_root < root_reg) begin
           state_next = ST_READ;
           ptr_next   = ptr_reg + 7'd1;
         end else begin

@@ -1,0 +1,282 @@
+#include <complex.h>
+#include <math.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <string.h>
+
+#include "../detector/det_ref.h"
+
+#define MAX_FO 8
+#define MAX_ROOT 8
+#define MAX_SRC 4
+
+typedef struct {
+    double shift; /* cyclic shift plus delay, sequence samples */
+    double power;
+} source_t;
+
+typedef struct {
+    int lcode, len, log2m, fft_log2, dec, alpha, beta;
+    int nfo, nroot, npre;
+    int root[DET_MAX_PRE];
+    det_pre_t pre[DET_MAX_PRE];
+    int exp[MAX_FO][MAX_ROOT];
+    uint64_t sum[MAX_FO][MAX_ROOT];
+    uint32_t bins[MAX_FO][MAX_ROOT][DET_MAX_BINS];
+    det_res_t res[MAX_FO][DET_MAX_PRE];
+    uint32_t noise[MAX_FO];
+    int fo_exp[MAX_FO];
+} occasion_t;
+
+static occasion_t occ;
+static uint32_t rng_state;
+
+static double uniform(void)
+{
+    rng_state = rng_state * 1664525u + 1013904223u;
+    return ((rng_state >> 8) + 0.5) / 16777216.0;
+}
+
+static uint64_t build_profile(uint32_t *bins, int len, int m, const source_t *src, int nsrc,
+                              double noise_mean)
+{
+    int size = 1 << m;
+    uint64_t sum = 0;
+    for (int b = 0; b < size; b++) {
+        double complex z = 0;
+        for (int i = 0; i < nsrc; i++) {
+            double lag = fmod(-src[i].shift + 4.0 * len, (double)len);
+            double x = b - lag * size / len;
+            double complex d;
+            if (fabs(remainder(x, (double)size)) < 1e-12)
+                d = 1.0;
+            else
+                d = cexp(I * M_PI * (len - 1) * x / size) * sin(M_PI * x * len / size) /
+                    (len * sin(M_PI * x / size));
+            z += sqrt(src[i].power) * d;
+        }
+        double p = creal(z) * creal(z) + cimag(z) * cimag(z);
+        if (noise_mean > 0)
+            p += -noise_mean * log(uniform());
+        if (p > 4294967295.0)
+            p = 4294967295.0;
+        bins[b] = (uint32_t)p;
+        sum += bins[b];
+    }
+    return sum;
+}
+
+static const int mode_len[4] = {139, 571, 839, 1151};
+static const int mode_log2m[4] = {8, 10, 10, 11};
+
+static void setup(int lcode, int fft_log2, int dec, int nfo, int nroot)
+{
+    memset(&occ, 0, sizeof occ);
+    occ.lcode = lcode;
+    occ.len = mode_len[lcode];
+    occ.log2m = mode_log2m[lcode];
+    occ.fft_log2 = fft_log2;
+    occ.dec = dec;
+    occ.alpha = 0x300;
+    occ.beta = 0xa00;
+    occ.nfo = nfo;
+    occ.nroot = nroot;
+}
+
+static void add_pre(int root, int cv, int ncs, int nalias, int a0, int a1)
+{
+    int p = occ.npre++;
+    occ.root[p] = root;
+    occ.pre[p].cv = cv;
+    occ.pre[p].ncs = ncs;
+    occ.pre[p].nalias = nalias;
+    occ.pre[p].alias[0] = a0;
+    occ.pre[p].alias[1] = a1;
+}
+
+static void set_profile(int fo, int root, int exp, const source_t *src, int nsrc, double noise)
+{
+    occ.exp[fo][root] = exp;
+    occ.sum[fo][root] = build_profile(occ.bins[fo][root], occ.len, occ.log2m, src, nsrc, noise);
+}
+
+/* expected results of every frequency occasion from the reference model */
+static void evaluate(void)
+{
+    det_cfg_t cfg = {occ.len, occ.log2m, occ.fft_log2, occ.dec, occ.alpha, occ.beta};
+    for (int f = 0; f < occ.nfo; f++) {
+        det_fo_t acc;
+        det_res_t raw[DET_MAX_PRE];
+        int raw_exp[DET_MAX_PRE];
+        memset(raw, 0, sizeof raw);
+        memset(raw_exp, 0, sizeof raw_exp);
+        det_fo_start(&acc);
+        for (int r = 0; r < occ.nroot; r++) {
+            det_pre_t list[DET_MAX_PRE];
+            int index[DET_MAX_PRE];
+            det_res_t out[DET_MAX_PRE];
+            int n = 0;
+            for (int p = 0; p < occ.npre; p++) {
+                if (occ.root[p] == r) {
+                    list[n] = occ.pre[p];
+                    index[n++] = p;
+                }
+            }
+            uint32_t noise = det_ref_profile(&cfg, occ.bins[f][r], occ.sum[f][r], list, n, out);
+            det_fo_add(&acc, noise, occ.exp[f][r]);
+            for (int i = 0; i < n; i++) {
+                raw[index[i]] = out[i];
+                raw_exp[index[i]] = occ.exp[f][r];
+            }
+        }
+        occ.noise[f] = det_fo_noise(&acc);
+        occ.fo_exp[f] = acc.exp;
+        for (int p = 0; p < occ.npre; p++) {
+            occ.res[f][p] = raw[p];
+            occ.res[f][p].power = raw[p].detect ? det_fo_power(raw[p].power, raw_exp[p], acc.exp) : 0;
+        }
+    }
+}
+
+static void standard_set(int root, int count, int ncs)
+{
+    for (int v = 0; v < count; v++)
+        add_pre(root, ncs * v, ncs, 0, 0, 0);
+}
+
+/* scenarios, one occasion each */
+enum {
+    SC_SHIFT0 = 0,   /* 0 to 9: clean undelayed preamble at C_v = 13 v */
+    SC_CV104 = 10,   /* C_v = 104 of L = 139, M = 256, N_cs = 13 */
+    SC_STRADDLE,
+    SC_WHOLE,
+    SC_TWO_USERS,
+    SC_ALIAS,
+    SC_NOISE,
+    SC_MULTI,
+    SC_L571,
+    SC_L839,
+    SC_L1151,
+    SC_BURST,
+    SC_COUNT
+};
+
+int tb_scenario_count(void) { return SC_COUNT; }
+
+static const char *names[SC_COUNT] = {
+    "shift 0", "shift 13", "shift 26", "shift 39", "shift 52", "shift 65", "shift 78",
+    "shift 91", "shift 104", "shift 117", "C_v 104", "straddle", "N_cs 0", "two users 20 dB",
+    "alias windows", "noise only", "occasions and roots", "L 571", "L 839", "L 1151",
+    "back-to-back"};
+
+const char *tb_scenario_name(int s) { return names[s]; }
+
+void tb_build(int s, int seed)
+{
+    rng_state = 12345u + 7919u * (uint32_t)seed + 104729u * (uint32_t)s;
+    if (s < 10) {
+        setup(0, 11, 2, 1, 1);
+        standard_set(0, 10, 13);
+        source_t src = {13.0 * s, 1.0e9};
+        set_profile(0, 0, 0, &src, 1, 0.0);
+    } else if (s == SC_CV104) {
+        setup(0, 11, 2, 1, 1);
+        standard_set(0, 10, 13);
+        source_t src = {104.0, 1.0e9};
+        set_profile(0, 0, 3, &src, 1, 1.0e3);
+    } else if (s == SC_STRADDLE) {
+        setup(0, 11, 2, 1, 1);
+        standard_set(0, 10, 13);
+        source_t src = {26.0 - 12.3, 1.0e9};
+        set_profile(0, 0, 0, &src, 1, 1.0e5);
+    } else if (s == SC_WHOLE) {
+        setup(0, 11, 2, 1, 1);
+        add_pre(0, 0, 0, 0, 0, 0);
+        source_t src = {-50.0, 1.0e9};
+        set_profile(0, 0, 0, &src, 1, 1.0e5);
+    } else if (s == SC_TWO_USERS) {
+        setup(0, 11, 2, 1, 1);
+        standard_set(0, 10, 13);
+        source_t src[2] = {{13.0 - 3.0, 1.0e9}, {78.0 - 5.0, 1.0e7}};
+        set_profile(0, 0, 0, src, 2, 1.0e4);
+    } else if (s == SC_ALIAS) {
+        setup(0, 11, 2, 2, 1);
+        add_pre(0, 0, 13, 1, 40, 0);
+        add_pre(0, 13, 13, 2, 60, 100);
+        source_t src = {40.0 - 4.0, 1.0e9};
+        set_profile(0, 0, 0, &src, 1, 1.0e5);
+        source_t other = {13.0 + 100.0 - 2.5, 1.0e9};
+        set_profile(1, 0, 1, &other, 1, 1.0e5);
+    } else if (s == SC_NOISE) {
+        setup(0, 11, 2, 4, 1);
+        standard_set(0, 10, 13);
+        for (int f = 0; f < 4; f++)
+            set_profile(f, 0, f - 1, NULL, 0, 1.0e6);
+    } else if (s == SC_MULTI) {
+        setup(0, 11, 3, 3, 3);
+        standard_set(0, 5, 27);
+        standard_set(1, 4, 34);
+        standard_set(2, 6, 23);
+        for (int f = 0; f < 3; f++) {
+            for (int r = 0; r < 3; r++) {
+                int ncs = r == 0 ? 27 : r == 1 ? 34 : 23;
+                int v = (f + 2 * r) % 4;
+                source_t src[2] = {{(double)ncs * v - 9.0 * uniform(), 1.0e9 * (1 + r)},
+                                   {(double)ncs * ((v + 2) % 4) - 5.0 * uniform(), 2.0e8}};
+                set_profile(f, r, (f * 3 + r) % 5 - 2, src, 2, 1.0e5);
+            }
+        }
+    } else if (s == SC_L571 || s == SC_L839 || s == SC_L1151) {
+        int lcode = s - SC_L571 + 1;
+        static const int fftl[3] = {11, 11, 12};
+        static const int decs[3] = {2, 12, 2};
+        setup(lcode, fftl[lcode - 1], decs[lcode - 1], 2, 1);
+        int ncs = occ.len / 8;
+        standard_set(0, 8, ncs);
+        for (int f = 0; f < 2; f++) {
+            int v = (3 * f + s) % 8;
+            source_t src = {(double)ncs * v - 7.25, 1.0e9};
+            set_profile(f, 0, f, &src, 1, 1.0e5);
+        }
+    } else {
+        setup(0, 11, 2, 8, 1);
+        standard_set(0, 10, 13);
+        for (int f = 0; f < 8; f++) {
+            source_t src = {13.0 * f - 10.0 * uniform(), 1.0e9};
+            set_profile(f, 0, 0, &src, 1, 1.0e5);
+        }
+    }
+    evaluate();
+}
+
+int tb_lcode(void) { return occ.lcode; }
+int tb_log2m(void) { return occ.log2m; }
+int tb_fft_log2(void) { return occ.fft_log2; }
+int tb_dec_code(void) { return occ.dec == 1 ? 0 : occ.dec == 2 ? 1 : occ.dec == 3 ? 2 : 3; }
+int tb_alpha(void) { return occ.alpha; }
+int tb_beta(void) { return occ.beta; }
+int tb_nfo(void) { return occ.nfo; }
+int tb_nroot(void) { return occ.nroot; }
+int tb_npre(void) { return occ.npre; }
+
+/* preamble table entry in the layout of the context's table */
+long long tb_pre_entry(int p)
+{
+    uint64_t e = 0;
+    e |= (uint64_t)(occ.root[p] & 0x3f);
+    e |= (uint64_t)(occ.pre[p].cv & 0x7ff) << 8;
+    e |= (uint64_t)(occ.pre[p].ncs & 0x7ff) << 20;
+    e |= (uint64_t)(occ.pre[p].nalias & 0x3) << 32;
+    e |= (uint64_t)(occ.pre[p].alias[0] & 0x7ff) << 34;
+    e |= (uint64_t)(occ.pre[p].alias[1] & 0x7ff) << 45;
+    return (long long)e;
+}
+
+int tb_bin(int fo, int root, int b) { return (int)occ.bins[fo][root][b]; }
+long long tb_sum(int fo, int root) { return (long long)occ.sum[fo][root]; }
+int tb_exp(int fo, int root) { return occ.exp[fo][root]; }
+int tb_want_detect(int fo, int p) { return occ.res[fo][p].detect; }
+int tb_want_delay(int fo, int p) { return (int)occ.res[fo][p].delay; }
+int tb_want_power(int fo, int p) { return (int)occ.res[fo][p].power; }
+int tb_want_noise(int fo) { return (int)occ.noise[fo]; }
+int tb_want_exp(int fo) { return occ.fo_exp[fo]; }

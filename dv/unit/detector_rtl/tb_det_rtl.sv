@@ -1,0 +1,295 @@
+`include "ipr_defs.vh"
+
+module tb_det_rtl;
+
+  import "DPI-C" function int tb_scenario_count();
+  import "DPI-C" function string tb_scenario_name(input int s);
+  import "DPI-C" function void tb_build(input int s, input int seed);
+  import "DPI-C" function int tb_lcode();
+  import "DPI-C" function int tb_log2m();
+  import "DPI-C" function int tb_fft_log2();
+  import "DPI-C" function int tb_dec_code();
+  import "DPI-C" function int tb_alpha();
+  import "DPI-C" function int tb_beta();
+  import "DPI-C" function int tb_nfo();
+  import "DPI-C" function int tb_nroot();
+  import "DPI-C" function int tb_npre();
+  import "DPI-C" function longint tb_pre_entry(input int p);
+  import "DPI-C" function int tb_bin(input int fo, input int root, input int b);
+  import "DPI-C" function longint tb_sum(input int fo, input int root);
+  import "DPI-C" function int tb_exp(input int fo, input int root);
+  import "DPI-C" function int tb_want_detect(input int fo, input int p);
+  import "DPI-C" function int tb_want_delay(input int fo, input int p);
+  import "DPI-C" function int tb_want_power(input int fo, input int p);
+  import "DPI-C" function int tb_want_noise(input int fo);
+  import "DPI-C" function int tb_want_exp(input int fo);
+
+  localparam int WATCHDOG = 400000;
+  localparam int SLOTS = 8;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic                          pf_valid = 1'b0;
+  logic                          pf_ready;
+  logic [`IPR_TAG_W-1:0]         pf_tag = '0;
+  logic [2:0]                    pf_fo = '0;
+  logic [5:0]                    pf_root = '0;
+  logic [11:0]                   pf_base = '0;
+  logic [3:0]                    pf_log2n = '0;
+  logic [`IPR_EXP_W-1:0]         pf_exp = '0;
+  logic [47:0]                   pf_sum = '0;
+  logic                          pf_last = 1'b0;
+  logic                          pf_done;
+  logic                          pb_rd_en;
+  logic [11:0]                   pb_rd_addr;
+  logic [4*`IPR_PROF_W-1:0]      pb_rd_data;
+  logic [`IPR_TAG_W-1:0]         ctx_rd_tag;
+  logic [`IPR_CX_W-1:0]          ctx_rd_hdr;
+  logic [`IPR_AX_W-1:0]          ctx_rd_ax;
+  logic                          pt_rd_en;
+  logic [9:0]                    pt_rd_addr;
+  logic [`IPR_PT_W-1:0]          pt_rd_data;
+  logic                          dr_valid;
+  logic [`IPR_TAG_W-1:0]         dr_tag;
+  logic [2:0]                    dr_fo;
+  logic [5:0]                    dr_pre;
+  logic                          dr_detect;
+  logic [`IPR_DELAY_W-1:0]       dr_delay;
+  logic [`IPR_POWER_W-1:0]       dr_power;
+  logic                          dr_fo_valid;
+  logic [`IPR_TAG_W-1:0]         dr_fo_tag;
+  logic [2:0]                    dr_fo_index;
+  logic [`IPR_POWER_W-1:0]       dr_noise;
+  logic [`IPR_EXP_W-1:0]         dr_exp;
+  logic                          dr_occ_done;
+  logic [`IPR_TAG_W-1:0]         dr_occ_tag;
+
+  ipr_detector dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .pf_valid   (pf_valid),
+      .pf_ready   (pf_ready),
+      .pf_tag     (pf_tag),
+      .pf_fo      (pf_fo),
+      .pf_root    (pf_root),
+      .pf_base    (pf_base),
+      .pf_log2n   (pf_log2n),
+      .pf_exp     (pf_exp),
+      .pf_sum     (pf_sum),
+      .pf_last    (pf_last),
+      .pf_done    (pf_done),
+      .pb_rd_en   (pb_rd_en),
+      .pb_rd_addr (pb_rd_addr),
+      .pb_rd_data (pb_rd_data),
+      .ctx_rd_tag (ctx_rd_tag),
+      .ctx_rd_hdr (ctx_rd_hdr),
+      .ctx_rd_ax  (ctx_rd_ax),
+      .pt_rd_en   (pt_rd_en),
+      .pt_rd_addr (pt_rd_addr),
+      .pt_rd_data (pt_rd_data),
+      .dr_valid   (dr_valid),
+      .dr_tag     (dr_tag),
+      .dr_fo      (dr_fo),
+      .dr_pre     (dr_pre),
+      .dr_detect  (dr_detect),
+      .dr_delay   (dr_delay),
+      .dr_power   (dr_power),
+      .dr_fo_valid(dr_fo_valid),
+      .dr_fo_tag  (dr_fo_tag),
+      .dr_fo_index(dr_fo_index),
+      .dr_noise   (dr_noise),
+      .dr_exp     (dr_exp),
+      .dr_occ_done(dr_occ_done),
+      .dr_occ_tag (dr_occ_tag)
+  );
+
+  // behavioural profile buffer, two-cycle read
+  logic [4*`IPR_PROF_W-1:0] pbuf[4096];
+  logic [4*`IPR_PROF_W-1:0] pb_stage;
+  always @(posedge clk) begin
+    if (pb_rd_en) pb_stage <= pbuf[pb_rd_addr];
+    pb_rd_data <= pb_stage;
+  end
+
+  // context and preamble table stubs, one-cycle read
+  logic [`IPR_CX_W-1:0] ctx_hdr[16];
+  logic [`IPR_AX_W-1:0] ctx_ax[16];
+  logic [`IPR_PT_W-1:0] pre_table[1024];
+  always @(posedge clk) begin
+    ctx_rd_hdr <= ctx_hdr[ctx_rd_tag];
+    ctx_rd_ax  <= ctx_ax[ctx_rd_tag];
+    if (pt_rd_en) pt_rd_data <= pre_table[pt_rd_addr];
+  end
+
+  int errors = 0;
+  int compared = 0;
+  int cycles = 0;
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG) begin
+      $error("watchdog");
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  // result monitor against the reference model
+  bit expecting = 1'b0;
+  int cur_tag;
+  int mon_fo;
+  int mon_pre;
+  int occ_count = 0;
+
+  task automatic fail(string what);
+    errors++;
+    $error("%s", what);
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mon_fo  <= 0;
+      mon_pre <= 0;
+    end else begin
+      if (dr_valid) begin
+        if (!expecting || mon_fo >= tb_nfo() || mon_pre >= tb_npre()) begin
+          fail($sformatf("unexpected result for preamble %0d", dr_pre));
+        end else begin
+          compared++;
+          if (dr_tag != cur_tag || dr_fo != mon_fo || dr_pre != mon_pre ||
+              dr_detect != tb_want_detect(mon_fo, mon_pre) ||
+              dr_delay != tb_want_delay(mon_fo, mon_pre) ||
+              dr_power != tb_want_power(mon_fo, mon_pre))
+            fail($sformatf("fo %0d pre %0d: got tag %0d fo %0d pre %0d det %0d delay %0d power %0d, want det %0d delay %0d power %0d",
+                           mon_fo, mon_pre, dr_tag, dr_fo, dr_pre, dr_detect, dr_delay, dr_power,
+                           tb_want_detect(mon_fo, mon_pre), tb_want_delay(mon_fo, mon_pre),
+                           tb_want_power(mon_fo, mon_pre)));
+          mon_pre <= mon_pre + 1;
+        end
+      end
+      if (dr_fo_valid) begin
+        if (!expecting || mon_fo >= tb_nfo() || mon_pre != tb_npre()) begin
+          fail($sformatf("frequency occasion line after %0d preambles", mon_pre));
+        end else begin
+          compared++;
+          if (dr_fo_tag != cur_tag || dr_fo_index != mon_fo || dr_noise != tb_want_noise(mon_fo) ||
+              $signed(dr_exp) != tb_want_exp(mon_fo))
+            fail($sformatf("fo %0d: got noise %0d exp %0d, want noise %0d exp %0d", mon_fo,
+                           dr_noise, $signed(dr_exp), tb_want_noise(mon_fo), tb_want_exp(mon_fo)));
+        end
+        mon_fo  <= mon_fo + 1;
+        mon_pre <= 0;
+      end
+      if (dr_occ_done) begin
+        if (!expecting || mon_fo != tb_nfo() || dr_occ_tag != cur_tag)
+          fail($sformatf("occasion done after %0d frequency occasions", mon_fo));
+        occ_count <= occ_count + 1;
+        mon_fo    <= 0;
+        mon_pre   <= 0;
+      end
+    end
+  end
+
+  // profile driver
+  int slot = 0;
+  int accepts[$];
+
+  task automatic load_context(int tag);
+    logic [`IPR_CX_W-1:0] hdr;
+    hdr = '0;
+    hdr[`IPR_CX_LCODE] = tb_lcode();
+    hdr[`IPR_CX_DEC] = tb_dec_code();
+    hdr[`IPR_CX_FFT_LOG2] = tb_fft_log2();
+    hdr[`IPR_CX_NPRE] = tb_npre();
+    hdr[`IPR_CX_NROOT] = tb_nroot();
+    ctx_hdr[tag] = hdr;
+    ctx_ax[tag] = {tb_beta()[15:0], tb_alpha()[15:0]};
+    for (int p = 0; p < 64; p++)
+      pre_table[{tag[3:0], p[5:0]}] = (p < tb_npre()) ? tb_pre_entry(p) : '1;
+  endtask
+
+  task automatic drive(int tag);
+    int size = 1 << tb_log2m();
+    int quarter = size / 4;
+    for (int f = 0; f < tb_nfo(); f++) begin
+      for (int r = 0; r < tb_nroot(); r++) begin
+        int base = slot * 512;
+        slot = (slot + 1) % SLOTS;
+        for (int w = 0; w < quarter; w++)
+          pbuf[base+w] = {tb_bin(f, r, w + 3 * quarter), tb_bin(f, r, w + 2 * quarter),
+                          tb_bin(f, r, w + quarter), tb_bin(f, r, w)};
+        pf_valid <= 1'b1;
+        pf_tag   <= tag;
+        pf_fo    <= f;
+        pf_root  <= r;
+        pf_base  <= base;
+        pf_log2n <= tb_log2m();
+        pf_exp   <= tb_exp(f, r);
+        pf_sum   <= tb_sum(f, r);
+        pf_last  <= (f == tb_nfo() - 1) && (r == tb_nroot() - 1);
+        do @(posedge clk); while (!pf_ready);
+        accepts.push_back(cycles);
+        pf_valid <= 1'b0;
+      end
+    end
+  endtask
+
+  task automatic run(int s, int tag, bit with_reset);
+    int occ_start;
+    tb_build(s, 1);
+    load_context(tag);
+    cur_tag   = tag;
+    expecting = 1'b1;
+    accepts.delete();
+    if (with_reset) begin
+      fork
+        drive(tag);
+        begin
+          @(posedge clk iff pb_rd_en);
+          repeat (20) @(posedge clk);
+        end
+      join_any
+      disable fork;
+      pf_valid <= 1'b0;
+      rst_n    <= 1'b0;
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+      @(posedge clk);
+      accepts.delete();
+    end
+    occ_start = occ_count;
+    drive(tag);
+    @(posedge clk iff occ_count != occ_start);
+    @(posedge clk);
+    expecting = 1'b0;
+    if (accepts.size() > 1) begin
+      int size = 1 << tb_log2m();
+      real mean = real'(accepts[accepts.size()-1] - accepts[0]) / (accepts.size() - 1);
+      $display("rate %s, L=%0d: %0.1f cycles per profile (M/4 + 4 = %0d)", tb_scenario_name(s),
+               tb_lcode() == 0 ? 139 : tb_lcode() == 1 ? 571 : tb_lcode() == 2 ? 839 : 1151, mean,
+               size / 4 + 4);
+    end
+  endtask
+
+  initial begin
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    for (int s = 0; s < tb_scenario_count(); s++) begin
+      run(s, s % 16, 1'b0);
+      $display("scenario %0d (%s) done, %0d comparisons, %0d errors", s, tb_scenario_name(s),
+               compared, errors);
+    end
+    run(16, 5, 1'b1);
+    $display("reset in mid-profile done, %0d comparisons, %0d errors", compared, errors);
+    if (errors == 0 && compared > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("%0d mismatches in %0d comparisons", errors, compared);
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule
