@@ -73,7 +73,7 @@ module ipr_combiner #(
   wire    [      XW-1:0] old_exp = slot_exp_reg[ix_slot*XW+:XW];
   wire                   term_wins = ix_first_stream || ($signed(term_exp) > $signed(old_exp));
   wire    [      XW-1:0] new_exp = term_wins ? term_exp : old_exp;
-  wire    [      XW-1:0] dacc = new_exp - old_exp;
+  wire    [      XW-1:0] dacc = ix_first_stream ? {XW{1'b0}} : new_exp - old_exp;
   wire    [      XW-1:0] dp = new_exp - beat_exp2;
   wire    [      XW-1:0] beat_dacc = ix_first ? dacc : job_dacc_reg;
   wire    [      XW-1:0] beat_dp = ix_first ? dp : job_dp_reg;

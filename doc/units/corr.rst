@@ -289,12 +289,15 @@ Verification
 ------------
 
 Expected values come from ``dv/unit/corr/corr_ref.c``, written from the
-arithmetic section. The inverse transform is the testbench's behavioural
-``ipr_fft_core``: an exact DFT in double precision scaled to 18 bits, with
+arithmetic section. Most tests replace the inverse transform with a
+behavioural ``ipr_fft_core`` (``dv/unit/corr/ipr_fft_core_stub.sv``): an
+exact DFT in double precision scaled to 18 bits (``corr_ifft_dft.c``), with
 outputs in bit-reversed quarter-column order. It checks every job it receives
 (occasion, root, exponent, all M points) against the model and answers with
 the same DFT, so the combiner and the profile buffer are checked against the
-model's own products.
+model's own products. The ``corr_path_core_*`` tests run the real core
+instead, and the model then takes the core's own reference
+(``dv/unit/fft_core/fft_ref.c`` through ``corr_ifft_core.c``).
 
 .. list-table::
    :header-rows: 1
@@ -324,6 +327,10 @@ model's own products.
    * - ``corr_path_reset``
      - Reset in the middle of an occasion, then the back-to-back sizes
        scenario.
+   * - ``corr_path_core_basic``, ``_latency``, ``_sizes``
+     - The whole path with the real inverse transform core, bit-exact at
+       the detector's port. The latency case measures 16,384 clocks for its
+       256 jobs.
 
 The bound checkers (``dv/checkers/ipr_corr_*.sv``) assert that no store bank
 is read and written in one cycle, that the four kept lanes of a beat use four
@@ -334,4 +341,6 @@ claimed, that the detector reads only claimed blocks, that rg_last falls on
 the last beat, and that no running sum is read while its update is in
 flight.
 
-The real inverse transform core has not been run in these tests.
+The core scales every job by 1/(2M) and requires ``in_exp`` at or below 113.
+The extraction shift keeps the products near full scale, so ``in_exp`` stays
+close to the forward exponent, far below that limit.

@@ -47,12 +47,6 @@ module ipr_fft_core #(
   int zi[2048];
   int zq[2048];
 
-  // job timing for the overhead check
-  longint cycle;
-  longint first_start;
-  longint last_end;
-  int jobs_seen;
-
   assign in_ready = !refuse;
 
   task automatic finish_job();
@@ -131,7 +125,6 @@ module ipr_fft_core #(
   endtask
 
   always @(posedge clk) begin
-    cycle <= cycle + 1;
     if (!rst_n) begin
       queue.delete();
       foreach (job_count[i]) job_count[i] = 0;
@@ -139,7 +132,6 @@ module ipr_fft_core #(
       mid_job   <= 1'b0;
       refuse    <= 1'b0;
       out_valid <= 1'b0;
-      jobs_seen <= 0;
     end else begin
       if (in_valid && in_ready) begin
         int b_index;
@@ -150,14 +142,11 @@ module ipr_fft_core #(
           zi[4*b_index+j] = $signed(in_data[2*j*DATA_W+:DATA_W]);
           zq[4*b_index+j] = $signed(in_data[(2*j+1)*DATA_W+:DATA_W]);
         end
-        if (in_first && jobs_seen == 0) first_start = cycle;
         beat <= b_index + 1;
         mid_job <= !in_last;
         if (in_last) begin
           check(b_index == (1 << in_log2n) / 4 - 1, $sformatf("job of %0d beats", b_index + 1));
           finish_job();
-          jobs_seen <= jobs_seen + 1;
-          last_end = cycle;
           beat <= 0;
         end
       end

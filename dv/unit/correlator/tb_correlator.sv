@@ -471,6 +471,25 @@ module correlator_bench #(
     end
   end
 
+  // transform jobs seen at the core input
+  int core_jobs[16];
+  int jobs_seen;
+  longint first_start;
+  longint last_end;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (core_jobs[i]) core_jobs[i] = 0;
+      jobs_seen = 0;
+    end else if (u_correlator.u_ifft.in_valid && u_correlator.u_ifft.in_ready) begin
+      if (u_correlator.u_ifft.in_first && jobs_seen == 0) first_start = cycles;
+      if (u_correlator.u_ifft.in_last) begin
+        core_jobs[u_correlator.u_ifft.in_meta[20:17]]++;
+        jobs_seen++;
+        last_end = cycles;
+      end
+    end
+  end
+
   initial begin
     int total;
     cycles = 0;
@@ -504,11 +523,11 @@ module correlator_bench #(
 
     // every job of the model seen once
     foreach (occasions[i]) begin
-      check(u_correlator.u_ifft.job_count[occasions[i].tag] == corr_ref_njob(occasions[i].tag),
+      check(core_jobs[occasions[i].tag] == corr_ref_njob(occasions[i].tag),
             $sformatf(
             "tag %0d: %0d transform jobs, expected %0d",
             occasions[i].tag,
-            u_correlator.u_ifft.job_count[occasions[i].tag],
+            core_jobs[occasions[i].tag],
             corr_ref_njob(
                 occasions[i].tag
             )
@@ -516,10 +535,10 @@ module correlator_bench #(
     end
     if (SCENARIO == 1) begin
       longint span;
-      span = u_correlator.u_ifft.last_end - u_correlator.u_ifft.first_start + 1;
+      span = last_end - first_start + 1;
       $display("transform span %0d clocks for %0d jobs of 64 beats", span,
-               u_correlator.u_ifft.jobs_seen);
-      check(span <= u_correlator.u_ifft.jobs_seen * (64 + 4), $sformatf(
+               jobs_seen);
+      check(span <= jobs_seen * (64 + 4), $sformatf(
             "per-profile overhead above 4 clocks (span %0d)", span));
     end
     $display("%0d checks, %0d errors, %0d profiles", checks, errors, profiles_checked);

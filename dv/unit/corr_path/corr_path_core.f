@@ -1,0 +1,26 @@
++incdir+rtl
+rtl/ipr_fifo.v
+rtl/ipr_ram_sp.v
+rtl/ipr_ram_dp.v
+rtl/ipr_sc_extract.v
+rtl/ipr_spec_store.v
+rtl/ipr_correlator.v
+rtl/ipr_combiner.v
+rtl/ipr_prof_buf.v
+rtl/ipr_corr_path.v
+dv/unit/corr/corr_tb_pkg.sv
+rtl/ipr_fft_twiddle_octant.v
+rtl/ipr_fft_twiddle.v
+rtl/ipr_fft_cmul.v
+rtl/ipr_fft_half_add.v
+rtl/ipr_fft_sdf_stage.v
+rtl/ipr_fft_radix4.v
+rtl/ipr_fft_core.v
+dv/unit/corr_path/tb_corr_path.sv
+dv/checkers/ipr_ctrl_fifo_chk.sv
+dv/checkers/ipr_corr_store_chk.sv
+dv/checkers/ipr_corr_store_bind.sv
+dv/checkers/ipr_corr_extract_chk.sv
+dv/checkers/ipr_corr_correlator_chk.sv
+dv/checkers/ipr_corr_combiner_chk.sv
+dv/checkers/ipr_corr_profile_chk.sv
