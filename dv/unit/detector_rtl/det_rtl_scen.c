@@ -158,6 +158,8 @@ enum {
     SC_L839,
     SC_L1151,
     SC_BURST,
+    SC_MOVE,
+    SC_PLATEAU,
     SC_COUNT
 };
 
@@ -167,7 +169,7 @@ static const char *names[SC_COUNT] = {
     "shift 0", "shift 13", "shift 26", "shift 39", "shift 52", "shift 65", "shift 78",
     "shift 91", "shift 104", "shift 117", "C_v 104", "straddle", "N_cs 0", "two users 20 dB",
     "alias windows", "noise only", "occasions and roots", "L 571", "L 839", "L 1151",
-    "back-to-back"};
+    "back-to-back", "peak at a window end", "plateaus"};
 
 const char *tb_scenario_name(int s) { return names[s]; }
 
@@ -237,6 +239,35 @@ void tb_build(int s, int seed)
             int v = (3 * f + s) % 8;
             source_t src = {(double)ncs * v - 7.25, 1.0e9};
             set_profile(f, 0, f, &src, 1, 1.0e5);
+        }
+    } else if (s == SC_MOVE) {
+        /* peaks within half a bin of the end of their window move to the next one */
+        setup(0, 11, 2, 4, 1);
+        standard_set(0, 10, 13);
+        static const double late[4] = {12.85, 12.7, 12.95, 12.6};
+        for (int f = 0; f < 4; f++) {
+            source_t src = {26.0 + 13.0 * f - late[f], 1.0e9};
+            set_profile(f, 0, 0, &src, 1, 1.0e4);
+        }
+    } else if (s == SC_PLATEAU) {
+        /* equal neighbours: the first bin of a plateau is the peak, a flat top elsewhere is not */
+        setup(0, 11, 2, 3, 1);
+        standard_set(0, 10, 13);
+        for (int f = 0; f < 3; f++) {
+            source_t src = {13.0 * (f + 1) - 4.0, 1.0e9};
+            set_profile(f, 0, 0, &src, 1, 1.0e4);
+            uint32_t *bins = occ.bins[f][0];
+            int size = 1 << occ.log2m, top = 0;
+            for (int b = 1; b < size; b++)
+                if (bins[b] > bins[top])
+                    top = b;
+            int other = f == 1 ? (top - 1) & (size - 1) : (top + 1) & (size - 1);
+            bins[other] = bins[top];
+            if (f == 2)
+                bins[(top + 41) & (size - 1)] = bins[(top + 40) & (size - 1)];
+            occ.sum[f][0] = 0;
+            for (int b = 0; b < size; b++)
+                occ.sum[f][0] += bins[b];
         }
     } else {
         setup(0, 11, 2, 8, 1);
