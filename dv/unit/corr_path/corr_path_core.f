@@ -24,3 +24,4 @@ dv/checkers/ipr_corr_extract_chk.sv
 dv/checkers/ipr_corr_correlator_chk.sv
 dv/checkers/ipr_corr_combiner_chk.sv
 dv/checkers/ipr_corr_profile_chk.sv
+dv/checkers/ipr_fft_core_checker.sv
