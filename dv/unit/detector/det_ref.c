@@ -141,6 +141,21 @@ uint32_t det_ref_profile(const det_cfg_t *cfg, const uint32_t *bins, uint64_t pf
         }
     }
 
+    /* a window stops at the first start or end bin of any window of the profile */
+    static unsigned char boundary[DET_MAX_BINS];
+    for (int b = 0; b < size; b++)
+        boundary[b] = 0;
+    for (int k = 0; k < nwin; k++) {
+        boundary[win[k].first] = 1;
+        if (win[k].width < len) {
+            int end_lag = (win[k].lag + win[k].width) % len;
+            int end = 0;
+            while (lag_cell(end, len, m) != end_lag)
+                end++;
+            boundary[end] = 1;
+        }
+    }
+
     /* window maxima, peak test, interpolation, assignment */
     for (int k = 0; k < nwin; k++) {
         window_t *w = &win[k];
@@ -149,7 +164,7 @@ uint32_t det_ref_profile(const det_cfg_t *cfg, const uint32_t *bins, uint64_t pf
         for (int t = 1; t < size; t++) {
             int b = (w->first + t) & (size - 1);
             int rel_lag = ((lag_cell(b, len, m) - w->lag) % len + len) % len;
-            if (rel_lag >= w->width)
+            if (rel_lag >= w->width || boundary[b])
                 break;
             if (bins[b] > bins[best])
                 best = b;

@@ -160,6 +160,7 @@ enum {
     SC_BURST,
     SC_MOVE,
     SC_PLATEAU,
+    SC_OVERLAP,
     SC_COUNT
 };
 
@@ -169,7 +170,8 @@ static const char *names[SC_COUNT] = {
     "shift 0", "shift 13", "shift 26", "shift 39", "shift 52", "shift 65", "shift 78",
     "shift 91", "shift 104", "shift 117", "C_v 104", "straddle", "N_cs 0", "two users 20 dB",
     "alias windows", "noise only", "occasions and roots", "L 571", "L 839", "L 1151",
-    "back-to-back", "peak at a window end", "plateaus"};
+    "back-to-back", "peak at a window end", "plateaus",
+    "overlapping windows"};
 
 const char *tb_scenario_name(int s) { return names[s]; }
 
@@ -268,6 +270,18 @@ void tb_build(int s, int seed)
             occ.sum[f][0] = 0;
             for (int b = 0; b < size; b++)
                 occ.sum[f][0] += bins[b];
+        }
+    } else if (s == SC_OVERLAP) {
+        /* overlapping and coinciding windows are cut at the next boundary */
+        setup(0, 11, 2, 3, 1);
+        add_pre(0, 0, 13, 1, 7, 0);
+        add_pre(0, 13, 20, 0, 0, 0);
+        add_pre(0, 13, 9, 2, 50, 126);
+        add_pre(0, 80, 0, 0, 0, 0);
+        static const double shifts[3] = {7.0 - 2.0, 13.0 - 6.5, 80.0 - 30.0};
+        for (int f = 0; f < 3; f++) {
+            source_t src[2] = {{shifts[f], 1.0e9}, {shifts[(f + 1) % 3] - 3.3, 3.0e8}};
+            set_profile(f, 0, f, src, 2, 1.0e4);
         }
     } else {
         setup(0, 11, 2, 8, 1);
