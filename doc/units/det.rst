@@ -92,16 +92,158 @@ peak bins lie in two windows, N_cs = 0, two preambles 20 dB apart, an alias
 window, noise-only profiles, the three longer lengths and the exponent
 alignment of a frequency occasion.
 
-The divider circuits are in place. ``ipr_div_iter`` is the iterative
-restoring divider for the noise floors (one quotient bit a clock, 43 cycles
-for a profile, well inside the M/4 cycles of a pass), and ``ipr_div_pipe`` is
-the six-stage pipelined divider of the interpolation (one peak a clock).
-``ipr_det_bias_rom`` and ``ipr_det_mask_rom`` are the generated bias and mask
-tables. ``det_div`` tests both dividers against the testbench's own
-division.
+``ipr_detector`` takes one profile at a time through the phases below and
+holds the results of the current frequency occasion until its last profile
+is done. Control state is reset synchronously, and a reset in the middle of
+a profile drops the occasion.
 
-The detector RTL (``ipr_detector``) is not yet in the repository. The
-intended structure reads each profile once, maps every bin to its lag cell
-λ(b), and accumulates the window maxima during the pass from a per-profile
-map of window start cells, so that the window decisions after the pass run at
-one window a clock.
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Function
+   * - ``ipr_detector``
+     - Profile handshake, context read, α and β levels, noise floors through
+       ``ipr_div_iter``, the occasion's noise sum and exponent, the result
+       store (64 entries) and the ``dr_*`` outputs.
+   * - ``ipr_det_prep``
+     - Walks the preamble table from the occasion's running pointer and
+       turns every window into its first bin, end bin, S64(c) and length,
+       one window a clock through a nine-stage pipeline.
+   * - ``ipr_det_scan``
+     - Reads the profile once, keeps the boundary bitmaps and the owner maps,
+       sums the noise bins and holds the four lanes.
+   * - ``ipr_det_lane``
+     - Running maximum of one quarter of the profile, split into pieces at
+       every boundary bin.
+   * - ``ipr_det_window``
+     - One window a clock: piece lookup, quarter heads, peak test,
+       interpolation through ``ipr_div_pipe`` and the bias table, and the
+       move to the next window.
+   * - ``ipr_det_peak``
+     - Masking set, leakage mask, strongest kept peak of each preamble and
+       the delay conversion.
+
+Phases of a profile
+~~~~~~~~~~~~~~~~~~~
+
+An accepted profile reads its context in the next cycle. The preparation
+then reads the preambles whose root slot equals the profile's, from the
+pointer where the previous profile of the frequency occasion stopped. The
+table must be sorted by root slot. An entry of a lower root slot is skipped,
+and the walk stops at the first entry of a higher one or at ``NPRE``. Each
+window marks its first bin and, for N < L, its end bin in two bitmaps of
+2048 bits. The lowest ordinal with a given first bin is written into the
+owner maps at that bin.
+
+The pass reads word w of the profile for w = 0 to M/4 - 1 and issues
+``pf_done`` with the last read. Lane q takes bin q·M/4 + w. A piece starts
+at the first bin of the quarter and at every boundary bin, and it ends at
+the next boundary or at the end of the quarter. A piece that starts at a
+window's first bin is written into the piece bank of its quarter at the
+owner's ordinal, with its maximum, the bin and both neighbours. The first
+piece of each quarter is also kept in a register (the quarter head).
+Neighbours across a quarter edge are filled in later from the first and last
+bins of every quarter.
+
+A window is the piece at its first bin followed by quarter heads, as long as
+the previous piece ended at the end of its quarter and the next quarter does
+not start at a boundary. Four compare stages take at most four heads, and a
+head replaces the maximum only when it is strictly larger, which keeps the
+first maximum in window order.
+
+The window pipeline starts when β·noise_p is known, about 50 cycles after
+the pass, and its peaks go through the masking set as they leave. The mask
+pass then reads the stored peaks back, and the decisions are written into
+the result store at the preamble's index in the occasion.
+
+A frequency occasion ends with the profile whose root slot is ``NROOT`` - 1,
+or with ``pf_last``. The occasion's noise is then divided, the results are
+sent one a clock with their power aligned to the occasion's exponent, and
+``dr_fo_valid`` follows. ``dr_occ_done`` comes one cycle after the last
+``dr_fo_valid`` of the occasion.
+
+Rate
+~~~~
+
+The phases do not overlap yet, so the unit takes far longer than the
+M/4 + 4 cycles of the correlator. The interval between accepted profiles
+measured by ``det_rtl`` is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Case
+     - Measured
+     - Target
+     - M/4
+   * - L = 139, 10 preambles, one root per occasion
+     - 284
+     - 68
+     - 64
+   * - L = 139, three roots per occasion
+     - 217
+     - 68
+     - 64
+   * - L = 571 and 839, 8 preambles
+     - 465
+     - 260
+     - 256
+   * - L = 1151, 8 preambles
+     - 721
+     - 516
+     - 512
+
+Full rate needs the preparation of the next profile and the window phase of
+the previous one to run during the pass, with a second set of bitmaps, maps,
+piece banks and heads.
+
+Storage
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Store
+     - Size
+     - Use
+   * - Boundary bitmaps
+     - 2 × 2048 bits
+     - Flip-flops, cleared for every profile.
+   * - Owner maps
+     - 4 × 512 × 8, 2048 × 8
+     - Per quarter for the lanes and first-bin lookups, one map for the
+       end-bin lookup of the move.
+   * - Piece banks
+     - 4 × 256 × 108
+     - Pieces by owner ordinal.
+   * - Window list
+     - 256 × 69
+     - Window geometry in preparation order.
+   * - Peak store
+     - 256 × 78
+     - Found peaks awaiting the mask.
+   * - Result store
+     - 64 × 65
+     - Results of the frequency occasion with their profile exponent.
+
+Verification
+~~~~~~~~~~~~
+
+``det_div`` tests both dividers against the testbench's own division.
+``det_rtl`` runs the RTL against ``dv/unit/detector/det_ref.c`` over DPI-C
+and compares every ``dr_valid``, ``dr_fo_valid`` and ``dr_occ_done``
+bit-exactly. The profiles are built in C: a clean undelayed preamble at
+every cyclic shift of one root, C_v = 104 with L = 139, a delay straddling
+two windows, N_cs = 0, two preambles 20 dB apart, alias windows, noise-only
+profiles, three frequency occasions of three roots with different
+exponents, L = 571, 839 and 1151, eight back-to-back profiles, peaks within
+half a bin of a window end, plateaus, overlapping and coinciding windows,
+and a reset in the middle of a pass. The testbench holds a behavioural
+profile buffer and the context and preamble table stubs. The checker
+``ipr_det_chk`` asserts the profile handshake, one ``pf_done`` per accepted
+profile with no read after it, the preamble order of the results, the
+frequency occasion line after its preambles and ``dr_occ_done`` last.
