@@ -9,7 +9,7 @@ export BUILD_DIR
 
 include dv/model/model.mk
 
-.PHONY: all lint lint-verilator lint-slang test unit elab mutants clean
+.PHONY: all lint lint-verilator lint-slang test unit elab synth synth-units mutants clean
 
 all: lint test elab
 
@@ -30,6 +30,12 @@ unit: | $(BUILD_DIR)
 elab:
 	mkdir -p $(BUILD_DIR)/elab
 	$(ELAB_CMD) --top $(TOP) -f $(RTL_F) > $(BUILD_DIR)/elab/elab.log 2>&1; rc=$$?; cat $(BUILD_DIR)/elab/elab.log; exit $$rc
+
+synth:
+	$(SYNTH_TOP_RUN)
+
+synth-units:
+	$(SYNTH_UNITS_RUN)
 
 mutants:
 	scripts/run_mutants.sh
