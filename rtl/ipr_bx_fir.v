@@ -25,7 +25,7 @@ module ipr_bx_fir #(
   localparam SW = `IPR_SAMPLE_W;
   localparam CW = 16;
   localparam ACC_W = 32;
-  localparam NSLOT = 2 * 4 * NACC;
+  localparam NROW = 16;
   localparam [1:0] BRANCH_LAST = DECIM - 1;
   localparam [ACC_W-1:0] ROUND_HALF = 32'd16384;
   localparam signed [ACC_W-SW:0] SAT_MAX = 17'sd32767;
@@ -51,23 +51,23 @@ module ipr_bx_fir #(
   reg        [            1:0] e2_pair_reg;
   reg                          e2_done_reg;
   reg                          e2_arm_reg;
-  reg signed [      ACC_W-1:0] prod_reg                            [ 0:4*NACC-1];
+  reg signed [      ACC_W-1:0] prod_reg                            [0:4*NACC-1];
 
-  // accumulation
-  reg signed [      ACC_W-1:0] acc_reg                             [0:2*NSLOT-1];
-  reg signed [      ACC_W-1:0] sum                                 [ 0:4*NACC-1];
+  // accumulation, one row of partial sums for each lane, component and pair
+  wire       [ NACC*ACC_W-1:0] acc_row                             [  0:NROW-1];
+  reg        [ NACC*ACC_W-1:0] acc_next                            [       0:3];
+  reg signed [      ACC_W-1:0] sum                                 [0:4*NACC-1];
   reg                          e3_valid_reg;
   reg        [            1:0] e3_pair_reg;
   reg                          e3_arm_reg;
-  reg signed [      ACC_W-1:0] result_reg                          [        0:3];
+  reg signed [      ACC_W-1:0] result_reg                          [       0:3];
 
-  reg signed [      ACC_W-1:0] rounded                             [        0:3];
-  reg signed [     ACC_W-SW:0] scaled                              [        0:3];
+  reg signed [      ACC_W-1:0] rounded                             [       0:3];
+  reg signed [     ACC_W-SW:0] scaled                              [       0:3];
 
   integer                      lane;
   integer                      comp;
   integer                      a;
-  integer                      base;
 
   generate
     if (FILTER == 0) begin : g_hb
@@ -145,32 +145,53 @@ module ipr_bx_fir #(
   always @(*) begin
     for (lane = 0; lane < 2; lane = lane + 1) begin
       for (comp = 0; comp < 2; comp = comp + 1) begin
-        base = ((2 * lane + comp) * 4 + {30'd0, e2_pair_reg}) * NACC;
         for (a = 0; a < NACC; a = a + 1) begin
-          sum[(2*lane+comp)*NACC+a] = acc_reg[base+a] + prod_reg[(2*lane+comp)*NACC+a];
+          sum[(2*lane+comp)*NACC+a] = $signed(acc_row[{lane[0], comp[0], e2_pair_reg}][
+                                              ACC_W*a+:ACC_W]) + prod_reg[(2*lane+comp)*NACC+a];
         end
       end
     end
   end
 
   // the completed sum leaves and the others move down one place
+  always @(*) begin
+    for (comp = 0; comp < 4; comp = comp + 1) begin
+      for (a = 0; a < NACC; a = a + 1) begin
+        if (!e2_done_reg) begin
+          acc_next[comp][ACC_W*a+:ACC_W] = sum[comp*NACC+a];
+        end else if (a < NACC - 1) begin
+          acc_next[comp][ACC_W*a+:ACC_W] = sum[comp*NACC+a+1];
+        end else begin
+          acc_next[comp][ACC_W*a+:ACC_W] = {ACC_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  // rows are registers rather than an array so that no memory is inferred
+  genvar row;
+  generate
+    for (row = 0; row < NROW; row = row + 1) begin : g_acc
+      localparam [31:0] ROW = row;
+      localparam [1:0] PAIR = ROW[1:0];
+      reg [NACC*ACC_W-1:0] acc_reg;
+
+      always @(posedge clk) begin
+        if (e2_valid_reg & (e2_pair_reg == PAIR)) begin
+          acc_reg <= acc_next[row/4];
+        end
+      end
+
+      assign acc_row[row] = acc_reg;
+    end
+  endgenerate
+
   always @(posedge clk) begin
     e3_pair_reg <= e2_pair_reg;
     e3_arm_reg  <= e2_arm_reg;
     if (e2_valid_reg) begin
-      for (lane = 0; lane < 2; lane = lane + 1) begin
-        for (comp = 0; comp < 2; comp = comp + 1) begin
-          result_reg[2*lane+comp] <= sum[(2*lane+comp)*NACC];
-          for (a = 0; a < NACC; a = a + 1) begin
-            if (!e2_done_reg) begin
-              acc_reg[((2*lane+comp)*4+{30'd0, e2_pair_reg})*NACC+a] <= sum[(2*lane+comp)*NACC+a];
-            end else if (a < NACC - 1) begin
-              acc_reg[((2*lane+comp)*4+{30'd0, e2_pair_reg})*NACC+a] <= sum[(2*lane+comp)*NACC+a+1];
-            end else begin
-              acc_reg[((2*lane+comp)*4+{30'd0, e2_pair_reg})*NACC+a] <= {ACC_W{1'b0}};
-            end
-          end
-        end
+      for (comp = 0; comp < 4; comp = comp + 1) begin
+        result_reg[comp] <= sum[comp*NACC];
       end
     end
   end
