@@ -94,6 +94,12 @@ module ipr_detector (
   reg [7:0] win_count_reg;
 
   wire accept = (state_reg == ST_IDLE) && pf_valid;
+  wire res_valid;
+  wire [5:0] res_index;
+  wire res_detect;
+  wire [DW-1:0] res_delay;
+  wire [PW-1:0] res_power;
+  wire [5:0] store_wr_addr;
   wire prep_done;
   wire [6:0] prep_next;
   wire [6:0] prep_count;
@@ -425,11 +431,6 @@ module ipr_detector (
   );
 
   // leakage mask and decisions
-  wire res_valid;
-  wire [5:0] res_index;
-  wire res_detect;
-  wire [DW-1:0] res_delay;
-  wire [PW-1:0] res_power;
 
   ipr_det_peak u_peak (
       .clk        (clk),
@@ -457,7 +458,7 @@ module ipr_detector (
   );
 
   // results of the frequency occasion, aligned to its exponent on the way out
-  wire [5:0] store_wr_addr = pre_first_reg[5:0] + res_index;
+  assign store_wr_addr = pre_first_reg[5:0] + res_index;
   wire [STORE_W-1:0] store_rd_data;
 
   ipr_ram_dp #(
