@@ -676,132 +676,24 @@ module ipr_correlator #(
     p3_root_reg     <= a3_reg[A_ROOT+:8*RW];
   end
 
-  // p4: normalise to 16 bits
-  reg     [8*RW-1:0] normalised;
-  reg     [  DW-1:0] shifted;
-  reg     [    DW:0] rounded;
-  integer            k;
-  always @(*) begin
-    for (k = 0; k < 8; k = k + 1) begin
-      shifted = p3_elements_reg[k*DW+:DW] << p3_shift_reg;
-      rounded = ($signed({shifted[DW-1], shifted}) + 19'sd2) >>> 2;
-      if ($signed(rounded) > $signed(19'sd32767)) begin
-        normalised[k*RW+:RW] = 16'sd32767;
-      end else if ($signed(rounded) < -$signed(19'sd32768)) begin
-        normalised[k*RW+:RW] = -16'sd32768;
-      end else begin
-        normalised[k*RW+:RW] = rounded[RW-1:0];
-      end
-    end
-  end
+  // normalisation and conjugate multiply
+  wire            prod_push;
+  wire [8*DW-1:0] prod_points;
 
-  reg            p4_valid_reg;
-  reg [8*RW-1:0] p4_y_reg;
-  reg [8*RW-1:0] p4_root_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      p4_valid_reg <= 1'b0;
-    end else begin
-      p4_valid_reg <= p3_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    p4_y_reg    <= normalised;
-    p4_root_reg <= p3_root_reg;
-  end
-
-  // p5: the four products of each element
-  reg             p5_valid_reg;
-  reg [16*32-1:0] p5_products_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      p5_valid_reg <= 1'b0;
-    end else begin
-      p5_valid_reg <= p4_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    for (k = 0; k < 4; k = k + 1) begin
-      p5_products_reg[(4*k+0)*32+:32] <= $signed(
-          p4_y_reg[2*k*RW+:RW]
-      ) * $signed(
-          p4_root_reg[2*k*RW+:RW]
-      );
-      p5_products_reg[(4*k+1)*32+:32] <= $signed(
-          p4_y_reg[(2*k+1)*RW+:RW]
-      ) * $signed(
-          p4_root_reg[(2*k+1)*RW+:RW]
-      );
-      p5_products_reg[(4*k+2)*32+:32] <= $signed(
-          p4_y_reg[(2*k+1)*RW+:RW]
-      ) * $signed(
-          p4_root_reg[2*k*RW+:RW]
-      );
-      p5_products_reg[(4*k+3)*32+:32] <= $signed(
-          p4_y_reg[2*k*RW+:RW]
-      ) * $signed(
-          p4_root_reg[(2*k+1)*RW+:RW]
-      );
-    end
-  end
-
-  // p6: y times conj(x)
-  reg            p6_valid_reg;
-  reg [8*33-1:0] p6_sums_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      p6_valid_reg <= 1'b0;
-    end else begin
-      p6_valid_reg <= p5_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    for (k = 0; k < 4; k = k + 1) begin
-      p6_sums_reg[2*k*33+:33] <= {p5_products_reg[(4*k+0)*32+31], p5_products_reg[(4*k+0)*32+:32]}
-                + {p5_products_reg[(4*k+1)*32+31], p5_products_reg[(4*k+1)*32+:32]};
-      p6_sums_reg[(2*k+1)*33+:33] <= {p5_products_reg[(4*k+2)*32+31], p5_products_reg[(4*k+2)*32+:32]}
-                - {p5_products_reg[(4*k+3)*32+31], p5_products_reg[(4*k+3)*32+:32]};
-    end
-  end
-
-  // p7: round to the transform width
-  reg [8*DW-1:0] points;
-  reg [    32:0] scaled;
-  always @(*) begin
-    for (k = 0; k < 8; k = k + 1) begin
-      scaled = ($signed(p6_sums_reg[k*33+:33]) + 33'sd8192) >>> 14;
-      if ($signed(scaled) > $signed(33'sd131071)) begin
-        points[k*DW+:DW] = 18'sd131071;
-      end else if ($signed(scaled) < -$signed(33'sd131072)) begin
-        points[k*DW+:DW] = -18'sd131072;
-      end else begin
-        points[k*DW+:DW] = scaled[DW-1:0];
-      end
-    end
-  end
-
-  reg            p7_valid_reg;
-  reg [8*DW-1:0] p7_points_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      p7_valid_reg <= 1'b0;
-    end else begin
-      p7_valid_reg <= p6_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    p7_points_reg <= points;
-  end
-
-  wire            prod_push = p7_valid_reg;
+  ipr_corr_cmul #(
+      .DW     (DW),
+      .RW     (RW),
+      .SHIFT_W(SHIFT_W)
+  ) u_cmul (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (p3_valid_reg),
+      .in_elements(p3_elements_reg),
+      .in_shift   (p3_shift_reg),
+      .in_root    (p3_root_reg),
+      .out_valid  (prod_push),
+      .out_points (prod_points)
+  );
 
   // products waiting for the transform
   wire [8*DW-1:0] prod_head;
@@ -815,7 +707,7 @@ module ipr_correlator #(
       .rst_n    (rst_n),
       .in_valid (prod_push),
       .in_ready (product_ready),
-      .in_data  (p7_points_reg),
+      .in_data  (prod_points),
       .out_valid(prod_valid),
       .out_ready(prod_pop),
       .out_data (prod_head),

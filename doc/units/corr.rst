@@ -31,8 +31,10 @@ Units
    * - ``ipr_spec_store``
      - 64 one-port banks of 844 words of 36 bits (I and Q of one bin).
    * - ``ipr_correlator``
-     - Loop nest, root requests, store reads and realignment,
-       normalisation, conjugate multiply, inverse transform jobs.
+     - Loop nest, root requests, store reads and realignment, inverse
+       transform jobs.
+   * - ``ipr_corr_cmul``
+     - Normalisation and conjugate multiply, four elements a cycle.
    * - ``ipr_combiner``
      - Power, exponent alignment, running sums, final profiles,
        first-pass sum and announcements.

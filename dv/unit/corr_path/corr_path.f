@@ -4,6 +4,7 @@ rtl/ipr_ram_sp.v
 rtl/ipr_ram_dp.v
 rtl/ipr_sc_extract.v
 rtl/ipr_spec_store.v
+rtl/ipr_corr_cmul.v
 rtl/ipr_correlator.v
 rtl/ipr_combiner.v
 rtl/ipr_prof_buf.v
