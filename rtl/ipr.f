@@ -11,6 +11,7 @@ rtl/ipr_bx_fir.v
 rtl/ipr_bx_mixer.v
 rtl/ipr_bx_sine_rom.v
 rtl/ipr_combiner.v
+rtl/ipr_corr_cmul.v
 rtl/ipr_corr_path.v
 rtl/ipr_correlator.v
 rtl/ipr_cp_window.v
@@ -19,7 +20,12 @@ rtl/ipr_csr.v
 rtl/ipr_ctx_table.v
 rtl/ipr_desc_fetch.v
 rtl/ipr_det_bias_rom.v
+rtl/ipr_det_lane.v
 rtl/ipr_det_mask_rom.v
+rtl/ipr_det_peak.v
+rtl/ipr_det_prep.v
+rtl/ipr_det_scan.v
+rtl/ipr_det_window.v
 rtl/ipr_detector.v
 rtl/ipr_div_iter.v
 rtl/ipr_div_pipe.v
