@@ -1,5 +1,6 @@
 module ipr_corr_combiner_chk #(
-    parameter int AW = 11
+    parameter int AW   = 11,
+    parameter int PF_W = 86
 ) (
     input logic          clk,
     input logic          rst_n,
@@ -10,7 +11,10 @@ module ipr_corr_combiner_chk #(
     input logic          ix_first,
     input logic          ix_last,
     input logic          c10_end_reg,
-    input logic [   5:0] announce_count
+    input logic [   5:0] announce_count,
+    input logic          pf_valid,
+    input logic          pf_ready,
+    input logic [PF_W-1:0] pf_out
 );
 
   default clocking cb @(posedge clk);
@@ -20,6 +24,10 @@ module ipr_corr_combiner_chk #(
   // announcements never overflow their queue
   a_announce_room :
   assert property (c10_end_reg |-> announce_count < 6'd32);
+
+  // an announcement is held until taken
+  a_pf_hold :
+  assert property (pf_valid && !pf_ready |=> pf_valid && $stable(pf_out));
 
   // jobs arrive whole
   logic in_job;
@@ -57,7 +65,8 @@ module ipr_corr_combiner_chk #(
 endmodule
 
 bind ipr_combiner ipr_corr_combiner_chk #(
-    .AW(AW)
+    .AW  (AW),
+    .PF_W(PF_W)
 ) u_corr_combiner_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -68,5 +77,8 @@ bind ipr_combiner ipr_corr_combiner_chk #(
     .ix_first      (ix_first),
     .ix_last       (ix_last),
     .c10_end_reg   (c10_end_reg),
-    .announce_count(u_announce.count)
+    .announce_count(u_announce.count),
+    .pf_valid      (pf_valid),
+    .pf_ready      (pf_ready),
+    .pf_out        (pf_out)
 );
