@@ -11,3 +11,39 @@ reason.
 
    * - Item
      - Reason
+   * - Fixed-point delay accuracy (``model_accuracy``)
+     - The reference model's accuracy run misses ±2 samples for peaks 6 dB
+       above threshold: up to 6.65 samples for formats 0 to 2, because the
+       interpolation quotient is truncated at 1/64 of a 96-sample bin, and
+       3.40 samples for L = 139 at 15 kHz, where the double-precision mode
+       also misses (2.74). Decisions agree on 100% of 10,240 cases. The test
+       stays in the suite as a known failure.
+   * - Detector rate
+     - The detector takes 217 to 721 clocks per profile against M/4 + 4, so
+       the latency bound of :doc:`timing` is not an upper bound of the
+       pipeline when many profiles finish together.
+   * - Stream loss inside the fill band
+     - With jitter of ±8 samples, a loss or insertion of up to about 11
+       samples keeps the fill level inside its band and is found only at the
+       next first-of-slot check, so occasions whose windows closed before it
+       are reported as good.
+   * - Slip damage not backdated
+     - Band extraction has no slip input, so an occasion whose window closed
+       between the previous first-of-slot check and a slip is not marked.
+   * - Transform size change
+     - A job of another size waits for the core to drain (up to N/4 + 64
+       clocks), which the bound's FFT job time does not include when an
+       8,192-point occasion is followed closely by a smaller one.
+   * - Input ring sharing
+     - Two 8,192-point occasions that share a ring bank stay clear of each
+       other only because of the minimum occasion length and spacing. The
+       bank-clash assertion checks it in simulation.
+   * - Bound after an off-period strobe
+     - The bound assumes the count runs on through a time jump. After a
+       strobe off its period it is not guaranteed for occasions in flight.
+   * - Band extraction area
+     - About 38 kbit of filter accumulators are flip-flops, over the 4 kbit
+       rule for register arrays.
+   * - Context headers
+     - The five context read ports are five RAM copies of 16 x 371 bits,
+       which map onto mostly empty macro tiles.

@@ -1,0 +1,19 @@
+Interlaken-PRACH
+================
+
+.. toctree::
+   :maxdepth: 2
+
+   interface
+   design
+   arithmetic
+   timing
+   units/ctrl
+   units/adm
+   units/front
+   units/fft
+   units/corr
+   units/det
+   verification
+   design_review
+   known_issues
