@@ -25,6 +25,7 @@ SYNTH_MACRO_LIBS ?= $(addprefix $(SYNTH_PLATFORM)/, \
                       fakeregfile_128x64.lib)
 SYNTH_DONT_USE   ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_DEFINES    ?= IPR_MACROS
+SYNTH_BLACKBOX   ?=
 SYNTH_THREADS    ?= 2
 SYNTH_EFFORT     ?= medium
 SYNTH_FILELIST   ?= $(RTL_F)
@@ -33,5 +34,5 @@ SYNTH_UNITS      ?= $(shell sed -e 's/\#.*//' syn/units.list)
 SYNTH_TOP_RUN    ?= tools/synth_run.sh $(BUILD_DIR)/synth $(TOP)
 SYNTH_UNITS_RUN  ?= tools/synth_run.sh $(BUILD_DIR)/synth/units $(SYNTH_UNITS)
 
-export SYNTH_CMD SYNTH_LIBS SYNTH_MACRO_LIBS SYNTH_DONT_USE SYNTH_DEFINES
+export SYNTH_CMD SYNTH_LIBS SYNTH_MACRO_LIBS SYNTH_DONT_USE SYNTH_DEFINES SYNTH_BLACKBOX
 export SYNTH_THREADS SYNTH_EFFORT SYNTH_FILELIST SYNTH_SDC

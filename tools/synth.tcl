@@ -44,6 +44,9 @@ close $channel
 foreach define [env_words SYNTH_DEFINES] {
   lappend rtl_options -define $define
 }
+foreach module [env_words SYNTH_BLACKBOX] {
+  lappend rtl_options -blackbox $module
+}
 read_rtl {*}$rtl_options $files
 
 set_design_rules -same_polarity

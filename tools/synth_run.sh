@@ -11,7 +11,6 @@ missed=0
 
 for unit in "$@"; do
   unit_dir=$out_dir/$unit
-  [ "$#" -eq 1 ] && unit_dir=$out_dir
   mkdir -p "$unit_dir"
   log=$unit_dir/$unit.log
   record=$unit_dir/$unit.run.json
