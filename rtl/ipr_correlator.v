@@ -560,7 +560,15 @@ module ipr_correlator #(
   reg [A_W-1:0] a3_reg;
 
 
-  wire [1:0] rd_quarter = rd_bin_reg[rd_log2n-4'd1-:2];
+  reg [1:0] rd_quarter;
+  always @(*) begin
+    case (rd_log2n)
+      4'd11:   rd_quarter = rd_bin_reg[10:9];
+      4'd12:   rd_quarter = rd_bin_reg[11:10];
+      default: rd_quarter = rd_bin_reg[12:11];
+    endcase
+  end
+
   wire [A_W-1:0] a0 = {
     rg_head,
     rd_double,

@@ -178,6 +178,7 @@ module ipr_sc_extract #(
   reg     [      DW-1:0] word_q;
   reg     [    MAGW-1:0] mag_i;
   reg     [    MAGW-1:0] mag_q;
+  reg     [         1:0] quarter;
   integer                q;
   integer                f;
   always @(*) begin
@@ -197,7 +198,12 @@ module ipr_sc_extract #(
       mag_i = word_i[DW-1] ? ~word_i[MAGW-1:0] : word_i[MAGW-1:0];
       mag_q = word_q[DW-1] ? ~word_q[MAGW-1:0] : word_q[MAGW-1:0];
       magnitude[q*MAGW+:MAGW] = mag_i | mag_q;
-      sub_bank[q*2+:2] = bin[1:0] + bin[s1_log2n_reg-4'd1-:2];
+      case (s1_log2n_reg)
+        4'd11:   quarter = bin[10:9];
+        4'd12:   quarter = bin[11:10];
+        default: quarter = bin[12:11];
+      endcase
+      sub_bank[q*2+:2] = bin[1:0] + quarter;
     end
   end
 
