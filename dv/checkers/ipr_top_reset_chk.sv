@@ -19,8 +19,14 @@ module ipr_top_reset_chk (
       m_axi_rready || |s_axis_rx_tready;
 
   // the first edge in reset clears the outputs, so they are checked from the next one
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) reset_seen <= !rst_n;
+
   quiet_in_reset :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !any_handshake_out)
+  assert property (@(posedge clk) !rst_n && reset_seen |-> !any_handshake_out)
   else begin
     ipr_tb_pkg::errors++;
     $error("reset: output high in reset (axil aw w b ar r %b%b%b%b%b, axi aw w b ar r %b%b%b%b%b, tready %b)",
