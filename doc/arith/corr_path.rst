@@ -91,8 +91,9 @@ Inverse transform
 The M points go through the inverse transform with ``in_inverse`` set. Its
 arithmetic is given in the transform section. Its outputs w[k] (k = 0 to
 M - 1, 18-bit w_I and w_Q) and the job's exponent e_I stand for
-``w[k]·2^e_I``, whose exact value is ``sum_n z[n] exp(+j 2 pi n k / M)·2^in_exp``. The
-correlation path takes w and e_I from the transform as they are.
+``w[k]·2^e_I``, which approximates
+``sum_n z[n] exp(+j 2 pi n k / M)·2^in_exp``. The correlation path takes w
+and e_I from the transform as they are.
 
 Power
 ~~~~~
