@@ -208,12 +208,12 @@ module ipr_csr (
   wire [DW-1:0] wr_merged = (wr_old & ~wmask) | wbits;
   wire commit_write = wr_ctrl && wbits[B_COMMIT];
 
-  // axi-lite handshakes
-  assign s_axil_awready = !aw_held_reg;
-  assign s_axil_wready  = !w_held_reg;
+  // axi-lite handshakes, readies held low during reset
+  assign s_axil_awready = rst_n && !aw_held_reg;
+  assign s_axil_wready  = rst_n && !w_held_reg;
   assign s_axil_bvalid  = bvalid_reg;
   assign s_axil_bresp   = bresp_reg;
-  assign s_axil_arready = !rd_pend_reg && !rvalid_reg;
+  assign s_axil_arready = rst_n && !rd_pend_reg && !rvalid_reg;
   assign s_axil_rvalid  = rvalid_reg;
   assign s_axil_rdata   = rdata_reg;
   assign s_axil_rresp   = rresp_reg;
