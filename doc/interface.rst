@@ -99,7 +99,11 @@ after its nominal cycle, so the buffer's fill level at a round stays within
 
 The block keeps a sample counter (the *count*) that advances once every
 round of four clocks. Time in this chapter is given in samples of this
-counter. The count of sample n of slot s of frame SFN is SFN·1,228,800 + s·61,440 + n, and it wraps at 1,024 frames (1,258,291,200).
+counter. The count is a free-running 32-bit number that
+wraps at 2^32 and runs on through realignments and time jumps. Each strobe
+sets the labels of the count (SFN, slot and sample, and the frame position
+slot·61,440 + sample), and admission places an occasion on the count through
+these labels.
 
 The following stream and strobe events are errors. Each one marks the
 affected occasions bad (see `Errors`_) and never stalls another stream or

@@ -35,7 +35,6 @@ module ipr_slot_timer (
 );
 
   localparam TIME_W = `IPR_TIME_W;
-  localparam [TIME_W-1:0] TIME_WRAP = 32'd1258291200;
   localparam [15:0] SLOT_SAMPLES = 16'd61440;
   localparam [20:0] FRAME_SAMPLES = 21'd1228800;
   localparam [4:0] SLOTS_PER_FRAME = 5'd20;
@@ -60,11 +59,7 @@ module ipr_slot_timer (
   reg [PERIOD_W-1:0] period_reg;
 
   // start count of the announced slot
-  reg [15:0] sfn_a_reg;
-  reg [11:0] sfn_b_reg;
-  reg [16:0] sfn75_reg;
   reg [20:0] slot_start_reg;
-  reg [TIME_W-1:0] count0_reg;
   reg [20:0] fsample0_reg;
 
   reg [TIME_W-1:0] count_plus1_reg;
@@ -79,7 +74,7 @@ module ipr_slot_timer (
   wire near_realign = pending_reg & (wait_reg >= 7'd2) & (wait_reg <= 7'd4);
   wire natural_round = (tm_phase == PHASE_LAST) & ~near_realign;
   wire round_next = realign_go | natural_round;
-  wire [TIME_W-1:0] upcoming_count = realign_go ? count0_reg : count_plus1_reg;
+  wire [TIME_W-1:0] upcoming_count = count_plus1_reg;
   wire jump_next = realign_go & pend_jump_reg;
 
   // strobe checks and realign countdown
@@ -121,22 +116,14 @@ module ipr_slot_timer (
     end
   end
 
-  // count of sample 0 of the announced slot: sfn*1228800 + slot*61440
+  // frame position of sample 0 of the announced slot
   always @(posedge clk) begin
-    sfn_a_reg      <= {strobe_sfn_reg, 6'd0} + {3'd0, strobe_sfn_reg, 3'd0};
-    sfn_b_reg      <= {1'b0, strobe_sfn_reg, 1'b0} + {2'd0, strobe_sfn_reg};
-    sfn75_reg      <= {1'b0, sfn_a_reg} + {5'd0, sfn_b_reg};
     slot_start_reg <= {strobe_slot_reg, 16'd0} - {4'd0, strobe_slot_reg, 12'd0};
     fsample0_reg   <= slot_start_reg;
-    count0_reg     <= {1'b0, sfn75_reg, 14'd0} + {11'd0, slot_start_reg};
   end
 
   always @(posedge clk) begin
-    if (tm_count == TIME_WRAP - 1'b1) begin
-      count_plus1_reg <= {TIME_W{1'b0}};
-    end else begin
-      count_plus1_reg <= tm_count + 1'b1;
-    end
+    count_plus1_reg <= tm_count + 1'b1;
   end
 
   // rounds and time
@@ -171,8 +158,9 @@ module ipr_slot_timer (
         tm_phase <= tm_phase + 1'b1;
       end
 
+      // the count runs on through a realignment, only the labels move
       if (realign_go) begin
-        tm_count   <= count0_reg;
+        tm_count   <= count_plus1_reg;
         tm_sfn     <= strobe_sfn_reg;
         tm_slot    <= strobe_slot_reg;
         tm_sample  <= 16'd0;

@@ -30,7 +30,6 @@ module ipr_tm_arm_queue (
   localparam TIME_W = `IPR_TIME_W;
   localparam DEPTH = 16;
   localparam PTR_W = 5;
-  localparam [TIME_W:0] HALF_WRAP = 33'd629145600;
   localparam [1:0] STABLE_AGE = 2'd3;
 
   reg [TW-1:0] tag_mem[0:DEPTH-1];
@@ -40,7 +39,7 @@ module ipr_tm_arm_queue (
   reg [PTR_W-1:0] drain_reg;
   reg [TIME_W-1:0] head_time_reg;
   reg [1:0] age_reg;
-  reg signed [TIME_W:0] diff_reg;
+  reg [TIME_W-1:0] diff_reg;
   reg late_reg;
 
   wire [PTR_W-1:0] fill = wr_ptr_reg - rd_ptr_reg;
@@ -121,12 +120,8 @@ module ipr_tm_arm_queue (
   // head and lateness, two stages behind the pointer
   always @(posedge clk) begin
     head_time_reg <= time_mem[rd_ptr_reg[3:0]];
-    diff_reg <= $signed({1'b0, head_time_reg}) - $signed({1'b0, count_plus1});
-    late_reg <= ((diff_reg < 0) && (diff_reg >= -$signed(
-        HALF_WRAP
-    ))) || (diff_reg >= $signed(
-        HALF_WRAP
-    ));
+    diff_reg      <= head_time_reg - count_plus1;
+    late_reg      <= diff_reg[TIME_W-1];
   end
 
 endmodule

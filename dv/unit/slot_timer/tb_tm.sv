@@ -38,6 +38,8 @@ module tb_tm;
   longint exp_base = -1;
   longint exp_start = 0;
   longint last_round = -100;
+  logic [31:0] prev_count;
+  bit count_seen = 1'b0;
   int strobes = 0, jumps = 0, strobe_errs = 0;
   int fires[16];
   int cancels[16];
@@ -57,17 +59,24 @@ module tb_tm;
         end
         last_round = cyc;
         if (exp_base >= 0) begin
-          longint k, want;
+          longint k, want, label;
           k = (cyc - exp_start) / 4;
           want = (exp_base + k) % WRAP;
+          label = longint'(tm_sfn) * 1228800 + tm_fsample;
           checks++;
-          if (tm_count !== want[31:0] || tm_count !== longint'(tm_sfn) * 1228800 + tm_fsample ||
-              tm_fsample !== tm_slot * 61440 + tm_sample || tm_phase !== 0) begin
-            $error("cycle %0d count %0d expected %0d (sfn %0d slot %0d sample %0d)", cyc, tm_count,
-                   want, tm_sfn, tm_slot, tm_sample);
+          if (label !== want || tm_fsample !== tm_slot * 61440 + tm_sample || tm_phase !== 0) begin
+            $error("cycle %0d frame position %0d expected %0d (sfn %0d slot %0d sample %0d)", cyc,
+                   label, want, tm_sfn, tm_slot, tm_sample);
             errors++;
           end
         end
+        // the count itself runs on by one a round through strobes and jumps
+        if (count_seen && tm_count !== prev_count + 32'd1) begin
+          $error("cycle %0d count %0d after %0d", cyc, tm_count, prev_count);
+          errors++;
+        end
+        prev_count = tm_count;
+        count_seen = 1'b1;
       end
       if (tm_strobe) strobes++;
       if (tm_jump) jumps++;
@@ -123,7 +132,7 @@ module tb_tm;
   endtask
 
   initial begin
-    longint s0, s1;
+    longint s0, s1, cbase;
     for (int i = 0; i < 16; i++) begin
       fires[i] = 0;
       cancels[i] = 0;
@@ -139,11 +148,15 @@ module tb_tm;
     repeat (2) @(posedge clk);
     check(tm_locked && strobes == 1 && jumps == 0, "lock at the first strobe");
 
+    // the count is free running, so arm times are taken from the count of
+    // sample 0 of the locked slot
+    cbase = longint'(tm_count) - longint'(tm_sample);
+
     // arm one occasion, one already late, two for the jump
-    push(1, slot_count(5, 19) + 300);
-    push(2, slot_count(5, 19) + 20);
-    push(3, slot_count(6, 0) + 10);
-    push(4, slot_count(6, 1) + 500);
+    push(1, cbase + 300);
+    push(2, cbase + 20);
+    push(3, cbase + 61440 + 10);
+    push(4, cbase + 2 * 61440 + 500);
     repeat (1400) @(posedge clk);
     check(fires[1] == 1 && cancels[1] == 0, "occasion 1 fired");
     check(fire_cycle[1] == s0 + 64 + 4 * 300, "occasion 1 fired at its count");
@@ -169,7 +182,7 @@ module tb_tm;
           "occasion 4 cancelled at the jump");
 
     // off period by six clocks
-    push(5, slot_count(100, 4) + 1000);
+    push(5, cbase + 3 * 61440 + 1000);
     wait (cyc == s0 + 3 * PERIOD + 6);
     strobe(100, 4, s1);
     @(posedge clk);
