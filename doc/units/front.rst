@@ -12,16 +12,13 @@ Time base
 ---------
 
 A round lasts four clocks and consumes one sample of every stream. The
-count is the sample position in the 1,024-frame SFN cycle:
-
-    count = SFN·1,228,800 + slot·61,440 + sample
-
-It wraps from 1,258,291,199 to 0, so frame SFN starts at count
-SFN·1,228,800. Time comparisons in the arm queue are made modulo this
-wrap, with arm times less than half a wrap ahead counted as future.
+count advances by one every round, wraps at 2^32 and runs on through every
+realignment. Its labels (SFN, slot, sample and the frame position
+slot·61,440 + sample) are set by each strobe. Time comparisons in the arm
+queue take the difference of two counts as a signed 32-bit number.
 
 A strobe sampled in clock S announces the slot whose sample 0 is consumed in
-the round that starts at clock S + 64. That round carries the count of the
+the round that starts at clock S + 64. That round carries the labels of the
 strobe's SFN and slot with sample 0, and ``tm_strobe`` is asserted in its
 first clock. The first strobe after reset locks the counter. Without a
 strobe the counter runs on and advances slot and SFN by itself.
