@@ -731,7 +731,7 @@ module ipr_correlator #(
     rdq_out[D_SLOT+:5],
     rdq_out[D_FIRST_STREAM],
     rdq_out[D_LAST_STREAM],
-    rdq_out[D_PF_LAST]
+    rdq_out[D_OCC_LAST]
   };
   wire [JOB_W-1:0] job_in = {
     rdq_out[D_EXP+:EW], rdq_out[D_LOG2M+:4], rdq_out[D_WORDS+:9] - 9'd1, job_meta

@@ -211,7 +211,7 @@ beat is taken. The job carries, in ``in_meta``:
    * - [1]
      - Last stream of the mask
    * - [0]
-     - Last root of the frequency occasion (``pf_last``)
+     - Last profile of the occasion (``pf_last``)
 
 Per-profile timing
 ~~~~~~~~~~~~~~~~~~

@@ -336,7 +336,8 @@ module corr_path_bench #(
                 fo,
                 root
                 ));
-          check(pf_last == (root == nroot - 1), "pf_last");
+          check(pf_last == (root == nroot - 1 && fo == (1 << by_tag[e.tag].fdm_log2) - 1),
+                "pf_last");
           check(pf_log2n == ifft_log2(by_tag[e.tag].lcode), "pf_log2n");
           check($signed(pf_exp) == corr_ref_prof_exp(e.tag, e.j), $sformatf(
                 "tag %0d profile %0d: exponent %0d, expected %0d",
