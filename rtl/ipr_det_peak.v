@@ -15,7 +15,7 @@ module ipr_det_peak (
     input  wire [            10:0] peak_bin,
     input  wire [             7:0] peak_finder,
     input  wire [             7:0] peak_holder,
-    input  wire [            18:0] peak_t64,
+    input  wire [            20:0] peak_t256,
     input  wire                    peaks_done,
     output wire                    res_valid,
     output wire [             5:0] res_index,
@@ -26,7 +26,7 @@ module ipr_det_peak (
 );
 
   localparam PW = `IPR_PROF_W;
-  localparam REC_W = PW + 11 + 8 + 8 + 19;
+  localparam REC_W = PW + 11 + 8 + 8 + 21;
   localparam NSET = 4;
   localparam NPRE = 64;
   localparam MASK_DEPTH = 8;
@@ -168,7 +168,7 @@ module ipr_det_peak (
       .clk    (clk),
       .wr_en  (peak_valid && peak_found),
       .wr_addr(stored_reg),
-      .wr_data({peak_power, peak_bin, peak_finder, peak_holder, peak_t64}),
+      .wr_data({peak_power, peak_bin, peak_finder, peak_holder, peak_t256}),
       .rd_en  (mask_issue),
       .rd_addr(read_reg),
       .rd_data(stored)
@@ -284,11 +284,11 @@ module ipr_det_peak (
   // strongest kept peak of every preamble
   reg [PW-1:0] best_power_reg[0:NPRE-1];
   reg [7:0] best_finder_reg[0:NPRE-1];
-  reg [18:0] best_t64_reg[0:NPRE-1];
+  reg [20:0] best_t256_reg[0:NPRE-1];
   wire [PW-1:0] k_power = k_rec_reg[REC_W-1-:PW];
   wire [7:0] k_finder = k_rec_reg[REC_W-PW-12-:8];
-  wire [7:0] k_holder = k_rec_reg[19+:8];
-  wire [18:0] k_t64 = k_rec_reg[18:0];
+  wire [7:0] k_holder = k_rec_reg[21+:8];
+  wire [20:0] k_t256 = k_rec_reg[20:0];
   wire [5:0] k_pre = k_holder[7:2];
   wire k_wins = !best_valid_reg[k_pre] || (k_power > best_power_reg[k_pre]) ||
       (k_power == best_power_reg[k_pre] && k_finder < best_finder_reg[k_pre]);
@@ -305,20 +305,20 @@ module ipr_det_peak (
     if (k_valid_reg && k_wins) begin
       best_power_reg[k_pre]  <= k_power;
       best_finder_reg[k_pre] <= k_finder;
-      best_t64_reg[k_pre]    <= k_t64;
+      best_t256_reg[k_pre]   <= k_t256;
     end
   end
 
   // delay in 1/16 sample, one preamble a clock
   wire [5:0] result_index = result_reg[5:0];
-  wire [18:0] result_t64 = best_t64_reg[result_index];
+  wire [20:0] result_t256 = best_t256_reg[result_index];
   reg r1_valid_reg;
   reg [5:0] r1_index_reg;
   reg r1_detect_reg;
   reg [PW-1:0] r1_power_reg;
-  reg [22:0] r1_scaled_reg;
-  wire [22:0] t64_wide = {4'd0, result_t64};
-  wire [22:0] t64_triple = t64_wide + {t64_wide[21:0], 1'b0};
+  reg [24:0] r1_scaled_reg;
+  wire [24:0] t256_wide = {4'd0, result_t256};
+  wire [24:0] t256_triple = t256_wide + {t256_wide[23:0], 1'b0};
 
   always @(posedge clk) begin
     r1_valid_reg  <= result_issue && rst_n;
@@ -326,19 +326,19 @@ module ipr_det_peak (
     r1_detect_reg <= best_valid_reg[result_index];
     r1_power_reg  <= best_power_reg[result_index];
     case (dec)
-      `IPR_DEC_1: r1_scaled_reg <= t64_wide;
-      `IPR_DEC_2: r1_scaled_reg <= {t64_wide[21:0], 1'b0};
-      `IPR_DEC_3: r1_scaled_reg <= t64_triple;
-      default:    r1_scaled_reg <= {t64_triple[20:0], 2'b00};
+      `IPR_DEC_1: r1_scaled_reg <= t256_wide;
+      `IPR_DEC_2: r1_scaled_reg <= {t256_wide[23:0], 1'b0};
+      `IPR_DEC_3: r1_scaled_reg <= t256_triple;
+      default:    r1_scaled_reg <= {t256_triple[22:0], 2'b00};
     endcase
   end
 
-  wire [4:0] up_shift = {1'b0, fft_log2} - {1'b0, log2n} - 5'd2;
-  wire [4:0] down_shift = {1'b0, log2n} + 5'd2 - {1'b0, fft_log2};
-  wire scale_up = ({1'b0, fft_log2} >= {1'b0, log2n} + 5'd2);
-  wire [47:0] delay_up = {25'd0, r1_scaled_reg} << up_shift;
-  wire [23:0] delay_round = {1'b0, r1_scaled_reg} + ((24'd1 << down_shift) >> 1);
-  wire [23:0] delay_down = delay_round >> down_shift;
+  wire [4:0] up_shift = {1'b0, fft_log2} - {1'b0, log2n} - 5'd4;
+  wire [4:0] down_shift = {1'b0, log2n} + 5'd4 - {1'b0, fft_log2};
+  wire scale_up = ({1'b0, fft_log2} >= {1'b0, log2n} + 5'd4);
+  wire [47:0] delay_up = {23'd0, r1_scaled_reg} << up_shift;
+  wire [25:0] delay_round = {1'b0, r1_scaled_reg} + ((26'd1 << down_shift) >> 1);
+  wire [25:0] delay_down = delay_round >> down_shift;
   reg r2_valid_reg;
   reg [5:0] r2_index_reg;
   reg r2_detect_reg;
@@ -364,6 +364,7 @@ module ipr_det_peak (
   assign res_power  = r2_power_reg;
   assign done       = done_reg;
 
-  wire unused_ok = &{1'b0, delay_up[47:`IPR_DELAY_W], k_rec_reg, k_holder, m1_rec_reg[0], stored[REC_W-PW-20:0]};
+  wire unused_ok = &{1'b0, delay_up[47:`IPR_DELAY_W], delay_down[25:`IPR_DELAY_W], k_rec_reg,
+      k_holder, m1_rec_reg[0], stored[REC_W-PW-20:0]};
 
 endmodule

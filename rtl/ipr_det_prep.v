@@ -22,8 +22,8 @@ module ipr_det_prep (
     output wire [           7:0] win_id,
     output wire [          10:0] win_start,
     output wire [          10:0] win_end,
-    output wire [          18:0] win_pos,
-    output wire [          18:0] win_len,
+    output wire [          20:0] win_pos,
+    output wire [          20:0] win_len,
     output wire                  win_wide
 );
 
@@ -52,8 +52,7 @@ module ipr_det_prep (
   reg [6:0] npre_reg;
   reg [6:0] first_reg;
   reg [10:0] len_reg;
-  reg [15:0] recip_reg;
-  reg [4:0] round_reg;
+  reg [23:0] recip_reg;
   reg [3:0] log2n_reg;
 
   wire [5:0] read_root = pt_rd_data[`IPR_PT_ROOT];
@@ -65,29 +64,24 @@ module ipr_det_prep (
 
   // per-length constants
   reg [10:0] len_sel;
-  reg [15:0] recip_sel;
-  reg [3:0] bits_sel;
+  reg [23:0] recip_sel;
   always @(*) begin
     case (lcode)
       `IPR_L_139: begin
         len_sel   = 11'd139;
-        recip_sel = 16'd60350;
-        bits_sel  = 4'd8;
+        recip_sel = 24'd15449523;
       end
       `IPR_L_571: begin
         len_sel   = 11'd571;
-        recip_sel = 16'd58764;
-        bits_sel  = 4'd10;
+        recip_sel = 24'd15043668;
       end
       `IPR_L_839: begin
         len_sel   = 11'd839;
-        recip_sel = 16'd39993;
-        bits_sel  = 4'd10;
+        recip_sel = 24'd10238301;
       end
       default: begin
         len_sel   = 11'd1151;
-        recip_sel = 16'd58305;
-        bits_sel  = 4'd11;
+        recip_sel = 24'd14926038;
       end
     endcase
   end
@@ -166,7 +160,6 @@ module ipr_det_prep (
       first_reg <= pre_first;
       len_reg   <= len_sel;
       recip_reg <= recip_sel;
-      round_reg <= {1'b0, bits_sel} + 5'd9 - {1'b0, log2n};
       log2n_reg <= log2n;
     end
     if (state_reg == ST_WAIT) begin
@@ -233,8 +226,10 @@ module ipr_det_prep (
     g4_index_reg <= g3_index_reg;
   end
 
-  reg [27:0] g5_lag_prod_reg;
-  reg [27:0] g5_end_prod_reg;
+  reg [23:0] g5_lag_high_reg;
+  reg [23:0] g5_lag_low_reg;
+  reg [23:0] g5_end_high_reg;
+  reg [23:0] g5_end_low_reg;
   reg [11:0] g5_lag_reg;
   reg [11:0] g5_end_reg;
   reg g5_wide_reg;
@@ -242,8 +237,10 @@ module ipr_det_prep (
   reg [7:0] g5_index_reg;
 
   always @(posedge clk) begin
-    g5_lag_prod_reg <= g4_lag_reg * recip_reg;
-    g5_end_prod_reg <= g4_end_reg * recip_reg;
+    g5_lag_high_reg <= g4_lag_reg * recip_reg[23:12];
+    g5_lag_low_reg  <= g4_lag_reg * recip_reg[11:0];
+    g5_end_high_reg <= g4_end_reg * recip_reg[23:12];
+    g5_end_low_reg  <= g4_end_reg * recip_reg[11:0];
     g5_lag_reg      <= g4_lag_reg;
     g5_end_reg      <= g4_end_reg;
     g5_wide_reg     <= g4_wide_reg;
@@ -251,23 +248,23 @@ module ipr_det_prep (
     g5_index_reg    <= g4_index_reg;
   end
 
-  // stage 6: rounded positions in 1/64 bin
-  wire [28:0] half = 29'd1 << (round_reg - 5'd1);
-  wire [28:0] lag_round = {1'b0, g5_lag_prod_reg} + half;
-  wire [28:0] end_round = {1'b0, g5_end_prod_reg} + half;
-  reg [18:0] g6_lag_pos_reg;
-  reg [18:0] g6_end_pos_reg;
+  // stage 6: rounded positions in 1/256 bin
+  // M is the power of two above L for every length, so the rounding shift
+  // n_L + 15 - m is always 15 and its half lands in bit 2 of the high sum.
+  localparam [24:0] ROUND_HIGH = 25'd4;
+  wire [24:0] lag_sum = {1'b0, g5_lag_high_reg} + {13'd0, g5_lag_low_reg[23:12]} + ROUND_HIGH;
+  wire [24:0] end_sum = {1'b0, g5_end_high_reg} + {13'd0, g5_end_low_reg[23:12]} + ROUND_HIGH;
+  reg [20:0] g6_lag_pos_reg;
+  reg [20:0] g6_end_pos_reg;
   reg [11:0] g6_lag_reg;
   reg [11:0] g6_end_reg;
   reg g6_wide_reg;
   reg [7:0] g6_id_reg;
   reg [7:0] g6_index_reg;
-  wire [28:0] lag_shifted = lag_round >> round_reg;
-  wire [28:0] end_shifted = end_round >> round_reg;
 
   always @(posedge clk) begin
-    g6_lag_pos_reg <= lag_shifted[18:0];
-    g6_end_pos_reg <= end_shifted[18:0];
+    g6_lag_pos_reg <= lag_sum[23:3];
+    g6_end_pos_reg <= end_sum[23:3];
     g6_lag_reg     <= g5_lag_reg;
     g6_end_reg     <= g5_end_reg;
     g6_wide_reg    <= g5_wide_reg;
@@ -276,8 +273,8 @@ module ipr_det_prep (
   end
 
   // stage 7: lag cells of the candidate first bins
-  wire [12:0] lag_guess = g6_lag_pos_reg[18:6];
-  wire [12:0] end_guess = g6_end_pos_reg[18:6];
+  wire [12:0] lag_guess = g6_lag_pos_reg[20:8];
+  wire [12:0] end_guess = g6_end_pos_reg[20:8];
   wire [12:0] lag_guess_next = lag_guess + 13'd1;
   wire [12:0] end_guess_next = end_guess + 13'd1;
   reg [12:0] g7_lag_guess_reg;
@@ -286,8 +283,8 @@ module ipr_det_prep (
   reg [23:0] g7_end_cell_reg[0:1];
   reg [22:0] g7_lag_limit_reg;
   reg [22:0] g7_end_limit_reg;
-  reg [18:0] g7_lag_pos_reg;
-  reg [18:0] g7_len_reg;
+  reg [20:0] g7_lag_pos_reg;
+  reg [20:0] g7_len_reg;
   reg g7_wide_reg;
   reg [7:0] g7_id_reg;
   reg [7:0] g7_index_reg;
@@ -322,8 +319,8 @@ module ipr_det_prep (
   reg [7:0] g8_id_reg;
   reg [10:0] g8_start_reg;
   reg [10:0] g8_end_reg;
-  reg [18:0] g8_pos_reg;
-  reg [18:0] g8_len_reg;
+  reg [20:0] g8_pos_reg;
+  reg [20:0] g8_len_reg;
   reg g8_wide_reg;
 
   always @(posedge clk) begin
@@ -352,7 +349,8 @@ module ipr_det_prep (
   assign win_len    = g8_len_reg;
   assign win_wide   = g8_wide_reg;
 
-  wire unused_ok = &{1'b0, entry_reg, lag_first[12:11], end_wrapped[12:11], lag_shifted[28:19],
-                     end_shifted[28:19]};
+  wire unused_ok = &{1'b0, entry_reg, lag_first[12:11], end_wrapped[12:11], lag_sum[24],
+                     lag_sum[2:0], end_sum[24], end_sum[2:0], g5_lag_low_reg[11:0],
+                     g5_end_low_reg[11:0]};
 
 endmodule

@@ -10,8 +10,8 @@ module ipr_det_window #(
     input  wire [              7:0] win_id,
     input  wire [             10:0] win_start,
     input  wire [             10:0] win_end,
-    input  wire [             18:0] win_pos,
-    input  wire [             18:0] win_len,
+    input  wire [             20:0] win_pos,
+    input  wire [             20:0] win_len,
     input  wire                     win_wide,
     input  wire                     start,
     input  wire [              7:0] count,
@@ -38,14 +38,14 @@ module ipr_det_window #(
     output wire [             10:0] peak_bin,
     output wire [              7:0] peak_finder,
     output wire [              7:0] peak_holder,
-    output wire [             18:0] peak_t64,
+    output wire [             20:0] peak_t256,
     output wire                     done
 );
 
   localparam PW = `IPR_PROF_W;
-  localparam LIST_W = 8 + 11 + 11 + 19 + 19 + 1;
+  localparam LIST_W = 8 + 11 + 11 + 21 + 21 + 1;
   // window fields carried along: id, start, pos, len, wide, target, target valid
-  localparam CTX_W = 8 + 11 + 19 + 19 + 1 + 8 + 1;
+  localparam CTX_W = 8 + 11 + 21 + 21 + 1 + 8 + 1;
   localparam PEAK_W = PW + 11 + 2 * PW;
 
   reg running_reg;
@@ -116,8 +116,8 @@ module ipr_det_window #(
   wire [7:0] list_id = list_data[LIST_W-1-:8];
   wire [10:0] list_start = list_data[LIST_W-9-:11];
   wire [10:0] list_end = list_data[LIST_W-20-:11];
-  wire [18:0] list_pos = list_data[LIST_W-31-:19];
-  wire [18:0] list_len = list_data[LIST_W-50-:19];
+  wire [20:0] list_pos = list_data[LIST_W-31-:21];
+  wire [20:0] list_len = list_data[LIST_W-52-:21];
   wire list_wide = list_data[0];
   wire [10:0] list_shifted = list_start >> quarter_shift;
 
@@ -129,8 +129,8 @@ module ipr_det_window #(
   reg s2_valid_reg;
   reg [7:0] s2_id_reg;
   reg [10:0] s2_start_reg;
-  reg [18:0] s2_pos_reg;
-  reg [18:0] s2_len_reg;
+  reg [20:0] s2_pos_reg;
+  reg [20:0] s2_len_reg;
   reg s2_wide_reg;
   reg [1:0] s2_quarter_reg;
 
@@ -320,7 +320,7 @@ module ipr_det_window #(
     h_shift_reg    <= (den_bits > 6'd16) ? den_bits - 6'd16 : 6'd0;
   end
 
-  // stage 12: scaled operands, the quotient saturates at 32
+  // stage 12: scaled operands, the quotient saturates at one half
   wire [PW+2:0] num_scaled = {2'b00, h_num_reg} >> h_shift_reg;
   wire [PW+2:0] den_scaled = h_den_reg >> h_shift_reg;
   reg q_valid_reg;
@@ -348,12 +348,12 @@ module ipr_det_window #(
   wire saturate = {q_num_reg, 1'b0} >= {1'b0, q_den_reg};
   localparam DIV_TAG_W = 1 + CTX_W + 11 + PW + 3;
   wire div_valid;
-  wire [5:0] div_quotient;
+  wire [8:0] div_quotient;
   wire [DIV_TAG_W-1:0] div_tag;
 
   ipr_div_pipe #(
       .WIDTH (16),
-      .STAGES(6),
+      .STAGES(9),
       .TAG_W (DIV_TAG_W)
   ) u_div (
       .clk(clk),
@@ -369,49 +369,72 @@ module ipr_det_window #(
       .out_tag(div_tag)
   );
 
-  // stage 13: bias table, signed offset and refined position
+  // stage 13: quotient rounded half up
   wire t_saturate = div_tag[0];
-  wire t_zero = div_tag[1];
-  wire t_negative = div_tag[2];
-  wire [PW-1:0] t_power = div_tag[3+:PW];
-  wire [10:0] t_bin = div_tag[3+PW+:11];
-  wire [CTX_W-1:0] t_ctx = div_tag[14+PW+:CTX_W];
-  wire t_found = div_tag[DIV_TAG_W-1];
-  wire [5:0] bias_index = t_saturate ? 6'd32 : div_quotient;
-  wire [5:0] bias_value;
+  wire [9:0] rounded_sum = {1'b0, div_quotient} + 10'd1;
+  localparam TAIL_W = DIV_TAG_W - 1;
+  reg u_valid_reg;
+  reg [TAIL_W-1:0] u_tag_reg;
+  reg [7:0] u_index_reg;
+
+  always @(posedge clk) begin
+    u_valid_reg <= div_valid && rst_n;
+    u_tag_reg   <= div_tag[DIV_TAG_W-1:1];
+    u_index_reg <= t_saturate ? 8'd128 : rounded_sum[8:1];
+  end
+
+  // stage 14: bias table
+  wire [7:0] bias_value;
 
   ipr_det_bias_rom u_bias (
       .lcode(lcode),
-      .index(bias_index),
+      .index(u_index_reg),
       .value(bias_value)
   );
 
-  wire [19:0] offset = t_zero ? 20'd0 : t_negative ? -{14'd0, bias_value} : {14'd0, bias_value};
+  reg v_valid_reg;
+  reg [TAIL_W-1:0] v_tag_reg;
+  reg [7:0] v_bias_reg;
+
+  always @(posedge clk) begin
+    v_valid_reg <= u_valid_reg && rst_n;
+    v_tag_reg   <= u_tag_reg;
+    v_bias_reg  <= bias_value;
+  end
+
+  // stage 15: signed offset and refined position
+  wire t_zero = v_tag_reg[0];
+  wire t_negative = v_tag_reg[1];
+  wire [PW-1:0] t_power = v_tag_reg[2+:PW];
+  wire [10:0] t_bin = v_tag_reg[2+PW+:11];
+  wire [CTX_W-1:0] t_ctx = v_tag_reg[13+PW+:CTX_W];
+  wire t_found = v_tag_reg[TAIL_W-1];
+  wire [21:0] offset = t_zero ? 22'd0 : t_negative ? -{14'd0, v_bias_reg} : {14'd0, v_bias_reg};
   reg b_valid_reg;
   reg b_found_reg;
   reg [CTX_W-1:0] b_ctx_reg;
   reg [10:0] b_bin_reg;
   reg [PW-1:0] b_power_reg;
-  reg [19:0] b_x64_reg;
+  reg [21:0] b_x256_reg;
 
   always @(posedge clk) begin
-    b_valid_reg <= div_valid && rst_n;
+    b_valid_reg <= v_valid_reg && rst_n;
     b_found_reg <= t_found;
     b_ctx_reg   <= t_ctx;
     b_bin_reg   <= t_bin;
     b_power_reg <= t_power;
-    b_x64_reg   <= {3'd0, t_bin, 6'd0} + offset;
+    b_x256_reg  <= {3'd0, t_bin, 8'd0} + offset;
   end
 
-  // stages 14 to 16: position in the window and the move to the next window
+  // stages 16 to 18: position in the window and the move to the next window
   wire [10:0] b_start = b_ctx_reg[CTX_W-9-:11];
-  wire [18:0] b_pos = b_ctx_reg[CTX_W-20-:19];
+  wire [20:0] b_pos = b_ctx_reg[CTX_W-20-:21];
   reg r_valid_reg;
   reg r_found_reg;
   reg [CTX_W-1:0] r_ctx_reg;
   reg [10:0] r_bin_reg;
   reg [PW-1:0] r_power_reg;
-  reg [19:0] r_rel_reg;
+  reg [21:0] r_rel_reg;
   reg r_wrap_reg;
 
   always @(posedge clk) begin
@@ -420,19 +443,19 @@ module ipr_det_window #(
     r_ctx_reg   <= b_ctx_reg;
     r_bin_reg   <= b_bin_reg;
     r_power_reg <= b_power_reg;
-    r_rel_reg   <= b_x64_reg - {1'b0, b_pos};
+    r_rel_reg   <= b_x256_reg - {1'b0, b_pos};
     r_wrap_reg  <= (b_bin_reg < b_start);
   end
 
-  wire [18:0] r_len = r_ctx_reg[10+:19];
-  wire [19:0] wrap_add = {2'd0, 18'd64} << log2n;
+  wire [20:0] r_len = r_ctx_reg[10+:21];
+  wire [21:0] wrap_add = 22'd256 << log2n;
   reg e_valid_reg;
   reg e_found_reg;
   reg [CTX_W-1:0] e_ctx_reg;
   reg [10:0] e_bin_reg;
   reg [PW-1:0] e_power_reg;
-  reg [19:0] e_rel_reg;
-  reg [18:0] e_len_reg;
+  reg [21:0] e_rel_reg;
+  reg [20:0] e_len_reg;
 
   always @(posedge clk) begin
     e_valid_reg <= r_valid_reg && rst_n;
@@ -440,24 +463,24 @@ module ipr_det_window #(
     e_ctx_reg   <= r_ctx_reg;
     e_bin_reg   <= r_bin_reg;
     e_power_reg <= r_power_reg;
-    e_rel_reg   <= r_rel_reg + (r_wrap_reg ? wrap_add : 20'd0);
+    e_rel_reg   <= r_rel_reg + (r_wrap_reg ? wrap_add : 22'd0);
     e_len_reg   <= r_len;
   end
 
-  wire [19:0] e_moved = e_rel_reg - {1'b0, e_len_reg};
+  wire [21:0] e_moved = e_rel_reg - {1'b0, e_len_reg};
   wire e_wide = e_ctx_reg[9];
   wire [7:0] e_target = e_ctx_reg[8:1];
   wire e_target_valid = e_ctx_reg[0];
   wire [7:0] e_id = e_ctx_reg[CTX_W-1-:8];
-  wire e_move = !e_wide && e_target_valid && (!e_moved[19] || e_moved >= 20'hfffe0);
-  wire [19:0] e_delay = e_move ? e_moved : e_rel_reg;
+  wire e_move = !e_wide && e_target_valid && (!e_moved[21] || e_moved >= 22'h3fff80);
+  wire [21:0] e_delay = e_move ? e_moved : e_rel_reg;
   reg o_valid_reg;
   reg o_found_reg;
   reg [PW-1:0] o_power_reg;
   reg [10:0] o_bin_reg;
   reg [7:0] o_finder_reg;
   reg [7:0] o_holder_reg;
-  reg [18:0] o_t64_reg;
+  reg [20:0] o_t256_reg;
 
   always @(posedge clk) begin
     o_valid_reg  <= e_valid_reg && rst_n;
@@ -466,7 +489,7 @@ module ipr_det_window #(
     o_bin_reg    <= e_bin_reg;
     o_finder_reg <= e_id;
     o_holder_reg <= e_move ? e_target : e_id;
-    o_t64_reg    <= e_delay[19] ? 19'd0 : e_delay[18:0];
+    o_t256_reg   <= e_delay[21] ? 21'd0 : e_delay[20:0];
   end
 
   assign peak_valid  = o_valid_reg;
@@ -475,10 +498,10 @@ module ipr_det_window #(
   assign peak_bin    = o_bin_reg;
   assign peak_finder = o_finder_reg;
   assign peak_holder = o_holder_reg;
-  assign peak_t64    = o_t64_reg;
+  assign peak_t256   = o_t256_reg;
   assign done        = done_reg;
 
   wire unused_ok = &{1'b0, list_shifted[10:2], best_shifted[10:2], num_scaled[PW+2:16],
-      den_scaled[PW+2:16], b_ctx_reg, r_ctx_reg, e_ctx_reg};
+      den_scaled[PW+2:16], rounded_sum[9], rounded_sum[0], b_ctx_reg, r_ctx_reg, e_ctx_reg};
 
 endmodule

@@ -292,8 +292,8 @@ module ipr_detector (
   wire [7:0] win_id;
   wire [10:0] win_start;
   wire [10:0] win_end;
-  wire [18:0] win_pos;
-  wire [18:0] win_len;
+  wire [20:0] win_pos;
+  wire [20:0] win_len;
   wire win_wide;
 
   ipr_det_prep u_prep (
@@ -386,7 +386,7 @@ module ipr_detector (
   wire [10:0] peak_bin;
   wire [7:0] peak_finder;
   wire [7:0] peak_holder;
-  wire [18:0] peak_t64;
+  wire [20:0] peak_t256;
 
   ipr_det_window #(
       .PIECE_W(PIECE_W)
@@ -426,7 +426,7 @@ module ipr_detector (
       .peak_bin         (peak_bin),
       .peak_finder      (peak_finder),
       .peak_holder      (peak_holder),
-      .peak_t64         (peak_t64),
+      .peak_t256        (peak_t256),
       .done             (windows_done)
   );
 
@@ -447,7 +447,7 @@ module ipr_detector (
       .peak_bin   (peak_bin),
       .peak_finder(peak_finder),
       .peak_holder(peak_holder),
-      .peak_t64   (peak_t64),
+      .peak_t256  (peak_t256),
       .peaks_done (windows_done),
       .res_valid  (res_valid),
       .res_index  (res_index),

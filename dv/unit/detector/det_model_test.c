@@ -229,6 +229,39 @@ static void long_lengths(void)
     }
 }
 
+/* format 0 at 1.25 kHz: one bin is 96 samples at 122.88 Msps, the target is 2 samples */
+static void fine_delay(void)
+{
+    det_cfg_t cfg = {839, 10, 13, 12, 0x300, 0xa00};
+    uint32_t bins[DET_MAX_BINS];
+    det_res_t res[7];
+    det_pre_t pre[7];
+    char text[160];
+    double worst = 0.0;
+    int scored = 0;
+    for (int v = 0; v < 7; v++) {
+        pre[v].cv = 119 * v;
+        pre[v].ncs = 119;
+        pre[v].nalias = 0;
+    }
+    for (int n = 0; n < 64; n++) {
+        int v = n % 7;
+        double samples = 0.75 * n;
+        double shift = samples * cfg.len / (double)(cfg.dec << cfg.fft_log2);
+        source_t src = {119.0 * v - shift, 1.0e9};
+        uint64_t sum = build_profile(bins, cfg.len, cfg.log2m, &src, 1, 1.0e5);
+        det_ref_profile(&cfg, bins, sum, pre, 7, res);
+        double error = fabs(res[v].delay / 16.0 - samples);
+        snprintf(text, sizeof text, "L=839 C_v=%d delay %.2f samples: detected %d, measured %.2f",
+                 119 * v, samples, res[v].detect, res[v].delay / 16.0);
+        expect(res[v].detect && count_detections(res, 7) == 1 && error <= 2.0, text);
+        if (res[v].detect && error > worst)
+            worst = error;
+        scored++;
+    }
+    printf("fine delay: %d profiles, largest error %.3f samples\n", scored, worst);
+}
+
 static void fo_exponent(void)
 {
     det_fo_t fo;
@@ -253,6 +286,7 @@ int det_model_selftest(void)
     alias_window();
     noise_only();
     long_lengths();
+    fine_delay();
     fo_exponent();
     printf("model self-test: %d checks, %d failed\n", checks, failures);
     return checks > 0 ? failures : -1;

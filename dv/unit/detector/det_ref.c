@@ -4,6 +4,7 @@
 #include <stdlib.h>
 
 #define MASK_ENTRIES 32
+#define FRAC 256
 #define MASK_SET 4
 
 typedef struct {
@@ -20,7 +21,7 @@ typedef struct {
     uint32_t power;
     int ordinal;  /* window that found it */
     int holder;   /* window that holds it after assignment */
-    int64_t t64;
+    int64_t t256;
 } peak_t;
 
 static int bit_length64(uint64_t value)
@@ -52,7 +53,7 @@ static double estimate(double t, int len, int size)
 int det_bias(int len, int m, int q)
 {
     int size = 1 << m;
-    double target = q / 64.0;
+    double target = (double)q / FRAC;
     double t;
     if (estimate(0.5, len, size) < target) {
         t = 0.5;
@@ -67,7 +68,7 @@ int det_bias(int len, int m, int q)
         }
         t = 0.5 * (low + high);
     }
-    return (int)floor(64.0 * t + 0.5);
+    return (int)floor(FRAC * t + 0.5);
 }
 
 int det_mask(int x)
@@ -85,11 +86,11 @@ static int lag_cell(int bin, int len, int m)
     return (int)(((int64_t)bin * len) >> m);
 }
 
-static int64_t pos64(int64_t x, int len, int m)
+static int64_t pos256(int64_t x, int len, int m)
 {
     int n = bit_length64((uint64_t)len);
-    int64_t recip = ((((int64_t)1 << (n + 16)) / len) + 1) >> 1;
-    int h = n + 9 - m;
+    int64_t recip = ((((int64_t)1 << (n + 24)) / len) + 1) >> 1;
+    int h = n + 15 - m;
     return (x * recip + ((int64_t)1 << (h - 1))) >> h;
 }
 
@@ -187,30 +188,30 @@ uint32_t det_ref_profile(const det_cfg_t *cfg, const uint32_t *bins, uint64_t pf
             s = 0;
         int64_t num_abs = (num < 0 ? -num : num) >> s;
         int64_t den_s = den >> s;
-        int64_t q = (64 * num_abs) / den_s;
-        if (q > 32)
-            q = 32;
+        int64_t q = (2 * FRAC * num_abs + den_s) / (2 * den_s);
+        if (q > FRAC / 2)
+            q = FRAC / 2;
         int qc = det_bias(len, m, (int)q);
         if (num < 0)
             qc = -qc;
         if (num == 0)
             qc = 0;
 
-        int64_t x64 = 64 * (int64_t)best + qc;
-        int64_t rel = x64 - pos64(w->lag, len, m) + (best < w->first ? 64 * (int64_t)size : 0);
-        int64_t span = pos64((int64_t)w->lag + w->width, len, m) - pos64(w->lag, len, m);
-        int64_t t64 = rel;
-        if (w->width < len && rel + 32 >= span) {
+        int64_t x256 = FRAC * (int64_t)best + qc;
+        int64_t rel = x256 - pos256(w->lag, len, m) + (best < w->first ? FRAC * (int64_t)size : 0);
+        int64_t span = pos256((int64_t)w->lag + w->width, len, m) - pos256(w->lag, len, m);
+        int64_t t256 = rel;
+        if (w->width < len && rel + FRAC / 2 >= span) {
             int next_lag = (w->lag + w->width) % len;
             for (int j = 0; j < nwin; j++) {
                 if (win[j].lag == next_lag) {
                     p->holder = j;
-                    t64 = rel - span;
+                    t256 = rel - span;
                     break;
                 }
             }
         }
-        p->t64 = t64 < 0 ? 0 : t64;
+        p->t256 = t256 < 0 ? 0 : t256;
     }
 
     /* masking set */
@@ -263,8 +264,8 @@ uint32_t det_ref_profile(const det_cfg_t *cfg, const uint32_t *bins, uint64_t pf
         out[i].delay = 0;
         out[i].power = 0;
         if (choice >= 0) {
-            int64_t scaled = peak[choice].t64 * cfg->dec * ((int64_t)1 << (cfg->fft_log2 + 4));
-            out[i].delay = (uint32_t)((scaled + ((int64_t)1 << (m + 5))) >> (m + 6));
+            int64_t scaled = peak[choice].t256 * cfg->dec * ((int64_t)1 << (cfg->fft_log2 + 4));
+            out[i].delay = (uint32_t)((scaled + ((int64_t)1 << (m + 7))) >> (m + 8));
             out[i].power = peak[choice].power;
         }
     }

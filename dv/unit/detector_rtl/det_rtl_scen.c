@@ -161,6 +161,7 @@ enum {
     SC_MOVE,
     SC_PLATEAU,
     SC_OVERLAP,
+    SC_FINE,
     SC_COUNT
 };
 
@@ -171,7 +172,7 @@ static const char *names[SC_COUNT] = {
     "shift 91", "shift 104", "shift 117", "C_v 104", "straddle", "N_cs 0", "two users 20 dB",
     "alias windows", "noise only", "occasions and roots", "L 571", "L 839", "L 1151",
     "back-to-back", "peak at a window end", "plateaus",
-    "overlapping windows"};
+    "overlapping windows", "fine delays at 1.25 kHz"};
 
 const char *tb_scenario_name(int s) { return names[s]; }
 
@@ -282,6 +283,17 @@ void tb_build(int s, int seed)
         for (int f = 0; f < 3; f++) {
             source_t src[2] = {{shifts[f], 1.0e9}, {shifts[(f + 1) % 3] - 3.3, 3.0e8}};
             set_profile(f, 0, f, src, 2, 1.0e4);
+        }
+    } else if (s == SC_FINE) {
+        /* format 0: one bin is 96 samples, delays on a fine grid of the interpolation */
+        setup(2, 13, 12, 8, 1);
+        standard_set(0, 7, 119);
+        for (int f = 0; f < 8; f++) {
+            double samples = 5.0 * f + 40.0 * uniform();
+            double shift = samples * occ.len / (double)(occ.dec << occ.fft_log2);
+            source_t src[2] = {{119.0 * (f % 7) - shift, 1.0e9},
+                               {119.0 * ((f + 3) % 7) - 3.0 * uniform(), 1.0e8 * (1.0 + uniform())}};
+            set_profile(f, 0, f % 3, src, 2, 1.0e5);
         }
     } else {
         setup(0, 11, 2, 8, 1);
