@@ -34,7 +34,7 @@ OPERATORS = [
 ]
 
 CONTROL = re.compile(r"valid|ready|state|count|_cnt|enable|_en\b|last|first|full|empty|done|busy|ptr|head|tail|pending|halt|idle|stop|wait|fire|cancel|rel_|alloc|free")
-SKIP = re.compile(r"^\s*(//|input|output|wire|reg|parameter|localparam|module|endmodule|`|end\b|begin\b|\)|\(|case|endcase|default|always|assign\s*$|else\s*$|else begin)")
+SKIP = re.compile(r"^\s*(//|for\s*\(|input|output|wire|reg|parameter|localparam|module|endmodule|`|end\b|begin\b|\)|\(|case|endcase|default|always|assign\s*$|else\s*$|else begin)")
 
 
 def candidate(line):

@@ -20,29 +20,36 @@ while IFS=$'\t' read -r id unit file line kind old new test; do
 import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
-if lines[number - 1].strip() != old:
-    sys.exit("line changed: " + path + ":" + str(number))
-indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-lines[number - 1] = indent + new
+# the recorded line, or the nearest line with the same text if lines moved
+hits = [i for i, l in enumerate(lines) if l.strip() == old]
+if not hits:
+    sys.exit("line gone: " + path + ":" + str(number))
+i = min(hits, key=lambda k: abs(k - (number - 1)))
+indent = lines[i][: len(lines[i]) - len(lines[i].lstrip())]
+lines[i] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
     if [ $? -ne 0 ]; then echo "GONE  $id $file:$line (line no longer matches)"; broken=$((broken+1)); continue; fi
     if ! (cd "$copy" && ${VERILATOR:-verilator} --lint-only -Wno-fatal -Wno-lint -Wno-style -Irtl -f rtl/ipr.f --top-module ipr_top > "$work/$id.build.log" 2>&1); then
         echo "NOBUILD $id $file:$line (does not build, row to be removed)"; broken=$((broken+1)); rm -rf "$copy"; continue
     fi
-    out=$(cd "$copy" && BUILD_DIR="$copy/build" make -s unit T="$test" 2>&1)
-    if echo "$out" | grep -q "^FAIL  $test.*rc=124"; then
+    tests="${test//+/ }"
+    out=$(cd "$copy" && BUILD_DIR="$copy/build" make -s unit T="$tests" 2>&1)
+    nrun=$(echo "$out" | grep -cE "^(PASS|FAIL) ")
+    nfail=$(echo "$out" | grep -cE "^FAIL ")
+    ntimeout=$(echo "$out" | grep -cE "^FAIL .*rc=124")
+    if [ "$nrun" -ne "$(echo $tests | wc -w)" ]; then
+        echo "NO RUN $id ($unit): not every test of $test ran"; survived=$((survived+1))
+    elif [ "$nfail" -gt 0 ] && [ "$nfail" -eq "$ntimeout" ]; then
         echo "TIMEOUT $id ($unit, $file:$line): wall-clock time-out is no kill"; survived=$((survived+1))
-    elif echo "$out" | grep -q "^PASS  $test"; then
+    elif [ "$nfail" -eq 0 ]; then
         if [ -f "$waived" ] && grep -q "^$id	" "$waived"; then
             echo "WAIVED $id ($unit, $file:$line) $(grep "^$id	" "$waived" | cut -f2)"; killed=$((killed+1))
         else
             echo "SURVIVED $id ($unit, $file:$line) against $test"; survived=$((survived+1))
         fi
-    elif echo "$out" | grep -q "^FAIL  $test"; then
-        echo "KILLED $id ($unit, $file:$line) by $test"; killed=$((killed+1))
     else
-        echo "NO RUN $id ($unit): test $test not found or not run"; survived=$((survived+1))
+        echo "KILLED $id ($unit, $file:$line) by $(echo "$out" | grep -E "^FAIL " | grep -v "rc=124" | awk '{print $2}' | tr '\n' ' ')"; killed=$((killed+1))
     fi
     rm -rf "$copy"
 done < "$table"
