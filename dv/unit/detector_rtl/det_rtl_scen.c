@@ -162,17 +162,21 @@ enum {
     SC_PLATEAU,
     SC_OVERLAP,
     SC_FINE,
-    SC_COUNT
+    SC_COUNT,
+    SC_RATE = SC_COUNT, /* SC_RATE + lcode: back-to-back profiles, run by the rate test */
+    SC_ALL = SC_RATE + 4
 };
 
 int tb_scenario_count(void) { return SC_COUNT; }
+int tb_rate_first(void) { return SC_RATE; }
 
-static const char *names[SC_COUNT] = {
+static const char *names[SC_ALL] = {
     "shift 0", "shift 13", "shift 26", "shift 39", "shift 52", "shift 65", "shift 78",
     "shift 91", "shift 104", "shift 117", "C_v 104", "straddle", "N_cs 0", "two users 20 dB",
     "alias windows", "noise only", "occasions and roots", "L 571", "L 839", "L 1151",
     "back-to-back", "peak at a window end", "plateaus",
-    "overlapping windows", "fine delays at 1.25 kHz"};
+    "overlapping windows", "fine delays at 1.25 kHz", "rate L 139", "rate L 571", "rate L 839",
+    "rate L 1151"};
 
 const char *tb_scenario_name(int s) { return names[s]; }
 
@@ -283,6 +287,23 @@ void tb_build(int s, int seed)
         for (int f = 0; f < 3; f++) {
             source_t src[2] = {{shifts[f], 1.0e9}, {shifts[(f + 1) % 3] - 3.3, 3.0e8}};
             set_profile(f, 0, f, src, 2, 1.0e4);
+        }
+    } else if (s >= SC_RATE) {
+        /* two frequency occasions of eight roots with eight preambles each */
+        int lcode = s - SC_RATE;
+        static const int fftl[4] = {11, 11, 13, 12};
+        static const int decs[4] = {2, 2, 12, 2};
+        setup(lcode, fftl[lcode], decs[lcode], 2, 8);
+        int per_root = 8;
+        int ncs = occ.len / per_root;
+        for (int r = 0; r < 8; r++)
+            standard_set(r, per_root, ncs);
+        for (int f = 0; f < 2; f++) {
+            for (int r = 0; r < 8; r++) {
+                int v = (f + 3 * r) % per_root;
+                source_t src = {(double)ncs * v - 0.4 * ncs * uniform(), 1.0e9};
+                set_profile(f, r, (f + r) % 3, &src, 1, 1.0e5);
+            }
         }
     } else if (s == SC_FINE) {
         /* format 0: one bin is 96 samples, delays on a fine grid of the interpolation */

@@ -1,8 +1,11 @@
 `include "ipr_defs.vh"
 
-module tb_det_rtl;
+module tb_det_rtl #(
+    parameter bit RATE = 1'b0
+);
 
   import "DPI-C" function int tb_scenario_count();
+  import "DPI-C" function int tb_rate_first();
   import "DPI-C" function string tb_scenario_name(input int s);
   import "DPI-C" function void tb_build(input int s, input int seed);
   import "DPI-C" function int tb_lcode();
@@ -26,6 +29,8 @@ module tb_det_rtl;
 
   localparam int WATCHDOG = 400000;
   localparam int SLOTS = 8;
+  // profiles before the steady state
+  localparam int SETTLE = 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -125,6 +130,7 @@ module tb_det_rtl;
 
   int errors = 0;
   int compared = 0;
+  int rated = 0;
   int cycles = 0;
   always @(posedge clk) begin
     cycles <= cycles + 1;
@@ -270,20 +276,50 @@ module tb_det_rtl;
                tb_lcode() == 0 ? 139 : tb_lcode() == 1 ? 571 : tb_lcode() == 2 ? 839 : 1151, mean,
                size / 4 + 4);
     end
+    if (RATE) check_rate();
+  endtask
+
+  // mean and largest interval between accepts once the first profiles have passed
+  task automatic check_rate();
+    int size = 1 << tb_log2m();
+    int last = accepts.size() - 1;
+    int widest = 0;
+    real mean;
+    if (last <= SETTLE) begin
+      fail("too few profiles to measure the rate");
+      return;
+    end
+    for (int k = SETTLE + 1; k <= last; k++)
+      if (accepts[k] - accepts[k-1] > widest) widest = accepts[k] - accepts[k-1];
+    mean = real'(accepts[last] - accepts[SETTLE]) / (last - SETTLE);
+    rated++;
+    $display("steady state, M=%0d: mean %0.1f, largest %0d cycles per profile, limit %0d", size,
+             mean, widest, size / 4 + 4);
+    if (mean > size / 4 + 4)
+      fail($sformatf("M=%0d: %0.1f cycles per profile, above M/4 + 4 = %0d", size, mean,
+                     size / 4 + 4));
   endtask
 
   initial begin
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
-    for (int s = 0; s < tb_scenario_count(); s++) begin
-      run(s, s % 16, 1'b0);
-      $display("scenario %0d (%s) done, %0d comparisons, %0d errors", s, tb_scenario_name(s),
-               compared, errors);
+    if (RATE) begin
+      for (int l = 0; l < 4; l++) begin
+        run(tb_rate_first() + l, l, 1'b0);
+        $display("scenario %s done, %0d comparisons, %0d errors", tb_scenario_name(tb_rate_first() + l),
+                 compared, errors);
+      end
+    end else begin
+      for (int s = 0; s < tb_scenario_count(); s++) begin
+        run(s, s % 16, 1'b0);
+        $display("scenario %0d (%s) done, %0d comparisons, %0d errors", s, tb_scenario_name(s),
+                 compared, errors);
+      end
+      run(16, 5, 1'b1);
+      $display("reset in mid-profile done, %0d comparisons, %0d errors", compared, errors);
     end
-    run(16, 5, 1'b1);
-    $display("reset in mid-profile done, %0d comparisons, %0d errors", compared, errors);
-    if (errors == 0 && compared > 0) begin
+    if (errors == 0 && compared > 0 && (!RATE || rated == 4)) begin
       $display("TEST PASSED");
     end else begin
       $error("%0d mismatches in %0d comparisons", errors, compared);
