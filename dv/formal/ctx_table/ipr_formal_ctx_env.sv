@@ -1,0 +1,167 @@
+`include "ipr_defs.vh"
+
+module ipr_formal_ctx_env (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   wr,
+    input logic [ `IPR_TAG_W-1:0] wr_tag,
+    input logic                   arm_fire,
+    input logic [ `IPR_TAG_W-1:0] arm_tag,
+    input logic                   bad_set,
+    input logic [ `IPR_TAG_W-1:0] bad_tag,
+    input logic                   cancel_valid,
+    input logic [ `IPR_TAG_W-1:0] cancel_tag,
+    input logic [            3:0] cancel_reason,
+    input logic                   done_set,
+    input logic [ `IPR_TAG_W-1:0] done_tag,
+    input logic                   rel_valid,
+    input logic [ `IPR_TAG_W-1:0] rel_tag,
+    input logic [ `IPR_TAG_W-1:0] rd_tag,
+    input logic [`IPR_CX_W-1:0]   wr_hdr,
+    input logic [`IPR_SH_W-1:0]   shadow_act
+);
+
+  localparam int NC = `IPR_NCTX;
+  localparam int TW = `IPR_TAG_W;
+
+  logic              free_valid;
+  logic [    TW-1:0] free_tag;
+  logic              all_free;
+  logic [    NC-1:0] st_done;
+  logic [    NC-1:0] st_bad;
+  logic [  NC*4-1:0] st_reason;
+  logic [`IPR_CX_W-1:0] rd_hdr;
+  logic [`IPR_AX_W-1:0] rd_ax;
+  logic [      15:0] rt_rd_data;
+  logic [`IPR_PT_W-1:0] pt_rd_data;
+
+  ipr_ctx_table #(
+      .NRD(1)
+  ) dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .free_valid  (free_valid),
+      .free_tag    (free_tag),
+      .all_free    (all_free),
+      .wr          (wr),
+      .wr_tag      (wr_tag),
+      .wr_hdr      (wr_hdr),
+      .rt_we       (1'b0),
+      .rt_addr     (10'd0),
+      .rt_data     (16'd0),
+      .pt_we       (1'b0),
+      .pt_addr     (10'd0),
+      .pt_data     ({`IPR_PT_W{1'b0}}),
+      .arm_fire    (arm_fire),
+      .arm_tag     (arm_tag),
+      .shadow_act  (shadow_act),
+      .bad_set     (bad_set),
+      .bad_tag     (bad_tag),
+      .cancel_valid(cancel_valid),
+      .cancel_tag  (cancel_tag),
+      .cancel_reason(cancel_reason),
+      .done_set    (done_set),
+      .done_tag    (done_tag),
+      .rel_valid   (rel_valid),
+      .rel_tag     (rel_tag),
+      .rd_tag      (rd_tag),
+      .rd_hdr      (rd_hdr),
+      .rd_ax       (rd_ax),
+      .rt_rd_en    (1'b0),
+      .rt_rd_addr  (10'd0),
+      .rt_rd_data  (rt_rd_data),
+      .pt_rd_en    (1'b0),
+      .pt_rd_addr  (10'd0),
+      .pt_rd_data  (pt_rd_data),
+      .st_done     (st_done),
+      .st_bad      (st_bad),
+      .st_reason   (st_reason)
+  );
+
+  // reset first, then at any time
+  logic started = 1'b0;
+  logic live_reg = 1'b0;
+
+  always @(posedge clk) begin
+    started  <= 1'b1;
+    live_reg <= rst_n && started;
+  end
+
+  always @(*) begin
+    if (!started) assume (!rst_n);
+  end
+
+  // owners as admission and the pipeline see them
+  logic [NC-1:0] owned_reg;
+  logic [NC-1:0] done_reg;
+  logic [NC-1:0] bad_reg;
+  logic [3:0] reason_reg[NC];
+
+  always @(*) begin
+    if (rst_n) begin
+      assume (!wr || !owned_reg[wr_tag]);
+      assume (!rel_valid || owned_reg[rel_tag]);
+      assume (!arm_fire || owned_reg[arm_tag]);
+      assume (!bad_set || owned_reg[bad_tag]);
+      assume (!cancel_valid || owned_reg[cancel_tag]);
+      assume (!done_set || owned_reg[done_tag]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owned_reg <= '0;
+      done_reg  <= '0;
+      bad_reg   <= '0;
+      for (int i = 0; i < NC; i++) reason_reg[i] <= `IPR_RR_NONE;
+    end else begin
+      if (done_set) done_reg[done_tag] <= 1'b1;
+      if (bad_set && !bad_reg[bad_tag]) begin
+        bad_reg[bad_tag] <= 1'b1;
+        reason_reg[bad_tag] <= `IPR_RR_STREAM;
+      end
+      if (cancel_valid) begin
+        done_reg[cancel_tag] <= 1'b1;
+        if (!bad_reg[cancel_tag]) begin
+          bad_reg[cancel_tag] <= 1'b1;
+          reason_reg[cancel_tag] <= cancel_reason;
+        end
+      end
+      if (rel_valid) begin
+        owned_reg[rel_tag] <= 1'b0;
+        done_reg[rel_tag] <= 1'b0;
+        bad_reg[rel_tag] <= 1'b0;
+        reason_reg[rel_tag] <= `IPR_RR_NONE;
+      end
+      if (wr) begin
+        owned_reg[wr_tag] <= 1'b1;
+        done_reg[wr_tag] <= 1'b0;
+        bad_reg[wr_tag] <= 1'b0;
+        reason_reg[wr_tag] <= `IPR_RR_NONE;
+      end
+    end
+  end
+
+  logic [NC*4-1:0] reasons;
+
+  always @(*) begin
+    for (int i = 0; i < NC; i++) reasons[4*i+:4] = reason_reg[i];
+  end
+
+  wire [NC-1:0] below_offer = (NC'(1) << free_tag) - NC'(1);
+
+  // properties
+  always @(posedge clk) begin
+    if (live_reg && rst_n) begin
+      ctx_offer_free : assert (!free_valid || !owned_reg[free_tag]);
+      ctx_offer_lowest : assert (free_valid == !(&owned_reg) && (~owned_reg & below_offer) == '0);
+      ctx_busy_exact : assert (dut.busy_reg == owned_reg);
+      ctx_all_free : assert (all_free == (owned_reg == '0));
+      ctx_marks_owned : assert (((st_done | st_bad) & ~owned_reg) == '0);
+      ctx_done_exact : assert (st_done == done_reg);
+      ctx_bad_exact : assert (st_bad == bad_reg);
+      ctx_reason_exact : assert (st_reason == reasons);
+    end
+  end
+
+endmodule
