@@ -29,7 +29,7 @@ module ipr_det_peak (
   localparam REC_W = PW + 11 + 8 + 8 + 21;
   localparam NSET = 4;
   localparam NPRE = 64;
-  localparam MASK_DEPTH = 8;
+  localparam MASK_DEPTH = 9;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_COLLECT = 2'd1;
@@ -44,7 +44,7 @@ module ipr_det_peak (
   reg [6:0] result_reg;
   reg [6:0] result_next;
   reg [MASK_DEPTH-1:0] mask_busy_reg;
-  reg [2:0] result_busy_reg;
+  reg [3:0] result_busy_reg;
   reg done_reg;
   reg [2:0] top_count_reg;
   reg [NPRE-1:0] best_valid_reg;
@@ -89,7 +89,7 @@ module ipr_det_peak (
       default: begin
         if (result_issue) begin
           result_next = result_reg + 7'd1;
-        end else if (result_busy_reg == 3'd0) begin
+        end else if (result_busy_reg == 4'd0) begin
           state_next = ST_IDLE;
         end
       end
@@ -103,14 +103,14 @@ module ipr_det_peak (
       result_reg      <= 7'd0;
       stored_reg      <= 8'd0;
       mask_busy_reg   <= {MASK_DEPTH{1'b0}};
-      result_busy_reg <= 3'd0;
+      result_busy_reg <= 4'd0;
       done_reg        <= 1'b0;
     end else begin
       state_reg       <= state_next;
       read_reg        <= read_next;
       result_reg      <= result_next;
       mask_busy_reg   <= {mask_busy_reg[MASK_DEPTH-2:0], mask_issue};
-      result_busy_reg <= {result_busy_reg[1:0], result_issue};
+      result_busy_reg <= {result_busy_reg[2:0], result_issue};
       done_reg        <= (state_reg == ST_RESULT) && (state_next == ST_IDLE);
       if (start) begin
         stored_reg <= 8'd0;
@@ -277,7 +277,7 @@ module ipr_det_peak (
   reg k_valid_reg;
   reg [REC_W-1:0] k_rec_reg;
   always @(posedge clk) begin
-    k_valid_reg <= mask_busy_reg[MASK_DEPTH-2] && (masked == {NSET{1'b0}}) && rst_n;
+    k_valid_reg <= mask_busy_reg[MASK_DEPTH-3] && (masked == {NSET{1'b0}}) && rst_n;
     k_rec_reg   <= m6_rec_reg;
   end
 
@@ -288,43 +288,92 @@ module ipr_det_peak (
   wire [PW-1:0] k_power = k_rec_reg[REC_W-1-:PW];
   wire [7:0] k_finder = k_rec_reg[REC_W-PW-12-:8];
   wire [7:0] k_holder = k_rec_reg[21+:8];
-  wire [20:0] k_t256 = k_rec_reg[20:0];
   wire [5:0] k_pre = k_holder[7:2];
-  wire k_wins = !best_valid_reg[k_pre] || (k_power > best_power_reg[k_pre]) ||
-      (k_power == best_power_reg[k_pre] && k_finder < best_finder_reg[k_pre]);
+
+  // the current best is read a cycle ahead of the compare
+  reg w_valid_reg;
+  reg [REC_W-1:0] w_rec_reg;
+  reg w_had_reg;
+  reg [PW-1:0] w_power_reg;
+  reg [7:0] w_finder_reg;
+
+  always @(posedge clk) begin
+    w_valid_reg  <= k_valid_reg && rst_n;
+    w_rec_reg    <= k_rec_reg;
+    w_had_reg    <= best_valid_reg[k_pre];
+    w_power_reg  <= best_power_reg[k_pre];
+    w_finder_reg <= best_finder_reg[k_pre];
+  end
+
+  // a win in the previous cycle for the same preamble is not in the read yet
+  reg last_win_reg;
+  reg [5:0] last_pre_reg;
+  reg [PW-1:0] last_power_reg;
+  reg [7:0] last_finder_reg;
+  wire [PW-1:0] w_power = w_rec_reg[REC_W-1-:PW];
+  wire [7:0] w_finder = w_rec_reg[REC_W-PW-12-:8];
+  wire [7:0] w_holder = w_rec_reg[21+:8];
+  wire [20:0] w_t256 = w_rec_reg[20:0];
+  wire [5:0] w_pre = w_holder[7:2];
+  wire forward = last_win_reg && (last_pre_reg == w_pre);
+  wire held = forward || w_had_reg;
+  wire [PW-1:0] held_power = forward ? last_power_reg : w_power_reg;
+  wire [7:0] held_finder = forward ? last_finder_reg : w_finder_reg;
+  wire w_wins = w_valid_reg && (!held || (w_power > held_power) ||
+      (w_power == held_power && w_finder < held_finder));
 
   always @(posedge clk) begin
     if (!rst_n || start) begin
       best_valid_reg <= {NPRE{1'b0}};
-    end else if (k_valid_reg && k_wins) begin
-      best_valid_reg[k_pre] <= 1'b1;
+      last_win_reg   <= 1'b0;
+    end else begin
+      last_win_reg <= w_wins;
+      if (w_wins) begin
+        best_valid_reg[w_pre] <= 1'b1;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (k_valid_reg && k_wins) begin
-      best_power_reg[k_pre]  <= k_power;
-      best_finder_reg[k_pre] <= k_finder;
-      best_t256_reg[k_pre]   <= k_t256;
+    last_pre_reg    <= w_pre;
+    last_power_reg  <= w_power;
+    last_finder_reg <= w_finder;
+    if (w_wins) begin
+      best_power_reg[w_pre]  <= w_power;
+      best_finder_reg[w_pre] <= w_finder;
+      best_t256_reg[w_pre]   <= w_t256;
     end
   end
 
   // delay in 1/16 sample, one preamble a clock
   wire [5:0] result_index = result_reg[5:0];
-  wire [20:0] result_t256 = best_t256_reg[result_index];
+  reg r0_valid_reg;
+  reg [5:0] r0_index_reg;
+  reg r0_detect_reg;
+  reg [PW-1:0] r0_power_reg;
+  reg [20:0] r0_t256_reg;
+
+  always @(posedge clk) begin
+    r0_valid_reg  <= result_issue && rst_n;
+    r0_index_reg  <= result_index;
+    r0_detect_reg <= best_valid_reg[result_index];
+    r0_power_reg  <= best_power_reg[result_index];
+    r0_t256_reg   <= best_t256_reg[result_index];
+  end
+
   reg r1_valid_reg;
   reg [5:0] r1_index_reg;
   reg r1_detect_reg;
   reg [PW-1:0] r1_power_reg;
   reg [24:0] r1_scaled_reg;
-  wire [24:0] t256_wide = {4'd0, result_t256};
+  wire [24:0] t256_wide = {4'd0, r0_t256_reg};
   wire [24:0] t256_triple = t256_wide + {t256_wide[23:0], 1'b0};
 
   always @(posedge clk) begin
-    r1_valid_reg  <= result_issue && rst_n;
-    r1_index_reg  <= result_index;
-    r1_detect_reg <= best_valid_reg[result_index];
-    r1_power_reg  <= best_power_reg[result_index];
+    r1_valid_reg  <= r0_valid_reg && rst_n;
+    r1_index_reg  <= r0_index_reg;
+    r1_detect_reg <= r0_detect_reg;
+    r1_power_reg  <= r0_power_reg;
     case (dec)
       `IPR_DEC_1: r1_scaled_reg <= t256_wide;
       `IPR_DEC_2: r1_scaled_reg <= {t256_wide[23:0], 1'b0};
@@ -364,7 +413,7 @@ module ipr_det_peak (
   assign res_power  = r2_power_reg;
   assign done       = done_reg;
 
-  wire unused_ok = &{1'b0, delay_up[47:`IPR_DELAY_W], delay_down[25:`IPR_DELAY_W], k_rec_reg,
-      k_holder, m1_rec_reg[0], stored[REC_W-PW-20:0]};
+  wire unused_ok = &{1'b0, delay_up[47:`IPR_DELAY_W], delay_down[25:`IPR_DELAY_W], w_rec_reg,
+      w_holder[1:0], k_holder[1:0], k_power, k_finder, m1_rec_reg[0], stored[REC_W-PW-20:0]};
 
 endmodule

@@ -162,6 +162,7 @@ enum {
     SC_PLATEAU,
     SC_OVERLAP,
     SC_FINE,
+    SC_SAME_PRE,
     SC_COUNT,
     SC_RATE = SC_COUNT, /* SC_RATE + lcode: back-to-back profiles, run by the rate test */
     SC_ALL = SC_RATE + 4
@@ -175,7 +176,7 @@ static const char *names[SC_ALL] = {
     "shift 91", "shift 104", "shift 117", "C_v 104", "straddle", "N_cs 0", "two users 20 dB",
     "alias windows", "noise only", "occasions and roots", "L 571", "L 839", "L 1151",
     "back-to-back", "peak at a window end", "plateaus",
-    "overlapping windows", "fine delays at 1.25 kHz", "rate L 139", "rate L 571", "rate L 839",
+    "overlapping windows", "fine delays at 1.25 kHz", "peaks in windows of one preamble", "rate L 139", "rate L 571", "rate L 839",
     "rate L 1151"};
 
 const char *tb_scenario_name(int s) { return names[s]; }
@@ -305,6 +306,15 @@ void tb_build(int s, int seed)
                 set_profile(f, r, (f + r) % 3, &src, 1, 1.0e5);
             }
         }
+    } else if (s == SC_SAME_PRE) {
+        /* consecutive peaks held by one preamble, the stronger first, then the stronger last */
+        setup(0, 11, 2, 2, 1);
+        add_pre(0, 0, 13, 2, 40, 80);
+        add_pre(0, 13, 13, 0, 0, 0);
+        source_t first[3] = {{-2.0, 1.0e9}, {40.0 - 3.0, 5.0e8}, {80.0 - 5.0, 2.0e8}};
+        set_profile(0, 0, 0, first, 3, 1.0e4);
+        source_t last[3] = {{-2.0, 2.0e8}, {40.0 - 3.0, 5.0e8}, {80.0 - 5.0, 1.0e9}};
+        set_profile(1, 0, 0, last, 3, 1.0e4);
     } else if (s == SC_FINE) {
         /* format 0: one bin is 96 samples, delays on a fine grid of the interpolation */
         setup(2, 13, 12, 8, 1);
