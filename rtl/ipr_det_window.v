@@ -238,69 +238,140 @@ module ipr_det_window #(
     n_right_reg  <= (best_offset == offset_mask) ? first_powers[PW*right_quarter+:PW] : best[0+:PW];
   end
 
-  // stage 9: peak test, numerator and first half of the denominator
+  // stage 9: peak test, low halves of r - l, l - r and 2c - l
+  localparam CARRY_W = 1 + CTX_W + 11 + PW;
+  localparam HALF = 16;
   reg p_valid_reg;
-  reg p_found_reg;
-  reg [CTX_W-1:0] p_ctx_reg;
-  reg [10:0] p_bin_reg;
-  reg [PW-1:0] p_power_reg;
-  reg [PW:0] p_num_reg;
-  reg [PW+1:0] p_half_reg;
+  reg [CARRY_W-1:0] p_carry_reg;
+  reg [PW-1:HALF] p_left_high_reg;
   reg [PW-1:0] p_right_reg;
+  reg [HALF:0] p_up_low_reg;
+  reg [HALF:0] p_down_low_reg;
+  reg [HALF:0] p_half_low_reg;
+  wire n_found = ({8'd0, n_centre_reg} > beta_level) && (n_centre_reg > n_left_reg) &&
+      (n_centre_reg >= n_right_reg);
 
   always @(posedge clk) begin
-    p_valid_reg <= n_valid_reg && rst_n;
-    p_found_reg <= ({8'd0, n_centre_reg} > beta_level) && (n_centre_reg > n_left_reg) &&
-        (n_centre_reg >= n_right_reg);
-    p_ctx_reg <= n_ctx_reg;
-    p_bin_reg <= n_bin_reg;
-    p_power_reg <= n_centre_reg;
-    p_num_reg <= {1'b0, n_right_reg} - {1'b0, n_left_reg};
-    p_half_reg <= {1'b0, n_centre_reg, 1'b0} - {2'b00, n_left_reg};
-    p_right_reg <= n_right_reg;
+    p_valid_reg    <= n_valid_reg && rst_n;
+    p_carry_reg    <= {n_found, n_ctx_reg, n_bin_reg, n_centre_reg};
+    p_left_high_reg <= n_left_reg[PW-1:HALF];
+    p_right_reg    <= n_right_reg;
+    p_up_low_reg   <= {1'b0, n_right_reg[HALF-1:0]} - {1'b0, n_left_reg[HALF-1:0]};
+    p_down_low_reg <= {1'b0, n_left_reg[HALF-1:0]} - {1'b0, n_right_reg[HALF-1:0]};
+    p_half_low_reg <= {1'b0, n_centre_reg[HALF-2:0], 1'b0} - {1'b0, n_left_reg[HALF-1:0]};
   end
 
-  // stage 10: denominator and magnitude of the numerator
+  // stage 10: high halves, sign and magnitude of the numerator
+  wire [PW-1:HALF-1] centre_high = p_carry_reg[PW-1:HALF-1];
+  wire [PW-HALF:0] up_high = {1'b0, p_right_reg[PW-1:HALF]} - {1'b0, p_left_high_reg} -
+      {{(PW - HALF) {1'b0}}, p_up_low_reg[HALF]};
+  wire [PW-HALF:0] down_high = {1'b0, p_left_high_reg} - {1'b0, p_right_reg[PW-1:HALF]} -
+      {{(PW - HALF) {1'b0}}, p_down_low_reg[HALF]};
+  wire [PW-HALF+1:0] half_high = {1'b0, centre_high} -
+      {2'b00, p_left_high_reg} - {{(PW - HALF + 1) {1'b0}}, p_half_low_reg[HALF]};
   reg d_valid_reg;
-  reg d_found_reg;
-  reg [CTX_W-1:0] d_ctx_reg;
-  reg [10:0] d_bin_reg;
-  reg [PW-1:0] d_power_reg;
+  reg [CARRY_W-1:0] d_carry_reg;
+  reg [PW-1:0] d_right_reg;
   reg [PW:0] d_num_reg;
   reg d_negative_reg;
-  reg d_zero_reg;
-  reg [PW+2:0] d_den_reg;
-  wire [PW+1:0] den_half = p_half_reg - {2'b00, p_right_reg};
+  reg [PW+1:0] d_half_reg;
 
   always @(posedge clk) begin
-    d_valid_reg    <= p_valid_reg && rst_n;
-    d_found_reg    <= p_found_reg;
-    d_ctx_reg      <= p_ctx_reg;
-    d_bin_reg      <= p_bin_reg;
-    d_power_reg    <= p_power_reg;
-    d_num_reg      <= p_num_reg[PW] ? -p_num_reg : p_num_reg;
-    d_negative_reg <= p_num_reg[PW];
-    d_zero_reg     <= (p_num_reg == {(PW + 1) {1'b0}});
-    d_den_reg      <= {den_half, 1'b0};
+    d_valid_reg <= p_valid_reg && rst_n;
+    d_carry_reg <= p_carry_reg;
+    d_right_reg <= p_right_reg;
+    d_negative_reg <= up_high[PW-HALF];
+    d_num_reg <= up_high[PW-HALF] ? {down_high, p_down_low_reg[HALF-1:0]} :
+        {up_high, p_up_low_reg[HALF-1:0]};
+    d_half_reg <= {half_high, p_half_low_reg[HALF-1:0]};
   end
 
-  // stage 11: normalising shift
-  reg [5:0] den_bits;
+  // stage 11: low half of the denominator, zero numerator
+  reg e1_valid_reg;
+  reg [CARRY_W-1:0] e1_carry_reg;
+  reg [PW-1:HALF] e1_right_high_reg;
+  reg [PW:0] e1_num_reg;
+  reg e1_negative_reg;
+  reg e1_zero_reg;
+  reg [PW+1:HALF] e1_half_high_reg;
+  reg [HALF:0] e1_den_low_reg;
+
+  always @(posedge clk) begin
+    e1_valid_reg      <= d_valid_reg && rst_n;
+    e1_carry_reg      <= d_carry_reg;
+    e1_right_high_reg <= d_right_reg[PW-1:HALF];
+    e1_num_reg        <= d_num_reg;
+    e1_negative_reg   <= d_negative_reg;
+    e1_zero_reg       <= (d_num_reg == {(PW + 1) {1'b0}});
+    e1_half_high_reg  <= d_half_reg[PW+1:HALF];
+    e1_den_low_reg    <= {1'b0, d_half_reg[HALF-1:0]} - {1'b0, d_right_reg[HALF-1:0]};
+  end
+
+  // stage 12: high half of the denominator
+  wire [PW-HALF+1:0] den_high = e1_half_high_reg - {2'b00, e1_right_high_reg} -
+      {{(PW - HALF + 1) {1'b0}}, e1_den_low_reg[HALF]};
+  reg e2_valid_reg;
+  reg [CARRY_W-1:0] e2_carry_reg;
+  reg [PW:0] e2_num_reg;
+  reg e2_negative_reg;
+  reg e2_zero_reg;
+  reg [PW+2:0] e2_den_reg;
+
+  always @(posedge clk) begin
+    e2_valid_reg    <= e1_valid_reg && rst_n;
+    e2_carry_reg    <= e1_carry_reg;
+    e2_num_reg      <= e1_num_reg;
+    e2_negative_reg <= e1_negative_reg;
+    e2_zero_reg     <= e1_zero_reg;
+    e2_den_reg      <= {den_high, e1_den_low_reg[HALF-1:0], 1'b0};
+  end
+
+  // stages 13 and 14: normalising shift, bit length of den >> 16 in two parts
+  localparam UPPER_W = 10;
+  localparam LOWER_W = PW + 3 - HALF - UPPER_W;
+  wire [UPPER_W-1:0] den_upper = e2_den_reg[PW+2-:UPPER_W];
+  wire [LOWER_W-1:0] den_lower = e2_den_reg[HALF+:LOWER_W];
+  reg [3:0] upper_bits;
+  reg [3:0] lower_bits;
   integer bit_index;
+
   always @(*) begin
-    den_bits = 6'd0;
-    for (bit_index = 0; bit_index < PW + 3; bit_index = bit_index + 1) begin
-      if (d_den_reg[bit_index]) begin
-        den_bits = bit_index[5:0] + 6'd1;
+    upper_bits = 4'd0;
+    lower_bits = 4'd0;
+    for (bit_index = 0; bit_index < UPPER_W; bit_index = bit_index + 1) begin
+      if (den_upper[bit_index]) begin
+        upper_bits = bit_index[3:0] + 4'd1;
+      end
+    end
+    for (bit_index = 0; bit_index < LOWER_W; bit_index = bit_index + 1) begin
+      if (den_lower[bit_index]) begin
+        lower_bits = bit_index[3:0] + 4'd1;
       end
     end
   end
 
+  reg e3_valid_reg;
+  reg [CARRY_W-1:0] e3_carry_reg;
+  reg [PW:0] e3_num_reg;
+  reg e3_negative_reg;
+  reg e3_zero_reg;
+  reg [PW+2:0] e3_den_reg;
+  reg [3:0] e3_upper_bits_reg;
+  reg [3:0] e3_lower_bits_reg;
+
+  always @(posedge clk) begin
+    e3_valid_reg      <= e2_valid_reg && rst_n;
+    e3_carry_reg      <= e2_carry_reg;
+    e3_num_reg        <= e2_num_reg;
+    e3_negative_reg   <= e2_negative_reg;
+    e3_zero_reg       <= e2_zero_reg;
+    e3_den_reg        <= e2_den_reg;
+    e3_upper_bits_reg <= upper_bits;
+    e3_lower_bits_reg <= lower_bits;
+  end
+
   reg h_valid_reg;
-  reg h_found_reg;
-  reg [CTX_W-1:0] h_ctx_reg;
-  reg [10:0] h_bin_reg;
-  reg [PW-1:0] h_power_reg;
+  reg [CARRY_W-1:0] h_carry_reg;
   reg [PW:0] h_num_reg;
   reg h_negative_reg;
   reg h_zero_reg;
@@ -308,17 +379,20 @@ module ipr_det_window #(
   reg [5:0] h_shift_reg;
 
   always @(posedge clk) begin
-    h_valid_reg    <= d_valid_reg && rst_n;
-    h_found_reg    <= d_found_reg;
-    h_ctx_reg      <= d_ctx_reg;
-    h_bin_reg      <= d_bin_reg;
-    h_power_reg    <= d_power_reg;
-    h_num_reg      <= d_num_reg;
-    h_negative_reg <= d_negative_reg;
-    h_zero_reg     <= d_zero_reg;
-    h_den_reg      <= d_den_reg;
-    h_shift_reg    <= (den_bits > 6'd16) ? den_bits - 6'd16 : 6'd0;
+    h_valid_reg <= e3_valid_reg && rst_n;
+    h_carry_reg <= e3_carry_reg;
+    h_num_reg <= e3_num_reg;
+    h_negative_reg <= e3_negative_reg;
+    h_zero_reg <= e3_zero_reg;
+    h_den_reg <= e3_den_reg;
+    h_shift_reg <= (e3_upper_bits_reg != 4'd0) ? {2'b00, e3_upper_bits_reg} + LOWER_W[5:0] :
+        {2'b00, e3_lower_bits_reg};
   end
+
+  wire h_found = h_carry_reg[CARRY_W-1];
+  wire [CTX_W-1:0] h_ctx = h_carry_reg[11+PW+:CTX_W];
+  wire [10:0] h_bin = h_carry_reg[PW+:11];
+  wire [PW-1:0] h_power = h_carry_reg[PW-1:0];
 
   // stage 12: scaled operands, the quotient saturates at one half
   wire [PW+2:0] num_scaled = {2'b00, h_num_reg} >> h_shift_reg;
@@ -335,10 +409,10 @@ module ipr_det_window #(
 
   always @(posedge clk) begin
     q_valid_reg    <= h_valid_reg && rst_n;
-    q_found_reg    <= h_found_reg;
-    q_ctx_reg      <= h_ctx_reg;
-    q_bin_reg      <= h_bin_reg;
-    q_power_reg    <= h_power_reg;
+    q_found_reg    <= h_found;
+    q_ctx_reg      <= h_ctx;
+    q_bin_reg      <= h_bin;
+    q_power_reg    <= h_power;
     q_negative_reg <= h_negative_reg;
     q_zero_reg     <= h_zero_reg;
     q_num_reg      <= num_scaled[15:0];
