@@ -41,6 +41,9 @@ module ipr_det_scan #(
   localparam PW = `IPR_PROF_W;
   localparam NBIN = 2048;
   localparam TAIL = 8;
+  // bitmaps are read as 64-bit groups first, then as a bit a cycle later
+  localparam GROUP = 64;
+  localparam NGROUP = NBIN / GROUP;
 
   reg [NBIN-1:0] start_bits_reg;
   reg [NBIN-1:0] end_bits_reg;
@@ -54,10 +57,41 @@ module ipr_det_scan #(
 
   wire [8:0] quarter_mask = last_word_reg;
   wire [3:0] quarter_shift = log2n - 4'd2;
-  wire [10:0] mark_shifted = mark_start >> quarter_shift;
+  reg [GROUP-1:0] start_group[0:NGROUP-1];
+  reg [GROUP-1:0] end_group[0:NGROUP-1];
+  integer group;
+
+  always @(*) begin
+    for (group = 0; group < NGROUP; group = group + 1) begin
+      start_group[group] = start_bits_reg[GROUP*group+:GROUP];
+      end_group[group]   = end_bits_reg[GROUP*group+:GROUP];
+    end
+  end
+
+  // a window owns its first bin if no earlier window of the profile starts there
+  reg owner_valid_reg;
+  reg [7:0] owner_id_reg;
+  reg [10:0] owner_start_reg;
+  reg [GROUP-1:0] owner_group_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owner_valid_reg <= 1'b0;
+    end else begin
+      owner_valid_reg <= mark_valid && !clear;
+    end
+  end
+
+  always @(posedge clk) begin
+    owner_id_reg    <= mark_id;
+    owner_start_reg <= mark_start;
+    owner_group_reg <= start_group[mark_start[10:6]];
+  end
+
+  wire [10:0] mark_shifted = owner_start_reg >> quarter_shift;
   wire [1:0] mark_quarter = mark_shifted[1:0];
-  wire [8:0] mark_offset = mark_start[8:0] & quarter_mask;
-  wire mark_first = mark_valid && !start_bits_reg[mark_start];
+  wire [8:0] mark_offset = owner_start_reg[8:0] & quarter_mask;
+  wire mark_first = owner_valid_reg && !owner_group_reg[owner_start_reg[5:0]];
 
   // window boundaries of the profile
   always @(posedge clk) begin
@@ -107,16 +141,20 @@ module ipr_det_scan #(
   // lookups of the bins read two cycles ago
   reg r1_valid_reg;
   reg [8:0] r1_word_reg;
+  reg [GROUP-1:0] r1_start_group_reg[0:3];
+  reg [GROUP-1:0] r1_end_group_reg[0:3];
   reg r2_valid_reg;
   reg [8:0] r2_word_reg;
   reg [3:0] r2_boundary_reg;
   reg [3:0] r2_start_reg;
   reg [10:0] r2_bin_reg[0:3];
   reg [10:0] lane_bin[0:3];
+  reg [10:0] read_bin[0:3];
   integer lane;
 
   always @(*) begin
     for (lane = 0; lane < 4; lane = lane + 1) begin
+      read_bin[lane] = ({9'd0, lane[1:0]} << quarter_shift) | {2'd0, word_reg};
       lane_bin[lane] = ({9'd0, lane[1:0]} << quarter_shift) | {2'd0, r1_word_reg};
     end
   end
@@ -135,9 +173,12 @@ module ipr_det_scan #(
     r1_word_reg <= word_reg;
     r2_word_reg <= r1_word_reg;
     for (lane = 0; lane < 4; lane = lane + 1) begin
-      r2_bin_reg[lane]      <= lane_bin[lane];
-      r2_start_reg[lane]    <= start_bits_reg[lane_bin[lane]];
-      r2_boundary_reg[lane] <= start_bits_reg[lane_bin[lane]] | end_bits_reg[lane_bin[lane]];
+      r1_start_group_reg[lane] <= start_group[read_bin[lane][10:6]];
+      r1_end_group_reg[lane] <= end_group[read_bin[lane][10:6]];
+      r2_bin_reg[lane] <= lane_bin[lane];
+      r2_start_reg[lane] <= r1_start_group_reg[lane][r1_word_reg[5:0]];
+      r2_boundary_reg[lane] <= r1_start_group_reg[lane][r1_word_reg[5:0]] |
+          r1_end_group_reg[lane][r1_word_reg[5:0]];
     end
   end
 
@@ -148,7 +189,8 @@ module ipr_det_scan #(
   wire [8:0] map_rd_addr = r1_valid_reg ? r1_word_reg : look_offset;
   wire [31:0] map_rd_data;
   reg [1:0] look_quarter_reg;
-  reg look_target_valid_reg;
+  reg [GROUP-1:0] look_group_reg;
+  reg [5:0] look_low_reg;
 
   genvar q;
   generate
@@ -160,7 +202,7 @@ module ipr_det_scan #(
           .clk    (clk),
           .wr_en  (mark_first && (mark_quarter == q)),
           .wr_addr(mark_offset),
-          .wr_data(mark_id),
+          .wr_data(owner_id_reg),
           .rd_en  (1'b1),
           .rd_addr(map_rd_addr),
           .rd_data(map_rd_data[8*q+:8])
@@ -174,8 +216,8 @@ module ipr_det_scan #(
   ) u_end_map (
       .clk    (clk),
       .wr_en  (mark_first),
-      .wr_addr(mark_start),
-      .wr_data(mark_id),
+      .wr_addr(owner_start_reg),
+      .wr_data(owner_id_reg),
       .rd_en  (look_en),
       .rd_addr(look_end),
       .rd_data(look_target)
@@ -183,13 +225,14 @@ module ipr_det_scan #(
 
   always @(posedge clk) begin
     if (look_en) begin
-      look_quarter_reg      <= look_quarter;
-      look_target_valid_reg <= start_bits_reg[look_end];
+      look_quarter_reg <= look_quarter;
+      look_group_reg   <= start_group[look_end[10:6]];
+      look_low_reg     <= look_end[5:0];
     end
   end
 
   assign look_owner        = map_rd_data[8*look_quarter_reg+:8];
-  assign look_target_valid = look_target_valid_reg;
+  assign look_target_valid = look_group_reg[look_low_reg];
 
   // lanes and their piece banks
   wire [PIECE_W-1:0] piece_bank_data[0:3];
