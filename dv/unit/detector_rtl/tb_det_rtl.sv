@@ -131,6 +131,8 @@ module tb_det_rtl #(
   int errors = 0;
   int compared = 0;
   int rated = 0;
+  int pass_end = 0;
+  int latency = 0;
   int cycles = 0;
   always @(posedge clk) begin
     cycles <= cycles + 1;
@@ -174,7 +176,9 @@ module tb_det_rtl #(
           mon_pre <= mon_pre + 1;
         end
       end
+      if (pf_done) pass_end <= cycles;
       if (dr_fo_valid) begin
+        if (cycles - pass_end > latency) latency <= cycles - pass_end;
         if (!expecting || mon_fo >= tb_nfo() || mon_pre != tb_npre()) begin
           fail($sformatf("frequency occasion line after %0d preambles", mon_pre));
         end else begin
@@ -277,6 +281,9 @@ module tb_det_rtl #(
                size / 4 + 4);
     end
     if (RATE) check_rate();
+    $display("latency from the end of the last pass to the occasion line: up to %0d cycles",
+             latency);
+    latency = 0;
   endtask
 
   // mean and largest interval between accepts once the first profiles have passed
