@@ -90,7 +90,9 @@ correlation profiles: a clean undelayed preamble at every cyclic shift of one
 root (including C_v = 104 with L = 139, M = 256 and N_cs = 13), a delay whose
 peak bins lie in two windows, N_cs = 0, two preambles 20 dB apart, an alias
 window, noise-only profiles, the three longer lengths and the exponent
-alignment of a frequency occasion.
+alignment of a frequency occasion. It also places one preamble of format 0
+(L = 839, 1.25 kHz, one bin of 96 samples) at 64 delays 0.75 samples apart
+and requires every delay to be within 2 samples on clean input.
 
 ``ipr_detector`` takes one profile at a time through the phases below and
 holds the results of the current frequency occasion until its last profile
@@ -109,7 +111,7 @@ a profile drops the occasion.
        store (64 entries) and the ``dr_*`` outputs.
    * - ``ipr_det_prep``
      - Walks the preamble table from the occasion's running pointer and
-       turns every window into its first bin, end bin, S64(c) and length,
+       turns every window into its first bin, end bin, S256(c) and length,
        one window a clock through a nine-stage pipeline.
    * - ``ipr_det_scan``
      - Reads the profile once, keeps the boundary bitmaps and the owner maps,
@@ -119,8 +121,8 @@ a profile drops the occasion.
        every boundary bin.
    * - ``ipr_det_window``
      - One window a clock: piece lookup, quarter heads, peak test,
-       interpolation through ``ipr_div_pipe`` and the bias table, and the
-       move to the next window.
+       interpolation through ``ipr_div_pipe`` (nine quotient bits) and the
+       bias table, and the move to the next window.
    * - ``ipr_det_peak``
      - Masking set, leakage mask, strongest kept peak of each preamble and
        the delay conversion.
@@ -168,8 +170,9 @@ Rate
 ~~~~
 
 The phases do not overlap yet, so the unit takes far longer than the
-M/4 + 4 cycles of the correlator. The interval between accepted profiles
-measured by ``det_rtl`` is:
+M/4 + 4 cycles of the correlator. The steady-state interval between
+accepted profiles, measured by ``det_rate`` on two frequency occasions of
+eight roots with eight preambles each, is:
 
 .. list-table::
    :header-rows: 1
@@ -179,26 +182,65 @@ measured by ``det_rtl`` is:
      - Measured
      - Target
      - M/4
-   * - L = 139, 10 preambles, one root per occasion
-     - 284
+   * - L = 139
+     - 234
      - 68
      - 64
-   * - L = 139, three roots per occasion
-     - 217
-     - 68
-     - 64
-   * - L = 571 and 839, 8 preambles
-     - 465
+   * - L = 571 and 839
+     - 426
      - 260
      - 256
-   * - L = 1151, 8 preambles
-     - 721
+   * - L = 1151
+     - 682
      - 516
      - 512
 
+The latency from the end of the last pass of a frequency occasion to its
+``dr_fo_valid`` is up to 238 cycles with 64 preambles and up to 189 cycles
+in the ``det_rtl`` scenarios, against the 128 cycles of ``T_DL``.
+
 Full rate needs the preparation of the next profile and the window phase of
-the previous one to run during the pass, with a second set of bitmaps, maps,
-piece banks and heads.
+the previous one to run during the pass. The window list, owner maps and
+end map can take a profile bit in their address, but the boundary bitmaps
+are read by the preparation, the lanes and the window lookups of three
+different profiles at once, so they need three sets. The piece banks, quarter
+heads and edge powers need two. The window phase itself is longer than M/4
+for L = 139 (noise division, window pipeline, mask pass and result pass in
+sequence), so it must be split into stages that hand a profile on with its
+own peak store and masking set, and the occasion's noise division needs a
+divider of its own.
+
+Pipeline timing
+~~~~~~~~~~~~~~~
+
+No stage holds more than one 16 by 16 product or one 32-bit add. The
+following paths are split over two cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Path
+     - Split
+   * - Boundary bitmap reads
+     - The lanes and the window lookups first register the 64-bit group of
+       the bin, then select the bit. The owner and end maps are written one
+       cycle after the mark, from the registered group of its first bin.
+   * - Interpolation subtractions
+     - r - l, l - r and 2·c0 - l are formed in 16-bit halves over two
+       cycles, and 2·c0 - l - r over the next two. The magnitude of the
+       numerator is the one of the two differences that is not negative.
+   * - Normalising shift
+     - The bit length of den >> 16 is found for bits 25 to 34 and 16 to 24
+       in one cycle and combined in the next.
+   * - Position products
+     - x·R_L is formed as two 12 by 12 products whose sum with the rounding
+       constant is a 25-bit add.
+   * - Best peak of a preamble
+     - The stored best of the preamble is read a cycle before the compare.
+       A win in the previous cycle for the same preamble is forwarded.
+   * - Result read
+     - The best peak is registered before the delay is scaled by D.
 
 Storage
 ~~~~~~~
@@ -242,7 +284,14 @@ two windows, N_cs = 0, two preambles 20 dB apart, alias windows, noise-only
 profiles, three frequency occasions of three roots with different
 exponents, L = 571, 839 and 1151, eight back-to-back profiles, peaks within
 half a bin of a window end, plateaus, overlapping and coinciding windows,
-and a reset in the middle of a pass. The testbench holds a behavioural
+format 0 delays at random fractions of a bin, consecutive peaks held by one
+preamble (stronger first and stronger last), and a reset in the middle of a
+pass.
+
+``det_rate`` uses the same testbench with back-to-back profiles of every
+length, compares the results in the same way, and fails when the mean
+interval between accepted profiles after the first two exceeds M/4 + 4. It
+fails with the current unit. The testbench holds a behavioural
 profile buffer and the context and preamble table stubs. The checker
 ``ipr_det_chk`` asserts the profile handshake, one ``pf_done`` per accepted
 profile with no read after it, the preamble order of the results, the
