@@ -7,7 +7,8 @@ module ipr_formal_fifo_env #(
     input logic             rst_n,
     input logic             in_valid,
     input logic [WIDTH-1:0] in_data,
-    input logic             out_ready
+    input logic             out_ready,
+    input logic [      7:0] pick_seed
 );
 
   logic             in_ready;
@@ -43,17 +44,21 @@ module ipr_formal_fifo_env #(
     if (!started) assume (!rst_n);
   end
 
+  // a free value taken in the first cycle and held, which the optimiser
+  // cannot fold as it would a register that only feeds itself
+  logic [7:0] pick;
+
+  always @(posedge clk) begin
+    if (!started) pick <= pick_seed;
+  end
+
   wire push = in_valid && in_ready;
   wire pop = out_valid && out_ready;
 
   // one word of arbitrary position is followed through the fifo
-  logic [7:0] pick;
   logic [7:0] pushed_reg;
   logic [7:0] popped_reg;
   logic [WIDTH-1:0] picked_reg;
-
-  // pick has a free initial value and holds it
-  always @(posedge clk) pick <= pick;
 
   always @(posedge clk) begin
     if (!rst_n) begin
