@@ -286,13 +286,12 @@ exponents, L = 571, 839 and 1151, eight back-to-back profiles, peaks within
 half a bin of a window end, plateaus, overlapping and coinciding windows,
 format 0 delays at random fractions of a bin, consecutive peaks held by one
 preamble (stronger first and stronger last), and a reset in the middle of a
-pass.
+pass. The testbench holds a behavioural profile buffer and the context and
+preamble table stubs. The checker ``ipr_det_chk`` asserts the profile
+handshake, one ``pf_done`` per accepted profile with no read after it, the
+preamble order of the results, the frequency occasion line after its
+preambles and ``dr_occ_done`` last.
 
 ``det_rate`` uses the same testbench with back-to-back profiles of every
 length, compares the results in the same way, and fails when the mean
-interval between accepted profiles after the first two exceeds M/4 + 4. It
-fails with the current unit. The testbench holds a behavioural
-profile buffer and the context and preamble table stubs. The checker
-``ipr_det_chk`` asserts the profile handshake, one ``pf_done`` per accepted
-profile with no read after it, the preamble order of the results, the
-frequency occasion line after its preambles and ``dr_occ_done`` last.
+interval between accepted profiles after the first two exceeds M/4 + 4.
