@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Runs the simulation tests of a list and prints "N passed, N failed".
+# Runs the tests of a list, JOBS at a time, and prints "N passed, N failed".
 # The simulator command comes from the make include: SIM, SIM_SEED_OPT,
 # SIM_RANDINIT_OPT (with @SEED@ and @DUT@ placeholders).
 set -u
@@ -8,20 +8,19 @@ only=" $* "
 root="$(cd "$(dirname "$0")/.." && pwd)"
 known="$root/dv/known_failing.list"
 build="${BUILD_DIR:-$root/build}/tests"
+jobs="${JOBS:-$(nproc)}"
 mkdir -p "$build"
-pass=0; fail=0; kfail=0
-failed_names=""
-while read -r name flist top dut seed csrcs tmo; do
-    case "$name" in ''|\#*) continue ;; esac
-    if [ -n "${*:-}" ] && [[ "$only" != *" $name "* ]]; then continue; fi
-    log="$build/$name.log"
+
+run_one() {
+    local name="$1" flist="$2" top="$3" dut="$4" seed="$5" csrcs="$6" tmo="$7"
+    local log="$build/$name.log" res="$build/$name.result" rc ok start secs
     start=$(date +%s)
     if [ "$flist" = "!" ]; then
         # a command test: the rest of the line is run from the repository root
         (cd "$root" && timeout 900 bash -c "$top $dut $seed $csrcs $tmo") > "$log" 2>&1
         rc=$?
     else
-        cs=""
+        local cs="" ri
         if [ "$csrcs" != "-" ]; then cs="${csrcs//,/ }"; fi
         ri="${SIM_RANDINIT_OPT//@SEED@/$seed}"; ri="${ri//@DUT@/$dut}"
         (cd "$root" && timeout "${tmo:-600}" $SIM -f "$flist" $cs --top "$top" ${SIM_SEED_OPT} "$seed" $ri) > "$log" 2>&1
@@ -34,9 +33,28 @@ while read -r name flist top dut seed csrcs tmo; do
     elif [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then
         ok=1
     fi
+    echo "$ok $rc $secs" > "$res"
+}
+
+names=()
+while read -r name flist top dut seed csrcs tmo; do
+    case "$name" in ''|\#*) continue ;; esac
+    if [ -n "${*:-}" ] && [[ "$only" != *" $name "* ]]; then continue; fi
+    names+=("$name")
+    rm -f "$build/$name.result"
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 0.5; done
+    run_one "$name" "$flist" "$top" "$dut" "$seed" "$csrcs" "${tmo:-600}" &
+done < "$list"
+wait
+
+pass=0; fail=0; kfail=0
+failed_names=""
+for name in "${names[@]}"; do
+    log="$build/$name.log"
+    read -r ok rc secs < "$build/$name.result" || { ok=0; rc=255; secs=0; }
     isknown=0
-    if [ -f "$known" ] && grep -qx "$name" <(sed 's/[[:space:]]*#.*//' "$known"); then isknown=1; fi
-    if [ $ok -eq 1 ]; then
+    if [ -f "$known" ] && sed 's/[[:space:]]*#.*//' "$known" | grep -qx "$name"; then isknown=1; fi
+    if [ "$ok" = "1" ]; then
         pass=$((pass+1)); echo "PASS  $name (${secs}s)"
         [ $isknown -eq 1 ] && echo "      note: $name is listed as a known failure but passed"
     elif [ $isknown -eq 1 ]; then
@@ -46,7 +64,7 @@ while read -r name flist top dut seed csrcs tmo; do
         echo "FAIL  $name (${secs}s, rc=$rc, log $log)"
         tail -n 15 "$log" | sed 's/^/      /'
     fi
-done < "$list"
+done
 [ -n "$failed_names" ] && echo "failed:$failed_names"
 echo "known failures: $kfail"
 echo "$pass passed, $fail failed"
