@@ -296,14 +296,21 @@ module ipr_det_scan #(
   reg [PW:0] n2_pair_reg[0:1];
   reg [1:0] n2_count_reg[0:1];
   reg n2_valid_reg;
-  reg [PW+1:0] n3_total_reg;
+
+  // the sums are split at bit SPLIT so that no add is wider than 27 bits
+  localparam SPLIT = 17;
+  localparam HIGH_W = 43 - SPLIT;
+  reg [SPLIT:0] n3_low_reg;
+  reg [PW-SPLIT:0] n3_high_reg[0:1];
   reg [2:0] n3_count_reg;
   reg n3_valid_reg;
-  reg [33:0] sum_low_reg;
-  reg sum_carry_reg;
-  reg [8:0] sum_high_reg;
+  reg [PW-SPLIT:0] n4_high_reg[0:1];
+  reg n4_valid_reg;
+  reg [SPLIT-1:0] sum_low_reg;
+  reg [1:0] sum_carry_reg;
+  reg [HIGH_W-1:0] sum_high_reg;
   reg [11:0] count_reg;
-  wire [34:0] sum_low_next = {1'b0, sum_low_reg} + {1'b0, n3_total_reg};
+  wire [SPLIT+1:0] sum_low_next = {2'b00, sum_low_reg} + {1'b0, n3_low_reg};
 
   always @(posedge clk) begin
     for (lane = 0; lane < 4; lane = lane + 1) begin
@@ -317,7 +324,14 @@ module ipr_det_scan #(
       n2_count_reg[lane] <= {1'b0, n1_below_reg[2*lane]} + {1'b0, n1_below_reg[2*lane+1]};
     end
     n2_valid_reg <= n1_valid_reg;
-    n3_total_reg <= {1'b0, n2_pair_reg[0]} + {1'b0, n2_pair_reg[1]};
+  end
+
+  always @(posedge clk) begin
+    n3_low_reg <= {1'b0, n2_pair_reg[0][SPLIT-1:0]} + {1'b0, n2_pair_reg[1][SPLIT-1:0]};
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      n3_high_reg[lane] <= n2_pair_reg[lane][PW:SPLIT];
+      n4_high_reg[lane] <= n3_high_reg[lane];
+    end
     n3_count_reg <= {1'b0, n2_count_reg[0]} + {1'b0, n2_count_reg[1]};
     n3_valid_reg <= n2_valid_reg;
   end
@@ -325,16 +339,22 @@ module ipr_det_scan #(
   // the low part carries into the high part one cycle later
   always @(posedge clk) begin
     if (start && !reading_reg) begin
-      sum_low_reg   <= 34'd0;
-      sum_carry_reg <= 1'b0;
-      sum_high_reg  <= 9'd0;
+      sum_low_reg   <= {SPLIT{1'b0}};
+      sum_carry_reg <= 2'd0;
+      sum_high_reg  <= {HIGH_W{1'b0}};
       count_reg     <= 12'd0;
+      n4_valid_reg  <= 1'b0;
     end else begin
-      sum_carry_reg <= 1'b0;
-      sum_high_reg  <= sum_high_reg + {8'd0, sum_carry_reg};
+      n4_valid_reg  <= n3_valid_reg;
+      sum_carry_reg <= 2'd0;
+      if (n4_valid_reg) begin
+        sum_high_reg <= sum_high_reg + {{(HIGH_W - PW + SPLIT - 1) {1'b0}}, n4_high_reg[0]} +
+            {{(HIGH_W - PW + SPLIT - 1) {1'b0}}, n4_high_reg[1]} +
+            {{(HIGH_W - 2) {1'b0}}, sum_carry_reg};
+      end
       if (n3_valid_reg) begin
-        sum_low_reg   <= sum_low_next[33:0];
-        sum_carry_reg <= sum_low_next[34];
+        sum_low_reg   <= sum_low_next[SPLIT-1:0];
+        sum_carry_reg <= sum_low_next[SPLIT+1:SPLIT];
         count_reg     <= count_reg + {9'd0, n3_count_reg};
       end
     end

@@ -238,6 +238,7 @@ module ipr_detector (
   reg [EW-1:0] fo_exp_reg;
   reg [37:0] acc_old_reg;
   reg [37:0] acc_new_reg;
+  reg [19:0] acc_low_reg;
   wire [EW:0] exp_rise = {exp_reg[EW-1], exp_reg} - {fo_exp_reg[EW-1], fo_exp_reg};
   wire [EW:0] exp_fall = -exp_rise;
   wire rises = !exp_rise[EW] && (exp_rise != {(EW + 1) {1'b0}});
@@ -257,10 +258,15 @@ module ipr_detector (
       end
     end
     if (state_reg == ST_LEVEL && level_count_reg == 3'd1) begin
-      fo_sum_reg <= acc_old_reg + acc_new_reg;
+      acc_low_reg <= {1'b0, acc_old_reg[18:0]} + {1'b0, acc_new_reg[18:0]};
       if (first_profile || rises) begin
         fo_exp_reg <= exp_reg;
       end
+    end
+    if (state_reg == ST_LEVEL && level_count_reg == 3'd2) begin
+      fo_sum_reg <= {
+        acc_old_reg[37:19] + acc_new_reg[37:19] + {18'd0, acc_low_reg[19]}, acc_low_reg[18:0]
+      };
     end
   end
 
