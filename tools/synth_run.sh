@@ -38,4 +38,4 @@ for unit in "$@"; do
 done
 
 echo "units $#, failed $failed, missing the clock $missed" | tee -a "$table"
-[ "$failed" -eq 0 ]
+[ "$failed" -eq 0 ] && [ "$missed" -eq 0 ]
