@@ -12,5 +12,7 @@ rtl/ipr_det_peak.v
 rtl/ipr_detector.v
 dv/checkers/ipr_det_chk.sv
 dv/checkers/ipr_det_bind.sv
+dv/checkers/ipr_det_win_chk.sv
+dv/checkers/ipr_det_win_bind.sv
 dv/unit/detector_rtl/tb_det_rtl.sv
 dv/unit/detector_rtl/tb_det_rate.sv

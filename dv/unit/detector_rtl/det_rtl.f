@@ -12,4 +12,6 @@ rtl/ipr_det_peak.v
 rtl/ipr_detector.v
 dv/checkers/ipr_det_chk.sv
 dv/checkers/ipr_det_bind.sv
+dv/checkers/ipr_det_win_chk.sv
+dv/checkers/ipr_det_win_bind.sv
 dv/unit/detector_rtl/tb_det_rtl.sv

@@ -1,0 +1,21 @@
+module ipr_det_win_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        q_valid,
+    input logic [15:0] q_num,
+    input logic [15:0] q_den,
+    input logic        saturate,
+    input logic        u_valid,
+    input logic [7:0]  u_index
+);
+
+  // the pipelined divider needs num < den, and n' <= d'/2 keeps the rounded quotient in the table
+  a_div_operands: assert property (@(posedge clk) disable iff (!rst_n)
+      q_valid && !saturate |-> q_num < q_den && q_den != 16'd0)
+    else $error("interpolation divider operands out of range: %0d / %0d", q_num, q_den);
+
+  a_bias_index: assert property (@(posedge clk) disable iff (!rst_n)
+      u_valid |-> u_index <= 8'd128)
+    else $error("bias table index %0d above 128", u_index);
+
+endmodule
