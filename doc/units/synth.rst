@@ -28,9 +28,9 @@ Running
        ``build/synth/units/<module>/``. One line is printed for each unit,
        then a summary, and both are kept in ``build/synth/units/summary.txt``.
 
-A run fails if synthesis stops, if a constraint cannot be applied or if the
-log lacks the slack. A unit that misses the clock is marked ``MISSED`` in its
-line.
+A run fails if synthesis stops, if a constraint cannot be applied, if the
+log lacks the slack or if a unit misses the clock. Such a unit is marked
+``MISSED`` in its line.
 
 The slack is the estimate of synthesis for the placed design, which includes
 wires, the clock tree and the buffers that layout will put on nets of high
