@@ -241,6 +241,11 @@ following paths are split over two cycles:
        A win in the previous cycle for the same preamble is forwarded.
    * - Result read
      - The best peak is registered before the delay is scaled by D.
+   * - Noise sums
+     - The sum of the noise bins is kept in a 17-bit low part and a 26-bit
+       high part that takes the carry a cycle later. The occasion's Σ is
+       added in a 19-bit and a 19-bit half in consecutive cycles of the level
+       phase.
 
 Storage
 ~~~~~~~
@@ -290,7 +295,9 @@ pass. The testbench holds a behavioural profile buffer and the context and
 preamble table stubs. The checker ``ipr_det_chk`` asserts the profile
 handshake, one ``pf_done`` per accepted profile with no read after it, the
 preamble order of the results, the frequency occasion line after its
-preambles and ``dr_occ_done`` last.
+preambles and ``dr_occ_done`` last. The checker ``ipr_det_win_chk``
+asserts that the interpolation divider gets n' < d' and that the bias table
+index is at most 128.
 
 ``det_rate`` uses the same testbench with back-to-back profiles of every
 length, compares the results in the same way, and fails when the mean
