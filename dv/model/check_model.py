@@ -96,6 +96,68 @@ def check_root_generator(lib, rng):
             check(f"root gen L={length} u={u}", err <= bound, f"err={err:.3g}")
 
 
+def ideal_gain(x, length, m_size):
+    if abs(x) < 1e-300:
+        return 1.0
+    return (np.sin(np.pi * x * length / m_size) / (length * np.sin(np.pi * x / m_size))) ** 2
+
+
+def bias_reference(length, m_size, k):
+    def estimate(t):
+        gl = ideal_gain(-1.0 - t, length, m_size)
+        gc = ideal_gain(-t, length, m_size)
+        gr = ideal_gain(1.0 - t, length, m_size)
+        return (gr - gl) / (2.0 * (2.0 * gc - gl - gr))
+
+    target = k / 256.0
+    if estimate(0.5) < target:
+        return 128
+    lo, hi = 0.0, 0.5
+    for _ in range(60):
+        mid = 0.5 * (lo + hi)
+        if estimate(mid) < target:
+            lo = mid
+        else:
+            hi = mid
+    return int(np.floor(256.0 * 0.5 * (lo + hi) + 0.5))
+
+
+def generator_tables():
+    script = os.path.join(ROOT, "scripts", "gen_det_tables.py")
+    out = subprocess.run([sys.executable, script, "--print"], check=True, capture_output=True,
+                         text=True).stdout
+    tables = {}
+    for line in out.splitlines():
+        head, _, values = line.partition("[")
+        tables[head.split()[0]] = [int(v) for v in values.rstrip("]").split(",")]
+    return tables
+
+
+def check_detector_constants(lib):
+    spec_r = {139: 15449523, 571: 15043668, 839: 10238301, 1151: 14926038}
+    m_sizes = {139: 256, 571: 1024, 839: 1024, 1151: 2048}
+    tables = generator_tables()
+    for length in LENGTHS:
+        m_size = m_sizes[length]
+        check(f"R_L L={length}", lib.ipr_len_r(length) == spec_r[length], f"{lib.ipr_len_r(length)}")
+
+        # S256 stays within one step of the exact position over 0 <= x < 2L
+        h = int(length).bit_length() + 15 - (int(m_size).bit_length() - 1)
+        x = np.arange(2 * length, dtype=np.int64)
+        s256 = (x * spec_r[length] + (1 << (h - 1))) >> h
+        err = np.max(np.abs(s256 - 256.0 * x * m_size / length))
+        check(f"S256 L={length}", err <= 1.0, f"err={err:.3g}")
+
+        model = [lib.ipr_bias_entry(length, m_size, k) for k in range(129)]
+        ref = [bias_reference(length, m_size, k) for k in range(129)]
+        bad = [k for k in range(129) if model[k] != ref[k]]
+        check(f"bias table L={length}", not bad, f"entries {bad[:8]}")
+        gen = tables.get(str(length), [])
+        bad = [k for k in range(min(129, len(gen))) if model[k] != gen[k]]
+        check(f"bias table L={length} against generator", len(gen) == 129 and not bad,
+              f"{len(gen)} entries, differ at {bad[:8]}")
+
+
 def check_double_fft(lib, rng):
     sizes = [256, 512, 1024, 2048, 4096, 8192, 24576, 98304, 139, 1151]
     for n in sizes:
@@ -206,6 +268,7 @@ def main():
     check_sequences(lib, rng)
     check_double_fft(lib, rng)
     check_root_generator(lib, rng)
+    check_detector_constants(lib)
     check_generator(lib, rng)
     if hasattr(lib, "ipr_check_fixed_fft"):
         check_fixed_fft(lib, rng)

@@ -12,7 +12,7 @@ typedef struct {
     int beta;
     int npre;
     const ipr_pre *pre;
-    int bias[33];
+    int bias[129];
 } ipr_det_ctx;
 
 typedef struct {
@@ -31,6 +31,7 @@ typedef struct {
 
 int ipr_len_bits(int length);
 int ipr_len_k(int length);
+int ipr_len_r(int length);
 int ipr_bias_entry(int length, int m_size, int k);
 void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
                         ipr_det_result *out);

@@ -22,6 +22,13 @@ int ipr_len_k(int length)
     return (int)((((1LL << (n + 16)) / length) + 1) / 2);
 }
 
+int ipr_len_r(int length)
+{
+    int n = ipr_len_bits(length);
+
+    return (int)((((1LL << (n + 24)) / length) + 1) / 2);
+}
+
 static double gain(double x, int length, int m_size)
 {
     double den;
@@ -62,7 +69,7 @@ static double solve_offset(double target, int length, int m_size)
 
 int ipr_bias_entry(int length, int m_size, int k)
 {
-    return (int)floor(64.0 * solve_offset(k / 64.0, length, m_size) + 0.5);
+    return (int)floor(256.0 * solve_offset(k / 256.0, length, m_size) + 0.5);
 }
 
 static int leak_entry(int x)
@@ -106,6 +113,7 @@ typedef struct {
     int start_lag;
     int length;
     int first_bin;
+    int end_bin;
 } window_t;
 
 typedef struct {
@@ -113,7 +121,7 @@ typedef struct {
     int held_by;
     int bin;
     double power;
-    double t64;
+    double t256;
     int removed;
 } peak_t;
 
@@ -124,14 +132,32 @@ static int stronger(const peak_t *a, const peak_t *b)
     return a->found_by < b->found_by;
 }
 
+/* lag x in 1/256 bin */
 static double frac_pos(const ipr_det_ctx *c, int x, int fixed)
 {
     int n_l = ipr_len_bits(c->length);
-    int h = n_l + 9 - c->log2m;
+    int h = n_l + 15 - c->log2m;
 
     if (!fixed)
-        return 64.0 * x * (double)(1 << c->log2m) / c->length;
-    return (double)(((long long)x * ipr_len_k(c->length) + (1LL << (h - 1))) >> h);
+        return 256.0 * x * (double)(1 << c->log2m) / c->length;
+    return (double)(((long long)x * ipr_len_r(c->length) + (1LL << (h - 1))) >> h);
+}
+
+static int lag_of(const ipr_det_ctx *c, int b)
+{
+    return (int)(((long long)b * c->length) >> c->log2m);
+}
+
+/* lowest bin of a lag */
+static int bin_of_lag(const ipr_det_ctx *c, int lag)
+{
+    int m_size = 1 << c->log2m;
+    int b;
+
+    for (b = 0; b < m_size; b++)
+        if (lag_of(c, b) == lag)
+            return b;
+    return 0;
 }
 
 void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
@@ -141,6 +167,7 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
     const double *p = pf->power;
     window_t windows[192];
     peak_t peaks[192];
+    unsigned char boundary[IPR_MAX_FFT];
     int nwin = 0;
     int npeak = 0;
     double threshold;
@@ -183,6 +210,7 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
     }
 
     /* windows of the preambles on this root */
+    memset(boundary, 0, sizeof(boundary));
     i = 0;
     for (k = 0; k < c->npre; k++) {
         const ipr_pre *e = &c->pre[k];
@@ -193,17 +221,17 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
             int offset = kind == 0 ? 0 : e->alias[kind - 1];
             int shift = (e->cv + offset) % c->length;
             window_t *wd = &windows[nwin++];
-            int b;
             wd->ordinal = 3 * i + kind;
             wd->preamble = k;
-            wd->length = e->ncs == 0 ? c->length : e->ncs;
+            wd->length = (e->ncs == 0 || e->ncs >= c->length) ? c->length : e->ncs;
             wd->start_lag = (c->length - shift) % c->length;
-            wd->first_bin = 0;
-            for (b = 0; b < m_size; b++)
-                if ((int)(((long long)b * c->length) >> c->log2m) == wd->start_lag) {
-                    wd->first_bin = b;
-                    break;
-                }
+            wd->first_bin = bin_of_lag(c, wd->start_lag);
+            boundary[wd->first_bin] = 1;
+            wd->end_bin = -1;
+            if (wd->length < c->length) {
+                wd->end_bin = bin_of_lag(c, (wd->start_lag + wd->length) % c->length);
+                boundary[wd->end_bin] = 1;
+            }
         }
         i++;
     }
@@ -214,10 +242,13 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
         double best = -1.0;
         int best_bin = -1;
         int step;
+
+        /* the window stops before the next first or end bin of any window */
         for (step = 0; step < m_size; step++) {
             int b = (wd->first_bin + step) & (m_size - 1);
-            int lag = (int)(((long long)b * c->length) >> c->log2m);
-            int rel_lag = ((lag - wd->start_lag) % c->length + c->length) % c->length;
+            int rel_lag = ((lag_of(c, b) - wd->start_lag) % c->length + c->length) % c->length;
+            if (step > 0 && boundary[b])
+                break;
             if (rel_lag >= wd->length)
                 continue;
             if (p[b] > best) {
@@ -233,7 +264,7 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
             double num = right - left;
             double den = 2.0 * (2.0 * best - left - right);
             double qc;
-            double x64;
+            double x256;
             double rel;
             double len;
             peak_t *pk;
@@ -241,6 +272,7 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
             if (!(best > threshold && best > left && best >= right))
                 continue;
 
+            /* offset in 1/256 bin, bias corrected */
             if (fixed) {
                 long long inum = (long long)right - (long long)left;
                 unsigned long long iden = (unsigned long long)(2 * (2 * (long long)best - (long long)left - (long long)right));
@@ -252,19 +284,19 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
                     s = 0;
                 nn = (unsigned long long)(inum < 0 ? -inum : inum) >> s;
                 dd = iden >> s;
-                q = (int)((64 * nn) / dd);
-                if (q > 32)
-                    q = 32;
+                q = (int)((512 * nn + dd) / (2 * dd));
+                if (q > 128)
+                    q = 128;
                 qc = inum == 0 ? 0.0 : (inum < 0 ? -1.0 : 1.0) * c->bias[q];
             } else {
-                double q = 64.0 * fabs(num) / den;
-                if (q > 32.0)
-                    q = 32.0;
-                qc = num == 0.0 ? 0.0 : (num < 0 ? -1.0 : 1.0) * 64.0 * solve_offset(q / 64.0, c->length, m_size);
+                double q = 256.0 * fabs(num) / den;
+                if (q > 128.0)
+                    q = 128.0;
+                qc = num == 0.0 ? 0.0 : (num < 0 ? -1.0 : 1.0) * 256.0 * solve_offset(q / 256.0, c->length, m_size);
             }
-            x64 = 64.0 * best_bin + qc;
+            x256 = 256.0 * best_bin + qc;
 
-            rel = x64 - frac_pos(c, wd->start_lag, fixed) + (best_bin < wd->first_bin ? 64.0 * m_size : 0.0);
+            rel = x256 - frac_pos(c, wd->start_lag, fixed) + (best_bin < wd->first_bin ? 256.0 * m_size : 0.0);
             len = frac_pos(c, wd->start_lag + wd->length, fixed) - frac_pos(c, wd->start_lag, fixed);
 
             pk = &peaks[npeak++];
@@ -273,8 +305,10 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
             pk->bin = best_bin;
             pk->power = best;
             pk->removed = 0;
-            pk->t64 = rel > 0.0 ? rel : 0.0;
-            if (wd->length < c->length && rel + 32.0 >= len) {
+            pk->t256 = rel > 0.0 ? rel : 0.0;
+
+            /* within half a bin of the end: move to the window starting there */
+            if (wd->length < c->length && rel + 128.0 >= len) {
                 int target = (wd->start_lag + wd->length) % c->length;
                 int v;
                 int chosen = -1;
@@ -284,7 +318,7 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
                         chosen = v;
                 if (chosen >= 0) {
                     pk->held_by = chosen;
-                    pk->t64 = rel - len > 0.0 ? rel - len : 0.0;
+                    pk->t256 = rel - len > 0.0 ? rel - len : 0.0;
                 }
             }
         }
@@ -347,11 +381,11 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
         out->det[pre] = 1;
         out->power[pre] = peaks[best].power;
         if (fixed) {
-            long long t64 = (long long)peaks[best].t64;
+            long long t256 = (long long)peaks[best].t256;
             int f = c->log2n;
-            out->delay[pre] = (double)((t64 * c->dec * (1LL << (f + 4)) + (1LL << (c->log2m + 5))) >> (c->log2m + 6));
+            out->delay[pre] = (double)((t256 * c->dec * (1LL << (f + 4)) + (1LL << (c->log2m + 7))) >> (c->log2m + 8));
         } else {
-            out->delay[pre] = peaks[best].t64 * c->dec * (double)(1 << c->log2n) * 16.0 / (64.0 * m_size);
+            out->delay[pre] = peaks[best].t256 * c->dec * (double)(1 << c->log2n) * 16.0 / (256.0 * m_size);
         }
     }
 }
@@ -435,7 +469,7 @@ static void det_context(const ipr_desc_t *d, int alpha, int beta, ipr_det_ctx *c
     c->beta = beta;
     c->npre = d->npre;
     c->pre = d->pre;
-    for (k = 0; k <= 32; k++)
+    for (k = 0; k <= 128; k++)
         c->bias[k] = fixed ? ipr_bias_entry(d->length, d->ifft_n, k) : 0;
 }
 
