@@ -1,7 +1,7 @@
 #include <stdio.h>
 #include <string.h>
 
-#include "ipr_model.h"
+#include "ipr_detect.h"
 
 static int passed;
 static int failed;
@@ -297,6 +297,138 @@ static void test_receiver(void)
     }
 }
 
+/* detector on hand-made profiles, L = 139, M = 256, N = 2048, D = 2 */
+#define R_139 15449523LL
+
+static long long s256_139(int x)
+{
+    return (x * R_139 + (1LL << 14)) >> 15;
+}
+
+static long long delay_139(long long t256)
+{
+    return (t256 * 2 * (1LL << 15) + (1LL << 15)) >> 16;
+}
+
+static int quotient(long long left, long long centre, long long right)
+{
+    long long num = right > left ? right - left : left - right;
+    long long den = 2 * (2 * centre - left - right);
+    int q = (int)((512 * num + den) / (2 * den));
+
+    return q > 128 ? 128 : q;
+}
+
+static void run_profile(const ipr_pre *pre, int npre, double *power, ipr_det_result *out)
+{
+    ipr_det_ctx c;
+    ipr_profile pf;
+    int k;
+
+    memset(&c, 0, sizeof(c));
+    c.length = 139;
+    c.log2m = 8;
+    c.log2n = 11;
+    c.dec = 2;
+    c.alpha = 0x300;
+    c.beta = 0xa00;
+    c.npre = npre;
+    c.pre = pre;
+    for (k = 0; k <= 128; k++)
+        c.bias[k] = ipr_bias_entry(139, 256, k);
+    pf.root_slot = 0;
+    pf.exponent = 0;
+    pf.power = power;
+    pf.sum = 0.0;
+    for (k = 0; k < 256; k++)
+        pf.sum += power[k];
+    ipr_detect_profile(&c, &pf, 1, out);
+}
+
+static void flat(double *power)
+{
+    int k;
+
+    for (k = 0; k < 256; k++)
+        power[k] = 100.0;
+}
+
+static void test_detector(void)
+{
+    /* lags 50 to 69 are bins 93 to 128, lag 70 starts at bin 129 */
+    ipr_pre pre[4] = {
+        {0, 0, 0, 0, {0, 0}},
+        {0, 89, 20, 0, {0, 0}},
+        {0, 69, 20, 0, {0, 0}},
+        {0, 89, 30, 0, {0, 0}},
+    };
+    static double power[256];
+    ipr_det_result res;
+    long long t256;
+
+    /* a whole-profile window stops at the next window's first bin */
+    flat(power);
+    power[200] = 10000.0;
+    run_profile(pre, 2, power, &res);
+    expect("noise floor", (long long)res.noise, 100);
+    expect("cut whole window misses bin 200", res.det[0], 0);
+    expect("short window misses bin 200", res.det[1], 0);
+
+    /* peak inside the short window, interpolated towards the right */
+    flat(power);
+    power[99] = 3000.0;
+    power[100] = 10000.0;
+    power[101] = 5000.0;
+    run_profile(pre, 2, power, &res);
+    t256 = 256 * 100 + ipr_bias_entry(139, 256, quotient(3000, 10000, 5000)) - s256_139(50);
+    expect("inside peak detected", res.det[1], 1);
+    expect("inside peak delay", (long long)res.delay[1], delay_139(t256));
+    expect("inside peak power", (long long)res.power[1], 10000);
+    expect("inside peak not in cut window", res.det[0], 0);
+
+    /* peak within half a bin of the end moves to the next window */
+    flat(power);
+    power[127] = 4000.0;
+    power[128] = 10000.0;
+    power[129] = 9900.0;
+    run_profile(pre, 3, power, &res);
+    t256 = 256 * 128 + ipr_bias_entry(139, 256, quotient(4000, 10000, 9900)) - s256_139(50);
+    expect("end peak close to the end", t256 + 128 >= s256_139(70) - s256_139(50), 1);
+    expect("end peak leaves its window", res.det[1], 0);
+    expect("end peak taken by the next window", res.det[2], 1);
+    expect("end peak delay clipped to zero", (long long)res.delay[2], 0);
+
+    /* without a window at lag 70 the peak stays */
+    run_profile(pre, 2, power, &res);
+    expect("end peak stays", res.det[1], 1);
+    expect("end peak stays delay", (long long)res.delay[1], delay_139(t256));
+
+    /* windows with one first bin share the maximum */
+    flat(power);
+    power[99] = 3000.0;
+    power[100] = 10000.0;
+    power[101] = 5000.0;
+    {
+        ipr_pre shared[2] = {pre[1], pre[3]};
+        run_profile(shared, 2, power, &res);
+        expect("shared first bin, shorter window", res.det[0], 1);
+        expect("shared first bin, longer window", res.det[1], 1);
+    }
+
+    /* a peak before the first bin of the only window wraps round the profile */
+    {
+        ipr_pre single = {0, 10, 0, 0, {0, 0}};
+        flat(power);
+        power[4] = 2000.0;
+        power[5] = 10000.0;
+        power[6] = 2000.0;
+        run_profile(&single, 1, power, &res);
+        t256 = 256 * 5 - s256_139(129) + 256 * 256;
+        expect("wrapped peak detected", res.det[0], 1);
+        expect("wrapped peak delay", (long long)res.delay[0], delay_139(t256));
+    }
+}
+
 int main(void)
 {
     test_prefix();
@@ -304,6 +436,7 @@ int main(void)
     test_schedule();
     test_reasons();
     test_records();
+    test_detector();
     test_receiver();
     printf("test_model: %d passed, %d failed\n", passed, failed);
     return failed != 0 || passed == 0;
