@@ -13,15 +13,23 @@ reason.
      - Reason
    * - Fixed-point delay accuracy (``model_accuracy``)
      - The reference model's accuracy run misses ±2 samples for peaks 6 dB
-       above threshold: up to 6.65 samples for formats 0 to 2, because the
-       interpolation quotient is truncated at 1/64 of a 96-sample bin, and
-       3.40 samples for L = 139 at 15 kHz, where the double-precision mode
-       also misses (2.74). Decisions agree on 100% of 10,240 cases. The test
-       stays in the suite as a known failure.
-   * - Detector rate
-     - The detector takes 217 to 721 clocks per profile against M/4 + 4, so
-       the latency bound of :doc:`timing` is not an upper bound of the
-       pipeline when many profiles finish together.
+       above threshold on a few peaks: formats 0 to 2 reach 2.12 samples and
+       L = 139 at 15 kHz 2.77, and the double-precision mode misses on the
+       same peaks (2.12 and 2.74), so the miss comes from noise at that
+       margin, not from the arithmetic. Decisions agree on 100% of 10,240
+       cases. The test stays in the suite as a known failure.
+   * - Detector rate (``det_rate``)
+     - The detector takes one profile at a time, 234 clocks per profile for
+       L = 139 and 426 to 682 for the longer sequences, against M/4 + 4. The
+       latency bound of :doc:`timing` is then not an upper bound when many
+       profiles finish together.
+   * - Short-format latency target (``top_latency_short``)
+     - L = 139, 30 kHz, FDM 8, 8 streams, 4 roots: records arrive up to
+       25,120 clocks after the last sample against the 24,576-clock target
+       and the 24,212-clock bound, because of the detector rate.
+   * - Records later than the bound (``top_random_2``, ``top_random_3``)
+     - Occasions with many profiles exceed their bound by 8 to 1,400 clocks,
+       for the same reason. Records are otherwise equal to the model's.
    * - Stream loss inside the fill band
      - With jitter of ±8 samples, a loss or insertion of up to about 11
        samples keeps the fill level inside its band and is found only at the
