@@ -81,8 +81,8 @@ Context read ports
 The context table has five read ports (band extraction, CP window,
 subcarrier extraction, correlator, detector). A tag presented in one cycle
 returns the header and the arm-time copy of α and β in the next. Reading a
-free context returns stale data and is an error that the table's checker
-flags.
+free context returns stale data. The ports carry no valid flag, so the units
+read only the tags they were handed.
 
 Time base
 ~~~~~~~~~
@@ -179,3 +179,51 @@ waiting for valid. The report writer
 takes the head token, waits until its context is done if it was accepted,
 writes one record per frequency occasion from the token and the buffered
 results, and frees the context when every record is acknowledged.
+
+Memories
+--------
+
+Every RAM is an ``ipr_ram_sp`` (one port) or ``ipr_ram_dp`` (one read and one
+write port) wrapper. Arrays over 4,096 bits map onto the PDK's fakeram and
+fakeregfile macros when the design is built with ``IPR_MACROS`` defined, and
+smaller arrays stay in flip-flops. The unit chapters give each store's bank
+map and why it is free of conflicts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Store
+     - Organisation
+     - Users
+   * - Input ring
+     - Per stream three one-port banks of 1,024 x 160 bits (eight samples of
+       s20 I and Q a word), 12,288 samples a stream.
+     - Repetition sums (read-add-write) and transform reads, on different
+       banks (:doc:`units/fft`).
+   * - Transform delay lines
+     - One-read-one-write wrappers inside each delay-feedback stage.
+     - Read and written every clock.
+   * - Spectrum store
+     - 64 one-port banks of 844 x 36 bits, banked by stream with a rotating
+       sub-bank, two halves.
+     - Extraction writes four bins of four quarters, the correlator reads
+       four consecutive elements (:doc:`units/corr`).
+   * - Profile buffer
+     - Two one-read-one-write arrays of 2,048 words of four u32 bins: one for
+       running sums, one for final profiles.
+     - Combiner read-modify-write on the first, detector reads on the second,
+       so they never share a port.
+   * - Context tables
+     - Header copies, root table (1,024 x 16) and preamble table
+       (1,024 x 64) in one-read-one-write wrappers.
+     - Admission writes, one reader each.
+   * - Report buffer
+     - Two one-read-one-write banks of 512 x 64 bits, even and odd preamble
+       entries.
+     - Detector results in, record beats out (:doc:`units/ctrl`).
+
+The profile buffer differs from a two-halves layout on purpose: profiles are
+announced during the last stream, so the detector would read a half that the
+combiner is still writing. Keeping the final profiles in their own array
+removes that conflict.
