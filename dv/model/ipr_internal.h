@@ -101,6 +101,7 @@ void ipr_sched_clear(ipr_sched *s);
 long long ipr_bound(ipr_sched *s, const ipr_desc_t *d, int last,
                     int fabric_allow, int commit);
 void ipr_sched_reject(ipr_sched *s, int nfo);
+void ipr_sched_relabel(ipr_sched *s, int shift);
 
 /* receiver */
 int ipr_rx_double(const ipr_desc_t *d, int seq_start, int alpha, int beta,

@@ -38,6 +38,11 @@ void ipr_model_time_jump(void)
     model.have_prev = 0;
 }
 
+void ipr_model_relabel(int old_time, int new_time)
+{
+    ipr_sched_relabel(&model.sched, ipr_time_diff(new_time, old_time));
+}
+
 static int clamp_bound(long long b)
 {
     return b > 0x7fffffffLL ? 0x7fffffff : (int)b;

@@ -171,6 +171,13 @@ void ipr_model_set_active(int timing_offset, int limit_short,
  * realigned. The committed schedule is kept. */
 void ipr_model_time_jump(void);
 
+/* model: new labels of the count */
+/* The sample labelled old_time is labelled new_time from now on, as after a
+ * strobe that realigns the labels. The count runs on, so the committed
+ * schedule keeps its clocks and later occasions are placed through the new
+ * labels. Call it with ipr_model_time_jump for a time jump. */
+void ipr_model_relabel(int old_time, int new_time);
+
 /* model: admission of one descriptor */
 /* now is the count when the descriptor is checked, locked the counter
  * state. Returns IPR_ACCEPT or the reason code. seq_start, last and arm are

@@ -87,3 +87,9 @@ void ipr_sched_reject(ipr_sched *s, int nfo)
         ipr_sched_clear(s);
     s->rec_pend += (long long)nfo * T_REC;
 }
+
+void ipr_sched_relabel(ipr_sched *s, int shift)
+{
+    if (s->have_ref)
+        s->ref_time = ipr_time_wrap((long long)s->ref_time + shift);
+}

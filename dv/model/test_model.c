@@ -128,6 +128,17 @@ static void test_schedule(void)
     ipr_desc_set_time(e, 10, 1, 0, 2, 0, -1);
     expect("heavy second", ipr_model_admit(e, 1, 9, 0, 1, &seq, &last, &arm, &bound), IPR_ACCEPT);
     expect("heavy second bound", bound, 202484);
+
+    /* relabelled count: the second occasion keeps its place in the schedule */
+    ipr_model_reset();
+    ipr_model_set_active(0, 0xfffff, 73728, 4096);
+    ipr_desc_set_time(e, 10, 1, 0, 0, 0, -1);
+    expect("relabel first", ipr_model_admit(e, 0, 9, 0, 1, &seq, &last, &arm, &bound), IPR_ACCEPT);
+    ipr_model_time_jump();
+    ipr_model_relabel(ipr_time(10, 0), ipr_time(15, 0));
+    ipr_desc_set_time(e, 15, 1, 0, 2, 0, -1);
+    expect("relabel second", ipr_model_admit(e, 1, 14, 0, 1, &seq, &last, &arm, &bound), IPR_ACCEPT);
+    expect("relabel second bound", bound, 202484);
     ipr_model_set_active(0, 24576, 73728, 4096);
 
     /* rejected descriptors hold back the next records */
