@@ -158,9 +158,9 @@ about 610 ps at the top.
      - 18,461
      - 64
    * - ``ipr_detector``
-     - 9
-     - 137,949
-     - 31,320
+     - 12
+     - 137,736
+     - 31,592
      - 42
    * - ``ipr_div_pipe``
      - 376
