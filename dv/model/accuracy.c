@@ -13,6 +13,7 @@ extern ipr_det_result ipr_last_fixed[IPR_MAX_FO][64];
 #define NOISE_DBFS (-30.0)
 #define DELAY_TARGET 2.0
 #define AGREE_TARGET 0.99
+#define MAX_SCORED (OCCASIONS_PER_MODE * MAX_UE)
 
 typedef struct {
     const char *name;
@@ -64,7 +65,28 @@ typedef struct {
     double max_err[2];
     double sum_sq[2];
     int over[2];
+    double errors[2][MAX_SCORED];
 } stats_t;
+
+static int by_size(const void *a, const void *b)
+{
+    double x = *(const double *)a;
+    double y = *(const double *)b;
+
+    return (x > y) - (x < y);
+}
+
+static double median(const stats_t *st, int mode)
+{
+    double sorted[MAX_SCORED];
+    int n = st->peaks[mode];
+
+    if (n == 0)
+        return 0.0;
+    memcpy(sorted, st->errors[mode], sizeof(double) * (size_t)n);
+    qsort(sorted, (size_t)n, sizeof(double), by_size);
+    return n % 2 ? sorted[n / 2] : 0.5 * (sorted[n / 2 - 1] + sorted[n / 2]);
+}
 
 /* delay of a clean strong peak against the injected one */
 static void score_delay(stats_t *st, int mode, const ipr_det_result *res, int beta, int preamble,
@@ -76,6 +98,7 @@ static void score_delay(stats_t *st, int mode, const ipr_det_result *res, int be
     if (!res->det[preamble] || res->power[preamble] < 4.0 * threshold)
         return;
     err = res->delay[preamble] / 16.0 - injected;
+    st->errors[mode][st->peaks[mode]] = fabs(err);
     st->peaks[mode]++;
     st->sum_sq[mode] += err * err;
     if (fabs(err) > st->max_err[mode])
@@ -192,15 +215,16 @@ int main(void)
         total_agree += st->agree;
     }
 
-    printf("%-22s %9s %7s %6s %8s %8s %6s %8s %8s %6s\n", "mode", "decisions", "agree", "peaks",
-           "fx max", "fx rms", "fx>2", "dbl max", "dbl rms", "dbl>2");
+    printf("%-22s %9s %7s %6s %7s %7s %7s %5s %7s %7s %7s %5s\n", "mode", "decisions", "agree",
+           "peaks", "fx max", "fx p50", "fx rms", "fx>2", "dbl max", "dbl p50", "dbl rms", "dbl>2");
     for (c = 0; c < CASES; c++) {
         const stats_t *st = &stats[c];
         double agree = st->decisions ? (double)st->agree / st->decisions : 0.0;
-        printf("%-22s %9d %6.2f%% %6d %8.2f %8.2f %6d %8.2f %8.2f %6d\n", cases[c].name, st->decisions,
-               100.0 * agree, st->peaks[0], st->max_err[0],
+        printf("%-22s %9d %6.2f%% %6d %7.2f %7.2f %7.2f %5d %7.2f %7.2f %7.2f %5d\n", cases[c].name,
+               st->decisions, 100.0 * agree, st->peaks[0], st->max_err[0], median(st, 0),
                st->peaks[0] ? sqrt(st->sum_sq[0] / st->peaks[0]) : 0.0, st->over[0], st->max_err[1],
-               st->peaks[1] ? sqrt(st->sum_sq[1] / st->peaks[1]) : 0.0, st->over[1]);
+               median(st, 1), st->peaks[1] ? sqrt(st->sum_sq[1] / st->peaks[1]) : 0.0,
+               st->over[1]);
         if (st->peaks[0] == 0 || st->peaks[1] == 0) {
             printf("FAIL %s: no peak 6 dB above threshold to score\n", cases[c].name);
             failed = 1;

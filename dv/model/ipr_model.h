@@ -4,8 +4,9 @@
 /* Arguments use only DPI-friendly types. A descriptor is the 1,024-byte ring
  * entry as 256 little-endian words, a record is 136 words (544 bytes), and
  * ipr_model_run fills one record per frequency occasion, so its array holds
- * 8 x 136 words. Times are sample counts at 122.88 Msps modulo 1,024 frames
- * (SFN * 1,228,800 + sample in frame). */
+ * 8 x 136 words. Times are the labels of the sample count at 122.88 Msps,
+ * SFN * 1,228,800 + sample in frame, modulo 1,024 frames. The count itself
+ * runs free, so only differences of times within one labelling are used. */
 
 #ifdef __cplusplus
 extern "C" {
