@@ -43,7 +43,7 @@ while read -r name flist top dut seed csrcs tmo; do
     names+=("$name")
     rm -f "$build/$name.result"
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 0.5; done
-    run_one "$name" "$flist" "$top" "$dut" "$seed" "$csrcs" "${tmo:-600}" &
+    run_one "$name" "$flist" "$top" "$dut" "$seed" "$csrcs" "$tmo" &
 done < "$list"
 wait
 

@@ -114,6 +114,12 @@ module tb_ing;
     end
   end
 
+  // the count runs free, so lanes are placed through the timer's labels
+  longint label_offset = 0;
+  always @(posedge clk) begin
+    if (rst_n && tm_round) label_offset <= longint'(tm_sfn) * 1228800 + tm_fsample - longint'(tm_count);
+  end
+
   // lanes against the streams' values
   always @(posedge clk) begin
     if (rst_n && ing_valid) begin
@@ -121,7 +127,7 @@ module tb_ing;
         int s;
         longint rel, k, n;
         s = 2 * ing_phase + l;
-        rel = longint'(ing_time) - count_of(0, 0);
+        rel = longint'(ing_time) + label_offset - count_of(0, 0);
         k = rel / 61440;
         n = rel % 61440;
         if (!ing_bad[l]) begin
