@@ -14,6 +14,7 @@ Interlaken-PRACH
    units/fft
    units/corr
    units/det
+   units/synth
    verification
    design_review
    known_issues

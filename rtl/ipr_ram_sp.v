@@ -14,7 +14,9 @@ module ipr_ram_sp #(
 `ifdef IPR_MACROS
   // fakeram tiles for arrays over 4,096 bits, flops below
   localparam BITS = DEPTH * WIDTH;
-  localparam DEEP = (DEPTH > 256);
+  // 256-deep tiles up to 1,024 words, where they take less area than the
+  // 2,048-deep macro
+  localparam DEEP = (DEPTH > 1024);
   localparam MD = DEEP ? 2048 : 256;
   localparam MW = DEEP ? 39 : 32;
   localparam MA = DEEP ? 11 : 8;
