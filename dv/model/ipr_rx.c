@@ -307,7 +307,7 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
             pk->removed = 0;
             pk->t256 = rel > 0.0 ? rel : 0.0;
 
-            /* within half a bin of the end: move to the window starting there */
+            /* peaks near the end move to the next window */
             if (wd->length < c->length && rel + 128.0 >= len) {
                 int target = (wd->start_lag + wd->length) % c->length;
                 int v;
