@@ -212,7 +212,14 @@ module ipr_cpw_stream (
     end
   endgenerate
 
-  assign bank_word = bank_rdata[acc_read_third_reg];
-  assign rd_data   = bank_rdata[rd_third_reg];
+  // the bank index never reaches 3, the fourth entry only closes the decode
+  wire [WORD_W-1:0] bank_pick[0:3];
+  assign bank_pick[0] = bank_rdata[0];
+  assign bank_pick[1] = bank_rdata[1];
+  assign bank_pick[2] = bank_rdata[2];
+  assign bank_pick[3] = {WORD_W{1'b0}};
+
+  assign bank_word = bank_pick[acc_read_third_reg];
+  assign rd_data = bank_pick[rd_third_reg];
 
 endmodule

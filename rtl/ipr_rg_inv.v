@@ -102,6 +102,9 @@ module ipr_rg_inv #(
   end
 
   wire [     10:0] exponent = len - 11'd2;
+  // the exponent is 11 bits wide and bit_reg stops below nbits, the padding
+  // only closes the decode
+  wire [     15:0] exponent_pad = {5'd0, exponent};
 
   // issue schedule
   reg              mm_valid;
@@ -130,7 +133,7 @@ module ipr_rg_inv #(
           mm_a     = base_reg;
           mm_b     = base_reg;
         end else if (cnt_reg == 4'd1) begin
-          mm_valid = exponent[bit_reg];
+          mm_valid = exponent_pad[bit_reg];
           mm_b     = base_reg;
           mm_tag   = TG_RES;
         end
