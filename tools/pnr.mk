@@ -1,0 +1,22 @@
+# place and route of each unit under the stock flow, then equivalence and
+# a gate-level reset check
+PNR_DIR        ?= $(BUILD_DIR)/pnr
+PNR_CONFIG     ?= $(CURDIR)/syn/pnr/config.mk
+PNR_UNITS      ?= $(shell sed -e 's/\#.*//' syn/pnr/units.list)
+PNR_JOBS       ?= 2
+PNR_CORES      ?= 4
+PNR_EXE        ?= /usr/local/bin/laypnr
+PNR_FLOW_MAKE  ?= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile
+PNR_SYNTH_RUN  ?= tools/synth_run.sh
+PNR_REF_CMD    ?= gatesyn ref
+PNR_GLS_TOP    ?= ipr_top
+PNR_RUN        ?= tools/pnr_run.sh $(PNR_DIR) $(PNR_UNITS)
+PNR_GLS_RUN    ?= tools/pnr_gls.sh $(PNR_DIR)/gls $(PNR_GLS_TOP)
+
+export PNR_CONFIG PNR_JOBS PNR_CORES PNR_EXE PNR_FLOW_MAKE PNR_SYNTH_RUN
+export PNR_REF_CMD PNR_GLS_RUN EQ_CMD
+
+.PHONY: pnr pnr-gls
+
+pnr-gls:
+	$(PNR_GLS_RUN)

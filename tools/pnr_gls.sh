@@ -1,0 +1,31 @@
+#!/usr/bin/env bash
+# Reset check of the synthesized netlist in four-state simulation from X.
+set -u
+
+out_dir=$1
+top=$2
+mkdir -p "$out_dir"
+log=$out_dir/reset.log
+
+# synthesis, unless a netlist is given
+netlist=${PNR_GLS_NETLIST:-}
+if [ -z "$netlist" ]; then
+  $PNR_SYNTH_RUN "$out_dir/synth" "$top" > "$out_dir/synth.out" 2>&1 || {
+    echo "gate-level reset check of $top FAILED (synthesis, see $out_dir/synth.out)"
+    exit 1
+  }
+  netlist=$out_dir/synth/$top/$top.v
+fi
+
+start=$(date +%s)
+timeout "${PNR_GLS_TIMEOUT:-3600}" $SIM -f syn/pnr/cells.f "$netlist" \
+  "syn/pnr/${top}_reset_tb.sv" --top "${top}_reset_tb" --seed 1 > "$log" 2>&1
+rc=$?
+seconds=$(($(date +%s) - start))
+
+if [ "$rc" -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then
+  echo "gate-level reset check of $top PASSED in ${seconds}s ($(grep '^reset check:' "$log"))"
+  exit 0
+fi
+echo "gate-level reset check of $top FAILED (exit $rc, see $log)"
+exit 1

@@ -1,0 +1,134 @@
+#!/usr/bin/env bash
+# Synthesis, layout, timing at both corners and equivalence of one unit.
+# Prints one PNR-RESULT line; exits 0 only if every check passed.
+set -u
+
+out_dir=$1
+unit=$2
+unit_dir=$out_dir/$unit
+work=$unit_dir/flow
+results=$work/results/asap7/$unit/base
+reports=$work/reports/asap7/$unit/base
+logs=$work/logs/asap7/$unit/base
+rm -rf "$unit_dir"
+mkdir -p "$unit_dir" "$results"
+
+flow_make() {
+  $PNR_FLOW_MAKE DESIGN_CONFIG="$PNR_CONFIG" DESIGN_NAME="$unit" WORK_HOME="$work" \
+    FLOW_VARIANT=base OPENROAD_EXE="$PNR_EXE" NUM_CORES="$PNR_CORES" \
+    SYNTH_NETLIST_FILES="$netlist" POST_MACRO_PLACE_TCL="$PWD/tools/pnr_macro_snap.tcl" \
+    ${PNR_FLOW_ARGS:-} "$@"
+}
+
+corner_libs() {
+  flow_make "print-$1_LIB_FILES" 2>/dev/null | sed -n "s/^$1_LIB_FILES: //p"
+}
+
+fail() {
+  echo "PNR-RESULT $unit FAILED ($1, see $unit_dir)"
+  exit 1
+}
+
+# synthesis
+$PNR_SYNTH_RUN "$unit_dir/synth" "$unit" > "$unit_dir/synth.out" 2>&1 || fail "synthesis"
+netlist=$unit_dir/synth/$unit/$unit.v
+[ -s "$netlist" ] || fail "no netlist"
+
+# layout from the netlist, with synthesis kept out of the flow's make
+cp "$netlist" "$results/1_2_yosys.v"
+sdc_file=$(flow_make print-SDC_FILE 2>/dev/null | sed -n 's/^SDC_FILE: //p')
+cp "$sdc_file" "$results/1_2_yosys.sdc"
+flow_make -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish \
+  > "$unit_dir/layout.log" 2>&1 || fail "layout"
+[ -s "$results/6_final.odb" ] && [ -s "$results/6_final.spef" ] || fail "no final layout"
+
+# router violations as the route step left them
+route_drc=$(sed -n 's/.*Number of violations = \([0-9]*\).*/\1/p' "$logs/5_2_route.log" | tail -n 1)
+[ -n "$route_drc" ] || fail "no violation count in the route log"
+
+# timing at each corner alone, on the extracted wires
+declare -A wns tns hold_wns hold_tns
+for corner in WC BC; do
+  log=$unit_dir/timing_$corner.log
+  checks=0
+  [ "$corner" = WC ] && checks=1
+  CORNER=$corner PNR_LIBS="$(corner_libs $corner)" PNR_RESULTS="$results" \
+    PNR_CHECKS=$checks PNR_DRC_REPORT="$unit_dir/final_drc.rpt" \
+    PLATFORM_DIR="$FLOW_HOME/platforms/asap7" \
+    $PNR_EXE -exit -no_init -threads "$PNR_CORES" tools/pnr_timing.tcl > "$log" 2>&1 ||
+    fail "timing at $corner"
+  wns[$corner]=$(sed -n 's/^worst slack max //p' "$log")
+  tns[$corner]=$(sed -n 's/^tns max //p' "$log")
+  hold_wns[$corner]=$(sed -n 's/^worst slack min //p' "$log")
+  hold_tns[$corner]=$(sed -n 's/^tns min //p' "$log")
+  for value in "${wns[$corner]}" "${tns[$corner]}" "${hold_wns[$corner]}" "${hold_tns[$corner]}"; do
+    [[ "$value" =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || fail "unparsed timing at $corner"
+  done
+  if grep -q 'unconstrained\|combinational loop' "$log"; then
+    fail "unconstrained endpoints or loops at $corner"
+  fi
+done
+opens=$(sed -n 's/^PNR-OPENS //p' "$unit_dir/timing_WC.log")
+final_drc=$(sed -n 's/.*check_drc: \([0-9]*\) violations.*/\1/p' "$unit_dir/timing_WC.log")
+[ -n "$opens" ] && [ -n "$final_drc" ] || fail "no wiring or rule check"
+
+# cells and area without fillers and taps
+read -r cells area macros < <(python3 - "$logs/6_report.json" <<'EOF'
+import json
+import sys
+m = json.load(open(sys.argv[1]))
+key = "finish__design__instance__"
+cells = m[key + "count__stdcell"] - m.get(key + "count__class:tap_cell", 0)
+area = m[key + "area__stdcell"] + m[key + "area__macros"]
+print(cells, round(area, 1), m[key + "count__macros"])
+EOF
+) || fail "no metrics"
+
+# equivalence of the routed netlist with the RTL
+eq_dir=$unit_dir/eq
+mkdir -p "$eq_dir/in"
+lib_args=()
+lib_list=""
+for lib in $(corner_libs WC); do
+  lib_args+=(--lib "$lib")
+  lib_list="$lib_list, '$lib'"
+done
+$PNR_REF_CMD --top "$unit" "${lib_args[@]}" -D IPR_MACROS -f rtl/ipr.f \
+  -o "$eq_dir/in/ref.v" --findings "$eq_dir/in/ref.findings" > "$eq_dir/ref.log" 2>&1 ||
+  fail "reference"
+cp "$results/6_final.v" "$eq_dir/in/net.v"
+cat > "$eq_dir/job.yaml" <<EOF
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$unit'
+verilog_design2_top: '$unit'
+liberty_files: [${lib_list#, }]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+report_json: 'eq.json'
+log_file: 'eq.log'
+threads: $PNR_CORES
+budget_wall_s: ${PNR_EQ_WALL:-3600}
+EOF
+(cd "$eq_dir" && $EQ_CMD --config job.yaml > eq.out 2>&1)
+eq_rc=$?
+equivalence=fail
+[ "$eq_rc" -eq 0 ] && equivalence=pass
+
+status=PASS
+[ "$route_drc" -eq 0 ] && [ "$final_drc" -eq 0 ] && [ "$opens" -eq 0 ] || status=FAILED
+[ "$equivalence" = pass ] || status=FAILED
+for corner in WC BC; do
+  awk -v s="${wns[$corner]}" -v h="${hold_wns[$corner]}" 'BEGIN { exit !(s < 0 || h < 0) }' &&
+    status=FAILED
+done
+
+printf 'PNR-RESULT %s %s drc %s/%s opens %s WC %s %s %s %s BC %s %s %s %s cells %s macros %s area %s eq %s(%s)\n' \
+  "$unit" "$status" "$route_drc" "$final_drc" "$opens" \
+  "${wns[WC]}" "${tns[WC]}" "${hold_wns[WC]}" "${hold_tns[WC]}" \
+  "${wns[BC]}" "${tns[BC]}" "${hold_wns[BC]}" "${hold_tns[BC]}" \
+  "$cells" "$macros" "$area" "$equivalence" "$eq_rc"
+[ "$status" = PASS ]
