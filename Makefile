@@ -1,4 +1,5 @@
 include tools/flow.mk
+include tools/pnr.mk
 
 TOP        := ipr_top
 RTL_F      := rtl/ipr.f
@@ -36,6 +37,9 @@ synth:
 
 synth-units:
 	$(SYNTH_UNITS_RUN)
+
+pnr:
+	$(PNR_RUN)
 
 mutants:
 	scripts/run_mutants.sh

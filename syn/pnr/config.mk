@@ -1,0 +1,31 @@
+# One configuration for every unit. DESIGN_NAME and the netlist of synthesis
+# (SYNTH_NETLIST_FILES) are given on the command line.
+export PLATFORM    = asap7
+export DESIGN_NAME ?= ipr_top
+
+PNR_HOME := $(dir $(realpath $(lastword $(MAKEFILE_LIST))))
+REPO_HOME := $(realpath $(PNR_HOME)/../..)
+
+export SDC_FILE      = $(REPO_HOME)/syn/ipr_top.sdc
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+
+# corners
+export CORNER        = WC
+export CORNERS       = WC BC
+
+# macros
+MACRO_NAMES          = fakeram7_256x32 fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# floorplan
+export CORE_UTILIZATION  ?= 45
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN       ?= 2
+export PLACE_DENSITY     ?= 0.60
+
+-include $(PNR_HOME)units/$(DESIGN_NAME).mk
