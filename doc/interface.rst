@@ -135,10 +135,10 @@ occasion.
        sample.
    * - Time jump
      - A strobe whose SFN and slot are not the successors of the previous
-       strobe's. The counter is realigned to the new SFN and slot, every
-       accepted occasion whose arm point has not been reached is closed with
-       an error record of reason ``TIMEJUMP``, and admission rebuilds its
-       schedule in the new time.
+       strobe's. The labels of the count are realigned to the new SFN and
+       slot, every accepted occasion whose arm point has not been reached is
+       closed with an error record of reason ``TIMEJUMP``, and admission
+       drops its ``ORDER`` reference and keeps its schedule on the count.
 
 Damage marks every occasion whose stream mask includes the damaged stream and
 whose input window (arm point to last kept sample plus the filter support)

@@ -43,7 +43,8 @@ module ipr_ram_dp #(
       assign rd_data = rd_data_reg;
     end else begin : g_macro
       wire [NWT*MW-1:0] wide_wdata = {{(NWT * MW - WIDTH) {1'b0}}, wr_data};
-      wire [NDT*NWT*MW-1:0] tile_rdata;
+      // padded to a power of two of tiles so that no select passes the end
+      wire [(1<<TSEL_W)*NWT*MW-1:0] tile_rdata;
       wire [TSEL_W-1:0] wsel;
       wire [TSEL_W-1:0] rsel;
       reg [TSEL_W-1:0] rsel_reg;
@@ -91,6 +92,10 @@ module ipr_ram_dp #(
             );
           end
         end
+      end
+
+      if (NDT < (1 << TSEL_W)) begin : g_pad
+        assign tile_rdata[(1<<TSEL_W)*NWT*MW-1:NDT*NWT*MW] = {((1 << TSEL_W) - NDT) * NWT * MW{1'b0}};
       end
 
       assign rd_data = tile_rdata[rsel_reg*NWT*MW+:WIDTH];

@@ -42,7 +42,8 @@ module ipr_ram_sp #(
       assign rdata = rdata_reg;
     end else begin : g_macro
       wire [NWT*MW-1:0] wide_wdata = {{(NWT * MW - WIDTH) {1'b0}}, wdata};
-      wire [NDT*NWT*MW-1:0] tile_rdata;
+      // padded to a power of two of tiles so that no select passes the end
+      wire [(1<<TSEL_W)*NWT*MW-1:0] tile_rdata;
       wire [MA-1:0] tile_addr = addr[((AW<MA)?AW : MA)-1:0];
       reg [TSEL_W-1:0] tsel_reg;
       wire [TSEL_W-1:0] tsel;
@@ -82,6 +83,10 @@ module ipr_ram_sp #(
             );
           end
         end
+      end
+
+      if (NDT < (1 << TSEL_W)) begin : g_pad
+        assign tile_rdata[(1<<TSEL_W)*NWT*MW-1:NDT*NWT*MW] = {((1 << TSEL_W) - NDT) * NWT * MW{1'b0}};
       end
 
       assign rdata = tile_rdata[tsel_reg*NWT*MW+:WIDTH];
