@@ -201,6 +201,50 @@ module ipr_adm_timing (
     end
   end
 
+  // overlap of the frequency occasions
+  localparam NFO = 8;
+
+  reg [16:0] overlap_high_reg;
+  reg [16:0] overlap_low_reg;
+  wire [NFO*NFO-1:0] pair_overlap;
+  reg overlap_reg;
+
+  always @(posedge clk) begin
+    overlap_high_reg <= {6'd0, mode_len};
+    overlap_low_reg  <= -{6'd0, mode_len};
+  end
+
+  // occasions overlap when their first bins are less than L_RA apart, and
+  // every pair below the occasion count is compared in parallel
+  genvar first;
+  genvar second;
+  generate
+    for (first = 0; first < NFO; first = first + 1) begin : g_first
+      for (second = 0; second < NFO; second = second + 1) begin : g_second
+        if (second > first) begin : g_pair
+          reg [16:0] distance_reg;
+          reg hit_reg;
+          wire below_high = $signed(distance_reg) < $signed(overlap_high_reg);
+          wire above_low = $signed(distance_reg) > $signed(overlap_low_reg);
+
+          always @(posedge clk) begin
+            distance_reg <= {bin_words[16*second+15], bin_words[16*second+:16]} -
+                {bin_words[16*first+15], bin_words[16*first+:16]};
+            hit_reg <= fo_mask[second] && below_high && above_low;
+          end
+
+          assign pair_overlap[NFO*first+second] = hit_reg;
+        end else begin : g_none
+          assign pair_overlap[NFO*first+second] = 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    overlap_reg <= |pair_overlap;
+  end
+
   // stage 2: symbol start products and frame offset
   reg [17:0] sym_prod_reg;
   reg [1:0] ext_count_reg;
@@ -278,10 +322,10 @@ module ipr_adm_timing (
   // stage 9: order reference and verdicts
   always @(posedge clk) begin
     order_end <= last_time + ((dec == `IPR_DEC_1 || dec == `IPR_DEC_2) ? 32'd129 : 32'd1025);
-    invalid <= field_bad_reg || lsym_bad_reg;
+    invalid <= field_bad_reg || lsym_bad_reg || overlap_reg;
     region_fail <= |(bin_bad & fo_mask);
     frame_past <= frame_past_reg;
-    lsym <= (field_bad_reg || lsym_bad_reg) ? 5'd0 : lsym_reg[4:0];
+    lsym <= (field_bad_reg || lsym_bad_reg || overlap_reg) ? 5'd0 : lsym_reg[4:0];
   end
 
 endmodule

@@ -138,6 +138,20 @@ int adm_ref_decide(int map_count, int map_sfn, int map_fsample, int now, int loc
     prev = root;
   }
 
+  /* overlapping frequency occasions, by marking every occupied bin */
+  static unsigned char occupied[65536 + 1152];
+  for (int f = 0; f < fo; f++) {
+    int first = (int16_t)(word[7 + f / 2] >> (16 * (f & 1)));
+    for (int b = first; b < first + len; b++) occupied[b + 32768] = 0;
+  }
+  for (int f = 0; f < fo; f++) {
+    int first = (int16_t)(word[7 + f / 2] >> (16 * (f & 1)));
+    for (int b = first; b < first + len; b++) {
+      if (occupied[b + 32768]) invalid = 1;
+      occupied[b + 32768] = 1;
+    }
+  }
+
   /* region */
   int limit = m.nfft == 2048 ? 870 : m.nfft == 4096 ? 1740 : 3481;
   int region = 0;
