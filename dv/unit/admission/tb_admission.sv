@@ -535,6 +535,59 @@ module tb_admission;
     endcase
   endtask
 
+  // first bins of a row of occasions in a shuffled order, each gaps[k] bins
+  // after the one before it, and the unused bins on top of occasion 0
+  task automatic build_row(input desc_t x, input int gaps[8]);
+    int d;
+    int len;
+    int fo;
+    int order [8];
+    int first [8];
+    int start;
+    int width;
+    d   = n_built;
+    len = seq_len(x.lcode);
+    fo  = 1 << x.fdm_log2;
+    for (int k = 0; k < 8; k++) order[k] = k;
+    for (int k = fo - 1; k > 0; k--) begin
+      int j;
+      int t;
+      j = $urandom_range(0, k);
+      t = order[k];
+      order[k] = order[j];
+      order[j] = t;
+    end
+    width = len;
+    for (int k = 1; k < fo; k++) width += len + gaps[k];
+    start = -(width / 2);
+    for (int k = 0; k < fo; k++) begin
+      if (k > 0) start += len + gaps[k];
+      first[order[k]] = start;
+    end
+    for (int f = fo; f < 8; f++) first[f] = first[0];
+    build(x);
+    for (int f = 0; f < 8; f++) dmem[d][7+f/2][16*(f%2)+:16] = 16'(first[f]);
+  endtask
+
+  // a mode of each sequence length with the widest transform
+  function automatic desc_t mode_of(int lcode);
+    case (lcode)
+      0: return base_desc(3, 0, 0, 2, 576);
+      1: return base_desc(3, 1, 1, 2, 576);
+      2: return base_desc(0, 2, 0, 1, 4 * 3168);
+      default: return base_desc(2, 3, 1, 2, 4 * 288);
+    endcase
+  endfunction
+
+  function automatic bit row_fits(desc_t x);
+    int limit;
+    int width;
+    limit = fft_of(x.scs, x.lcode, x.wide) == 2048 ? 870 :
+        fft_of(x.scs, x.lcode, x.wide) == 4096 ? 1740 : 3481;
+    width = seq_len(x.lcode) << x.fdm_log2;
+    return -(width / 2) >= -limit && width - 1 - width / 2 <= limit;
+  endfunction
+
   task automatic wait_done(input int target);
     while (n_done < target) @(posedge clk);
   endtask
@@ -552,6 +605,8 @@ module tb_admission;
 
   desc_t x;
   int budget_index[4];
+  int row_start;
+  int row_seen[8];
   int late_index;
 
   initial begin
@@ -807,6 +862,62 @@ module tb_admission;
       if (n % 20 == 0) wait_idle();
     end
     wait_idle();
+
+    // adjacent occasions and occasions sharing one bin, every FDM and L
+    toffset = 0;
+    tok_ready_pct = 80;
+    arm_ready_pct = 80;
+    for (int fdm = 0; fdm <= 3; fdm++) begin
+      for (int lcode = 0; lcode < 4; lcode++) begin
+        int gaps  [8];
+        int index;
+        x = mode_of(lcode);
+        x.fdm_log2 = fdm;
+        for (int k = 0; k < 8; k++) gaps[k] = 0;
+        place(x, 40000, x.scs <= 1 ? 5 : 2);
+        index = n_built;
+        build_row(x, gaps);
+        wait_idle();
+        check($sformatf("adjacent FDM %0d L %0d", 1 << fdm, seq_len(lcode)), reason_of[index],
+              row_fits(x) ? 0 : 2);
+        if (fdm == 0) continue;
+        gaps[$urandom_range(1, (1<<fdm)-1)] = -1;
+        place(x, 40000, x.scs <= 1 ? 5 : 2);
+        index = n_built;
+        build_row(x, gaps);
+        wait_idle();
+        check($sformatf("one-bin overlap FDM %0d L %0d", 1 << fdm, seq_len(lcode)),
+              reason_of[index], 1);
+      end
+    end
+
+    // rows with small gaps, one-bin overlaps and coinciding occasions
+    row_start = n_built;
+    for (int n = 0; n < 60; n++) begin
+      int gaps [8];
+      int pick;
+      x = mode_of($urandom_range(0, 3));
+      x.fdm_log2 = $urandom_range(1, 3);
+      for (int k = 0; k < 8; k++) begin
+        pick = $urandom_range(0, 9);
+        case (pick)
+          0: gaps[k] = -1;
+          1: gaps[k] = -seq_len(x.lcode);
+          2: gaps[k] = -$urandom_range(1, seq_len(x.lcode));
+          3, 4: gaps[k] = 1;
+          default: gaps[k] = 0;
+        endcase
+      end
+      place(x, 40000, x.scs <= 1 ? 5 : 2);
+      build_row(x, gaps);
+      if (n % 10 == 0) wait_idle();
+    end
+    wait_idle();
+    for (int d = row_start; d < n_built; d++) row_seen[reason_of[d]]++;
+    $display("rows: none %0d invalid %0d region %0d other %0d", row_seen[0], row_seen[1],
+             row_seen[2], row_seen[3] + row_seen[4] + row_seen[5]);
+    if (row_seen[0] == 0 || row_seen[1] == 0) fail("rows without an accept or an invalid");
+    compares++;
 
     // coverage of the scenario
     $display("reasons: none %0d invalid %0d region %0d late %0d order %0d budget %0d",
