@@ -1,60 +1,156 @@
 `include "ipr_defs.vh"
 
 module ipr_det_peak (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    input  wire                    start,
-    input  wire [             1:0] lcode,
-    input  wire [             3:0] log2n,
-    input  wire [             1:0] dec,
-    input  wire [             3:0] fft_log2,
-    input  wire [             6:0] pre_count,
-    input  wire                    peak_valid,
-    input  wire                    peak_found,
-    input  wire [ `IPR_PROF_W-1:0] peak_power,
-    input  wire [            10:0] peak_bin,
-    input  wire [             7:0] peak_finder,
-    input  wire [             7:0] peak_holder,
-    input  wire [            20:0] peak_t256,
-    input  wire                    peaks_done,
-    output wire                    res_valid,
-    output wire [             5:0] res_index,
-    output wire                    res_detect,
-    output wire [`IPR_DELAY_W-1:0] res_delay,
-    output wire [`IPR_POWER_W-1:0] res_power,
-    output wire                    done
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   peak_valid,
+    input  wire                   peak_last,
+    input  wire                   peak_parity,
+    input  wire                   peak_found,
+    input  wire [`IPR_PROF_W-1:0] peak_power,
+    input  wire [           10:0] peak_bin,
+    input  wire [            7:0] peak_finder,
+    input  wire [            7:0] peak_holder,
+    input  wire [           20:0] peak_t256,
+    output wire                   collected,
+    input  wire                   start,
+    input  wire                   parity,
+    input  wire [            1:0] lcode,
+    input  wire [            3:0] log2n,
+    input  wire [           39:0] beta_level,
+    output wire                   ready,
+    output wire                   done,
+    input  wire                   best_rd_en,
+    input  wire                   best_rd_parity,
+    input  wire [            5:0] best_rd_index,
+    output wire                   best_rd_detect,
+    output wire [`IPR_PROF_W-1:0] best_rd_power,
+    output wire [           20:0] best_rd_t256
 );
 
   localparam PW = `IPR_PROF_W;
   localparam REC_W = PW + 11 + 8 + 8 + 21;
+  localparam BEST_W = PW + 8 + 21;
   localparam NSET = 4;
   localparam NPRE = 64;
-  localparam MASK_DEPTH = 9;
+  // token flags: parity, last, empty, found, valid
+  localparam TOKEN_DEPTH = 9;
+  localparam T_VALID = 0;
+  localparam T_FOUND = 1;
+  localparam T_EMPTY = 2;
+  localparam T_LAST = 3;
+  localparam T_PARITY = 4;
 
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_COLLECT = 2'd1;
-  localparam [1:0] ST_MASK = 2'd2;
-  localparam [1:0] ST_RESULT = 2'd3;
+  integer slot;
+  integer depth;
 
-  reg [1:0] state_reg;
-  reg [1:0] state_next;
-  reg [7:0] stored_reg;
-  reg [7:0] read_reg;
-  reg [7:0] read_next;
-  reg [6:0] result_reg;
-  reg [6:0] result_next;
-  reg [MASK_DEPTH-1:0] mask_busy_reg;
-  reg [3:0] result_busy_reg;
-  reg done_reg;
-  reg [2:0] top_count_reg;
-  reg [NPRE-1:0] best_valid_reg;
-  reg [10:0] length_reg;
+  // collector: masking set and stored peaks of each profile, by parity
+  reg fresh_reg;
+  reg [7:0] stored_reg[0:1];
+  reg [2:0] top_count_reg[0:1];
+  reg [PW-1:0] top_power_reg[0:1][0:NSET-1];
+  reg [10:0] top_bin_reg[0:1][0:NSET-1];
+  reg [7:0] top_finder_reg[0:1][0:NSET-1];
+  reg collected_reg;
+  reg [NSET-1:0] beats;
 
-  wire mask_issue = (state_reg == ST_MASK) && (read_reg != stored_reg);
-  wire result_issue = (state_reg == ST_RESULT) && (result_reg != pre_count);
+  wire keep = peak_valid && peak_found;
+  wire [7:0] keep_index = fresh_reg ? 8'd0 : stored_reg[peak_parity];
+  wire [2:0] keep_top = fresh_reg ? 3'd0 : top_count_reg[peak_parity];
 
   always @(*) begin
-    case (lcode)
+    for (slot = 0; slot < NSET; slot = slot + 1) begin
+      beats[slot] = (slot >= keep_top) || (peak_power > top_power_reg[peak_parity][slot]) ||
+          (peak_power == top_power_reg[peak_parity][slot] &&
+           peak_finder < top_finder_reg[peak_parity][slot]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fresh_reg        <= 1'b1;
+      collected_reg    <= 1'b0;
+      stored_reg[0]    <= 8'd0;
+      stored_reg[1]    <= 8'd0;
+      top_count_reg[0] <= 3'd0;
+      top_count_reg[1] <= 3'd0;
+    end else begin
+      collected_reg <= peak_valid && peak_last;
+      if (peak_valid) begin
+        fresh_reg <= peak_last;
+        stored_reg[peak_parity] <= keep_index + {7'd0, keep};
+        top_count_reg[peak_parity] <= keep_top + {2'd0, keep && keep_top != NSET};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (keep) begin
+      for (slot = 0; slot < NSET; slot = slot + 1) begin
+        if (beats[slot] && (slot == 0 || !beats[slot-1])) begin
+          top_power_reg[peak_parity][slot]  <= peak_power;
+          top_bin_reg[peak_parity][slot]    <= peak_bin;
+          top_finder_reg[peak_parity][slot] <= peak_finder;
+        end else if (beats[slot]) begin
+          top_power_reg[peak_parity][slot]  <= top_power_reg[peak_parity][slot-1];
+          top_bin_reg[peak_parity][slot]    <= top_bin_reg[peak_parity][slot-1];
+          top_finder_reg[peak_parity][slot] <= top_finder_reg[peak_parity][slot-1];
+        end
+      end
+    end
+  end
+
+  // found peaks wait here for the mask, the threshold is applied on the way out
+  wire [REC_W-1:0] stored;
+  reg running_reg;
+  reg [7:0] read_reg;
+  reg [7:0] total_reg;
+  reg parity_reg;
+  reg [1:0] lcode_reg;
+  reg [3:0] log2n_reg;
+  reg [39:0] beta_reg;
+  reg [4:0] token_reg[0:TOKEN_DEPTH-1];
+  reg [10:0] length_reg;
+
+  wire take = start && !running_reg;
+  wire mask_issue = running_reg;
+  wire issue_last = (read_reg == total_reg - 8'd1) || (total_reg == 8'd0);
+  reg pipe_busy;
+
+  always @(*) begin
+    pipe_busy = 1'b0;
+    for (depth = 0; depth < TOKEN_DEPTH; depth = depth + 1) begin
+      pipe_busy = pipe_busy | token_reg[depth][T_VALID];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      running_reg <= 1'b0;
+      read_reg    <= 8'd0;
+    end else if (take) begin
+      running_reg <= 1'b1;
+      read_reg    <= 8'd0;
+    end else if (running_reg) begin
+      read_reg <= read_reg + 8'd1;
+      if (issue_last) begin
+        running_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      total_reg  <= stored_reg[parity];
+      parity_reg <= parity;
+      lcode_reg  <= lcode;
+      log2n_reg  <= log2n;
+      beta_reg   <= beta_level;
+    end
+  end
+
+  always @(*) begin
+    case (lcode_reg)
       `IPR_L_139: length_reg = 11'd139;
       `IPR_L_571: length_reg = 11'd571;
       `IPR_L_839: length_reg = 11'd839;
@@ -62,135 +158,55 @@ module ipr_det_peak (
     endcase
   end
 
-  always @(*) begin
-    state_next  = state_reg;
-    read_next   = read_reg;
-    result_next = result_reg;
-    case (state_reg)
-      ST_IDLE: begin
-        if (start) begin
-          state_next = ST_COLLECT;
-        end
-      end
-      ST_COLLECT: begin
-        if (peaks_done) begin
-          state_next = ST_MASK;
-          read_next  = 8'd0;
-        end
-      end
-      ST_MASK: begin
-        if (mask_issue) begin
-          read_next = read_reg + 8'd1;
-        end else if (mask_busy_reg == {MASK_DEPTH{1'b0}}) begin
-          state_next  = ST_RESULT;
-          result_next = 7'd0;
-        end
-      end
-      default: begin
-        if (result_issue) begin
-          result_next = result_reg + 7'd1;
-        end else if (result_busy_reg == 4'd0) begin
-          state_next = ST_IDLE;
-        end
-      end
-    endcase
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      state_reg       <= ST_IDLE;
-      read_reg        <= 8'd0;
-      result_reg      <= 7'd0;
-      stored_reg      <= 8'd0;
-      mask_busy_reg   <= {MASK_DEPTH{1'b0}};
-      result_busy_reg <= 4'd0;
-      done_reg        <= 1'b0;
-    end else begin
-      state_reg       <= state_next;
-      read_reg        <= read_next;
-      result_reg      <= result_next;
-      mask_busy_reg   <= {mask_busy_reg[MASK_DEPTH-2:0], mask_issue};
-      result_busy_reg <= {result_busy_reg[2:0], result_issue};
-      done_reg        <= (state_reg == ST_RESULT) && (state_next == ST_IDLE);
-      if (start) begin
-        stored_reg <= 8'd0;
-      end else if (peak_valid && peak_found) begin
-        stored_reg <= stored_reg + 8'd1;
-      end
-    end
-  end
-
-  // masking set, kept sorted from the strongest
-  reg [PW-1:0] top_power_reg[0:NSET-1];
-  reg [10:0] top_bin_reg[0:NSET-1];
-  reg [7:0] top_finder_reg[0:NSET-1];
-  reg [NSET-1:0] beats;
-  integer slot;
-
-  always @(*) begin
-    for (slot = 0; slot < NSET; slot = slot + 1) begin
-      beats[slot] = (slot >= top_count_reg) || (peak_power > top_power_reg[slot]) ||
-          (peak_power == top_power_reg[slot] && peak_finder < top_finder_reg[slot]);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || start) begin
-      top_count_reg <= 3'd0;
-    end else if (peak_valid && peak_found && top_count_reg != NSET) begin
-      top_count_reg <= top_count_reg + 3'd1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (peak_valid && peak_found) begin
-      for (slot = 0; slot < NSET; slot = slot + 1) begin
-        if (beats[slot] && (slot == 0 || !beats[slot-1])) begin
-          top_power_reg[slot]  <= peak_power;
-          top_bin_reg[slot]    <= peak_bin;
-          top_finder_reg[slot] <= peak_finder;
-        end else if (beats[slot]) begin
-          top_power_reg[slot]  <= top_power_reg[slot-1];
-          top_bin_reg[slot]    <= top_bin_reg[slot-1];
-          top_finder_reg[slot] <= top_finder_reg[slot-1];
-        end
-      end
-    end
-  end
-
-  // found peaks wait here for the mask
-  wire [REC_W-1:0] stored;
-
   ipr_ram_dp #(
-      .DEPTH(256),
+      .DEPTH(512),
       .WIDTH(REC_W)
   ) u_peaks (
       .clk    (clk),
-      .wr_en  (peak_valid && peak_found),
-      .wr_addr(stored_reg),
+      .wr_en  (keep),
+      .wr_addr({peak_parity, keep_index}),
       .wr_data({peak_power, peak_bin, peak_finder, peak_holder, peak_t256}),
       .rd_en  (mask_issue),
-      .rd_addr(read_reg),
+      .rd_addr({parity_reg, read_reg}),
       .rd_data(stored)
   );
 
   wire [PW-1:0] m_power = stored[REC_W-1-:PW];
   wire [10:0] m_bin = stored[REC_W-PW-1-:11];
   wire [7:0] m_finder = stored[REC_W-PW-12-:8];
+  wire [4:0] token_issue = {parity_reg, issue_last, total_reg == 8'd0, 1'b0, mask_issue};
+  wire m_found = {8'd0, m_power} > beta_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (depth = 0; depth < TOKEN_DEPTH; depth = depth + 1) begin
+        token_reg[depth] <= 5'd0;
+      end
+    end else begin
+      token_reg[0] <= token_issue;
+      token_reg[1] <= {token_reg[0][4:2], m_found, token_reg[0][T_VALID]};
+      for (depth = 2; depth < TOKEN_DEPTH; depth = depth + 1) begin
+        token_reg[depth] <= token_reg[depth-1];
+      end
+    end
+  end
+
+  wire p1 = token_reg[0][T_PARITY];
+  wire p5 = token_reg[4][T_PARITY];
 
   // mask stage 1: distance and order against each member of the set
   reg [REC_W-1:0] m1_rec_reg;
   reg [11:0] m1_diff_reg[0:NSET-1];
   reg [NSET-1:0] m1_above_reg;
-  wire [11:0] size = 12'd1 << log2n;
+  wire [11:0] size = 12'd1 << log2n_reg;
 
   always @(posedge clk) begin
     m1_rec_reg <= stored;
     for (slot = 0; slot < NSET; slot = slot + 1) begin
-      m1_diff_reg[slot] <= (m_bin >= top_bin_reg[slot]) ? {1'b0, m_bin - top_bin_reg[slot]} :
-          {1'b0, top_bin_reg[slot] - m_bin};
-      m1_above_reg[slot] <= (slot < top_count_reg) && ((top_power_reg[slot] > m_power) ||
-          (top_power_reg[slot] == m_power && top_finder_reg[slot] < m_finder));
+      m1_diff_reg[slot] <= (m_bin >= top_bin_reg[p1][slot]) ? {1'b0, m_bin - top_bin_reg[p1][slot]} :
+          {1'b0, top_bin_reg[p1][slot] - m_bin};
+      m1_above_reg[slot] <= (slot < top_count_reg[p1]) && ((top_power_reg[p1][slot] > m_power) ||
+          (top_power_reg[p1][slot] == m_power && top_finder_reg[p1][slot] < m_finder));
     end
   end
 
@@ -223,7 +239,7 @@ module ipr_det_peak (
 
   always @(*) begin
     for (slot = 0; slot < NSET; slot = slot + 1) begin
-      lag_distance[slot] = m3_lag_reg[slot] >> log2n;
+      lag_distance[slot] = m3_lag_reg[slot] >> log2n_reg;
     end
   end
 
@@ -260,8 +276,8 @@ module ipr_det_peak (
     m6_rec_reg   <= m5_rec_reg;
     m6_above_reg <= m5_above_reg;
     for (slot = 0; slot < NSET; slot = slot + 1) begin
-      m5_low_reg[slot]   <= top_power_reg[slot][15:0] * m4_level_reg[slot];
-      m5_high_reg[slot]  <= top_power_reg[slot][31:16] * m4_level_reg[slot];
+      m5_low_reg[slot]   <= top_power_reg[p5][slot][15:0] * m4_level_reg[slot];
+      m5_high_reg[slot]  <= top_power_reg[p5][slot][31:16] * m4_level_reg[slot];
       m6_limit_reg[slot] <= {1'b0, m5_high_reg[slot]} + {17'd0, m5_low_reg[slot][31:16]};
     end
   end
@@ -277,36 +293,37 @@ module ipr_det_peak (
   reg k_valid_reg;
   reg [REC_W-1:0] k_rec_reg;
   always @(posedge clk) begin
-    k_valid_reg <= mask_busy_reg[MASK_DEPTH-3] && (masked == {NSET{1'b0}}) && rst_n;
-    k_rec_reg   <= m6_rec_reg;
+    k_valid_reg <= token_reg[6][T_VALID] && token_reg[6][T_FOUND] && !token_reg[6][T_EMPTY] &&
+        (masked == {NSET{1'b0}}) && rst_n;
+    k_rec_reg <= m6_rec_reg;
   end
 
-  // strongest kept peak of every preamble
-  reg [PW-1:0] best_power_reg[0:NPRE-1];
-  reg [7:0] best_finder_reg[0:NPRE-1];
-  reg [20:0] best_t256_reg[0:NPRE-1];
+  // strongest kept peak of every preamble, one store per parity
   wire [PW-1:0] k_power = k_rec_reg[REC_W-1-:PW];
   wire [7:0] k_finder = k_rec_reg[REC_W-PW-12-:8];
   wire [7:0] k_holder = k_rec_reg[21+:8];
   wire [5:0] k_pre = k_holder[7:2];
+  wire k_parity = token_reg[7][T_PARITY];
+  reg [NPRE-1:0] best_valid_reg[0:1];
+  wire [BEST_W-1:0] best_data[0:1];
 
   // the current best is read a cycle ahead of the compare
   reg w_valid_reg;
   reg [REC_W-1:0] w_rec_reg;
   reg w_had_reg;
-  reg [PW-1:0] w_power_reg;
-  reg [7:0] w_finder_reg;
+  wire w_parity = token_reg[8][T_PARITY];
+  wire [PW-1:0] w_power_read = best_data[w_parity][BEST_W-1-:PW];
+  wire [7:0] w_finder_read = best_data[w_parity][20+:8];
 
   always @(posedge clk) begin
-    w_valid_reg  <= k_valid_reg && rst_n;
-    w_rec_reg    <= k_rec_reg;
-    w_had_reg    <= best_valid_reg[k_pre];
-    w_power_reg  <= best_power_reg[k_pre];
-    w_finder_reg <= best_finder_reg[k_pre];
+    w_valid_reg <= k_valid_reg && rst_n;
+    w_rec_reg   <= k_rec_reg;
+    w_had_reg   <= best_valid_reg[k_parity][k_pre];
   end
 
   // a win in the previous cycle for the same preamble is not in the read yet
   reg last_win_reg;
+  reg last_parity_reg;
   reg [5:0] last_pre_reg;
   reg [PW-1:0] last_power_reg;
   reg [7:0] last_finder_reg;
@@ -315,105 +332,74 @@ module ipr_det_peak (
   wire [7:0] w_holder = w_rec_reg[21+:8];
   wire [20:0] w_t256 = w_rec_reg[20:0];
   wire [5:0] w_pre = w_holder[7:2];
-  wire forward = last_win_reg && (last_pre_reg == w_pre);
+  wire forward = last_win_reg && (last_pre_reg == w_pre) && (last_parity_reg == w_parity);
   wire held = forward || w_had_reg;
-  wire [PW-1:0] held_power = forward ? last_power_reg : w_power_reg;
-  wire [7:0] held_finder = forward ? last_finder_reg : w_finder_reg;
+  wire [PW-1:0] held_power = forward ? last_power_reg : w_power_read;
+  wire [7:0] held_finder = forward ? last_finder_reg : w_finder_read;
   wire w_wins = w_valid_reg && (!held || (w_power > held_power) ||
       (w_power == held_power && w_finder < held_finder));
 
   always @(posedge clk) begin
-    if (!rst_n || start) begin
-      best_valid_reg <= {NPRE{1'b0}};
-      last_win_reg   <= 1'b0;
+    if (!rst_n) begin
+      best_valid_reg[0] <= {NPRE{1'b0}};
+      best_valid_reg[1] <= {NPRE{1'b0}};
+      last_win_reg      <= 1'b0;
     end else begin
       last_win_reg <= w_wins;
+      if (take) begin
+        best_valid_reg[parity] <= {NPRE{1'b0}};
+      end
       if (w_wins) begin
-        best_valid_reg[w_pre] <= 1'b1;
+        best_valid_reg[w_parity][w_pre] <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
+    last_parity_reg <= w_parity;
     last_pre_reg    <= w_pre;
     last_power_reg  <= w_power;
     last_finder_reg <= w_finder;
-    if (w_wins) begin
-      best_power_reg[w_pre]  <= w_power;
-      best_finder_reg[w_pre] <= w_finder;
-      best_t256_reg[w_pre]   <= w_t256;
+  end
+
+  // the result pass reads the other parity while a mask is running
+  reg best_detect_reg;
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_best
+      wire mask_read = k_valid_reg && (k_parity == bank);
+
+      ipr_ram_dp #(
+          .DEPTH(NPRE),
+          .WIDTH(BEST_W)
+      ) u_best (
+          .clk    (clk),
+          .wr_en  (w_wins && (w_parity == bank)),
+          .wr_addr(w_pre),
+          .wr_data({w_power, w_finder, w_t256}),
+          .rd_en  (mask_read || (best_rd_en && best_rd_parity == bank)),
+          .rd_addr(mask_read ? k_pre : best_rd_index),
+          .rd_data(best_data[bank])
+      );
+    end
+  endgenerate
+
+  reg best_rd_parity_reg;
+  always @(posedge clk) begin
+    if (best_rd_en) begin
+      best_rd_parity_reg <= best_rd_parity;
+      best_detect_reg    <= best_valid_reg[best_rd_parity][best_rd_index];
     end
   end
 
-  // delay in 1/16 sample, one preamble a clock
-  wire [5:0] result_index = result_reg[5:0];
-  reg r0_valid_reg;
-  reg [5:0] r0_index_reg;
-  reg r0_detect_reg;
-  reg [PW-1:0] r0_power_reg;
-  reg [20:0] r0_t256_reg;
+  assign collected = collected_reg;
+  assign ready = !running_reg && (!pipe_busy || (lcode == lcode_reg && log2n == log2n_reg));
+  assign done = token_reg[8][T_VALID] && token_reg[8][T_LAST];
+  assign best_rd_detect = best_detect_reg;
+  assign best_rd_power = best_data[best_rd_parity_reg][BEST_W-1-:PW];
+  assign best_rd_t256 = best_data[best_rd_parity_reg][20:0];
 
-  always @(posedge clk) begin
-    r0_valid_reg  <= result_issue && rst_n;
-    r0_index_reg  <= result_index;
-    r0_detect_reg <= best_valid_reg[result_index];
-    r0_power_reg  <= best_power_reg[result_index];
-    r0_t256_reg   <= best_t256_reg[result_index];
-  end
-
-  reg r1_valid_reg;
-  reg [5:0] r1_index_reg;
-  reg r1_detect_reg;
-  reg [PW-1:0] r1_power_reg;
-  reg [24:0] r1_scaled_reg;
-  wire [24:0] t256_wide = {4'd0, r0_t256_reg};
-  wire [24:0] t256_triple = t256_wide + {t256_wide[23:0], 1'b0};
-
-  always @(posedge clk) begin
-    r1_valid_reg  <= r0_valid_reg && rst_n;
-    r1_index_reg  <= r0_index_reg;
-    r1_detect_reg <= r0_detect_reg;
-    r1_power_reg  <= r0_power_reg;
-    case (dec)
-      `IPR_DEC_1: r1_scaled_reg <= t256_wide;
-      `IPR_DEC_2: r1_scaled_reg <= {t256_wide[23:0], 1'b0};
-      `IPR_DEC_3: r1_scaled_reg <= t256_triple;
-      default:    r1_scaled_reg <= {t256_triple[22:0], 2'b00};
-    endcase
-  end
-
-  wire [4:0] up_shift = {1'b0, fft_log2} - {1'b0, log2n} - 5'd4;
-  wire [4:0] down_shift = {1'b0, log2n} + 5'd4 - {1'b0, fft_log2};
-  wire scale_up = ({1'b0, fft_log2} >= {1'b0, log2n} + 5'd4);
-  wire [47:0] delay_up = {23'd0, r1_scaled_reg} << up_shift;
-  wire [25:0] delay_round = {1'b0, r1_scaled_reg} + ((26'd1 << down_shift) >> 1);
-  wire [25:0] delay_down = delay_round >> down_shift;
-  reg r2_valid_reg;
-  reg [5:0] r2_index_reg;
-  reg r2_detect_reg;
-  reg [PW-1:0] r2_power_reg;
-  reg [`IPR_DELAY_W-1:0] r2_delay_reg;
-
-  always @(posedge clk) begin
-    r2_valid_reg  <= r1_valid_reg && rst_n;
-    r2_index_reg  <= r1_index_reg;
-    r2_detect_reg <= r1_detect_reg;
-    r2_power_reg  <= r1_detect_reg ? r1_power_reg : {PW{1'b0}};
-    if (!r1_detect_reg) begin
-      r2_delay_reg <= {`IPR_DELAY_W{1'b0}};
-    end else begin
-      r2_delay_reg <= scale_up ? delay_up[`IPR_DELAY_W-1:0] : delay_down[`IPR_DELAY_W-1:0];
-    end
-  end
-
-  assign res_valid  = r2_valid_reg;
-  assign res_index  = r2_index_reg;
-  assign res_detect = r2_detect_reg;
-  assign res_delay  = r2_delay_reg;
-  assign res_power  = r2_power_reg;
-  assign done       = done_reg;
-
-  wire unused_ok = &{1'b0, delay_up[47:`IPR_DELAY_W], delay_down[25:`IPR_DELAY_W], w_rec_reg,
-      w_holder[1:0], k_holder[1:0], k_power, k_finder, m1_rec_reg[0], stored[REC_W-PW-20:0]};
+  wire unused_ok = &{1'b0, w_rec_reg, w_holder[1:0], k_holder[1:0], k_power, k_finder,
+                     m1_rec_reg[0], stored[REC_W-PW-20:0]};
 
 endmodule

@@ -4,20 +4,25 @@ module ipr_det_prep (
     input  wire                  clk,
     input  wire                  rst_n,
     input  wire                  start,
+    input  wire [           1:0] set,
     input  wire [`IPR_TAG_W-1:0] tag,
     input  wire [           5:0] root,
     input  wire [           6:0] pre_first,
     input  wire [           6:0] npre,
     input  wire [           1:0] lcode,
     input  wire [           3:0] log2n,
+    output wire                  ready,
     output wire                  pt_rd_en,
     output wire [           9:0] pt_rd_addr,
     input  wire [ `IPR_PT_W-1:0] pt_rd_data,
-    output wire                  done,
+    output wire                  stop,
     output wire [           6:0] pre_next,
     output wire [           6:0] pre_count,
     output wire [           7:0] win_count,
+    output wire                  done,
+    output wire [           3:0] cur_log2n,
     output wire                  win_valid,
+    output wire [           1:0] win_set,
     output wire [           7:0] win_index,
     output wire [           7:0] win_id,
     output wire [          10:0] win_start,
@@ -27,40 +32,56 @@ module ipr_det_prep (
     output wire                  win_wide
 );
 
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_READ = 3'd1;
-  localparam [2:0] ST_WAIT = 3'd2;
-  localparam [2:0] ST_EMIT = 3'd3;
-  localparam [2:0] ST_DRAIN = 3'd4;
-  localparam [2:0] ST_DONE = 3'd5;
   localparam DEPTH = 9;
+  // a profile's marks and owner writes are complete this many cycles after its walk stops
+  localparam DONE_DELAY = DEPTH + 3;
 
-  reg [2:0] state_reg;
-  reg [2:0] state_next;
+  reg walking_reg;
   reg [6:0] ptr_reg;
-  reg [6:0] ptr_next;
+  reg [6:0] first_reg;
   reg [5:0] index_reg;
-  reg [5:0] index_next;
   reg [1:0] kind_reg;
-  reg [1:0] kind_next;
   reg [7:0] count_reg;
-  reg [7:0] count_next;
   reg [DEPTH-1:0] busy_reg;
-  reg [`IPR_PT_W-1:0] entry_reg;
+  reg [DONE_DELAY-1:0] stop_pipe_reg;
   reg [`IPR_TAG_W-1:0] tag_reg;
   reg [5:0] root_reg;
   reg [6:0] npre_reg;
-  reg [6:0] first_reg;
+  reg [1:0] set_reg;
+  reg [1:0] lcode_reg;
   reg [10:0] len_reg;
   reg [23:0] recip_reg;
   reg [3:0] log2n_reg;
+  reg [6:0] stop_ptr_reg;
+  reg [6:0] stop_count_reg;
+  reg [7:0] stop_windows_reg;
+  reg stop_reg;
 
-  wire [5:0] read_root = pt_rd_data[`IPR_PT_ROOT];
+  // table entries in flight: one read a clock into a two-entry queue
+  reg inflight_reg;
+  reg [6:0] inflight_ptr_reg;
+  reg [1:0] queue_count_reg;
+  reg [`IPR_PT_W-1:0] queue_entry_reg[0:1];
+  reg [6:0] queue_ptr_reg[0:1];
+
+  wire [`IPR_PT_W-1:0] entry_reg = queue_entry_reg[0];
+  wire head_valid = walking_reg && (queue_count_reg != 2'd0);
+  wire [5:0] head_root = entry_reg[`IPR_PT_ROOT];
   wire [10:0] entry_cv = entry_reg[`IPR_PT_CV];
   wire [10:0] entry_ncs = entry_reg[`IPR_PT_NCS];
   wire [1:0] entry_nalias = entry_reg[`IPR_PT_NALIAS];
   wire [1:0] last_kind = (entry_nalias > 2'd2) ? 2'd2 : entry_nalias;
-  wire emit = (state_reg == ST_EMIT);
+  wire head_skip = head_valid && (head_root < root_reg);
+  wire emit = head_valid && (head_root == root_reg);
+  wire head_stop = head_valid && (head_root > root_reg);
+  wire table_end = walking_reg && (queue_count_reg == 2'd0) && !inflight_reg &&
+      (ptr_reg >= npre_reg);
+  wire stopping = head_stop || table_end;
+  wire pop = head_skip || (emit && kind_reg == last_kind);
+  wire [1:0] queue_after_pop = queue_count_reg - {1'b0, pop};
+  wire issue = walking_reg && !stopping && (ptr_reg < npre_reg) &&
+      ({1'b0, queue_after_pop} + {2'b00, inflight_reg} < 3'd2);
+  wire pipe_empty = (busy_reg == {DEPTH{1'b0}});
 
   // per-length constants
   reg [10:0] len_sel;
@@ -87,91 +108,93 @@ module ipr_det_prep (
   end
 
   // table walk
-  always @(*) begin
-    state_next = state_reg;
-    ptr_next   = ptr_reg;
-    index_next = index_reg;
-    kind_next  = kind_reg;
-    count_next = count_reg;
-    case (state_reg)
-      ST_IDLE: begin
-        if (start) begin
-          state_next = ST_READ;
-          ptr_next   = pre_first;
-          index_next = 6'd0;
-          count_next = 8'd0;
-        end
-      end
-      ST_READ: begin
-        state_next = (ptr_reg < npre_reg) ? ST_WAIT : ST_DRAIN;
-      end
-      ST_WAIT: begin
-        kind_next = 2'd0;
-        if (read_root == root_reg) begin
-          state_next = ST_EMIT;
-        end else if (read_root < root_reg) begin
-          state_next = ST_READ;
-          ptr_next   = ptr_reg + 7'd1;
-        end else begin
-          state_next = ST_DRAIN;
-        end
-      end
-      ST_EMIT: begin
-        count_next = count_reg + 8'd1;
-        kind_next  = kind_reg + 2'd1;
-        if (kind_reg == last_kind) begin
-          state_next = ST_READ;
-          ptr_next   = ptr_reg + 7'd1;
-          index_next = index_reg + 6'd1;
-        end
-      end
-      ST_DRAIN: begin
-        if (busy_reg == {DEPTH{1'b0}}) begin
-          state_next = ST_DONE;
-        end
-      end
-      default: state_next = ST_IDLE;
-    endcase
-  end
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg <= ST_IDLE;
-      ptr_reg   <= 7'd0;
-      index_reg <= 6'd0;
-      kind_reg  <= 2'd0;
-      count_reg <= 8'd0;
-      busy_reg  <= {DEPTH{1'b0}};
+      walking_reg     <= 1'b0;
+      ptr_reg         <= 7'd0;
+      index_reg       <= 6'd0;
+      kind_reg        <= 2'd0;
+      count_reg       <= 8'd0;
+      inflight_reg    <= 1'b0;
+      queue_count_reg <= 2'd0;
+      busy_reg        <= {DEPTH{1'b0}};
+      stop_reg        <= 1'b0;
+      stop_pipe_reg   <= {DONE_DELAY{1'b0}};
     end else begin
-      state_reg <= state_next;
-      ptr_reg   <= ptr_next;
-      index_reg <= index_next;
-      kind_reg  <= kind_next;
-      count_reg <= count_next;
-      busy_reg  <= {busy_reg[DEPTH-2:0], emit};
+      busy_reg      <= {busy_reg[DEPTH-2:0], emit};
+      stop_reg      <= stopping;
+      stop_pipe_reg <= {stop_pipe_reg[DONE_DELAY-2:0], stopping};
+      inflight_reg  <= issue;
+      if (start && !walking_reg) begin
+        walking_reg     <= 1'b1;
+        ptr_reg         <= pre_first;
+        index_reg       <= 6'd0;
+        kind_reg        <= 2'd0;
+        count_reg       <= 8'd0;
+        queue_count_reg <= 2'd0;
+      end else if (stopping) begin
+        walking_reg     <= 1'b0;
+        queue_count_reg <= 2'd0;
+      end else begin
+        if (issue) begin
+          ptr_reg <= ptr_reg + 7'd1;
+        end
+        queue_count_reg <= queue_after_pop + {1'b0, inflight_reg};
+        if (emit) begin
+          count_reg <= count_reg + 8'd1;
+          kind_reg  <= (kind_reg == last_kind) ? 2'd0 : kind_reg + 2'd1;
+          if (kind_reg == last_kind) begin
+            index_reg <= index_reg + 6'd1;
+          end
+        end
+      end
+    end
+  end
+
+  // queue data, the head moves up when it is popped
+  always @(posedge clk) begin
+    inflight_ptr_reg <= ptr_reg;
+    if (pop) begin
+      queue_entry_reg[0] <= (queue_count_reg == 2'd2) ? queue_entry_reg[1] : pt_rd_data;
+      queue_ptr_reg[0]   <= (queue_count_reg == 2'd2) ? queue_ptr_reg[1] : inflight_ptr_reg;
+      queue_entry_reg[1] <= pt_rd_data;
+      queue_ptr_reg[1]   <= inflight_ptr_reg;
+    end else if (queue_count_reg == 2'd0) begin
+      queue_entry_reg[0] <= pt_rd_data;
+      queue_ptr_reg[0]   <= inflight_ptr_reg;
+    end else begin
+      queue_entry_reg[1] <= pt_rd_data;
+      queue_ptr_reg[1]   <= inflight_ptr_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (state_reg == ST_IDLE && start) begin
+    if (start && !walking_reg) begin
       tag_reg   <= tag;
       root_reg  <= root;
       npre_reg  <= npre;
       first_reg <= pre_first;
+      set_reg   <= set;
+      lcode_reg <= lcode;
       len_reg   <= len_sel;
       recip_reg <= recip_sel;
       log2n_reg <= log2n;
     end
-    if (state_reg == ST_WAIT) begin
-      entry_reg <= pt_rd_data;
+    if (stopping) begin
+      stop_ptr_reg     <= head_stop ? queue_ptr_reg[0] : ptr_reg;
+      stop_count_reg   <= (head_stop ? queue_ptr_reg[0] : ptr_reg) - first_reg;
+      stop_windows_reg <= count_reg;
     end
   end
+
+  integer stage;
 
   // geometry stage 1: shift of the window
   reg [11:0] g1_shift_reg;
   reg [10:0] g1_ncs_reg;
   reg [7:0] g1_id_reg;
   reg [7:0] g1_index_reg;
+  reg [1:0] g_set_reg[1:8];
   wire [10:0] alias_offset = (kind_reg == 2'd1) ? entry_reg[`IPR_PT_ALIAS0] :
       (kind_reg == 2'd2) ? entry_reg[`IPR_PT_ALIAS1] : 11'd0;
 
@@ -180,6 +203,10 @@ module ipr_det_prep (
     g1_ncs_reg   <= entry_ncs;
     g1_id_reg    <= {index_reg, kind_reg};
     g1_index_reg <= count_reg;
+    g_set_reg[1] <= set_reg;
+    for (stage = 2; stage <= 8; stage = stage + 1) begin
+      g_set_reg[stage] <= g_set_reg[stage-1];
+    end
   end
 
   // stage 2: reduce mod L, stage 3: start lag
@@ -334,13 +361,17 @@ module ipr_det_prep (
     g8_wide_reg  <= g7_wide_reg;
   end
 
-  assign pt_rd_en   = (state_reg == ST_READ) && (ptr_reg < npre_reg);
+  assign ready      = !walking_reg && (pipe_empty || (lcode == lcode_reg && log2n == log2n_reg));
+  assign pt_rd_en   = issue;
   assign pt_rd_addr = {tag_reg, ptr_reg[5:0]};
-  assign done       = (state_reg == ST_DONE);
-  assign pre_next   = ptr_reg;
-  assign pre_count  = ptr_reg - first_reg;
-  assign win_count  = count_reg;
+  assign stop       = stop_reg;
+  assign pre_next   = stop_ptr_reg;
+  assign pre_count  = stop_count_reg;
+  assign win_count  = stop_windows_reg;
+  assign done       = stop_pipe_reg[DONE_DELAY-1];
+  assign cur_log2n  = log2n_reg;
   assign win_valid  = g8_valid_reg;
+  assign win_set    = g_set_reg[8];
   assign win_index  = g8_index_reg;
   assign win_id     = g8_id_reg;
   assign win_start  = g8_start_reg;
@@ -351,6 +382,6 @@ module ipr_det_prep (
 
   wire unused_ok = &{1'b0, entry_reg, lag_first[12:11], end_wrapped[12:11], lag_sum[24],
                      lag_sum[2:0], end_sum[24], end_sum[2:0], g5_lag_low_reg[11:0],
-                     g5_end_low_reg[11:0]};
+                     g5_end_low_reg[11:0], npre_reg[6]};
 
 endmodule

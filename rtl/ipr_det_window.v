@@ -1,133 +1,152 @@
 `include "ipr_defs.vh"
 
 module ipr_det_window #(
-    parameter PIECE_W = 3 * `IPR_PROF_W + 12
+    parameter PIECE_W = 3 * `IPR_PROF_W + 12,
+    parameter LIST_W  = 8 + 8 + 11 + 11 + 21 + 21 + 1
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
-    input  wire                     win_valid,
-    input  wire [              7:0] win_index,
-    input  wire [              7:0] win_id,
-    input  wire [             10:0] win_start,
-    input  wire [             10:0] win_end,
-    input  wire [             20:0] win_pos,
-    input  wire [             20:0] win_len,
-    input  wire                     win_wide,
     input  wire                     start,
+    input  wire [              1:0] set,
+    input  wire                     parity,
     input  wire [              7:0] count,
     input  wire [              1:0] lcode,
     input  wire [              3:0] log2n,
-    input  wire [             39:0] beta_level,
+    output wire                     ready,
+    output wire                     idle,
+    output wire                     release_set,
+    output wire                     list_rd_en,
+    output wire [              1:0] list_rd_set,
+    output wire [              7:0] list_rd_index,
+    input  wire [       LIST_W-1:0] list_rd_data,
     output wire                     look_en,
-    output wire [             10:0] look_start,
+    output wire [              1:0] look_set,
     output wire [             10:0] look_end,
-    input  wire [              7:0] look_owner,
     input  wire [              7:0] look_target,
     input  wire                     look_target_valid,
     output wire                     piece_rd_en,
+    output wire                     piece_rd_parity,
     output wire [              1:0] piece_rd_quarter,
     output wire [              7:0] piece_rd_id,
     input  wire [      PIECE_W-1:0] piece_rd_data,
-    input  wire [    4*PIECE_W-1:0] heads,
-    input  wire [              3:0] heads_at_boundary,
-    input  wire [4*`IPR_PROF_W-1:0] first_powers,
-    input  wire [4*`IPR_PROF_W-1:0] last_powers,
+    input  wire [    8*PIECE_W-1:0] heads,
+    input  wire [              7:0] heads_at_boundary,
+    input  wire [8*`IPR_PROF_W-1:0] first_powers,
+    input  wire [8*`IPR_PROF_W-1:0] last_powers,
     output wire                     peak_valid,
+    output wire                     peak_last,
+    output wire                     peak_parity,
     output wire                     peak_found,
     output wire [  `IPR_PROF_W-1:0] peak_power,
     output wire [             10:0] peak_bin,
     output wire [              7:0] peak_finder,
     output wire [              7:0] peak_holder,
-    output wire [             20:0] peak_t256,
-    output wire                     done
+    output wire [             20:0] peak_t256
 );
 
   localparam PW = `IPR_PROF_W;
-  localparam LIST_W = 8 + 11 + 11 + 21 + 21 + 1;
   // window fields carried along: id, start, pos, len, wide, target, target valid
   localparam CTX_W = 8 + 11 + 21 + 21 + 1 + 8 + 1;
   localparam PEAK_W = PW + 11 + 2 * PW;
+  // a set is free once the lookups of the last window have been issued
+  localparam RELEASE_DELAY = 3;
 
   reg running_reg;
   reg [7:0] issue_reg;
   reg [7:0] count_reg;
-  reg [7:0] out_count_reg;
-  reg done_reg;
+  reg [1:0] set_reg;
+  reg parity_reg;
+  reg [1:0] lcode_reg;
+  reg [3:0] log2n_reg;
+  reg [RELEASE_DELAY-1:0] release_reg;
+  reg [5:0] in_flight_reg;
 
-  wire [3:0] quarter_shift = log2n - 4'd2;
+  wire [3:0] quarter_shift = log2n_reg - 4'd2;
   wire [10:0] offset_mask = (11'd1 << quarter_shift) - 11'd1;
+  wire issue_last = running_reg && (issue_reg == count_reg - 8'd1 || count_reg == 8'd0);
+  wire take = start && !running_reg;
 
-  // window list written by the preparation
-  wire [LIST_W-1:0] list_data;
-
-  ipr_ram_dp #(
-      .DEPTH(256),
-      .WIDTH(LIST_W)
-  ) u_list (
-      .clk    (clk),
-      .wr_en  (win_valid),
-      .wr_addr(win_index),
-      .wr_data({win_id, win_start, win_end, win_pos, win_len, win_wide}),
-      .rd_en  (running_reg),
-      .rd_addr(issue_reg),
-      .rd_data(list_data)
-  );
-
+  // one window a clock from the list, an empty profile sends one token that finds nothing
   always @(posedge clk) begin
     if (!rst_n) begin
       running_reg   <= 1'b0;
       issue_reg     <= 8'd0;
-      out_count_reg <= 8'd0;
-      done_reg      <= 1'b0;
+      release_reg   <= {RELEASE_DELAY{1'b0}};
+      in_flight_reg <= 6'd0;
     end else begin
-      done_reg <= 1'b0;
-      if (start) begin
-        running_reg   <= (count != 8'd0);
-        issue_reg     <= 8'd0;
-        out_count_reg <= 8'd0;
-        done_reg      <= (count == 8'd0);
-      end else begin
-        if (running_reg) begin
-          issue_reg <= issue_reg + 8'd1;
-          if (issue_reg == count_reg - 8'd1) begin
-            running_reg <= 1'b0;
-          end
-        end
-        if (peak_valid) begin
-          out_count_reg <= out_count_reg + 8'd1;
-          done_reg      <= (out_count_reg == count_reg - 8'd1);
+      release_reg   <= {release_reg[RELEASE_DELAY-2:0], issue_last};
+      in_flight_reg <= in_flight_reg + {5'd0, take} - {5'd0, peak_valid && peak_last};
+      if (take) begin
+        running_reg <= 1'b1;
+        issue_reg   <= 8'd0;
+      end else if (running_reg) begin
+        issue_reg <= issue_reg + 8'd1;
+        if (issue_last) begin
+          running_reg <= 1'b0;
         end
       end
     end
   end
 
   always @(posedge clk) begin
-    if (start) begin
-      count_reg <= count;
+    if (take) begin
+      count_reg  <= count;
+      set_reg    <= set;
+      parity_reg <= parity;
+      lcode_reg  <= lcode;
+      log2n_reg  <= log2n;
     end
   end
 
-  // stage 1: list entry, owner and target lookups
+  assign list_rd_en    = running_reg;
+  assign list_rd_set   = set_reg;
+  assign list_rd_index = issue_reg;
+
+  // stage 1: list entry and target lookups
   reg s1_valid_reg;
+  reg [1:0] s1_lookup_set_reg;
+
   always @(posedge clk) begin
-    s1_valid_reg <= running_reg && rst_n;
+    s1_valid_reg      <= running_reg && rst_n;
+    s1_lookup_set_reg <= set_reg;
   end
 
-  wire [7:0] list_id = list_data[LIST_W-1-:8];
-  wire [10:0] list_start = list_data[LIST_W-9-:11];
-  wire [10:0] list_end = list_data[LIST_W-20-:11];
-  wire [20:0] list_pos = list_data[LIST_W-31-:21];
-  wire [20:0] list_len = list_data[LIST_W-52-:21];
-  wire list_wide = list_data[0];
+  wire [7:0] list_id = list_rd_data[LIST_W-1-:8];
+  wire [7:0] list_owner = list_rd_data[LIST_W-9-:8];
+  wire [10:0] list_start = list_rd_data[LIST_W-17-:11];
+  wire [10:0] list_end = list_rd_data[LIST_W-28-:11];
+  wire [20:0] list_pos = list_rd_data[LIST_W-39-:21];
+  wire [20:0] list_len = list_rd_data[LIST_W-60-:21];
+  wire list_wide = list_rd_data[0];
   wire [10:0] list_shifted = list_start >> quarter_shift;
 
-  assign look_en    = s1_valid_reg;
-  assign look_start = list_start;
-  assign look_end   = list_end;
+  assign look_en  = s1_valid_reg;
+  assign look_set = s1_lookup_set_reg;
+  assign look_end = list_end;
+
+  // parity, last and empty flags run beside the window stages
+  localparam FLAG_DEPTH = 31;
+  reg [2:0] flag_reg[1:FLAG_DEPTH];
+  reg [FLAG_DEPTH:1] flag_parity;
+  integer depth;
+
+  always @(*) begin
+    for (depth = 1; depth <= FLAG_DEPTH; depth = depth + 1) begin
+      flag_parity[depth] = flag_reg[depth][2];
+    end
+  end
+
+  always @(posedge clk) begin
+    flag_reg[1] <= {parity_reg, issue_last, count_reg == 8'd0};
+    for (depth = 2; depth <= FLAG_DEPTH; depth = depth + 1) begin
+      flag_reg[depth] <= flag_reg[depth-1];
+    end
+  end
 
   // stage 2: piece read in the quarter of the window start
   reg s2_valid_reg;
   reg [7:0] s2_id_reg;
+  reg [7:0] s2_owner_reg;
   reg [10:0] s2_start_reg;
   reg [20:0] s2_pos_reg;
   reg [20:0] s2_len_reg;
@@ -137,6 +156,7 @@ module ipr_det_window #(
   always @(posedge clk) begin
     s2_valid_reg   <= s1_valid_reg && rst_n;
     s2_id_reg      <= list_id;
+    s2_owner_reg   <= list_owner;
     s2_start_reg   <= list_start;
     s2_pos_reg     <= list_pos;
     s2_len_reg     <= list_len;
@@ -146,7 +166,8 @@ module ipr_det_window #(
 
   assign piece_rd_en      = s2_valid_reg;
   assign piece_rd_quarter = s2_quarter_reg;
-  assign piece_rd_id      = look_owner;
+  assign piece_rd_parity  = flag_parity[2];
+  assign piece_rd_id      = s2_owner_reg;
 
   // stage 3: which quarter heads continue the window
   reg s3_valid_reg;
@@ -169,8 +190,8 @@ module ipr_det_window #(
     follow[0] = !piece_rd_data[PIECE_W-1];
     for (step = 1; step <= 4; step = step + 1) begin
       next_quarter[step] = s3_quarter_reg + step[1:0];
-      follow[step] = follow[step-1] && !heads_at_boundary[next_quarter[step]] &&
-          !heads[PIECE_W*next_quarter[step]+PIECE_W-1];
+      follow[step] = follow[step-1] && !heads_at_boundary[{flag_parity[3], next_quarter[step]}] &&
+          !heads[PIECE_W*{flag_parity[3], next_quarter[step]}+PIECE_W-1];
     end
   end
 
@@ -187,7 +208,7 @@ module ipr_det_window #(
   always @(*) begin
     for (stage = 1; stage <= 4; stage = stage + 1) begin
       head_quarter[stage] = c_quarter_reg[stage-1] + stage[1:0];
-      c_head[stage] = heads[PIECE_W*head_quarter[stage]+:PEAK_W];
+      c_head[stage] = heads[PIECE_W*{flag_parity[3+stage], head_quarter[stage]}+:PEAK_W];
     end
   end
 
@@ -197,7 +218,8 @@ module ipr_det_window #(
     c_best_reg[0]    <= piece_rd_data[PEAK_W-1:0];
     c_quarter_reg[0] <= s3_quarter_reg;
     for (step = 1; step <= 4; step = step + 1) begin
-      c_take_reg[0][step-1] <= follow[step-1] && !heads_at_boundary[next_quarter[step]];
+      c_take_reg[0][step-1] <= follow[step-1] &&
+          !heads_at_boundary[{flag_parity[3], next_quarter[step]}];
     end
     for (stage = 1; stage <= 4; stage = stage + 1) begin
       c_valid_reg[stage]   <= c_valid_reg[stage-1] && rst_n;
@@ -230,12 +252,14 @@ module ipr_det_window #(
   reg [PW-1:0] n_right_reg;
 
   always @(posedge clk) begin
-    n_valid_reg  <= c_valid_reg[4] && rst_n;
-    n_ctx_reg    <= c_ctx_reg[4];
-    n_bin_reg    <= best_bin;
+    n_valid_reg <= c_valid_reg[4] && rst_n;
+    n_ctx_reg <= c_ctx_reg[4];
+    n_bin_reg <= best_bin;
     n_centre_reg <= best_power;
-    n_left_reg   <= (best_offset == 11'd0) ? last_powers[PW*left_quarter+:PW] : best[PW+:PW];
-    n_right_reg  <= (best_offset == offset_mask) ? first_powers[PW*right_quarter+:PW] : best[0+:PW];
+    n_left_reg <= (best_offset == 11'd0) ? last_powers[PW*{flag_parity[8], left_quarter}+:PW] :
+        best[PW+:PW];
+    n_right_reg <= (best_offset == offset_mask) ?
+        first_powers[PW*{flag_parity[8], right_quarter}+:PW] : best[0+:PW];
   end
 
   // stage 9: peak test, low halves of r - l, l - r and 2c - l
@@ -248,8 +272,7 @@ module ipr_det_window #(
   reg [HALF:0] p_up_low_reg;
   reg [HALF:0] p_down_low_reg;
   reg [HALF:0] p_half_low_reg;
-  wire n_found = ({8'd0, n_centre_reg} > beta_level) && (n_centre_reg > n_left_reg) &&
-      (n_centre_reg >= n_right_reg);
+  wire n_found = (n_centre_reg > n_left_reg) && (n_centre_reg >= n_right_reg);
 
   always @(posedge clk) begin
     p_valid_reg    <= n_valid_reg && rst_n;
@@ -461,7 +484,7 @@ module ipr_det_window #(
   wire [7:0] bias_value;
 
   ipr_det_bias_rom u_bias (
-      .lcode(lcode),
+      .lcode(lcode_reg),
       .index(u_index_reg),
       .value(bias_value)
   );
@@ -522,7 +545,7 @@ module ipr_det_window #(
   end
 
   wire [20:0] r_len = r_ctx_reg[10+:21];
-  wire [21:0] wrap_add = 22'd256 << log2n;
+  wire [21:0] wrap_add = 22'd256 << log2n_reg;
   reg e_valid_reg;
   reg e_found_reg;
   reg [CTX_W-1:0] e_ctx_reg;
@@ -566,14 +589,19 @@ module ipr_det_window #(
     o_t256_reg   <= e_delay[21] ? 21'd0 : e_delay[20:0];
   end
 
-  assign peak_valid  = o_valid_reg;
-  assign peak_found  = o_found_reg;
-  assign peak_power  = o_power_reg;
-  assign peak_bin    = o_bin_reg;
+  assign ready = !running_reg &&
+      ((in_flight_reg == 6'd0) || (lcode == lcode_reg && log2n == log2n_reg));
+  assign idle = !running_reg && (in_flight_reg == 6'd0);
+  assign release_set = release_reg[RELEASE_DELAY-1];
+  assign peak_valid = o_valid_reg;
+  assign peak_last = flag_reg[FLAG_DEPTH][1];
+  assign peak_parity = flag_reg[FLAG_DEPTH][2];
+  assign peak_found = o_found_reg && !flag_reg[FLAG_DEPTH][0];
+  assign peak_power = o_power_reg;
+  assign peak_bin = o_bin_reg;
   assign peak_finder = o_finder_reg;
   assign peak_holder = o_holder_reg;
-  assign peak_t256   = o_t256_reg;
-  assign done        = done_reg;
+  assign peak_t256 = o_t256_reg;
 
   wire unused_ok = &{1'b0, list_shifted[10:2], best_shifted[10:2], num_scaled[PW+2:16],
       den_scaled[PW+2:16], rounded_sum[9], rounded_sum[0], b_ctx_reg, r_ctx_reg, e_ctx_reg};

@@ -1,0 +1,314 @@
+`include "ipr_defs.vh"
+
+module ipr_det_emit (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    open_valid,
+    input  wire [             2:0] open_seq,
+    input  wire                    open_first,
+    input  wire                    open_end,
+    input  wire                    open_last,
+    input  wire [  `IPR_TAG_W-1:0] open_tag,
+    input  wire [             2:0] open_fo,
+    input  wire [             6:0] open_npre,
+    input  wire [  `IPR_EXP_W-1:0] open_exp,
+    input  wire                    noise_valid,
+    input  wire [             2:0] noise_seq,
+    input  wire                    noise_first,
+    input  wire                    noise_end,
+    input  wire [            31:0] noise_value,
+    input  wire [  `IPR_EXP_W-1:0] noise_exp,
+    input  wire                    res_valid,
+    input  wire                    res_last,
+    input  wire                    res_write,
+    input  wire [             2:0] res_seq,
+    input  wire                    res_end,
+    input  wire [             5:0] res_index,
+    input  wire                    res_detect,
+    input  wire [`IPR_DELAY_W-1:0] res_delay,
+    input  wire [`IPR_POWER_W-1:0] res_power,
+    input  wire [  `IPR_EXP_W-1:0] res_exp,
+    output wire [             2:0] emit_seq,
+    output wire                    dr_valid,
+    output wire [  `IPR_TAG_W-1:0] dr_tag,
+    output wire [             2:0] dr_fo,
+    output wire [             5:0] dr_pre,
+    output wire                    dr_detect,
+    output wire [`IPR_DELAY_W-1:0] dr_delay,
+    output wire [`IPR_POWER_W-1:0] dr_power,
+    output wire                    dr_fo_valid,
+    output wire [  `IPR_TAG_W-1:0] dr_fo_tag,
+    output wire [             2:0] dr_fo_index,
+    output wire [`IPR_POWER_W-1:0] dr_noise,
+    output wire [  `IPR_EXP_W-1:0] dr_exp,
+    output wire                    dr_occ_done,
+    output wire [  `IPR_TAG_W-1:0] dr_occ_tag
+);
+
+  localparam TW = `IPR_TAG_W;
+  localparam EW = `IPR_EXP_W;
+  localparam PW = `IPR_PROF_W;
+  localparam DW = `IPR_DELAY_W;
+  localparam NPRE = 64;
+  localparam NRING = 8;
+  localparam STORE_W = 1 + DW + PW + EW;
+
+  // frequency occasions in flight: the exponent is final once the last profile is accepted
+  reg [NRING-1:0] open_reg;
+  reg [NRING-1:0] exp_final_reg;
+  reg [NRING-1:0] noise_ready_reg;
+  reg [NRING-1:0] occ_last_reg;
+  reg [TW-1:0] tag_reg[0:NRING-1];
+  reg [2:0] fo_reg[0:NRING-1];
+  reg [6:0] npre_reg[0:NRING-1];
+  reg [EW-1:0] exp_reg[0:NRING-1];
+  reg [31:0] noise_reg[0:NRING-1];
+  reg [6:0] bound_reg[0:NRING-1];
+  reg [NPRE-1:0] written_reg[0:1];
+
+  reg [2:0] seq_reg;
+  reg [6:0] ptr_reg;
+  reg line_reg;
+  reg fo_valid_reg;
+  reg occ_done_reg;
+  reg o1_valid_reg;
+  reg o2_valid_reg;
+  wire fo_division_done;
+  wire [31:0] fo_quotient;
+  reg [2:0] division_seq_reg;
+
+  wire [EW-1:0] max_exp = ($signed(
+      open_exp
+  ) > $signed(
+      exp_reg[open_seq]
+  )) ? open_exp : exp_reg[open_seq];
+  wire current_open = open_reg[seq_reg];
+  wire emit_issue = current_open && exp_final_reg[seq_reg] && !line_reg &&
+      (ptr_reg != npre_reg[seq_reg]) && (ptr_reg < bound_reg[seq_reg]);
+  wire line_issue = current_open && !line_reg && (ptr_reg == npre_reg[seq_reg]) &&
+      noise_ready_reg[seq_reg] && !o1_valid_reg;
+  wire finish = (line_issue && !occ_last_reg[seq_reg]) || line_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_reg        <= {NRING{1'b0}};
+      exp_final_reg   <= {NRING{1'b0}};
+      noise_ready_reg <= {NRING{1'b0}};
+      written_reg[0]  <= {NPRE{1'b0}};
+      written_reg[1]  <= {NPRE{1'b0}};
+      seq_reg         <= 3'd0;
+      ptr_reg         <= 7'd0;
+      line_reg        <= 1'b0;
+      fo_valid_reg    <= 1'b0;
+      occ_done_reg    <= 1'b0;
+    end else begin
+      fo_valid_reg <= line_issue;
+      occ_done_reg <= line_reg;
+      line_reg     <= line_issue && occ_last_reg[seq_reg];
+      if (open_valid) begin
+        open_reg[open_seq]      <= 1'b1;
+        exp_final_reg[open_seq] <= open_end;
+      end
+      if (fo_division_done) begin
+        noise_ready_reg[division_seq_reg] <= 1'b1;
+      end
+      if (res_valid && res_write) begin
+        written_reg[res_seq[0]][res_index] <= 1'b1;
+      end
+      if (emit_issue) begin
+        ptr_reg <= ptr_reg + 7'd1;
+      end
+      if (finish) begin
+        open_reg[seq_reg]        <= 1'b0;
+        noise_ready_reg[seq_reg] <= 1'b0;
+        written_reg[seq_reg[0]]  <= {NPRE{1'b0}};
+        seq_reg                  <= seq_reg + 3'd1;
+        ptr_reg                  <= 7'd0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (open_valid) begin
+      exp_reg[open_seq] <= open_first ? open_exp : max_exp;
+      if (open_first) begin
+        tag_reg[open_seq]   <= open_tag;
+        fo_reg[open_seq]    <= open_fo;
+        npre_reg[open_seq]  <= open_npre;
+        bound_reg[open_seq] <= 7'd0;
+      end
+      occ_last_reg[open_seq] <= open_last;
+    end
+    if (res_valid && res_write) begin
+      bound_reg[res_seq] <= {1'b0, res_index} + 7'd1;
+    end
+    if (res_valid && res_last && res_end) begin
+      bound_reg[res_seq] <= NPRE[6:0];
+    end
+    if (fo_division_done) begin
+      noise_reg[division_seq_reg] <= fo_quotient;
+    end
+  end
+
+  // running noise sum of the frequency occasion in profile order
+  reg [2:0] acc_step_reg;
+  reg acc_end_reg;
+  reg [2:0] acc_seq_reg;
+  reg [37:0] fo_sum_reg;
+  reg [EW-1:0] fo_exp_reg;
+  reg [6:0] fo_count_reg;
+  reg [37:0] acc_old_reg;
+  reg [37:0] acc_new_reg;
+  reg [19:0] acc_low_reg;
+  wire [EW:0] exp_rise = {noise_exp[EW-1], noise_exp} - {fo_exp_reg[EW-1], fo_exp_reg};
+  wire [EW:0] exp_fall = -exp_rise;
+  wire rises = !exp_rise[EW] && (exp_rise != {(EW + 1) {1'b0}});
+  wire division_start = acc_step_reg[2] && acc_end_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acc_step_reg <= 3'd0;
+    end else begin
+      acc_step_reg <= {acc_step_reg[1:0], noise_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (noise_valid) begin
+      acc_end_reg <= noise_end;
+      acc_seq_reg <= noise_seq;
+      if (noise_first) begin
+        acc_old_reg  <= 38'd0;
+        acc_new_reg  <= {6'd0, noise_value};
+        fo_count_reg <= 7'd1;
+      end else if (rises) begin
+        acc_old_reg  <= (exp_rise >= 9'd38) ? 38'd0 : fo_sum_reg >> exp_rise;
+        acc_new_reg  <= {6'd0, noise_value};
+        fo_count_reg <= fo_count_reg + 7'd1;
+      end else begin
+        acc_old_reg  <= fo_sum_reg;
+        acc_new_reg  <= (exp_fall >= 9'd38) ? 38'd0 : {6'd0, noise_value} >> exp_fall;
+        fo_count_reg <= fo_count_reg + 7'd1;
+      end
+      if (noise_first || rises) begin
+        fo_exp_reg <= noise_exp;
+      end
+    end
+    if (acc_step_reg[0]) begin
+      acc_low_reg <= {1'b0, acc_old_reg[18:0]} + {1'b0, acc_new_reg[18:0]};
+    end
+    if (acc_step_reg[1]) begin
+      fo_sum_reg <= {
+        acc_old_reg[37:19] + acc_new_reg[37:19] + {18'd0, acc_low_reg[19]}, acc_low_reg[18:0]
+      };
+    end
+    if (division_start) begin
+      division_seq_reg <= acc_seq_reg;
+    end
+  end
+
+  // occasion noise, by a divider of its own so that it overlaps the next profiles
+  wire division_busy;
+
+  ipr_div_iter #(
+      .NUM_W(38),
+      .DEN_W(7),
+      .QUO_W(32)
+  ) u_fo_div (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (division_start),
+      .numerator  (fo_sum_reg),
+      .denominator(fo_count_reg),
+      .busy       (division_busy),
+      .done       (fo_division_done),
+      .quotient   (fo_quotient)
+  );
+
+  // results of two frequency occasions, aligned to their exponent on the way out
+  wire [STORE_W-1:0] store_rd_data;
+
+  ipr_ram_dp #(
+      .DEPTH(2 * NPRE),
+      .WIDTH(STORE_W)
+  ) u_store (
+      .clk    (clk),
+      .wr_en  (res_valid && res_write),
+      .wr_addr({res_seq[0], res_index}),
+      .wr_data({res_detect, res_delay, res_power, res_exp}),
+      .rd_en  (emit_issue),
+      .rd_addr({seq_reg[0], ptr_reg[5:0]}),
+      .rd_data(store_rd_data)
+  );
+
+  reg [5:0] o1_pre_reg;
+  reg o1_written_reg;
+  reg [EW-1:0] o1_fo_exp_reg;
+  reg [TW-1:0] o1_tag_reg;
+  reg [2:0] o1_fo_reg;
+  reg [5:0] o2_pre_reg;
+  reg o2_detect_reg;
+  reg [DW-1:0] o2_delay_reg;
+  reg [PW-1:0] o2_power_reg;
+  reg [TW-1:0] o2_tag_reg;
+  reg [2:0] o2_fo_reg;
+  reg [TW-1:0] line_tag_reg;
+  reg [2:0] line_fo_reg;
+  reg [31:0] line_noise_reg;
+  reg [EW-1:0] line_exp_reg;
+
+  wire o1_detect = o1_written_reg && store_rd_data[STORE_W-1];
+  wire [DW-1:0] o1_delay = store_rd_data[PW+EW+:DW];
+  wire [PW-1:0] o1_power = store_rd_data[EW+:PW];
+  wire [EW-1:0] o1_exp = store_rd_data[EW-1:0];
+  wire [EW:0] o1_shift = {o1_fo_exp_reg[EW-1], o1_fo_exp_reg} - {o1_exp[EW-1], o1_exp};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      o1_valid_reg <= 1'b0;
+      o2_valid_reg <= 1'b0;
+    end else begin
+      o1_valid_reg <= emit_issue;
+      o2_valid_reg <= o1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    o1_pre_reg     <= ptr_reg[5:0];
+    o1_written_reg <= written_reg[seq_reg[0]][ptr_reg[5:0]];
+    o1_fo_exp_reg  <= exp_reg[seq_reg];
+    o1_tag_reg     <= tag_reg[seq_reg];
+    o1_fo_reg      <= fo_reg[seq_reg];
+    o2_pre_reg     <= o1_pre_reg;
+    o2_detect_reg  <= o1_detect;
+    o2_delay_reg   <= o1_detect ? o1_delay : {DW{1'b0}};
+    o2_power_reg   <= (!o1_detect || o1_shift >= 9'd32) ? {PW{1'b0}} : o1_power >> o1_shift;
+    o2_tag_reg     <= o1_tag_reg;
+    o2_fo_reg      <= o1_fo_reg;
+    if (line_issue) begin
+      line_tag_reg   <= tag_reg[seq_reg];
+      line_fo_reg    <= fo_reg[seq_reg];
+      line_noise_reg <= noise_reg[seq_reg];
+      line_exp_reg   <= exp_reg[seq_reg];
+    end
+  end
+
+  assign emit_seq    = seq_reg;
+  assign dr_valid    = o2_valid_reg;
+  assign dr_tag      = o2_tag_reg;
+  assign dr_fo       = o2_fo_reg;
+  assign dr_pre      = o2_pre_reg;
+  assign dr_detect   = o2_detect_reg;
+  assign dr_delay    = o2_delay_reg;
+  assign dr_power    = o2_power_reg;
+  assign dr_fo_valid = fo_valid_reg;
+  assign dr_fo_tag   = line_tag_reg;
+  assign dr_fo_index = line_fo_reg;
+  assign dr_noise    = line_noise_reg;
+  assign dr_exp      = line_exp_reg;
+  assign dr_occ_done = occ_done_reg;
+  assign dr_occ_tag  = line_tag_reg;
+
+  wire unused_ok = &{1'b0, division_busy};
+
+endmodule

@@ -1,0 +1,248 @@
+`include "ipr_defs.vh"
+
+module ipr_det_marks #(
+    parameter LIST_W = 8 + 8 + 11 + 11 + 21 + 21 + 1
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              clear,
+    input  wire [       1:0] clear_set,
+    input  wire [       3:0] mark_log2n,
+    input  wire              mark_valid,
+    input  wire [       1:0] mark_set,
+    input  wire [       7:0] mark_index,
+    input  wire [       7:0] mark_id,
+    input  wire [      10:0] mark_start,
+    input  wire [      10:0] mark_end,
+    input  wire [      20:0] mark_pos,
+    input  wire [      20:0] mark_len,
+    input  wire              mark_wide,
+    input  wire              lane_valid,
+    input  wire [       1:0] lane_set,
+    input  wire [       3:0] lane_log2n,
+    input  wire [       8:0] lane_word,
+    output wire [       3:0] lane_boundary,
+    output wire [       3:0] lane_owned,
+    output wire [      31:0] lane_owner,
+    input  wire              list_rd_en,
+    input  wire [       1:0] list_rd_set,
+    input  wire [       7:0] list_rd_index,
+    output wire [LIST_W-1:0] list_rd_data,
+    input  wire              look_en,
+    input  wire [       1:0] look_set,
+    input  wire [      10:0] look_end,
+    output wire [       7:0] look_target,
+    output wire              look_target_valid
+);
+
+  localparam NBIN = 2048;
+  localparam NSET = 3;
+  // bitmaps are read as 64-bit groups first, then as a bit a cycle later
+  localparam GROUP = 64;
+
+  reg [NBIN-1:0] start_bits_reg[0:NSET-1];
+  reg [NBIN-1:0] end_bits_reg[0:NSET-1];
+  integer set;
+  integer lane;
+
+  // window boundaries, one pair of bitmaps per profile set
+  always @(posedge clk) begin
+    for (set = 0; set < NSET; set = set + 1) begin
+      if (clear && clear_set == set[1:0]) begin
+        start_bits_reg[set] <= {NBIN{1'b0}};
+        end_bits_reg[set]   <= {NBIN{1'b0}};
+      end else if (mark_valid && mark_set == set[1:0]) begin
+        start_bits_reg[set][mark_start] <= 1'b1;
+        if (!mark_wide) begin
+          end_bits_reg[set][mark_end] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  function automatic [GROUP-1:0] start_group;
+    input [1:0] group_set;
+    input [4:0] group;
+    begin
+      start_group = start_bits_reg[group_set][{group, 6'd0}+:GROUP];
+    end
+  endfunction
+
+  function automatic [GROUP-1:0] end_group;
+    input [1:0] group_set;
+    input [4:0] group;
+    begin
+      end_group = end_bits_reg[group_set][{group, 6'd0}+:GROUP];
+    end
+  endfunction
+
+  // a window owns its first bin if no earlier window of the profile starts there
+  reg owner_valid_reg;
+  reg [1:0] owner_set_reg;
+  reg [7:0] owner_index_reg;
+  reg [7:0] owner_id_reg;
+  reg [10:0] owner_start_reg;
+  reg [10:0] owner_end_reg;
+  reg [20:0] owner_pos_reg;
+  reg [20:0] owner_len_reg;
+  reg owner_wide_reg;
+  reg [GROUP-1:0] owner_group_reg;
+  reg forward_reg;
+  reg [7:0] forward_id_reg;
+
+  wire [3:0] mark_shift = mark_log2n - 4'd2;
+  wire [10:0] mark_mask = (11'd1 << mark_shift) - 11'd1;
+  wire [10:0] mark_shifted = owner_start_reg >> mark_shift;
+  wire [1:0] mark_quarter = mark_shifted[1:0];
+  wire [8:0] mark_offset = owner_start_reg[8:0] & mark_mask[8:0];
+  wire mark_first = owner_valid_reg && !owner_group_reg[owner_start_reg[5:0]];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owner_valid_reg <= 1'b0;
+    end else begin
+      owner_valid_reg <= mark_valid;
+    end
+  end
+
+  // the first window of a bin is written one cycle after its mark, so a
+  // second window on the same bin in the next cycle takes its owner directly
+  always @(posedge clk) begin
+    owner_set_reg   <= mark_set;
+    owner_index_reg <= mark_index;
+    owner_id_reg    <= mark_id;
+    owner_start_reg <= mark_start;
+    owner_end_reg   <= mark_end;
+    owner_pos_reg   <= mark_pos;
+    owner_len_reg   <= mark_len;
+    owner_wide_reg  <= mark_wide;
+    owner_group_reg <= start_group(mark_set, mark_start[10:6]);
+    forward_reg     <= mark_first && (owner_set_reg == mark_set) && (owner_start_reg == mark_start);
+    forward_id_reg  <= owner_id_reg;
+  end
+
+  // end maps: owner of every first bin, one map per set
+  wire [7:0] end_map_data [0:NSET-1];
+  reg  [1:0] look_set_reg;
+
+  genvar index;
+  generate
+    for (index = 0; index < NSET; index = index + 1) begin : g_end_map
+      wire prep_read = mark_valid && (mark_set == index);
+
+      ipr_ram_dp #(
+          .DEPTH(NBIN),
+          .WIDTH(8)
+      ) u_end_map (
+          .clk    (clk),
+          .wr_en  (mark_first && (owner_set_reg == index)),
+          .wr_addr(owner_start_reg),
+          .wr_data(owner_id_reg),
+          .rd_en  (prep_read || (look_en && look_set == index)),
+          .rd_addr(prep_read ? mark_start : look_end),
+          .rd_data(end_map_data[index])
+      );
+    end
+  endgenerate
+
+  wire [7:0] previous_owner = end_map_data[owner_set_reg];
+  wire [7:0] owner = mark_first ? owner_id_reg : forward_reg ? forward_id_reg : previous_owner;
+
+  // window list in preparation order, with the owner of the first bin
+  ipr_ram_dp #(
+      .DEPTH(4 * 256),
+      .WIDTH(LIST_W)
+  ) u_list (
+      .clk(clk),
+      .wr_en(owner_valid_reg),
+      .wr_addr({owner_set_reg, owner_index_reg}),
+      .wr_data({
+        owner_id_reg,
+        owner,
+        owner_start_reg,
+        owner_end_reg,
+        owner_pos_reg,
+        owner_len_reg,
+        owner_wide_reg
+      }),
+      .rd_en(list_rd_en),
+      .rd_addr({list_rd_set, list_rd_index}),
+      .rd_data(list_rd_data)
+  );
+
+  // target lookups of the window phase: owner and start bit at the end bin
+  reg [GROUP-1:0] look_group_reg;
+  reg [5:0] look_low_reg;
+
+  always @(posedge clk) begin
+    if (look_en) begin
+      look_set_reg   <= look_set;
+      look_group_reg <= start_group(look_set, look_end[10:6]);
+      look_low_reg   <= look_end[5:0];
+    end
+  end
+
+  assign look_target       = end_map_data[look_set_reg];
+  assign look_target_valid = look_group_reg[look_low_reg];
+
+  // lane lookups of the pass: group at the read, bit and owner two cycles later
+  wire [3:0] lane_shift = lane_log2n - 4'd2;
+  reg [10:0] read_bin[0:3];
+  reg r1_valid_reg;
+  reg [1:0] r1_set_reg;
+  reg [8:0] r1_word_reg;
+  reg [GROUP-1:0] r1_start_group_reg[0:3];
+  reg [GROUP-1:0] r1_end_group_reg[0:3];
+  reg [3:0] r2_boundary_reg;
+  reg [3:0] r2_start_reg;
+
+  always @(*) begin
+    for (lane = 0; lane < 4; lane = lane + 1) begin
+      read_bin[lane] = ({9'd0, lane[1:0]} << lane_shift) | {2'd0, lane_word};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r1_valid_reg <= 1'b0;
+    end else begin
+      r1_valid_reg <= lane_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    r1_set_reg  <= lane_set;
+    r1_word_reg <= lane_word;
+    for (lane = 0; lane < 4; lane = lane + 1) begin
+      r1_start_group_reg[lane] <= start_group(lane_set, read_bin[lane][10:6]);
+      r1_end_group_reg[lane] <= end_group(lane_set, read_bin[lane][10:6]);
+      r2_start_reg[lane] <= r1_start_group_reg[lane][r1_word_reg[5:0]];
+      r2_boundary_reg[lane] <= r1_start_group_reg[lane][r1_word_reg[5:0]] |
+          r1_end_group_reg[lane][r1_word_reg[5:0]];
+    end
+  end
+
+  // owner maps, one bank per quarter with the set in the address
+  generate
+    for (index = 0; index < 4; index = index + 1) begin : g_map
+      ipr_ram_dp #(
+          .DEPTH(4 * 512),
+          .WIDTH(8)
+      ) u_map (
+          .clk    (clk),
+          .wr_en  (mark_first && (mark_quarter == index)),
+          .wr_addr({owner_set_reg, mark_offset}),
+          .wr_data(owner_id_reg),
+          .rd_en  (r1_valid_reg),
+          .rd_addr({r1_set_reg, r1_word_reg}),
+          .rd_data(lane_owner[8*index+:8])
+      );
+    end
+  endgenerate
+
+  assign lane_boundary = r2_boundary_reg;
+  assign lane_owned    = r2_start_reg;
+
+  wire unused_ok = &{1'b0, mark_shifted[10:2], mark_mask[10:9]};
+
+endmodule
