@@ -165,11 +165,15 @@ enum {
     SC_SAME_PRE,
     SC_COUNT,
     SC_RATE = SC_COUNT, /* SC_RATE + lcode: back-to-back profiles, run by the rate test */
-    SC_ALL = SC_RATE + 4
+    SC_GRID = SC_RATE + 4, /* FDM 8, 4 roots, 16 preambles a root, run by the back-to-back test */
+    SC_LAST_ROOT,          /* 64 preambles on the last of 4 roots, run by the latency test */
+    SC_ALL
 };
 
 int tb_scenario_count(void) { return SC_COUNT; }
 int tb_rate_first(void) { return SC_RATE; }
+int tb_grid(void) { return SC_GRID; }
+int tb_last_root(void) { return SC_LAST_ROOT; }
 
 static const char *names[SC_ALL] = {
     "shift 0", "shift 13", "shift 26", "shift 39", "shift 52", "shift 65", "shift 78",
@@ -177,7 +181,7 @@ static const char *names[SC_ALL] = {
     "alias windows", "noise only", "occasions and roots", "L 571", "L 839", "L 1151",
     "back-to-back", "peak at a window end", "plateaus",
     "overlapping windows", "fine delays at 1.25 kHz", "peaks in windows of one preamble", "rate L 139", "rate L 571", "rate L 839",
-    "rate L 1151"};
+    "rate L 1151", "FDM 8 of 4 roots", "64 preambles on the last root"};
 
 const char *tb_scenario_name(int s) { return names[s]; }
 
@@ -288,6 +292,29 @@ void tb_build(int s, int seed)
         for (int f = 0; f < 3; f++) {
             source_t src[2] = {{shifts[f], 1.0e9}, {shifts[(f + 1) % 3] - 3.3, 3.0e8}};
             set_profile(f, 0, f, src, 2, 1.0e4);
+        }
+    } else if (s == SC_GRID) {
+        setup(0, 11, 2, 8, 4);
+        for (int r = 0; r < 4; r++)
+            standard_set(r, 16, 8);
+        for (int f = 0; f < 8; f++) {
+            for (int r = 0; r < 4; r++) {
+                int v = (3 * f + 5 * r) % 16;
+                source_t src[2] = {{8.0 * v - 7.0 * uniform(), 1.0e9 * (1.0 + uniform())},
+                                   {8.0 * ((v + 7) % 16) - 7.0 * uniform(), 1.0e8}};
+                set_profile(f, r, (f + 2 * r) % 4 - 1, src, 2, 1.0e5);
+            }
+        }
+    } else if (s == SC_LAST_ROOT) {
+        setup(0, 11, 2, 2, 4);
+        standard_set(3, 64, 2);
+        for (int f = 0; f < 2; f++) {
+            for (int r = 0; r < 4; r++) {
+                source_t src[3] = {{2.0 * (5 + 9 * f + r) - 1.5 * uniform(), 1.0e9},
+                                   {2.0 * (30 + r) - 1.5 * uniform(), 3.0e8},
+                                   {2.0 * (50 - f) - 1.5 * uniform(), 1.0e9}};
+                set_profile(f, r, r % 2, src, 3, 1.0e4);
+            }
         }
     } else if (s >= SC_RATE) {
         /* two frequency occasions of eight roots with eight preambles each */

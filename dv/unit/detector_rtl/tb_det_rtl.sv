@@ -1,11 +1,15 @@
 `include "ipr_defs.vh"
 
 module tb_det_rtl #(
-    parameter bit RATE = 1'b0
+    parameter bit RATE = 1'b0,
+    parameter bit BACK = 1'b0,
+    parameter bit WORST = 1'b0
 );
 
   import "DPI-C" function int tb_scenario_count();
   import "DPI-C" function int tb_rate_first();
+  import "DPI-C" function int tb_grid();
+  import "DPI-C" function int tb_last_root();
   import "DPI-C" function string tb_scenario_name(input int s);
   import "DPI-C" function void tb_build(input int s, input int seed);
   import "DPI-C" function int tb_lcode();
@@ -31,6 +35,10 @@ module tb_det_rtl #(
   localparam int SLOTS = 8;
   // profiles before the steady state
   localparam int SETTLE = 2;
+  // detector latency from the end of the last pass to the occasion's done, and the
+  // longest the correlator may wait for pf_ready beyond its own M/4 + 4 grid
+  localparam int T_DL = 128;
+  localparam int STALL_LIMIT = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -133,6 +141,10 @@ module tb_det_rtl #(
   int rated = 0;
   int pass_end = 0;
   int latency = 0;
+  int occ_latency = 0;
+  int passes = 0;
+  int occ_profiles[$];
+  int occ_pass_end[$];
   int cycles = 0;
   always @(posedge clk) begin
     cycles <= cycles + 1;
@@ -145,7 +157,7 @@ module tb_det_rtl #(
 
   // result monitor against the reference model
   bit expecting = 1'b0;
-  int cur_tag;
+  int tag_queue[$];
   int mon_fo;
   int mon_pre;
   int occ_count = 0;
@@ -159,13 +171,14 @@ module tb_det_rtl #(
     if (!rst_n) begin
       mon_fo  <= 0;
       mon_pre <= 0;
+      passes = 0;
     end else begin
       if (dr_valid) begin
         if (!expecting || mon_fo >= tb_nfo() || mon_pre >= tb_npre()) begin
           fail($sformatf("unexpected result for preamble %0d", dr_pre));
         end else begin
           compared++;
-          if (dr_tag != cur_tag || dr_fo != mon_fo || dr_pre != mon_pre ||
+          if (dr_tag != tag_queue[0] || dr_fo != mon_fo || dr_pre != mon_pre ||
               dr_detect != tb_want_detect(mon_fo, mon_pre) ||
               dr_delay != tb_want_delay(mon_fo, mon_pre) ||
               dr_power != tb_want_power(mon_fo, mon_pre))
@@ -176,14 +189,21 @@ module tb_det_rtl #(
           mon_pre <= mon_pre + 1;
         end
       end
-      if (pf_done) pass_end <= cycles;
+      if (pf_done) begin
+        pass_end <= cycles;
+        passes = passes + 1;
+        if (occ_profiles.size() > 0 && passes == occ_profiles[0]) begin
+          occ_pass_end.push_back(cycles);
+          void'(occ_profiles.pop_front());
+        end
+      end
       if (dr_fo_valid) begin
         if (cycles - pass_end > latency) latency <= cycles - pass_end;
         if (!expecting || mon_fo >= tb_nfo() || mon_pre != tb_npre()) begin
           fail($sformatf("frequency occasion line after %0d preambles", mon_pre));
         end else begin
           compared++;
-          if (dr_fo_tag != cur_tag || dr_fo_index != mon_fo || dr_noise != tb_want_noise(mon_fo) ||
+          if (dr_fo_tag != tag_queue[0] || dr_fo_index != mon_fo || dr_noise != tb_want_noise(mon_fo) ||
               $signed(dr_exp) != tb_want_exp(mon_fo))
             fail($sformatf("fo %0d: got noise %0d exp %0d, want noise %0d exp %0d", mon_fo,
                            dr_noise, $signed(dr_exp), tb_want_noise(mon_fo), tb_want_exp(mon_fo)));
@@ -192,8 +212,14 @@ module tb_det_rtl #(
         mon_pre <= 0;
       end
       if (dr_occ_done) begin
-        if (!expecting || mon_fo != tb_nfo() || dr_occ_tag != cur_tag)
-          fail($sformatf("occasion done after %0d frequency occasions", mon_fo));
+        if (!expecting || mon_fo != tb_nfo() || tag_queue.size() == 0 || dr_occ_tag != tag_queue[0])
+          fail($sformatf("occasion done for tag %0d after %0d frequency occasions", dr_occ_tag,
+                         mon_fo));
+        if (tag_queue.size() > 0) void'(tag_queue.pop_front());
+        if (occ_pass_end.size() > 0) begin
+          if (cycles - occ_pass_end[0] > occ_latency) occ_latency = cycles - occ_pass_end[0];
+          void'(occ_pass_end.pop_front());
+        end
         occ_count <= occ_count + 1;
         mon_fo    <= 0;
         mon_pre   <= 0;
@@ -204,6 +230,64 @@ module tb_det_rtl #(
   // profile driver
   int slot = 0;
   int accepts[$];
+  int presented = 0;
+  int pass_target = 0;
+  int widest_stall = 0;
+
+  // a profile buffer slot is written again only after the detector's pf_done for it
+  task automatic present(int tag, int f, int r);
+    int size = 1 << tb_log2m();
+    int quarter = size / 4;
+    int base = slot * 512;
+    while (passes + SLOTS <= presented) @(posedge clk);
+    slot = (slot + 1) % SLOTS;
+    for (int w = 0; w < quarter; w++)
+      pbuf[base+w] = {tb_bin(f, r, w + 3 * quarter), tb_bin(f, r, w + 2 * quarter),
+                      tb_bin(f, r, w + quarter), tb_bin(f, r, w)};
+    presented++;
+    pf_valid <= 1'b1;
+    pf_tag   <= tag;
+    pf_fo    <= f;
+    pf_root  <= r;
+    pf_base  <= base;
+    pf_log2n <= tb_log2m();
+    pf_exp   <= tb_exp(f, r);
+    pf_sum   <= tb_sum(f, r);
+    pf_last  <= (f == tb_nfo() - 1) && (r == tb_nroot() - 1);
+    do @(posedge clk); while (!pf_ready);
+    accepts.push_back(cycles);
+    pf_valid <= 1'b0;
+  endtask
+
+  function automatic void expect_occasion(int tag);
+    tag_queue.push_back(tag);
+    pass_target += tb_nfo() * tb_nroot();
+    occ_profiles.push_back(pass_target);
+  endfunction
+
+  // occasions one after the other with the correlator's grid of M/4 + 4 cycles a
+  // profile: the correlator hands over profile j at t0 + j (M/4 + 4) unless the
+  // detector held an earlier one, and it may wait at most STALL_LIMIT cycles
+  task automatic drive_grid(int tags[$]);
+    int job = (1 << tb_log2m()) / 4 + 4;
+    int due = cycles + 1;
+    foreach (tags[k]) begin
+      expect_occasion(tags[k]);
+      for (int f = 0; f < tb_nfo(); f++) begin
+        for (int r = 0; r < tb_nroot(); r++) begin
+          int stall;
+          while (cycles < due) @(posedge clk);
+          present(tags[k], f, r);
+          stall = accepts[accepts.size()-1] - due - 1;
+          if (stall > widest_stall) widest_stall = stall;
+          if (stall > STALL_LIMIT)
+            fail($sformatf("tag %0d fo %0d root %0d: correlator held %0d cycles by pf_ready", tags[k],
+                           f, r, stall));
+          due = (stall > 0 ? accepts[accepts.size()-1] - 1 : due) + job;
+        end
+      end
+    end
+  endtask
 
   task automatic load_context(int tag);
     logic [`IPR_CX_W-1:0] hdr;
@@ -220,36 +304,14 @@ module tb_det_rtl #(
   endtask
 
   task automatic drive(int tag);
-    int size = 1 << tb_log2m();
-    int quarter = size / 4;
-    for (int f = 0; f < tb_nfo(); f++) begin
-      for (int r = 0; r < tb_nroot(); r++) begin
-        int base = slot * 512;
-        slot = (slot + 1) % SLOTS;
-        for (int w = 0; w < quarter; w++)
-          pbuf[base+w] = {tb_bin(f, r, w + 3 * quarter), tb_bin(f, r, w + 2 * quarter),
-                          tb_bin(f, r, w + quarter), tb_bin(f, r, w)};
-        pf_valid <= 1'b1;
-        pf_tag   <= tag;
-        pf_fo    <= f;
-        pf_root  <= r;
-        pf_base  <= base;
-        pf_log2n <= tb_log2m();
-        pf_exp   <= tb_exp(f, r);
-        pf_sum   <= tb_sum(f, r);
-        pf_last  <= (f == tb_nfo() - 1) && (r == tb_nroot() - 1);
-        do @(posedge clk); while (!pf_ready);
-        accepts.push_back(cycles);
-        pf_valid <= 1'b0;
-      end
-    end
+    for (int f = 0; f < tb_nfo(); f++)
+      for (int r = 0; r < tb_nroot(); r++) present(tag, f, r);
   endtask
 
   task automatic run(int s, int tag, bit with_reset);
     int occ_start;
     tb_build(s, 1);
     load_context(tag);
-    cur_tag   = tag;
     expecting = 1'b1;
     accepts.delete();
     if (with_reset) begin
@@ -267,8 +329,14 @@ module tb_det_rtl #(
       rst_n <= 1'b1;
       @(posedge clk);
       accepts.delete();
+      tag_queue.delete();
+      occ_profiles.delete();
+      occ_pass_end.delete();
+      pass_target = 0;
+      presented   = 0;
     end
     occ_start = occ_count;
+    expect_occasion(tag);
     drive(tag);
     @(posedge clk iff occ_count != occ_start);
     @(posedge clk);
@@ -283,7 +351,30 @@ module tb_det_rtl #(
     if (RATE) check_rate();
     $display("latency from the end of the last pass to the occasion line: up to %0d cycles",
              latency);
+    $display("latency from the end of the last pass to the occasion's done: up to %0d cycles",
+             occ_latency);
+    if (WORST && occ_latency > T_DL)
+      fail($sformatf("occasion done %0d cycles after its last pass, above T_DL = %0d", occ_latency,
+                     T_DL));
     latency = 0;
+    occ_latency = 0;
+  endtask
+
+  // four occasions with different tags, FDM 8 and 4 roots, without a gap between them
+  task automatic run_grid();
+    int tags[$] = '{3, 8, 12, 1};
+    int occ_start = occ_count;
+    tb_build(tb_grid(), 1);
+    foreach (tags[k]) load_context(tags[k]);
+    expecting = 1'b1;
+    accepts.delete();
+    drive_grid(tags);
+    @(posedge clk iff occ_count == occ_start + tags.size());
+    @(posedge clk);
+    expecting = 1'b0;
+    $display("%s: %0d occasions, correlator held at most %0d cycles, occasion done up to %0d cycles after the last pass",
+             tb_scenario_name(tb_grid()), tags.size(), widest_stall, occ_latency);
+    if (tag_queue.size() != 0) fail($sformatf("%0d occasions never finished", tag_queue.size()));
   endtask
 
   // mean and largest interval between accepts once the first profiles have passed
@@ -311,7 +402,13 @@ module tb_det_rtl #(
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
-    if (RATE) begin
+    if (BACK) begin
+      run_grid();
+    end else if (WORST) begin
+      run(tb_last_root(), 9, 1'b0);
+      $display("scenario %s done, %0d comparisons, %0d errors", tb_scenario_name(tb_last_root()),
+               compared, errors);
+    end else if (RATE) begin
       for (int l = 0; l < 4; l++) begin
         run(tb_rate_first() + l, l, 1'b0);
         $display("scenario %s done, %0d comparisons, %0d errors", tb_scenario_name(tb_rate_first() + l),
