@@ -204,33 +204,35 @@ module ipr_adm_timing (
   // overlap of the frequency occasions
   localparam NFO = 8;
 
-  reg [16:0] overlap_high_reg;
-  reg [16:0] overlap_low_reg;
+  reg [17*NFO-1:0] bin_end_reg;
   wire [NFO*NFO-1:0] pair_overlap;
   reg overlap_reg;
+  integer occasion;
 
   always @(posedge clk) begin
-    overlap_high_reg <= {6'd0, mode_len};
-    overlap_low_reg  <= -{6'd0, mode_len};
+    for (occasion = 0; occasion < NFO; occasion = occasion + 1) begin
+      bin_end_reg[17*occasion+:17] <= {bin_words[16*occasion+15], bin_words[16*occasion+:16]} +
+          {6'd0, mode_len};
+    end
   end
 
-  // occasions overlap when their first bins are less than L_RA apart, and
-  // every pair below the occasion count is compared in parallel
+  // two occasions overlap when each starts before the other one ends
   genvar first;
   genvar second;
   generate
     for (first = 0; first < NFO; first = first + 1) begin : g_first
       for (second = 0; second < NFO; second = second + 1) begin : g_second
         if (second > first) begin : g_pair
-          reg [16:0] distance_reg;
           reg hit_reg;
-          wire below_high = $signed(distance_reg) < $signed(overlap_high_reg);
-          wire above_low = $signed(distance_reg) > $signed(overlap_low_reg);
+          wire signed [16:0] first_start = {bin_words[16*first+15], bin_words[16*first+:16]};
+          wire signed [16:0] second_start = {bin_words[16*second+15], bin_words[16*second+:16]};
+          wire signed [16:0] first_end = bin_end_reg[17*first+:17];
+          wire signed [16:0] second_end = bin_end_reg[17*second+:17];
+          wire second_early = second_start < first_end;
+          wire first_early = first_start < second_end;
 
           always @(posedge clk) begin
-            distance_reg <= {bin_words[16*second+15], bin_words[16*second+:16]} -
-                {bin_words[16*first+15], bin_words[16*first+:16]};
-            hit_reg <= fo_mask[second] && below_high && above_low;
+            hit_reg <= fo_mask[second] && second_early && first_early;
           end
 
           assign pair_overlap[NFO*first+second] = hit_reg;
@@ -299,17 +301,32 @@ module ipr_adm_timing (
   end
 
   // stage 6: prefix and timing offset
+  localparam LOW_W = 20;
+  localparam HIGH_W = TW - LOW_W;
+
   reg [TW-1:0] prefix_reg;
+  reg [HIGH_W-1:0] start_up_reg;
+  reg [HIGH_W-1:0] start_down_reg;
 
   always @(posedge clk) begin
     prefix_reg <= {{(TW - 18) {1'b0}}, cp_ext_reg} + {{(TW - 18) {timing_offset[17]}}, timing_offset};
+    start_up_reg <= occ_start_reg[TW-1:LOW_W] + {{(HIGH_W - 1) {1'b0}}, 1'b1};
+    start_down_reg <= occ_start_reg[TW-1:LOW_W] - {{(HIGH_W - 1) {1'b0}}, 1'b1};
   end
 
   // stage 7: sequence start
+  // the prefix fits in 20 signed bits, so only the low bits are added and the
+  // high bits are selected from the occasion start and its two neighbours
+  // precomputed in stage 6, which keeps the full 32-bit carry out of the stage
   reg [TW-1:0] seq_reg;
+  wire [LOW_W:0] seq_low = {1'b0, occ_start_reg[LOW_W-1:0]} + {1'b0, prefix_reg[LOW_W-1:0]};
+  wire prefix_negative = prefix_reg[TW-1];
 
   always @(posedge clk) begin
-    seq_reg <= occ_start_reg + prefix_reg;
+    seq_reg[LOW_W-1:0] <= seq_low[LOW_W-1:0];
+    if (seq_low[LOW_W] && !prefix_negative) seq_reg[TW-1:LOW_W] <= start_up_reg;
+    else if (!seq_low[LOW_W] && prefix_negative) seq_reg[TW-1:LOW_W] <= start_down_reg;
+    else seq_reg[TW-1:LOW_W] <= occ_start_reg[TW-1:LOW_W];
   end
 
   // stage 8: last kept sample and arm point

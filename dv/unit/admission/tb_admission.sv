@@ -29,6 +29,7 @@ module tb_admission;
 
   localparam int G_ARM = 0, G_SEQ = 1, G_LAST = 2, G_LSYM = 3, G_BOUND = 4, G_DEC = 5;
   localparam int G_FFT = 6, G_IFFT = 7, G_LONG = 8, G_KEPT = 9, G_BOUND_FIELD = 10;
+  localparam int G_CP_EXT = 11;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -280,6 +281,8 @@ module tb_admission;
   int reason_seen[8];
   int accepted_budget_case[4];
   int pending_ctx = 0;
+  int borrow_seen = 0;
+  int carry_seen = 0;
   int pending_d = 0;
 
   always @(posedge clk) begin
@@ -287,6 +290,8 @@ module tb_admission;
       int d;
       int reason;
       longint arm;
+      longint prefix;
+      longint start_low;
       if (!tok_ready) fail("token offered without ready");
       d = n_done;
       check("token index", tok_data[`IPR_TK_DINDEX], d);
@@ -315,6 +320,10 @@ module tb_admission;
       check("token cookie", tok_data[`IPR_TK_COOKIE], dmem[d][1][31:16]);
       check("token smask", tok_data[`IPR_TK_SMASK], dmem[d][0][23:16]);
       check("arm with accept", arm_valid, reason == 0);
+      prefix = adm_ref_get(G_CP_EXT) + toffset;
+      start_low = (adm_ref_get(G_SEQ) - prefix) & 64'hfffff;
+      if (reason == 0 && prefix < 0 && start_low < -prefix) borrow_seen++;
+      if (reason == 0 && prefix > 0 && start_low + prefix >= 64'h100000) carry_seen++;
       if (reason == 0) begin
         if (!arm_ready) fail("arm entry offered without ready");
         check("arm time", arm_time, adm_ref_get(G_ARM) & 32'hffffffff);
@@ -917,6 +926,22 @@ module tb_admission;
     $display("rows: none %0d invalid %0d region %0d other %0d", row_seen[0], row_seen[1],
              row_seen[2], row_seen[3] + row_seen[4] + row_seen[5]);
     if (row_seen[0] == 0 || row_seen[1] == 0) fail("rows without an accept or an invalid");
+    compares++;
+
+    // sequence starts whose low 20 bits borrow from or carry into the high bits
+    for (int n = 0; n < 40; n++) begin
+      if (n % 20 == 0) begin
+        wait_idle();
+        toffset = (n == 0) ? -131072 : 131071;
+      end
+      x = base_desc(3, 0, 0, 2, 576);
+      place(x, 200000, 1);
+      build(x);
+    end
+    wait_idle();
+    toffset = 0;
+    $display("sequence starts: %0d borrows %0d carries", borrow_seen, carry_seen);
+    if (borrow_seen == 0 || carry_seen == 0) fail("no borrow or no carry into the high start bits");
     compares++;
 
     // coverage of the scenario
