@@ -67,22 +67,41 @@ pipeline one cycle after ``tm_jump`` when the header is loaded.
    * - 1
      - Mode table, l = L0 + NT·NDUR + 14·NSLOT, field checks, frame base
        (count minus frame sample), frame difference, NREP·NU, region
-       compares of the eight bins.
+       compares of the eight bins, end of each frequency occasion
+       (``BIN[f]`` + L_RA).
    * - 2
-     - l·(N_u + N_CP) by shifts and adds, e(l), frame difference times 75.
+     - l·(N_u + N_CP) by shifts and adds, e(l), frame difference times 75,
+       overlap compares of the 28 occasion pairs.
    * - 3
-     - t_0, frame start, subframe offset (SUBFRAME·15·2^13).
+     - t_0, frame start, subframe offset (SUBFRAME·15·2^13), overlap
+       verdict.
    * - 4
      - End of the repetitions t_0 + CP + NREP·NU, subframe start.
    * - 5
      - Prefix extension for the short formats, occasion start.
    * - 6 to 8
-     - Prefix plus timing offset, ``seq_start``, ``last`` and ``arm``.
+     - Prefix plus timing offset, ``seq_start``, ``last`` and ``arm``. Stage
+       6 also forms the upper 12 bits of the occasion start plus and minus
+       one.
    * - 9
      - ``ORDER`` end (last plus filter support plus one) and the verdicts.
 
 Unused alias fields are not checked: ``ALIAS0`` is checked when ``NALIAS`` is
 at least 1 and ``ALIAS1`` when it is 2.
+
+Two frequency occasions f and g below 2^FDM_LOG2 overlap when each one starts
+before the other one ends, that is when ``BIN[g]`` < ``BIN[f]`` + L_RA and
+``BIN[f]`` < ``BIN[g]`` + L_RA. Occasions that touch (``BIN[g]`` =
+``BIN[f]`` + L_RA) do not overlap. The compares use the full signed 16-bit
+bins, so an overlap is reported as ``INVALID`` even when the bins also lie
+outside the region. The bins of unused occasions are ignored. The overlap
+verdict joins the field checks in stage 9 and does not change the latency of
+the pipeline.
+
+The prefix plus timing offset fits in 20 signed bits. Stage 7 therefore adds
+only the low 20 bits to the occasion start and takes the upper 12 bits of
+``seq_start`` from the start itself, its successor (carry with a positive
+prefix) or its predecessor (no carry with a negative prefix).
 
 Bound and schedule
 ------------------
@@ -147,7 +166,8 @@ not fit in 20 bits. ``LSYM`` is zero in the token when the reason is
 Verification
 ------------
 
-The unit test (``adm_main`` and ``adm_seed7`` in ``dv/lists/adm.list``)
+The unit test (``adm_main``, ``adm_seed7`` and ``adm_seed3`` in
+``dv/lists/adm.list``)
 drives descriptors with random gaps into the unit with a behavioural context
 table, token sink and arm sink with random ready. A C reference written from
 :doc:`../interface` and :doc:`../timing` computes every verdict, time and
@@ -163,3 +183,13 @@ l = 0, every ``INVALID`` and ``REGION`` variant, late and unlocked cases, an
 ``ORDER`` overlap, the budget cases of :doc:`../timing`, a wait for contexts
 with an occasion that turns late meanwhile, and a time jump. A random mix with
 back pressure and a negative timing offset follows.
+
+The overlap cases then place the frequency occasions in a row in shuffled
+order, with the unused bins set onto occasion 0. For FDM 1, 2, 4 and 8 and
+every L_RA a row of touching occasions must be accepted, except FDM 8 at L_RA
+571 and 1,151, whose rows are wider than the region and must end ``REGION``.
+For FDM 2, 4 and 8 and every L_RA a row in which one pair shares exactly one
+bin must end ``INVALID``. Sixty rows with random gaps, one-bin overlaps, partial
+overlaps and coinciding occasions follow. The last cases use timing offsets of
+-2^17 and 2^17 - 1, and the test fails unless at least one accepted
+``seq_start`` borrowed from the upper 12 bits and one carried into them.
