@@ -17,5 +17,7 @@ dv/checkers/ipr_det_chk.sv
 dv/checkers/ipr_det_bind.sv
 dv/checkers/ipr_det_win_chk.sv
 dv/checkers/ipr_det_win_bind.sv
+dv/checkers/ipr_det_stage_chk.sv
+dv/checkers/ipr_det_stage_bind.sv
 dv/unit/detector_rtl/tb_det_rtl.sv
 dv/unit/detector_rtl/tb_det_latency.sv
