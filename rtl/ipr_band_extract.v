@@ -5,11 +5,12 @@ module ipr_band_extract (
     input wire rst_n,
 
     // ingest lanes
-    input wire                   ing_valid,
-    input wire [            1:0] ing_phase,
-    input wire [2*`IPR_IQ_W-1:0] ing_data,
-    input wire [            1:0] ing_bad,
-    input wire [`IPR_TIME_W-1:0] ing_time,
+    input wire                    ing_valid,
+    input wire [             1:0] ing_phase,
+    input wire [ 2*`IPR_IQ_W-1:0] ing_data,
+    input wire [             1:0] ing_bad,
+    input wire [ `IPR_TIME_W-1:0] ing_time,
+    input wire [`IPR_NSTREAM-1:0] ing_slip,
 
     // arming and context
     input  wire                  arm_fire,
@@ -169,9 +170,42 @@ module ipr_band_extract (
   wire [1:0] pair_mask = out_mask_reg[{o_pair_reg, 1'b0}+:2];
   wire [1:0] occ_pair_mask = occ_mask_reg[{f_pair_reg, 1'b0}+:2];
   wire damage = f_valid_reg & win_open_reg & |(f_bad_reg & occ_pair_mask);
+  wire damage_mark = damage & ~bad_sent_reg;
+  wire win_end = f_valid_reg & (f_pair_reg == 2'd3) & (elapsed_reg == pend_win_last_reg);
 
-  assign ctx_rd_tag = arm_tag;
-  assign bx_idle = ~(load_reg | pend_valid_reg | win_open_reg | inflight_reg | out_active_reg);
+  // windows closed before a slip was seen
+  wire slip_idle;
+  wire slip_mark;
+  wire [TW-1:0] slip_tag;
+  wire [TW-1:0] slip_rd_tag;
+
+  ipr_bx_slip u_slip (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ing_valid  (ing_valid),
+      .ing_phase  (ing_phase),
+      .ing_bad    (ing_bad),
+      .ing_time   (ing_time),
+      .ing_slip   (ing_slip),
+      .open_valid (arm_match),
+      .open_tag   (pend_tag_reg),
+      .open_mask  (pend_mask_reg),
+      .open_time  (pend_arm_t_reg),
+      .close_valid(win_open_reg & (arm_match | win_end)),
+      .close_tag  (occ_tag_reg),
+      .port_busy  (arm_fire),
+      .rd_tag     (slip_rd_tag),
+      .rd_arm_time(ctx_rd_hdr[`IPR_CX_ARM_T]),
+      .mark_valid (slip_mark),
+      .mark_tag   (slip_tag),
+      .mark_block (damage_mark),
+      .idle       (slip_idle)
+  );
+
+  // the header read for an arm has the port, slip checks take the rest
+  assign ctx_rd_tag = arm_fire ? arm_tag : slip_rd_tag;
+  assign bx_idle = ~(load_reg | pend_valid_reg | win_open_reg | inflight_reg | out_active_reg |
+                     ~slip_idle);
 
   // arm point: the context arrives one cycle after arm_fire, and the
   // round it arms reaches the lanes one cycle after that
@@ -251,7 +285,7 @@ module ipr_band_extract (
         win_open_reg <= 1'b1;
         elapsed_reg  <= {WIN_W{1'b0}};
       end else if (f_valid_reg & (f_pair_reg == 2'd3) & win_open_reg) begin
-        if (elapsed_reg == pend_win_last_reg) begin
+        if (win_end) begin
           win_open_reg <= 1'b0;
         end
         elapsed_reg <= elapsed_reg + 1'b1;
@@ -262,8 +296,8 @@ module ipr_band_extract (
       end else if (damage) begin
         bad_sent_reg <= 1'b1;
       end
-      bad_set <= damage & ~bad_sent_reg;
-      bad_tag <= occ_tag_reg;
+      bad_set <= damage_mark | slip_mark;
+      bad_tag <= damage_mark ? occ_tag_reg : slip_tag;
 
       f_valid_reg <= ing_valid;
       f_arm_reg <= ing_valid & (arm_match | ((ing_phase != 2'd0) & arm_round_reg));

@@ -6,5 +6,6 @@ rtl/ipr_bx_coef_hbs.v
 rtl/ipr_bx_delay.v
 rtl/ipr_bx_mixer.v
 rtl/ipr_bx_fir.v
+rtl/ipr_bx_slip.v
 rtl/ipr_band_extract.v
 dv/unit/band_extract/tb_bx.sv

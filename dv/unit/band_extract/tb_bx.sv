@@ -24,6 +24,7 @@ module tb_bx #(
   logic [          63:0] ing_data;
   logic [           1:0] ing_bad;
   logic [          31:0] ing_time;
+  logic [           7:0] ing_slip = '0;
   logic                  arm_fire;
   logic [           3:0] arm_tag;
   logic [           3:0] ctx_rd_tag;

@@ -1,0 +1,260 @@
+`timescale 1ns / 1ps
+`include "ipr_defs.vh"
+
+module tb_bx_slip;
+
+  localparam int CXW = `IPR_CX_W;
+  localparam int SLOT = `IPR_SLOT_SAMPLES;
+  localparam int FIRST_SLOT = 100;
+  localparam int S1 = FIRST_SLOT + SLOT;
+  localparam int S2 = FIRST_SLOT + 2 * SLOT;
+  localparam int MAX_OCC = 20;
+  localparam int MAX_SLIP = 8;
+
+  logic clk = 0;
+  logic rst_n = 0;
+  always #1 clk = ~clk;
+
+  logic           ing_valid;
+  logic [    1:0] ing_phase;
+  logic [   63:0] ing_data;
+  logic [    1:0] ing_bad;
+  logic [   31:0] ing_time;
+  logic [    7:0] ing_slip;
+  logic           arm_fire;
+  logic [    3:0] arm_tag;
+  logic [    3:0] ctx_rd_tag;
+  logic [CXW-1:0] ctx_rd_hdr;
+  logic           bad_set;
+  logic [    3:0] bad_tag;
+  logic [    1:0] bx_valid;
+  logic [    5:0] bx_stream;
+  logic [   63:0] bx_data;
+  logic [   39:0] bx_index;
+  logic [    3:0] bx_tag;
+  logic           bx_idle;
+
+  ipr_band_extract dut (.*);
+
+  // context table stub
+  logic [CXW-1:0] ctx_mem[16];
+  always @(posedge clk) ctx_rd_hdr <= ctx_mem[ctx_rd_tag];
+
+  // occasions
+  int occ_n = 0;
+  int occ_arm[MAX_OCC];
+  int occ_end[MAX_OCC];
+  int occ_mask[MAX_OCC];
+  int occ_tag[MAX_OCC];
+  int occ_admit[MAX_OCC];
+  logic [CXW-1:0] occ_hdr[MAX_OCC];
+  int occ_bad_seen[MAX_OCC];
+  bit occ_expect_bad[MAX_OCC];
+  int tag_owner[16];
+
+  // slips: stream, round, and the round the stream is good again
+  int slip_n = 0;
+  int slip_stream[MAX_SLIP];
+  int slip_round[MAX_SLIP];
+  int slip_realign[MAX_SLIP];
+
+  int n_rounds;
+  int errors = 0;
+  int compares = 0;
+  int marked = 0;
+
+  function automatic int decim(int mode);
+    return mode == 0 ? 1 : mode == 1 ? 2 : mode == 2 ? 3 : 12;
+  endfunction
+  function automatic int lead(int mode);
+    return mode <= 1 ? 256 : 2048;
+  endfunction
+  function automatic int support(int mode);
+    return mode <= 1 ? 128 : 1024;
+  endfunction
+
+  // admit is the round at which the descriptor takes its context
+  task automatic add_occasion(int mode, int fft_log2, int arm, int mask, int tag, int admit);
+    int o = occ_n;
+    int kept = 1 << fft_log2;
+    int last = arm + lead(mode) + kept * decim(mode) - 1;
+    logic [CXW-1:0] hdr = '0;
+    occ_n++;
+    occ_arm[o] = arm;
+    occ_end[o] = last + support(mode);
+    occ_mask[o] = mask;
+    occ_tag[o] = tag;
+    occ_admit[o] = admit;
+    occ_bad_seen[o] = 0;
+    hdr[`IPR_CX_DEC] = mode;
+    hdr[`IPR_CX_NCO] = $urandom;
+    hdr[`IPR_CX_SMASK] = mask;
+    hdr[`IPR_CX_NREP] = 1;
+    hdr[`IPR_CX_FFT_LOG2] = fft_log2;
+    hdr[`IPR_CX_ARM_T] = arm;
+    hdr[`IPR_CX_SEQ_T] = arm + lead(mode);
+    hdr[`IPR_CX_LAST_T] = last;
+    occ_hdr[o] = hdr;
+  endtask
+
+  // an early slip is realigned at the next slot start, a late one a slot on
+  task automatic add_slip(int stream, int round);
+    int s = slip_n;
+    slip_n++;
+    slip_stream[s]  = stream;
+    slip_round[s]   = round;
+    slip_realign[s] = FIRST_SLOT + ((round - FIRST_SLOT) / SLOT + 1) * SLOT;
+  endtask
+
+  function automatic bit is_bad(int stream, int round);
+    if (round < FIRST_SLOT) return 1;
+    for (int k = 0; k < slip_n; k++)
+    if (slip_stream[k] == stream && round >= slip_round[k] && round < slip_realign[k]) return 1;
+    return 0;
+  endfunction
+
+  // the last slot start before the slip at which the stream was good
+  function automatic int last_check(int stream, int round);
+    int start = -1;
+    for (int c = FIRST_SLOT; c < round; c += SLOT) if (!is_bad(stream, c)) start = c;
+    return start;
+  endfunction
+
+  // expected outcome of every occasion, from the rule alone
+  task automatic expect_marks();
+    for (int o = 0; o < occ_n; o++) begin
+      bit bad = 0;
+      for (int s = 0; s < 8; s++) begin
+        if (!occ_mask[o][s]) continue;
+        if (occ_arm[o] < FIRST_SLOT) bad = 1;
+        for (int k = 0; k < slip_n; k++)
+        if (slip_stream[k] == s && occ_arm[o] < slip_realign[k] && occ_end[o] >= slip_round[k])
+          bad = 1;
+      end
+      for (int k = 0; k < slip_n; k++) begin
+        int start = last_check(slip_stream[k], slip_round[k]);
+        bit gone = 0;
+        for (int p = 0; p < occ_n; p++)
+        if (p != o && occ_tag[p] == occ_tag[o] && occ_admit[p] > occ_admit[o] &&
+              occ_admit[p] <= slip_round[k])
+          gone = 1;
+        if (start < 0) $fatal(1, "slip %0d has no good check before it", k);
+        if (occ_mask[o][slip_stream[k]] && !gone && occ_arm[o] <= slip_round[k] &&
+            occ_end[o] >= start)
+          bad = 1;
+      end
+      occ_expect_bad[o] = bad;
+    end
+  endtask
+
+  // drive: arm_fire and the slip pulse ahead of a round, lanes after it
+  int cyc = 0;
+  always @(posedge clk) begin
+    int r, p, rl, ph;
+    if (rst_n) cyc <= cyc + 1;
+    r = cyc / 4;
+    p = cyc % 4;
+    arm_fire  <= 0;
+    ing_valid <= 0;
+    ing_slip  <= '0;
+    if (rst_n) begin
+      if (p == 3) begin
+        for (int o = 0; o < occ_n; o++)
+        if (occ_arm[o] == r + 1) begin
+          arm_fire <= 1;
+          arm_tag  <= occ_tag[o];
+        end
+      end
+      if (p == 0) begin
+        for (int o = 0; o < occ_n; o++)
+        if (occ_admit[o] == r) begin
+          ctx_mem[occ_tag[o]]   = occ_hdr[o];
+          tag_owner[occ_tag[o]] = o;
+        end
+        for (int k = 0; k < slip_n; k++) if (slip_round[k] == r) ing_slip[slip_stream[k]] <= 1'b1;
+      end
+      rl = (cyc - 1) / 4;
+      if (cyc >= 1 && rl < n_rounds) begin
+        ph = (cyc - 1) % 4;
+        ing_valid <= 1;
+        ing_phase <= ph;
+        ing_time  <= rl;
+        ing_data  <= '0;
+        ing_bad   <= {is_bad(2 * ph + 1, rl), is_bad(2 * ph, rl)};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && bad_set) occ_bad_seen[tag_owner[bad_tag]]++;
+  end
+
+  initial begin
+    int watchdog;
+    int tag_reused;
+    // windows ordered in time, tags unique except one context taken again
+    add_occasion(0, 6, S1 - 895, 8'b0010_0100, 0, 0);  // ends before the check
+    add_occasion(0, 6, S1 - 447, 8'b0000_0100, 1, 0);  // ends at the check
+    add_occasion(3, 4, S1 + 5000, 8'b0000_1100, 2, 0);  // closed before slip 0
+    add_occasion(0, 6, S1 + 9000, 8'b0000_1010, 3, 0);  // no slipped stream
+    add_occasion(2, 5, S1 + 10000, 8'b0010_0000, 4, 0);  // closed before slip 2
+    add_occasion(0, 6, S1 + 14000, 8'b0010_0000, 5, 0);  // context taken before slip 2
+    tag_reused = occ_n;
+    add_occasion(1, 6, S1 + 19800, 8'b0000_0100, 6, 0);  // open at slip 0
+    add_occasion(0, 6, S1 + 30000, 8'b0000_0100, 7, 0);  // stream damaged
+    add_occasion(0, 6, S2 - 448, 8'b0000_0001, 8, 0);  // ends one before the check
+    add_occasion(0, 6, S2, 8'b1000_0000, 9, 0);  // arms one after slip 1
+    add_occasion(0, 6, S2 + 2000, 8'b0000_0010, 5, S1 + 40000);
+    add_occasion(3, 4, S2 + 3000, 8'b0000_0001, 10, 0);
+    add_occasion(0, 6, S2 + 7000, 8'b0001_0010, 11, 0);
+    add_occasion(0, 6, S2 + 8000, 8'b0110_0000, 12, 0);
+    add_occasion(0, 6, S2 + 10000, 8'b0000_0100, 13, 0);
+    add_occasion(0, 6, S2 + 12000, 8'b0000_1000, 14, 0);
+    add_occasion(0, 6, S2 + 16000, 8'b1000_0101, 15, 0);
+    add_slip(2, S1 + 20000);
+    add_slip(7, S2 - 1);
+    add_slip(5, S2);
+    add_slip(0, S2 + 9000);
+    add_slip(6, S2 + 9000);
+    add_slip(2, S2 + 15000);
+    n_rounds = S2 + 17000;
+    expect_marks();
+    if (!occ_expect_bad[1] || !occ_expect_bad[2] || occ_expect_bad[0] || occ_expect_bad[3] ||
+        occ_expect_bad[tag_reused - 1] || occ_expect_bad[8] || occ_expect_bad[9])
+      $fatal(1, "the schedule does not cover the cases it was written for");
+
+    for (int t = 0; t < 16; t++) tag_owner[t] = 0;
+    repeat (3) @(posedge clk);
+    rst_n = 1;
+    watchdog = 0;
+    while (cyc < 4 * n_rounds + 8) begin
+      @(posedge clk);
+      watchdog++;
+      if (watchdog > 4 * n_rounds + 1000) begin
+        $error("watchdog");
+        errors++;
+        break;
+      end
+    end
+    repeat (20) @(posedge clk);
+    if (!bx_idle) begin
+      $error("not idle at the end");
+      errors++;
+    end
+    for (int o = 0; o < occ_n; o++) begin
+      compares++;
+      if (occ_bad_seen[o] != 0) marked++;
+      if ((occ_bad_seen[o] != 0) != occ_expect_bad[o]) begin
+        $error("occasion %0d tag %0d arm %0d end %0d mask %b: %0d marks, expected %s", o,
+               occ_tag[o], occ_arm[o], occ_end[o], occ_mask[o][7:0], occ_bad_seen[o],
+               occ_expect_bad[o] ? "bad" : "good");
+        errors++;
+      end
+    end
+    $display("%0d occasions compared, %0d marked bad, %0d errors", compares, marked, errors);
+    if (errors == 0 && compares > 0 && marked > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
