@@ -94,10 +94,11 @@ alignment of a frequency occasion. It also places one preamble of format 0
 (L = 839, 1.25 kHz, one bin of 96 samples) at 64 delays 0.75 samples apart
 and requires every delay to be within 2 samples on clean input.
 
-``ipr_detector`` takes one profile at a time through the phases below and
-holds the results of the current frequency occasion until its last profile
-is done. Control state is reset synchronously, and a reset in the middle of
-a profile drops the occasion.
+``ipr_detector`` runs the stages below as a pipeline, so that the
+preparation of one profile, the pass over the next older one and the window,
+mask and result stages of older ones proceed at the same time. Control state
+is reset synchronously, and a reset in the middle of a profile drops every
+profile in flight.
 
 .. list-table::
    :header-rows: 1
@@ -106,109 +107,153 @@ a profile drops the occasion.
    * - Module
      - Function
    * - ``ipr_detector``
-     - Profile handshake, context read, α and β levels, noise floors through
-       ``ipr_div_iter``, the occasion's noise sum and exponent, the result
-       store (64 entries) and the ``dr_*`` outputs.
+     - Profile handshake, context read, the profile records, the stage
+       sequencing, α and β levels and the profile noise floor through
+       ``ipr_div_iter``.
    * - ``ipr_det_prep``
-     - Walks the preamble table from the occasion's running pointer and
-       turns every window into its first bin, end bin, S256(c) and length,
-       one window a clock through a nine-stage pipeline.
+     - Walks the preamble table from the occasion's running pointer, one
+       entry a clock, and turns every window into its first bin, end bin,
+       S256(c) and length through a nine-stage pipeline.
+   * - ``ipr_det_marks``
+     - Boundary bitmaps, owner maps, end maps and window lists of three
+       profiles.
    * - ``ipr_det_scan``
-     - Reads the profile once, keeps the boundary bitmaps and the owner maps,
-       sums the noise bins and holds the four lanes.
+     - Reads the profile once, sums the noise bins, holds the four lanes and
+       keeps the piece banks, quarter heads and edge powers of two profiles.
    * - ``ipr_det_lane``
      - Running maximum of one quarter of the profile, split into pieces at
        every boundary bin.
    * - ``ipr_det_window``
-     - One window a clock: piece lookup, quarter heads, peak test,
+     - One window a clock: piece lookup, quarter heads, local maximum test,
        interpolation through ``ipr_div_pipe`` (nine quotient bits) and the
        bias table, and the move to the next window.
    * - ``ipr_det_peak``
-     - Masking set, leakage mask, strongest kept peak of each preamble and
-       the delay conversion.
+     - Masking sets and peak stores of two profiles, the threshold, the
+       leakage mask and the strongest kept peak of each preamble.
+   * - ``ipr_det_result``
+     - Reads the strongest peak of each preamble of a profile and converts
+       its delay.
+   * - ``ipr_det_emit``
+     - Exponent and noise sum of each frequency occasion, the occasion noise
+       through a second ``ipr_div_iter``, the result store of two frequency
+       occasions and the ``dr_*`` outputs.
 
-Phases of a profile
+Stages of a profile
 ~~~~~~~~~~~~~~~~~~~
 
-An accepted profile reads its context in the next cycle. The preparation
-then reads the preambles whose root slot equals the profile's, from the
-pointer where the previous profile of the frequency occasion stopped. The
-table must be sorted by root slot. An entry of a lower root slot is skipped,
-and the walk stops at the first entry of a higher one or at ``NPRE``. Each
-window marks its first bin and, for N < L, its end bin in two bitmaps of
-2048 bits. The lowest ordinal with a given first bin is written into the
-owner maps at that bin.
+Every accepted profile gets a sequence number and a record (eight records),
+and each stage takes the profiles in sequence order. The context is read in
+the cycle after acceptance. A profile uses one of three boundary sets in
+turn and a parity (its sequence number modulo 2) for the structures that
+two profiles share.
 
-The pass reads word w of the profile for w = 0 to M/4 - 1 and issues
-``pf_done`` with the last read. Lane q takes bin q·M/4 + w. A piece starts
-at the first bin of the quarter and at every boundary bin, and it ends at
-the next boundary or at the end of the quarter. A piece that starts at a
-window's first bin is written into the piece bank of its quarter at the
-owner's ordinal, with its maximum, the bin and both neighbours. The first
-piece of each quarter is also kept in a register (the quarter head).
-Neighbours across a quarter edge are filled in later from the first and last
-bins of every quarter.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Stage
+     - Work
+     - Starts when
+   * - Preparation
+     - Table walk and window geometry into the profile's boundary set.
+     - The walk of the previous profile has stopped and the set has been
+       released by the window stage of the profile three back.
+   * - Pass
+     - Reads words 0 to M/4 - 1, issues ``pf_done`` with the last read, and
+       ends seven cycles later with the piece banks, heads, edge powers and
+       noise sums complete.
+     - The profile is prepared, the previous pass has ended its reads one
+       cycle before, and the window stage has released the profile two back.
+   * - Noise
+     - noise_p = floor(N_s / N_c) and β·noise_p, then the occasion's Σ.
+     - The end of the pass.
+   * - Windows
+     - One window a clock, 31 cycles from the list read to the peak.
+     - The pass has ended and the mask of the profile two back is done.
+   * - Mask
+     - Reads the stored peaks back one a clock, applies the threshold and
+       the leakage mask, keeps the strongest peak of each preamble.
+     - All peaks of the profile are stored, β·noise_p is known and the
+       result stage has read the profile two back.
+   * - Result
+     - One preamble a clock into the result store of the frequency occasion.
+     - The mask is done and the store holds at most the frequency occasion
+       being sent and the next one.
+
+The preparation reads the preambles whose root slot equals the profile's,
+from the pointer where the previous profile of the frequency occasion
+stopped. The table must be sorted by root slot. An entry of a lower root
+slot is skipped, and the walk stops at the first entry of a higher one or at
+``NPRE``. Each window marks its first bin and, for N < L, its end bin in two
+bitmaps of 2048 bits. The lowest ordinal with a given first bin is written
+into the owner maps at that bin, and each window's entry in the list holds
+the owner of its first bin.
+
+Lane q of the pass takes bin q·M/4 + w. A piece starts at the first bin of
+the quarter and at every boundary bin, and it ends at the next boundary or at
+the end of the quarter. A piece that starts at a window's first bin is
+written into the piece bank of its quarter at the owner's ordinal, with its
+maximum, the bin and both neighbours. The first piece of each quarter is
+also kept (the quarter head). Neighbours across a quarter edge are filled in
+by the window stage from the first and last bins of every quarter.
 
 A window is the piece at its first bin followed by quarter heads, as long as
 the previous piece ended at the end of its quarter and the next quarter does
 not start at a boundary. Four compare stages take at most four heads, and a
 head replaces the maximum only when it is strictly larger, which keeps the
-first maximum in window order.
-
-The window pipeline starts when β·noise_p is known, about 50 cycles after
-the pass, and its peaks go through the masking set as they leave. The mask
-pass then reads the stored peaks back, and the decisions are written into
-the result store at the preamble's index in the occasion.
+first maximum in window order. The window stage does not wait for the
+threshold. It stores every local maximum, and the masking set holds the four
+strongest of them. The mask stage drops the stored peaks with
+P_w ≤ T_β and masks the others against the members of the set. This gives
+the same decisions as a set of found peaks, because a member stronger than a
+found peak is itself found.
 
 A frequency occasion ends with the profile whose root slot is ``NROOT`` - 1,
-or with ``pf_last``. The occasion's noise is then divided, the results are
-sent one a clock with their power aligned to the occasion's exponent, and
-``dr_fo_valid`` follows. ``dr_occ_done`` comes one cycle after the last
-``dr_fo_valid`` of the occasion.
+or with ``pf_last``. Its exponent E is known when that profile is accepted,
+so the results of earlier roots are sent while the last profile is still in
+the pipeline. A result is sent once the result stage has written it (or has
+passed its index, for preambles of no profile), with its power aligned to E.
+``dr_fo_valid`` follows the last result and the occasion noise, and
+``dr_occ_done`` comes one cycle after the last ``dr_fo_valid`` of the
+occasion. Up to six frequency occasions can be open, and two can hold
+results.
 
-Rate
-~~~~
+Rate and latency
+~~~~~~~~~~~~~~~~
 
-The phases do not overlap yet, so the unit takes far longer than the
-M/4 + 4 cycles of the correlator. The steady-state interval between
-accepted profiles, measured by ``det_rate`` on two frequency occasions of
-eight roots with eight preambles each, is:
+In steady state a pass starts every M/4 + 2 cycles, so a profile is accepted
+every M/4 + 2 cycles, as long as a profile has at most M/4 windows
+(preamble windows and alias windows together). A profile with more windows
+holds the preparation and the window stage for one cycle per window.
+``det_rate`` measures the mean interval between accepted profiles after the
+first two, on two frequency occasions of eight roots with eight preambles
+each:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 40 20 20
 
    * - Case
      - Measured
-     - Target
-     - M/4
+     - Limit M/4 + 4
    * - L = 139
-     - 234
+     - 63.2
      - 68
-     - 64
    * - L = 571 and 839
-     - 426
+     - 240.5
      - 260
-     - 256
    * - L = 1151
-     - 682
+     - 476.8
      - 516
-     - 512
 
-The latency from the end of the last pass of a frequency occasion to its
-``dr_fo_valid`` is up to 238 cycles with 64 preambles and up to 189 cycles
-in the ``det_rtl`` scenarios, against the 128 cycles of ``T_DL``.
+The mean is below M/4 + 2 because the first profiles are accepted before
+their passes start.
 
-Full rate needs the preparation of the next profile and the window phase of
-the previous one to run during the pass. The window list, owner maps and
-end map can take a profile bit in their address, but the boundary bitmaps
-are read by the preparation, the lanes and the window lookups of three
-different profiles at once, so they need three sets. The piece banks, quarter
-heads and edge powers need two. The window phase itself is longer than M/4
-for L = 139 (noise division, window pipeline, mask pass and result pass in
-sequence), so it must be split into stages that hand a profile on with its
-own peak store and masking set, and the occasion's noise division needs a
-divider of its own.
+The latency from the end of the last pass of an occasion to ``dr_occ_done``
+is the window stage, the mask and the result stage of the last profile in
+sequence, which grows by about three cycles for every window on the last
+root. It is 96 cycles with eight preambles on the last root, 105 with 16 and
+245 with 64, against the 128 cycles of ``T_DL``.
 
 Pipeline timing
 ~~~~~~~~~~~~~~~
@@ -244,8 +289,8 @@ following paths are split over two cycles:
    * - Noise sums
      - The sum of the noise bins is kept in a 17-bit low part and a 26-bit
        high part that takes the carry a cycle later. The occasion's Σ is
-       added in a 19-bit and a 19-bit half in consecutive cycles of the level
-       phase.
+       added in a 19-bit and a 19-bit half in consecutive cycles after the
+       profile noise is known.
 
 Storage
 ~~~~~~~
@@ -258,24 +303,33 @@ Storage
      - Size
      - Use
    * - Boundary bitmaps
-     - 2 × 2048 bits
-     - Flip-flops, cleared for every profile.
+     - 3 × 2 × 2048 bits
+     - Flip-flops, a set cleared when its preparation starts.
    * - Owner maps
-     - 4 × 512 × 8, 2048 × 8
-     - Per quarter for the lanes and first-bin lookups, one map for the
-       end-bin lookup of the move.
-   * - Piece banks
-     - 4 × 256 × 108
-     - Pieces by owner ordinal.
+     - 4 × 2048 × 8
+     - Per quarter, with the set in the address, read by the lanes.
+   * - End maps
+     - 3 × 2048 × 8
+     - Owner of every first bin, read for the owner of a shared first bin
+       and for the target of a move.
    * - Window list
-     - 256 × 69
-     - Window geometry in preparation order.
+     - 1024 × 77
+     - Window geometry and owner in preparation order, by set.
+   * - Piece banks
+     - 4 × 512 × 108
+     - Pieces by parity and owner ordinal.
+   * - Quarter heads and edges
+     - 2 × 4 × 173 bits
+     - Flip-flops, taken when the last piece of a pass closes.
    * - Peak store
-     - 256 × 78
-     - Found peaks awaiting the mask.
+     - 512 × 78
+     - Local maxima awaiting the mask, by parity.
+   * - Best peaks
+     - 2 × 64 × 61
+     - Strongest kept peak of each preamble, by parity.
    * - Result store
-     - 64 × 65
-     - Results of the frequency occasion with their profile exponent.
+     - 128 × 65
+     - Results of two frequency occasions with their profile exponent.
 
 Verification
 ~~~~~~~~~~~~
@@ -302,3 +356,19 @@ index is at most 128.
 ``det_rate`` uses the same testbench with back-to-back profiles of every
 length, compares the results in the same way, and fails when the mean
 interval between accepted profiles after the first two exceeds M/4 + 4.
+
+``det_b2b`` sends four occasions with different tags (L = 139, FDM 8, four
+roots, 16 preambles a root) without a gap, each profile offered on the
+correlator's grid of M/4 + 4 cycles. It compares every result and checks the
+order of the occasions, and it fails when ``pf_ready`` holds a profile more
+than four cycles past its slot on the grid. ``det_latency`` runs 64
+preambles on the last of four roots and fails when ``dr_occ_done`` comes
+more than ``T_DL`` cycles after the last ``pf_done``. It is a known failure
+at 245 cycles.
+
+The checker ``ipr_det_stage_chk`` asserts that both dividers are free when
+they start, that the pass and the window stage never use the same piece
+bank parity, that the mask and the result stage never read the same best
+store, that no peak is stored into the parity being masked, that results go
+only to the buffers of the frequency occasion being sent and the next one,
+and that a boundary set is reused only after its release.
