@@ -13,7 +13,6 @@ module ipr_det_window #(
     input  wire [              1:0] lcode,
     input  wire [              3:0] log2n,
     output wire                     ready,
-    output wire                     idle,
     output wire                     release_set,
     output wire                     list_rd_en,
     output wire [              1:0] list_rd_set,
@@ -591,7 +590,6 @@ module ipr_det_window #(
 
   assign ready = !running_reg &&
       ((in_flight_reg == 6'd0) || (lcode == lcode_reg && log2n == log2n_reg));
-  assign idle = !running_reg && (in_flight_reg == 6'd0);
   assign release_set = release_reg[RELEASE_DELAY-1];
   assign peak_valid = o_valid_reg;
   assign peak_last = flag_reg[FLAG_DEPTH][1];

@@ -454,7 +454,6 @@ module ipr_detector (
 
   // windows, one a clock, profiles back to back
   wire window_ready;
-  wire window_idle;
   wire window_release;
   wire peak_valid;
   wire peak_last;
@@ -496,7 +495,6 @@ module ipr_detector (
       .lcode            (rec_lcode[window_index]),
       .log2n            (rec_log2n[window_index]),
       .ready            (window_ready),
-      .idle             (window_idle),
       .release_set      (window_release),
       .list_rd_en       (list_rd_en),
       .list_rd_set      (list_rd_set),
@@ -695,7 +693,6 @@ module ipr_detector (
       1'b0,
       mean_full[47:32],
       div_busy,
-      window_idle,
       alpha_low_reg[7:0],
       beta_low_reg[7:0],
       ctx_rd_hdr,
