@@ -21,6 +21,10 @@ class ipr_tb_occ;
   bit no_bound;
   int single_pre[8];
   real single_delay[8];
+  int detect_fo[$];
+  int detect_pre[$];
+  real detect_delay[$];
+  bit others_ok;
   bit computed;
   int unsigned recs[1088];
   int seen;
@@ -297,6 +301,8 @@ module ipr_tb_env;
   int worst_short = 0;
   int worst_long = 0;
   int records_total = 0;
+  int valid_records = 0;
+  int detections = 0;
 
   function automatic void fail(string msg);
     $error("%s", msg);
@@ -572,6 +578,12 @@ module ipr_tb_env;
       fail("testbench: preamble table cannot be built");
   endfunction
 
+  function automatic void expect_detection(ipr_tb_occ occ, int fo, int preamble, real delay = -1.0);
+    occ.detect_fo.push_back(fo);
+    occ.detect_pre.push_back(preamble);
+    occ.detect_delay.push_back(delay);
+  endfunction
+
   function automatic void add_ue(input int unsigned desc[256], input int fo, input int preamble,
                                  input real delay, input real power, input int mask);
     if (ipr_gen_add_ue(desc, fo, preamble, delay, power, 0.0, 1, mask) < 0)
@@ -663,7 +675,7 @@ module ipr_tb_env;
     return 0;
   endfunction
 
-  function automatic void time_jump_at(longint c);
+  function automatic void cancel_unarmed(longint c);
     jump_cycle = c;
     foreach (occs[i]) begin
       if (occs[i].reason == R_ACCEPT && occs[i].arm_cycle > c) begin
@@ -672,8 +684,49 @@ module ipr_tb_env;
         occs[i].jumped = 1;
       end
     end
-    ipr_model_reset();
-    ipr_model_set_active(act_offset, act_short, act_long, act_fabric);
+  endfunction
+
+  // the model takes the new labels at the strobe, between the pushes on either side of it
+  longint relabel_cycle = -1;
+  int relabel_old = 0;
+  int relabel_new = 0;
+
+  function automatic void relabel_at(longint c, int old_time, int new_time);
+    if (relabel_cycle >= 0) fail("testbench: second time jump before the first one took place");
+    relabel_cycle = c;
+    relabel_old = old_time;
+    relabel_new = new_time;
+  endfunction
+
+  always @(posedge clk) begin
+    if (relabel_cycle >= 0 && cycle >= relabel_cycle) begin
+      ipr_model_relabel(relabel_old, relabel_new);
+      ipr_model_time_jump();
+      $display("[%0d] model relabel %0d to %0d", cycle, relabel_old, relabel_new);
+      relabel_cycle = -1;
+    end
+  end
+
+  // strobe k and later announce frame sfn, slot slot on the period
+  function automatic void jump_labels(int k, int sfn, int slot);
+    int old_time = rx.slot_time(k);
+    cancel_unarmed(rx.slot_cycle[k]);
+    rx.jump_from(k, sfn, slot);
+    relabel_at(rx.slot_cycle[k], old_time, rx.slot_time(k));
+  endfunction
+
+  // strobe k and later move by delta clocks, a multiple of four; every stream is damaged
+  // from the strobe to its first sample of the slot, in the old labels and in the new
+  function automatic void strobe_off(int k, int delta);
+    longint c = rx.slot_cycle[k] + delta;
+    int new_time = rx.slot_time(k);
+    int old_time = ipr_time(rx.plan_sfn[k], rx.plan_slot[k] * SLOT_SAMPLES + delta / 4);
+    if (delta % 4 != 0) fail("testbench: strobe moved by a fraction of a sample");
+    cancel_unarmed(c);
+    rx.shift_from(k, delta);
+    relabel_at(c, old_time, new_time);
+    add_damage(8'hFF, old_time - 64, old_time + 128);
+    add_damage(8'hFF, new_time - 64, new_time + 128);
   endfunction
 
   // alpha and beta active at an arm point
@@ -772,25 +825,46 @@ module ipr_tb_env;
       end
     end
     compared++;
+    if ((got[0] & 15) == 0) begin
+      valid_records++;
+      detections += (got[0] >> 16) & 'h7F;
+    end
     if (bad != 0)
       fail($sformatf("record of occasion %0d fo %0d (expected %s) differs in %0d words",
                      occ.dindex, fo, reason_name(expected_reason(occ)), bad));
 
-    // a clean on-time preamble is detected once, at its own index
-    if (occ.single_pre[fo] >= 0 && expected_reason(occ) == R_ACCEPT) begin
+    // clean preambles are detected at their own index and delay
+    if (expected_reason(occ) == R_ACCEPT) begin
+      int wanted[$];
+      real wanted_delay[$];
       int ndet = (got[0] >> 16) & 'h7F;
-      for (int p = 0; p < 64; p++) begin
-        bit det = got[8+2*p][0];
-        if (det != (p == occ.single_pre[fo]))
-          fail($sformatf("occasion %0d fo %0d: preamble %0d detection %0d", occ.dindex, fo, p,
-                         det));
+      if (occ.single_pre[fo] >= 0) begin
+        wanted.push_back(occ.single_pre[fo]);
+        wanted_delay.push_back(occ.single_delay[fo]);
       end
-      if (ndet != 1) fail($sformatf("occasion %0d fo %0d: NDET %0d", occ.dindex, fo, ndet));
-      if (occ.single_delay[fo] >= 0.0) begin
-        real measured = real'(got[8+2*occ.single_pre[fo]] >> 8) / 16.0;
-        if (measured - occ.single_delay[fo] > 1.0 || occ.single_delay[fo] - measured > 1.0)
-          fail($sformatf("occasion %0d fo %0d: delay %0.2f samples, UE sent at %0.2f",
-                         occ.dindex, fo, measured, occ.single_delay[fo]));
+      foreach (occ.detect_fo[i]) begin
+        if (occ.detect_fo[i] != fo) continue;
+        wanted.push_back(occ.detect_pre[i]);
+        wanted_delay.push_back(occ.detect_delay[i]);
+      end
+      if (wanted.size() != 0) begin
+        for (int p = 0; p < 64; p++) begin
+          bit det = got[8+2*p][0];
+          bit listed = 0;
+          foreach (wanted[i]) if (wanted[i] == p) listed = 1;
+          if (listed ? !det : det && !occ.others_ok)
+            fail($sformatf("occasion %0d fo %0d: preamble %0d detection %0d", occ.dindex, fo, p,
+                           det));
+        end
+        if (occ.others_ok ? ndet < wanted.size() : ndet != wanted.size())
+          fail($sformatf("occasion %0d fo %0d: NDET %0d", occ.dindex, fo, ndet));
+        foreach (wanted[i]) begin
+          real measured = real'(got[8+2*wanted[i]] >> 8) / 16.0;
+          if (wanted_delay[i] < 0.0) continue;
+          if (measured - wanted_delay[i] > 1.0 || wanted_delay[i] - measured > 1.0)
+            fail($sformatf("occasion %0d fo %0d: preamble %0d delay %0.2f samples, UE sent at %0.2f",
+                           occ.dindex, fo, wanted[i], measured, wanted_delay[i]));
+        end
       end
     end
 
@@ -855,7 +929,8 @@ module ipr_tb_env;
     if (axil.timeouts != 0) fail("register accesses timed out");
     if (worst_short > 0) $display("MEASURE worst_short_latency %0d clocks", worst_short);
     if (worst_long > 0) $display("MEASURE worst_long_latency %0d clocks", worst_long);
-    $display("%s: %0d records compared, %0d errors", test_name, compared, errors);
+    $display("%s: %0d records compared, %0d valid with %0d detections, %0d errors", test_name,
+             compared, valid_records, detections, errors);
     if (compared > 0 && errors == 0) $display("TEST PASSED");
     else begin
       if (compared == 0) $error("no record was compared");

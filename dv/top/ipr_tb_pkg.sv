@@ -40,12 +40,15 @@ package ipr_tb_pkg;
                                              input int npaths, input int stream_mask);
   import "DPI-C" function int unsigned ipr_gen_sample(input int stream, input int sfn,
                                                       input int fsample);
+  import "DPI-C" function int ipr_gen_clip_count();
 
   import "DPI-C" function void ipr_model_reset();
   import "DPI-C" function void ipr_model_set_active(input int timing_offset,
                                                     input int limit_short,
                                                     input int limit_long,
                                                     input int fabric_allow);
+  import "DPI-C" function void ipr_model_time_jump();
+  import "DPI-C" function void ipr_model_relabel(input int old_time, input int new_time);
   import "DPI-C" function int ipr_model_admit(input int unsigned desc[256], input int dindex,
                                               input int now_sfn, input int now_fsample,
                                               input int locked, output int seq_start,

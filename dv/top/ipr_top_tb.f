@@ -27,3 +27,4 @@ dv/top/tests/ipr_t_stream_body.sv
 dv/top/tests/ipr_t_sfn_jump.sv
 dv/top/tests/ipr_t_latency_short.sv
 dv/top/tests/ipr_t_latency_long.sv
+dv/top/tests/ipr_t_random_modes.sv

@@ -32,8 +32,7 @@ module ipr_t_sfn_jump;
 
     // strobe 2 announces another frame and slot at the right period
     env.wait_until(env.rx.slot_cycle[1] + 100_000);
-    env.time_jump_at(env.rx.slot_cycle[2]);
-    env.rx.jump_from(2, NEW_SFN, NEW_SLOT);
+    env.jump_labels(2, NEW_SFN, NEW_SLOT);
     env.wait_until(env.rx.slot_cycle[2] + 2000);
 
     // occasions in the new time
