@@ -10,6 +10,7 @@ rtl/ipr_bx_delay.v
 rtl/ipr_bx_fir.v
 rtl/ipr_bx_mixer.v
 rtl/ipr_bx_sine_rom.v
+rtl/ipr_bx_slip.v
 rtl/ipr_combiner.v
 rtl/ipr_corr_cmul.v
 rtl/ipr_corr_path.v
@@ -20,10 +21,13 @@ rtl/ipr_csr.v
 rtl/ipr_ctx_table.v
 rtl/ipr_desc_fetch.v
 rtl/ipr_det_bias_rom.v
+rtl/ipr_det_emit.v
 rtl/ipr_det_lane.v
+rtl/ipr_det_marks.v
 rtl/ipr_det_mask_rom.v
 rtl/ipr_det_peak.v
 rtl/ipr_det_prep.v
+rtl/ipr_det_result.v
 rtl/ipr_det_scan.v
 rtl/ipr_det_window.v
 rtl/ipr_detector.v
