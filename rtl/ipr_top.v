@@ -494,6 +494,7 @@ module ipr_top (
       .ing_data  (ing_data),
       .ing_bad   (ing_bad),
       .ing_time  (ing_time),
+      .ing_slip  (ev_slip),
       .arm_fire  (arm_fire),
       .arm_tag   (arm_fire_tag),
       .ctx_rd_tag(ctx_rd_tag[0*TW+:TW]),
