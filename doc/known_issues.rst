@@ -18,18 +18,12 @@ reason.
        same peaks (2.12 and 2.74), so the miss comes from noise at that
        margin, not from the arithmetic. Decisions agree on 100% of 10,240
        cases. The test stays in the suite as a known failure.
-   * - Detector rate (``det_rate``)
-     - The detector takes one profile at a time, 234 clocks per profile for
-       L = 139 and 426 to 682 for the longer sequences, against M/4 + 4. The
-       latency bound of :doc:`timing` is then not an upper bound when many
-       profiles finish together.
-   * - Short-format latency target (``top_latency_short``)
-     - L = 139, 30 kHz, FDM 8, 8 streams, 4 roots: records arrive up to
-       25,120 clocks after the last sample against the 24,576-clock target
-       and the 24,212-clock bound, because of the detector rate.
-   * - Records later than the bound (``top_random_2``, ``top_random_3``)
-     - Occasions with many profiles exceed their bound by 8 to 1,400 clocks,
-       for the same reason. Records are otherwise equal to the model's.
+   * - Detector latency (``det_latency``)
+     - With 64 preambles on the last root of an occasion the detector gives
+       ``dr_occ_done`` 245 clocks after the last profile's pass, against the
+       128 clocks of ``T_DL`` in :doc:`timing`, so the bound is not an upper
+       bound for such descriptors. The latency grows by about three clocks a
+       window; 16 preambles a root take 105.
    * - Stream loss inside the fill band
      - With jitter of ±8 samples, a loss or insertion of up to about 11
        samples keeps the fill level inside its band and is found only at the
