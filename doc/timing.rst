@@ -70,11 +70,12 @@ mode table).
        at most 4 clocks of overhead. The scan rate equals the correlator
        job rate, so the detector keeps pace with the profiles.
    * - ``T_DL``
-     - 128
+     - 128 + 3·W_L
      - Detector latency: from the end of the scan of the last profile to
-       ``dr_occ_done``. It contains the window decisions of that profile
-       (at most 64 preambles at one a clock), which overlap the scan of the
-       following profile otherwise.
+       ``dr_occ_done``. The window decisions, the leakage mask and the result
+       pass of the last profile take about three clocks for each of its
+       windows, one after the other, and overlap the scan of the following
+       profile otherwise.
    * - ``T_REC``
      - 48
      - Report writer time for one record: 34 beats and the writer's own
@@ -98,6 +99,9 @@ Descriptor quantities
      - ``NROOT``.
    * - ``W``
      - Correlator work for one stream, F·R·C.
+   * - ``W_L``
+     - Windows of the last root: the number of preambles whose root slot is
+       ``NROOT`` - 1, each counted 1 + ``NALIAS`` times.
 
 Formula
 -------
@@ -176,8 +180,9 @@ Both cases start from an empty schedule with the default fabric allowance of
 4,096 clocks, so A = E + T_FE.
 
 Short target: L_RA = 139 at 30 kHz (decimation 2, N = 2048, M = 256), FDM 8,
-8 streams, 4 roots. J = 528, T_FL = 640, C = 68, W = 2,176 (the 256 inverse
-transforms take 16,384 clocks of the correlator).
+8 streams, 4 roots with 16 preambles each. J = 528, T_FL = 640, C = 68,
+W = 2,176 (the 256 inverse transforms take 16,384 clocks of the correlator),
+W_L = 16, T_DL = 176.
 
 .. list-table::
    :header-rows: 1
@@ -190,14 +195,15 @@ transforms take 16,384 clocks of the correlator).
    * - C_end
      - 768 + 640 + 528 + 2,176 + 7·2,176 = 19,344
    * - D_end
-     - 19,344 + 192 + 68 + 128 = 19,732
+     - 19,344 + 192 + 68 + 176 = 19,780
    * - R_end
-     - 19,732 + 8·48 = 20,116
+     - 19,780 + 8·48 = 20,164
    * - BOUND
-     - 24,212, below ``LIMIT_SHORT`` = 24,576, accepted
+     - 24,260, below ``LIMIT_SHORT`` = 24,576, accepted
 
 Long target: format 0 (1.25 kHz, decimation 12, N = 8192, M = 1024), FDM 1,
-8 streams, 8 roots. J = 2,064, T_FL = 2,176, C = 260, W = 2,080.
+8 streams, 8 roots with 8 preambles each. J = 2,064, T_FL = 2,176, C = 260,
+W = 2,080, W_L = 8, T_DL = 152.
 
 .. list-table::
    :header-rows: 1
@@ -210,13 +216,14 @@ Long target: format 0 (1.25 kHz, decimation 12, N = 8192, M = 1024), FDM 1,
    * - C_end
      - 4,608 + 2,176 + 2,064 + 2,080 + 7·2,080 = 25,488
    * - D_end
-     - 25,488 + 384 + 260 + 128 = 26,260
+     - 25,488 + 384 + 260 + 152 = 26,284
    * - R_end
-     - 26,260 + 48 = 26,308
+     - 26,284 + 48 = 26,332
    * - BOUND
-     - 30,404, below ``LIMIT_LONG`` = 73,728, accepted
+     - 30,428, below ``LIMIT_LONG`` = 73,728, accepted
 
-Under the default limits the following cases with 8 streams and 4 roots are
+Under the default limits the following cases with 8 streams and 4 roots of
+16 preambles are
 rejected with ``BUDGET``. At decimation 2 the same cases occupy more bins than
 the region allows and are rejected with ``REGION`` first.
 
@@ -230,11 +237,11 @@ the region allows and are rejected with ``REGION`` first.
      - Limit
    * - L_RA = 571, 30 kHz, FDM 4, decimation 1
      - 4,160
-     - 41,300
+     - 41,348
      - 24,576
    * - L_RA = 1151, 15 kHz, FDM 4, decimation 1
      - 8,256
-     - 76,628
+     - 76,676
      - 24,576
 
-Without the region check the decimation 2 variants give 40,276 and 74,580.
+Without the region check the decimation 2 variants give 40,324 and 74,628.
