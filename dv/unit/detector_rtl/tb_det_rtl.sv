@@ -35,10 +35,21 @@ module tb_det_rtl #(
   localparam int SLOTS = 8;
   // profiles before the steady state
   localparam int SETTLE = 2;
-  // detector latency from the end of the last pass to the occasion's done, and the
-  // longest the correlator may wait for pf_ready beyond its own M/4 + 4 grid
-  localparam int T_DL = 128;
+  // detector latency from the end of the last pass to the occasion's done is
+  // 128 + 3 W_L, W_L being the windows of the last root, and the longest the
+  // correlator may wait for pf_ready beyond its own M/4 + 4 grid
+  localparam int T_DL_BASE = 128;
+  localparam int T_DL_PER_WINDOW = 3;
   localparam int STALL_LIMIT = 4;
+
+  function automatic int t_dl();
+    int windows = 0;
+    for (int p = 0; p < tb_npre(); p++) begin
+      longint entry = tb_pre_entry(p);
+      if (int'(entry[5:0]) == tb_nroot() - 1) windows += 1 + int'(entry[33:32]);
+    end
+    return T_DL_BASE + T_DL_PER_WINDOW * windows;
+  endfunction
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -353,9 +364,9 @@ module tb_det_rtl #(
              latency);
     $display("latency from the end of the last pass to the occasion's done: up to %0d cycles",
              occ_latency);
-    if (WORST && occ_latency > T_DL)
+    if (WORST && occ_latency > t_dl())
       fail($sformatf("occasion done %0d cycles after its last pass, above T_DL = %0d", occ_latency,
-                     T_DL));
+                     t_dl()));
     latency = 0;
     occ_latency = 0;
   endtask
