@@ -8,4 +8,5 @@ rtl/ipr_bx_mixer.v
 rtl/ipr_bx_fir.v
 rtl/ipr_bx_slip.v
 rtl/ipr_band_extract.v
+dv/checkers/ipr_front_slip_chk.sv
 dv/unit/band_extract/tb_bx.sv

@@ -8,7 +8,7 @@ module tb_bx_slip;
   localparam int FIRST_SLOT = 100;
   localparam int S1 = FIRST_SLOT + SLOT;
   localparam int S2 = FIRST_SLOT + 2 * SLOT;
-  localparam int MAX_OCC = 20;
+  localparam int MAX_OCC = 24;
   localparam int MAX_SLIP = 8;
 
   logic clk = 0;
@@ -185,43 +185,60 @@ module tb_bx_slip;
     end
   end
 
+  // the schedule must make a slip mark wait for a damage mark and for an
+  // arm's header read, and match a tag in the clock it arms again
+  int blocked_marks = 0;
+  int arm_waits = 0;
+  int arm_kills = 0;
   always @(posedge clk) begin
     if (rst_n && bad_set) occ_bad_seen[tag_owner[bad_tag]]++;
+    if (rst_n && dut.u_slip.mark_valid && dut.u_slip.mark_block) blocked_marks++;
+    if (rst_n && arm_fire && dut.u_slip.pending_reg != 0) arm_waits++;
+    if (rst_n && (dut.u_slip.match & dut.u_slip.open_onehot) != 0) arm_kills++;
   end
 
   initial begin
     int watchdog;
-    int tag_reused;
-    // windows ordered in time, tags unique except one context taken again
+    int good_cases[ 9] = '{0, 3, 5, 7, 9, 10, 11, 12, 19};
+    int bad_cases [11] = '{1, 2, 4, 6, 8, 13, 14, 15, 16, 17, 18};
+
+    // windows ordered in time, tags unique except contexts taken again
     add_occasion(0, 6, S1 - 895, 8'b0010_0100, 0, 0);  // ends before the check
     add_occasion(0, 6, S1 - 447, 8'b0000_0100, 1, 0);  // ends at the check
     add_occasion(3, 4, S1 + 5000, 8'b0000_1100, 2, 0);  // closed before slip 0
     add_occasion(0, 6, S1 + 9000, 8'b0000_1010, 3, 0);  // no slipped stream
-    add_occasion(2, 5, S1 + 10000, 8'b0010_0000, 4, 0);  // closed before slip 2
-    add_occasion(0, 6, S1 + 14000, 8'b0010_0000, 5, 0);  // context taken before slip 2
-    tag_reused = occ_n;
+    add_occasion(2, 5, S1 + 10000, 8'b0010_0000, 4, 0);  // closed before slip 3
+    add_occasion(0, 6, S1 + 14000, 8'b0010_0000, 5, 0);  // context taken before slip 3
     add_occasion(1, 6, S1 + 19800, 8'b0000_0100, 6, 0);  // open at slip 0
+    add_occasion(0, 6, S1 + 24000, 8'b0001_0000, 3, S1 + 21000);  // context taken before slip 1
     add_occasion(0, 6, S1 + 30000, 8'b0000_0100, 7, 0);  // stream damaged
+    add_occasion(0, 6, S1 + 35001, 8'b0000_0010, 3, S1 + 34000);  // arms one after slip 1
     add_occasion(0, 6, S2 - 448, 8'b0000_0001, 8, 0);  // ends one before the check
-    add_occasion(0, 6, S2, 8'b1000_0000, 9, 0);  // arms one after slip 1
+    add_occasion(0, 6, S2, 8'b1000_0000, 9, 0);  // arms one after slip 2
     add_occasion(0, 6, S2 + 2000, 8'b0000_0010, 5, S1 + 40000);
     add_occasion(3, 4, S2 + 3000, 8'b0000_0001, 10, 0);
     add_occasion(0, 6, S2 + 7000, 8'b0001_0010, 11, 0);
-    add_occasion(0, 6, S2 + 8000, 8'b0110_0000, 12, 0);
-    add_occasion(0, 6, S2 + 10000, 8'b0000_0100, 13, 0);
-    add_occasion(0, 6, S2 + 12000, 8'b0000_1000, 14, 0);
-    add_occasion(0, 6, S2 + 16000, 8'b1000_0101, 15, 0);
+    add_occasion(0, 6, S2 + 8000, 8'b0100_0000, 12, 0);
+    add_occasion(0, 6, S2 + 8700, 8'b0100_0000, 0, S2 + 5000);  // open at slip 5
+    add_occasion(0, 6, S2 + 10000, 8'b0001_0000, 13, 0);
+    add_occasion(0, 6, S2 + 11000, 8'b0000_0100, 14, 0);  // closed before slip 6
+    add_occasion(0, 6, S2 + 15002, 8'b0000_1000, 15, 0);  // arms two after slip 7
     add_slip(2, S1 + 20000);
+    add_slip(4, S1 + 35000);
     add_slip(7, S2 - 1);
     add_slip(5, S2);
     add_slip(0, S2 + 9000);
     add_slip(6, S2 + 9000);
-    add_slip(2, S2 + 15000);
+    add_slip(2, S2 + 13000);
+    add_slip(4, S2 + 15000);
     n_rounds = S2 + 17000;
     expect_marks();
-    if (!occ_expect_bad[1] || !occ_expect_bad[2] || occ_expect_bad[0] || occ_expect_bad[3] ||
-        occ_expect_bad[tag_reused - 1] || occ_expect_bad[8] || occ_expect_bad[9])
-      $fatal(1, "the schedule does not cover the cases it was written for");
+    foreach (good_cases[i]) begin
+      if (occ_expect_bad[good_cases[i]]) $fatal(1, "occasion %0d is not good", good_cases[i]);
+    end
+    foreach (bad_cases[i]) begin
+      if (!occ_expect_bad[bad_cases[i]]) $fatal(1, "occasion %0d is not bad", bad_cases[i]);
+    end
 
     for (int t = 0; t < 16; t++) tag_owner[t] = 0;
     repeat (3) @(posedge clk);
@@ -250,6 +267,12 @@ module tb_bx_slip;
                occ_expect_bad[o] ? "bad" : "good");
         errors++;
       end
+    end
+    $display("%0d slip marks held for a damage mark, %0d for an arm read, %0d dropped at an arm",
+             blocked_marks, arm_waits, arm_kills);
+    if (blocked_marks == 0 || arm_waits == 0 || arm_kills == 0) begin
+      $error("the schedule missed a mark collision");
+      errors++;
     end
     $display("%0d occasions compared, %0d marked bad, %0d errors", compares, marked, errors);
     if (errors == 0 && compares > 0 && marked > 0) $display("TEST PASSED");

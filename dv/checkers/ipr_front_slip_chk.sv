@@ -1,0 +1,87 @@
+module ipr_front_slip_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 7:0] ing_slip,
+    input logic [ 7:0] good_reg,
+    input logic [ 7:0] capture,
+    input logic [ 7:0] slip_seen_reg,
+    input logic [ 7:0] slip_req_reg,
+    input logic [15:0] entry_valid_reg,
+    input logic [15:0] entry_open_reg,
+    input logic [15:0] pending_reg,
+    input logic        port_busy,
+    input logic        chk_valid_reg
+);
+
+  // at most one window is open
+  a_one_open :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(entry_open_reg));
+
+  a_open_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (entry_open_reg & ~entry_valid_reg) == 0);
+
+  a_pending_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (pending_reg & ~entry_valid_reg) == 0);
+
+  // the ingest slips only a stream that was good in the round before
+  a_slip_from_good :
+  assert property (@(posedge clk) disable iff (!rst_n) (capture & ~good_reg) == 0);
+
+  a_slip_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) (ing_slip & slip_seen_reg) == 0);
+
+  // the header port is left to the arm read
+  a_port_yield :
+  assert property (@(posedge clk) disable iff (!rst_n) port_busy |=> !chk_valid_reg);
+
+  // every slip is compared within eight clocks and every mark leaves
+  // within 32
+  genvar s, e;
+  generate
+    for (s = 0; s < 8; s++) begin : g_stream
+      a_slip_served :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          slip_req_reg[s] |-> ##[1:8] !slip_req_reg[s]);
+    end
+    for (e = 0; e < 16; e++) begin : g_entry
+      a_mark_served :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pending_reg[e] |-> ##[1:32] !pending_reg[e]);
+    end
+  endgenerate
+
+endmodule
+
+module ipr_front_bx_mark_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       arm_fire,
+    input logic [3:0] arm_tag,
+    input logic [3:0] ctx_rd_tag,
+    input logic       bad_set,
+    input logic [3:0] bad_tag,
+    input logic       damage_mark,
+    input logic       slip_mark,
+    input logic [3:0] slip_tag,
+    input logic [3:0] occ_tag_reg
+);
+
+  a_arm_read :
+  assert property (@(posedge clk) disable iff (!rst_n) arm_fire |-> ctx_rd_tag == arm_tag);
+
+  // a slip mark leaves unless a damage mark takes the cycle
+  a_slip_mark_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slip_mark && !damage_mark |=> bad_set && bad_tag == $past(
+      slip_tag
+  ));
+
+  a_damage_first :
+  assert property (@(posedge clk) disable iff (!rst_n) damage_mark |=> bad_set && bad_tag == $past(
+      occ_tag_reg
+  ));
+
+endmodule
+
+bind ipr_bx_slip ipr_front_slip_chk u_front_slip_chk (.*);
+bind ipr_band_extract ipr_front_bx_mark_chk u_front_bx_mark_chk (.*);
