@@ -1,5 +1,3 @@
-# place and route of each unit under the stock flow, then equivalence and
-# a gate-level reset check
 PNR_DIR        ?= $(BUILD_DIR)/pnr
 PNR_CONFIG     ?= $(CURDIR)/syn/pnr/config.mk
 PNR_UNITS      ?= $(shell sed -e 's/\#.*//' syn/pnr/units.list)

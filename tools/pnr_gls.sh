@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Reset check of the synthesized netlist in four-state simulation from X.
 set -u
 
 out_dir=$1

@@ -1,7 +1,7 @@
-# The fake macros have 24 nm pins at the macro edge. Where the macro placer
-# leaves no track of the layer above inside them, the router cannot reach
-# them cleanly and leaves shorts, so every macro is moved by less than half a
-# pitch to put its pins on the tracks.
+# The fake macros have 24 nm pins at their edge. The router reaches them
+# without shorts only where a track of the layer above runs
+# MACRO_PIN_TRACK_OFFSET inside the pin centre, so every macro is moved by
+# less than half a pitch after placement.
 proc snap_offset {position origin step} {
   set rest [expr {fmod($position - $origin, $step)}]
   if {$rest < 0} {
@@ -53,7 +53,10 @@ proc snap_macros_to_tracks {} {
     lassign [$y_grid getGridPatternY 0] y_origin y_count y_step
     set x_center [expr {([$pin_box xMin] + [$pin_box xMax]) / 2.0}]
     set y_center [expr {([$pin_box yMin] + [$pin_box yMax]) / 2.0}]
-    set dx [expr {round([snap_offset $x_center $x_origin $x_step])}]
+    set box [$inst getBBox]
+    set inward [expr {$x_center < ([$box xMin] + [$box xMax]) / 2.0 ? 1 : -1}]
+    set track_inside [expr {$inward * [ord::microns_to_dbu $::env(MACRO_PIN_TRACK_OFFSET)]}]
+    set dx [expr {round([snap_offset [expr {$x_center + $track_inside}] $x_origin $x_step])}]
     set dy [expr {round([snap_offset $y_center $y_origin $y_step])}]
     if {$dx == 0 && $dy == 0} {
       continue

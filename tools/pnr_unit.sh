@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Synthesis, layout, timing at both corners and equivalence of one unit.
-# Prints one PNR-RESULT line; exits 0 only if every check passed.
 set -u
 
 out_dir=$1
@@ -17,6 +15,7 @@ flow_make() {
   $PNR_FLOW_MAKE DESIGN_CONFIG="$PNR_CONFIG" DESIGN_NAME="$unit" WORK_HOME="$work" \
     FLOW_VARIANT=base OPENROAD_EXE="$PNR_EXE" NUM_CORES="$PNR_CORES" \
     SYNTH_NETLIST_FILES="$netlist" POST_MACRO_PLACE_TCL="$PWD/tools/pnr_macro_snap.tcl" \
+    PRE_CTS_TCL="$PWD/tools/pnr_hold.tcl" PRE_GLOBAL_ROUTE_TCL="$PWD/tools/pnr_hold.tcl" \
     ${PNR_FLOW_ARGS:-} "$@"
 }
 
