@@ -5,7 +5,4 @@ $FLOW_HOME/platforms/asap7/verilog/stdcell/asap7sc7p5t_OA_RVT_TT_201020.v
 $FLOW_HOME/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v
 $FLOW_HOME/platforms/asap7/verilog/stdcell/asap7sc7p5t_SIMPLE_RVT_TT_201020.v
 $FLOW_HOME/platforms/asap7/verilog/stdcell/empty.v
-$FLOW_HOME/platforms/asap7/verilog/fakeram7_256x32.v
-$FLOW_HOME/platforms/asap7/verilog/fakeram7_2048x39.v
-$FLOW_HOME/platforms/asap7/verilog/fakeregfile_64x64.v
-$FLOW_HOME/platforms/asap7/verilog/fakeregfile_128x64.v
+syn/pnr/macro_models.v

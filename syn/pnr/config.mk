@@ -1,5 +1,4 @@
-# One configuration for every unit. DESIGN_NAME and the netlist of synthesis
-# (SYNTH_NETLIST_FILES) are given on the command line.
+# DESIGN_NAME and SYNTH_NETLIST_FILES come from the command line
 export PLATFORM    = asap7
 export DESIGN_NAME ?= ipr_top
 
@@ -21,6 +20,13 @@ export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+
+# macros are moved after placement until a track of the layer above runs
+# this far inside their pin centres, which the router needs to reach the pins
+export MACRO_PIN_TRACK_OFFSET = 0.011
+
+# hold buffers, in percent of the cells
+export HOLD_BUFFER_PERCENT = 60
 
 # floorplan
 export CORE_UTILIZATION  ?= 45
