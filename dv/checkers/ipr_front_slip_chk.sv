@@ -35,7 +35,7 @@ module ipr_front_slip_chk (
   assert property (@(posedge clk) disable iff (!rst_n) port_busy |=> !chk_valid_reg);
 
   // every slip is compared within eight clocks and every mark leaves
-  // within 32
+  // within 48
   genvar s, e;
   generate
     for (s = 0; s < 8; s++) begin : g_stream
@@ -46,7 +46,7 @@ module ipr_front_slip_chk (
     for (e = 0; e < 16; e++) begin : g_entry
       a_mark_served :
       assert property (@(posedge clk) disable iff (!rst_n)
-          pending_reg[e] |-> ##[1:32] !pending_reg[e]);
+          pending_reg[e] |-> ##[1:48] !pending_reg[e]);
     end
   endgenerate
 

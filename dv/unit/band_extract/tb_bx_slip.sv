@@ -8,8 +8,9 @@ module tb_bx_slip;
   localparam int FIRST_SLOT = 100;
   localparam int S1 = FIRST_SLOT + SLOT;
   localparam int S2 = FIRST_SLOT + 2 * SLOT;
-  localparam int MAX_OCC = 24;
-  localparam int MAX_SLIP = 8;
+  localparam int S3 = FIRST_SLOT + 3 * SLOT;
+  localparam int MAX_OCC = 40;
+  localparam int MAX_SLIP = 16;
 
   logic clk = 0;
   logic rst_n = 0;
@@ -231,7 +232,12 @@ module tb_bx_slip;
     add_slip(6, S2 + 9000);
     add_slip(2, S2 + 13000);
     add_slip(4, S2 + 15000);
-    n_rounds = S2 + 17000;
+
+    // every stream slips at once with fifteen windows to mark
+    for (int i = 0; i < 14; i++) add_occasion(0, 6, S3 + 500 * i, 8'hff, i, S3 - 1000);
+    add_occasion(0, 6, S3 + 7900, 8'hff, 14, S3 - 1000);
+    for (int k = 0; k < 8; k++) add_slip(k, S3 + 8000);
+    n_rounds = S3 + 9000;
     expect_marks();
     foreach (good_cases[i]) begin
       if (occ_expect_bad[good_cases[i]]) $fatal(1, "occasion %0d is not good", good_cases[i]);
@@ -239,6 +245,8 @@ module tb_bx_slip;
     foreach (bad_cases[i]) begin
       if (!occ_expect_bad[bad_cases[i]]) $fatal(1, "occasion %0d is not bad", bad_cases[i]);
     end
+    for (int o = 20; o < occ_n; o++)
+    if (!occ_expect_bad[o]) $fatal(1, "occasion %0d is not bad", o);
 
     for (int t = 0; t < 16; t++) tag_owner[t] = 0;
     repeat (3) @(posedge clk);
