@@ -157,8 +157,86 @@ Damage
 From the arm round the rounds of the occasion's window are counted, so a
 time jump inside the window does not end it early. A damaged sample of a
 masked stream in the window asserts ``bad_set`` once. ``bx_idle`` is high
-when no header is pending, no window is open and no kept output is still to
-leave.
+when no header is pending, no window is open, no kept output is still to
+leave and no slip mark is waiting.
+
+Slips
+~~~~~
+
+A slip is reported after the damage it stands for, so band extraction keeps
+the windows of the occasions it has armed and marks them when the slip
+arrives, including windows that closed before it. The rule uses three
+rounds of the count:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Round
+     - Meaning
+   * - A, E
+     - First and last round of the occasion's window. A is the arm round and
+       E is the last kept sample plus the filter support, which are the
+       rounds watched by the damage check.
+   * - C
+     - Check round of stream s: sample 0 of the last slot whose first-of-slot
+       check the stream passed. For an early slip it is the start of the
+       current slot, for a late one the start of the previous slot.
+   * - T
+     - Slip round, the round whose first clock comes one clock before the
+       ``ing_slip`` pulse of stream s (the pulse of ``ev_slip``).
+
+An occasion is marked bad when its mask includes s, A ≤ T and E ≥ C. Both
+ends of the interval [C, T] are included. Counts are compared as signed
+32-bit differences.
+
+C is found from the lanes alone. A stream's lanes turn good only at a
+first-of-slot check, so the first good round after a damaged one is a check
+round, and C then advances by 61,440 rounds at every slot start that the
+stream passes good. Should a slip arrive for a stream whose previous round
+was damaged, C is taken as T.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - State
+     - Entries
+     - Content
+   * - Stream checks
+     - 8
+     - C, rounds since C, lane good in the previous round.
+   * - Slips
+     - 8
+     - T and a request flag, set by the stream's own lane of round T.
+   * - Windows
+     - 16, by tag
+     - Mask, A, E, open flag and age. Written at the arm round, E at the
+       close of the window.
+   * - Pending marks
+     - 16
+     - One bit per tag.
+
+One slipping stream a clock, lowest first, is compared with all sixteen
+windows in parallel, and the matches are set in the pending mask. Pending
+tags are drained lowest first, one a clock. The tag's header is read back
+through ``ctx_rd_tag``, and the mark is issued on ``bad_set`` in the next
+clock if the header's arm time still equals A. A context that was freed and
+taken by a new descriptor holds another arm time, so its mark is dropped.
+The header read of an arm has the port first and a damage mark has
+``bad_set`` first. A mark that loses ``bad_set`` returns to the pending mask.
+A window whose tag arms again is replaced, and its pending mark is dropped in
+the same clock.
+
+Every slip is compared within eight clocks of its lane, and every pending
+mark leaves within 48 clocks. A mark has an effect only if it reaches the
+context table before the report writer takes the occasion's status, because
+the writer reads the bad flag once.
+
+A closed window is dropped at the third tick of a 65,536-round counter after
+it closed, at least 131,072 rounds after E. No interval reaches back that far
+because C is at most 61,440 rounds before T, and the kept times stay well
+inside the signed range of a difference.
 
 Tests
 -----
@@ -175,6 +253,14 @@ Tests
        and alias rejection (60 dB).
    * - ``bx_damage``
      - Damaged samples of masked and unmasked streams inside the window.
+   * - ``bx_slip``
+     - Slips of one, two and all eight streams over four slots, early and
+       late, against windows that end at C or one round before it, open or
+       closed windows, windows that arm one or two rounds after T, masks
+       without the slipped stream, and contexts taken by a new descriptor
+       before the slip or in the clock of the match. Marks are also made to
+       wait for a damage mark and for an arm's header read. Every occasion's
+       outcome is compared with the rule computed from the schedule.
    * - ``tm_jump``
      - Lock, strobes on and off period, an SFN jump, free running, and arm,
        late and time-jump cancel sequences.
