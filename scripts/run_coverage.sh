@@ -1,0 +1,162 @@
+#!/usr/bin/env bash
+# Line and branch coverage of the RTL with Verilator over the simulation tests
+# of dv/lists (all of them, or the names given), then "N passed, N failed"
+# counting every test and both goals.
+set -u
+root="$(cd "$(dirname "$0")/.." && pwd)"
+build="${BUILD_DIR:-$root/build}/coverage"
+jobs="${JOBS:-$(nproc)}"
+goal="${COVERAGE_GOAL:-90}"
+only=" $* "
+cd "$root" || exit 1
+start_all=$(date +%s)
+
+rm -rf "$build/data" "$build/runs" "$build/annotated"
+mkdir -p "$build/obj" "$build/data" "$build/runs"
+
+for tool in verilator verilator_coverage python3 cc; do
+    if ! command -v "$tool" >/dev/null 2>&1; then
+        echo "error: $tool not found"
+        echo "0 passed, 1 failed"
+        exit 1
+    fi
+done
+
+# tables excluded as whole files are not instrumented at all
+vlt="$build/coverage.vlt"
+{
+    echo '`verilator_config'
+    sed -e 's/#.*//' dv/coverage/exclusions.txt | awk '$2 == "file" { printf "coverage_off -file \"*%s\"\n", $1 }'
+} > "$vlt"
+
+tests=()
+declare -A build_of flist_of top_of seed_of csrc_of tmo_of
+while read -r name flist top dut seed csrcs tmo; do
+    case "$name" in ''|\#*) continue ;; esac
+    [ "$flist" = "!" ] && continue
+    if [ -n "${*:-}" ] && [[ "$only" != *" $name "* ]]; then continue; fi
+    key="$(basename "$flist" .f)__${top}"
+    tests+=("$name")
+    build_of[$name]="$key"; flist_of[$key]="$flist"; top_of[$key]="$top"
+    csrc_of[$key]="$csrcs"; seed_of[$name]="$seed"; tmo_of[$name]="${tmo:-600}"
+done < <(cat dv/lists/*.list)
+
+if [ ${#tests[@]} -eq 0 ]; then
+    echo "error: no test selected"
+    echo "0 passed, 1 failed"
+    exit 1
+fi
+
+build_one() {
+    local key="$1" obj="$build/obj/$1" flist="${flist_of[$1]}" top="${top_of[$1]}"
+    local csrcs="${csrc_of[$1]}" extra="" objs="" src rc
+    mkdir -p "$obj/csrc"
+    if grep -qx 'rtl/ipr_top.v' "$flist"; then extra="dv/checkers/ipr_cov_points.sv"; fi
+    {
+        if [ "$csrcs" != "-" ]; then
+            for src in ${csrcs//,/ }; do
+                cc -O2 -std=gnu99 -Idv/model -Iinclude -c "$src" -o "$obj/csrc/$(basename "$src" .c).o" || return 1
+                objs="$objs $obj/csrc/$(basename "$src" .c).o"
+            done
+        fi
+        # the C++ of a full-chip build is large, and -O1 runs as fast as the default here
+        verilator --binary --timing --coverage-line --coverage-user -Wno-fatal \
+            -f "$flist" $extra "$vlt" --top-module "$top" --prefix Vtb -o sim \
+            --Mdir "$obj" -j 2 -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" \
+            -LDFLAGS "$objs -lm"
+    } > "$obj/build.log" 2>&1
+    rc=$?
+    echo "$rc" > "$obj/build.rc"
+}
+
+run_one() {
+    local name="$1" key="${build_of[$1]}" log="$build/runs/$1.log" rc ok=0 start
+    start=$(date +%s)
+    if [ "$(cat "$build/obj/$key/build.rc" 2>/dev/null)" = "0" ]; then
+        (cd "$build/runs" && timeout "${tmo_of[$name]}" "$build/obj/$key/sim" \
+            +verilator+seed+"${seed_of[$name]}" +verilator+error+limit+100000 \
+            +verilator+coverage+file+"$build/runs/$name.dat") > "$log" 2>&1
+        rc=$?
+        # an assertion failure leaves the exit code at 0 with the raised error limit
+        if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log" \
+            && ! grep -q '%Error' "$log" && [ -s "$build/runs/$name.dat" ]; then
+            ok=1
+        fi
+    else
+        rc=254
+        echo "build of $key failed, see $build/obj/$key/build.log" > "$log"
+    fi
+    echo "$ok $rc $(( $(date +%s) - start ))" > "$build/runs/$name.result"
+}
+
+# full-chip builds first, they take longest
+keys=$(for key in "${!flist_of[@]}"; do
+    if grep -qx 'rtl/ipr_top.v' "${flist_of[$key]}"; then echo "0 $key"; else echo "1 $key"; fi
+done | sort | cut -d' ' -f2)
+build_jobs=$(( jobs > 1 ? jobs / 2 : 1 ))
+for key in $keys; do
+    rm -f "$build/obj/$key/build.rc"
+    while [ "$(jobs -rp | wc -l)" -ge "$build_jobs" ]; do sleep 1; done
+    build_one "$key" &
+done
+wait
+built=$(date +%s)
+for key in $keys; do
+    if [ "$(cat "$build/obj/$key/build.rc" 2>/dev/null)" != "0" ]; then
+        echo "BUILD FAILED  $key (log $build/obj/$key/build.log)"
+        grep -m 5 '%Error' "$build/obj/$key/build.log" | sed 's/^/      /'
+    fi
+done
+echo "builds: $(echo $keys | wc -w) in $(( built - start_all ))s"
+
+for name in "${tests[@]}"; do
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 0.5; done
+    run_one "$name" &
+done
+wait
+
+pass=0; fail=0; kfail=0
+dats=()
+known="dv/known_failing.list"
+for name in "${tests[@]}"; do
+    read -r ok rc secs < "$build/runs/$name.result" || { ok=0; rc=255; secs=0; }
+    isknown=0
+    if [ -f "$known" ] && sed 's/[[:space:]]*#.*//' "$known" | grep -qx "$name"; then isknown=1; fi
+    if [ "$ok" = "1" ]; then
+        pass=$((pass+1)); dats+=("$build/runs/$name.dat")
+        echo "PASS  $name (${secs}s)"
+    elif [ $isknown -eq 1 ]; then
+        kfail=$((kfail+1)); echo "KNOWN $name (${secs}s, rc=$rc)"
+    else
+        fail=$((fail+1))
+        echo "FAIL  $name (${secs}s, rc=$rc, log $build/runs/$name.log)"
+        grep -E '%Error|^TEST|records compared' "$build/runs/$name.log" | head -n 6 | sed 's/^/      /'
+    fi
+done
+
+# only passing runs count towards coverage
+merged="$build/data/merged.dat"
+if [ ${#dats[@]} -gt 0 ]; then
+    verilator_coverage --write "$merged" "${dats[@]}" > "$build/data/merge.log" 2>&1
+    verilator_coverage --write-info "$build/data/coverage.info" "$merged" >> "$build/data/merge.log" 2>&1
+    verilator_coverage --annotate "$build/annotated" --annotate-min 1 "$merged" >> "$build/data/merge.log" 2>&1
+fi
+echo
+if [ -s "$merged" ]; then
+    python3 dv/coverage/report.py "$merged" --goal "$goal" \
+        --exclusions dv/coverage/exclusions.txt --rtl rtl/*.v \
+        --uncovered "$build/uncovered.txt" --cover-points "$build/cover_points.txt" \
+        | tee "$build/summary.txt"
+else
+    echo "FAIL  line coverage (no data)" | tee "$build/summary.txt"
+    echo "FAIL  branch coverage (no data)" | tee -a "$build/summary.txt"
+fi
+goal_pass=$(grep -c '^PASS ' "$build/summary.txt")
+goal_fail=$(( 2 - goal_pass ))
+
+echo "annotated sources in $build/annotated, uncovered lines in $build/uncovered.txt"
+echo "run time $(( $(date +%s) - start_all ))s on $jobs jobs"
+echo "known failures: $kfail"
+pass=$((pass + goal_pass)); fail=$((fail + goal_fail))
+echo "$pass passed, $fail failed"
+[ $fail -eq 0 ]
