@@ -871,6 +871,9 @@ module tb_admission;
       if (n % 20 == 0) wait_idle();
     end
     wait_idle();
+    // the last random occasion may be a long format still inside its order
+    // window, which would turn the directed rows below into ORDER rejects
+    plan_pos += 4 * SUBFRAME;
 
     // adjacent occasions and occasions sharing one bin, every FDM and L
     toffset = 0;
