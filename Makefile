@@ -47,6 +47,10 @@ mutants:
 formal: | $(BUILD_DIR)
 	scripts/run_formal.sh
 
+.PHONY: coverage
+coverage: | $(BUILD_DIR)
+	scripts/run_coverage.sh
+
 clean:
 	rm -rf $(BUILD_DIR)
 
