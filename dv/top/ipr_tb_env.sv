@@ -25,6 +25,7 @@ class ipr_tb_occ;
   int detect_pre[$];
   real detect_delay[$];
   bit others_ok;
+  bit no_detection;
   bit computed;
   int unsigned recs[1088];
   int seen;
@@ -578,6 +579,27 @@ module ipr_tb_env;
       fail("testbench: preamble table cannot be built");
   endfunction
 
+  // any mode, frequency occasions side by side around DC
+  function automatic void make_occasion(output int unsigned desc[256], input int fmt,
+                                        input int scs, input int lcode, input int wide,
+                                        input int fdm_log2, input int smask, input int cookie,
+                                        input int sfn, input int subframe, input int nslot,
+                                        input int l0, input int u0, input int ncs,
+                                        input int npre);
+    int fdm = 1 << fdm_log2;
+    int length = lcode == L_139 ? 139 : lcode == L_571 ? 571 : lcode == L_839 ? 839 : 1151;
+    for (int w = 0; w < 256; w++) desc[w] = 0;
+    if (ipr_desc_build(desc, fmt, scs, lcode, wide, fdm_log2, smask, cookie) != 0)
+      fail($sformatf("testbench: format %0d at SCS %0d L code %0d wide %0d cannot be built", fmt,
+                     scs, lcode, wide));
+    if (ipr_desc_set_time(desc, sfn, subframe, nslot, l0, 0, -1) != 0)
+      fail($sformatf("testbench: occasion time of format %0d cannot be set", fmt));
+    for (int f = 0; f < fdm; f++)
+      void'(ipr_desc_set_bin(desc, f, -(fdm * length) / 2 + length * f));
+    if (ipr_desc_set_preambles(desc, u0, ncs, npre) < 0)
+      fail("testbench: preamble table cannot be built");
+  endfunction
+
   function automatic void expect_detection(ipr_tb_occ occ, int fo, int preamble, real delay = -1.0);
     occ.detect_fo.push_back(fo);
     occ.detect_pre.push_back(preamble);
@@ -847,6 +869,9 @@ module ipr_tb_env;
         wanted.push_back(occ.detect_pre[i]);
         wanted_delay.push_back(occ.detect_delay[i]);
       end
+      if (occ.no_detection && ndet != 0)
+        fail($sformatf("occasion %0d fo %0d: NDET %0d where nothing is detectable", occ.dindex, fo,
+                       ndet));
       if (wanted.size() != 0) begin
         for (int p = 0; p < 64; p++) begin
           bit det = got[8+2*p][0];

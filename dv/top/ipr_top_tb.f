@@ -28,3 +28,11 @@ dv/top/tests/ipr_t_sfn_jump.sv
 dv/top/tests/ipr_t_latency_short.sv
 dv/top/tests/ipr_t_latency_long.sv
 dv/top/tests/ipr_t_random_modes.sv
+dv/top/tests/ipr_t_window_edge.sv
+dv/top/tests/ipr_t_ncs_zero.sv
+dv/top/tests/ipr_t_near_far.sv
+dv/top/tests/ipr_t_full_scale.sv
+dv/top/tests/ipr_t_desc_change.sv
+dv/top/tests/ipr_t_alias.sv
+dv/top/tests/ipr_t_strobe_off.sv
+dv/top/tests/ipr_t_jump_schedule.sv
