@@ -663,7 +663,10 @@ reason:
      - A mode outside the table, ``NU`` not the row's length, ``NREP`` outside
        1 to 12, an empty ``SMASK``, ``NROOT`` or ``NPRE`` outside 1 to 64,
        ``NSLOT`` set with μ = 0, ``L0`` above 13, l at or beyond 14·2^μ,
-       ``SUBFRAME`` above 9, a root u of 0 or at least L_RA, a preamble whose
+       ``SUBFRAME`` above 9, two frequency occasions below
+       2^``FDM_LOG2`` that share a bin (occasion f occupies ``BIN[f]`` to
+       ``BIN[f]`` + L_RA - 1, ``BIN`` taken as a signed 16-bit value), a root
+       u of 0 or at least L_RA, a preamble whose
        root slot is not less than ``NROOT`` or is below the previous
        preamble's, ``CV`` at least L_RA, ``NCS`` above L_RA, ``NALIAS``
        above 2, or an alias offset among the first ``NALIAS`` at least L_RA.
