@@ -17,9 +17,12 @@ module ipr_adm_bound (
     input  wire [           19:0] limit_long,
     input  wire [           15:0] fabric_allow,
     input  wire [`IPR_TIME_W-1:0] tm_count,
+    input  wire [            8:0] last_windows,
+    input  wire                   windows_final,
     input  wire                   commit,
     input  wire                   reject,
-    output reg                    done,
+    output reg                    header_done,
+    output wire                   done,
     output reg  [           33:0] bound,
     output reg                    over
 );
@@ -33,7 +36,9 @@ module ipr_adm_bound (
   localparam [DW-1:0] FFT_LATENCY = 24'd128;
   localparam [DW-1:0] CORR_GAP = 24'd4;
   localparam [DW-1:0] CORR_LATENCY = 24'd128;
-  localparam [CW-1:0] DET_LATENCY = 34'd128;
+  localparam LW = 10;
+  localparam [LW-1:0] DET_BASE = 10'd128;
+  localparam TAIL_STAGES = 8;
   localparam [DW-1:0] PEND_MAX = {DW{1'b1}};
 
   function [CW-1:0] later;
@@ -59,19 +64,33 @@ module ipr_adm_bound (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_reg <= {STAGES{1'b0}};
-      done <= 1'b0;
+      valid_reg   <= {STAGES{1'b0}};
+      header_done <= 1'b0;
     end else if (clear || commit || reject) begin
-      valid_reg <= {STAGES{1'b0}};
-      done <= 1'b0;
+      valid_reg   <= {STAGES{1'b0}};
+      header_done <= 1'b0;
     end else if (start) begin
-      valid_reg <= {{(STAGES - 1) {1'b0}}, 1'b1};
-      done <= 1'b0;
+      valid_reg   <= {{(STAGES - 1) {1'b0}}, 1'b1};
+      header_done <= 1'b0;
     end else begin
-      valid_reg <= {valid_reg[STAGES-2:0], 1'b0};
-      done <= done | valid_reg[STAGES-1];
+      valid_reg   <= {valid_reg[STAGES-2:0], 1'b0};
+      header_done <= header_done | valid_reg[STAGES-1];
     end
   end
+
+  // the window count enters at the detector latency stage, eight registers
+  // ahead of over, so done waits until the count has been final that long
+  reg [TAIL_STAGES-1:0] settle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || commit || reject) begin
+      settle_reg <= {TAIL_STAGES{1'b0}};
+    end else begin
+      settle_reg <= {settle_reg[TAIL_STAGES-2:0], windows_final};
+    end
+  end
+
+  assign done = header_done && settle_reg[TAIL_STAGES-1];
 
   // stage 1: origin and job times
   reg [CW-1:0] origin_reg;
@@ -139,15 +158,17 @@ module ipr_adm_bound (
     corr_end_reg  <= later(corr_busy_reg, chain_end_reg);
   end
 
-  // stage 6 and 7: detector scan end
+  // stage 6 and 7: detector scan end and latency
   reg [CW-1:0] profile_end_reg;
   reg [CW-1:0] det_busy_reg;
   reg [CW-1:0] scan_end_reg;
+  reg [LW-1:0] det_latency_reg;
 
   always @(posedge clk) begin
     profile_end_reg <= corr_end_reg + {{(CW - DW) {1'b0}}, corr_tail_reg};
     det_busy_reg <= det_free_reg + {{(CW - DW) {1'b0}}, stream_work_reg};
     scan_end_reg <= later(profile_end_reg, det_busy_reg);
+    det_latency_reg <= DET_BASE + {last_windows, 1'b0} + {1'b0, last_windows};
   end
 
   // stage 8 to 11: records
@@ -159,7 +180,7 @@ module ipr_adm_bound (
   reg [CW-1:0] rec_end_reg;
 
   always @(posedge clk) begin
-    det_end_reg <= scan_end_reg + DET_LATENCY;
+    det_end_reg <= scan_end_reg + {{(CW - LW) {1'b0}}, det_latency_reg};
     rec_after_reg <= rec_free_reg + {{(CW - DW) {1'b0}}, rec_pend_reg};
     rec_after_origin_reg <= origin_reg + {{(CW - DW) {1'b0}}, rec_pend_reg};
     rec_start_a_reg <= later(det_end_reg, rec_after_reg);

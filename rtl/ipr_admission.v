@@ -153,7 +153,10 @@ module ipr_admission (
 
   // latency bound
   reg timing_done_reg;
+  reg [8:0] last_windows_reg;
+  wire windows_final;
   wire bound_start = timing_done && !timing_done_reg;
+  wire bound_header_done;
   wire bound_done;
   wire bound_over;
   wire [33:0] bound;
@@ -161,33 +164,36 @@ module ipr_admission (
   wire accept;
 
   ipr_adm_bound u_bound (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (timing_start),
-      .start       (bound_start),
-      .last_time   (occ_last),
-      .dec         (dec),
-      .fft_log2    (fft_log2),
-      .ifft_log2   (ifft_log2),
-      .fdm_log2    (fdm_log2),
-      .nroot       (nroot),
-      .smask       (word0_reg[`IPR_D0_SMASK]),
-      .long_class  (long_class),
-      .limit_short (limit_short),
-      .limit_long  (limit_long),
-      .fabric_allow(fabric_allow),
-      .tm_count    (tm_count),
-      .commit      (push && accept),
-      .reject      (push && !accept),
-      .done        (bound_done),
-      .bound       (bound),
-      .over        (bound_over)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (timing_start),
+      .start        (bound_start),
+      .last_time    (occ_last),
+      .dec          (dec),
+      .fft_log2     (fft_log2),
+      .ifft_log2    (ifft_log2),
+      .fdm_log2     (fdm_log2),
+      .nroot        (nroot),
+      .smask        (word0_reg[`IPR_D0_SMASK]),
+      .long_class   (long_class),
+      .limit_short  (limit_short),
+      .limit_long   (limit_long),
+      .fabric_allow (fabric_allow),
+      .tm_count     (tm_count),
+      .last_windows (last_windows_reg),
+      .windows_final(windows_final),
+      .commit       (push && accept),
+      .reject       (push && !accept),
+      .header_done  (bound_header_done),
+      .done         (bound_done),
+      .bound        (bound),
+      .over         (bound_over)
   );
 
   // beat intake
   wire unpack_free = unpack_left_reg <= 4'd1;
-  wire gate_pass = ctx_free_valid || (bound_done && (timing_invalid || timing_region || late_reg ||
-      order_reg || bound_over));
+  wire header_reject = timing_invalid || timing_region || late_reg || order_reg || bound_over;
+  wire gate_pass = ctx_free_valid || (bound_header_done && header_reject);
 
   assign desc_ready = !soft_stop && (state_reg == ST_IDLE || state_reg == ST_HEAD ||
       (state_reg == ST_TABLE && unpack_free && !last_seen_reg));
@@ -340,6 +346,25 @@ module ipr_admission (
     end
     if (entry_valid_reg && entry_pre_reg) prev_root_reg <= entry_root;
   end
+
+  // windows of the last root
+  reg [6:0] last_root_reg;
+  wire [8:0] entry_windows = 9'd1 + {7'd0, entry_nalias};
+  wire entry_last_root = entry_valid_reg && entry_pre_reg && {1'b0, entry_root} == last_root_reg;
+
+  always @(posedge clk) begin
+    last_root_reg <= nroot - 7'd1;
+    if (!rst_n) begin
+      last_windows_reg <= 9'd0;
+    end else if (push) begin
+      last_windows_reg <= 9'd0;
+    end else if (entry_last_root) begin
+      last_windows_reg <= last_windows_reg + entry_windows;
+    end
+  end
+
+  // the count is complete once the last entry has left the check stage
+  assign windows_final = state_reg == ST_DECIDE && !entry_valid_reg;
 
   // table writes into the free context
   always @(posedge clk) begin

@@ -11,7 +11,7 @@ enum { R_NONE, R_INVALID, R_REGION, R_LATE, R_ORDER, R_BUDGET };
 
 enum {
   G_ARM, G_SEQ, G_LAST, G_LSYM, G_BOUND, G_DEC, G_FFT, G_IFFT, G_LONG, G_KEPT,
-  G_BOUND_FIELD, G_CP_EXT, G_T0
+  G_BOUND_FIELD, G_CP_EXT, G_T0, G_LAST_WINDOWS
 };
 
 static uint32_t word[176];
@@ -71,7 +71,8 @@ int64_t adm_ref_get(int what) { return (what >= 0 && what < 16) ? out[what] : 0;
 
 /* bound of the occasion in clocks; fills the new schedule */
 static int64_t bound_of(int64_t e, const struct mode *m, int streams, int fo, int roots,
-                        int fabric, int64_t *nf, int64_t *nc, int64_t *nd, int64_t *nr) {
+                        int last_windows, int fabric, int64_t *nf, int64_t *nc, int64_t *nd,
+                        int64_t *nr) {
   int64_t fe = (m->dec <= 2) ? 768 : 4608;
   int64_t j = m->nfft / 4 + 16;
   int64_t tfl = m->nfft / 4 + 128;
@@ -80,12 +81,12 @@ static int64_t bound_of(int64_t e, const struct mode *m, int streams, int fo, in
   int64_t w = (int64_t)fo * roots * c;
   int64_t a = max64(e + fe, fft_free);
   int64_t c_end = max64(corr_free + streams * w, a + tfl + j + w + (streams - 1) * max64(j, w));
-  int64_t scan = max64(det_free + w, c_end + tcl + c);
-  int64_t d_end = scan + 128;
+  int64_t t_dl = 128 + 3 * (int64_t)last_windows;
+  int64_t d_end = max64(det_free + w, c_end + tcl + c) + t_dl;
   int64_t r_end = max64(max64(d_end, rec_free + rec_pend), e + rec_pend) + fo * 48;
   *nf = a + streams * j;
   *nc = c_end;
-  *nd = scan;
+  *nd = d_end - t_dl;
   *nr = r_end;
   return r_end - e + fabric;
 }
@@ -128,6 +129,7 @@ int adm_ref_decide(int map_count, int map_sfn, int map_fsample, int now, int loc
     if (u == 0 || u >= len) invalid = 1;
   }
   int prev = 0;
+  int last_windows = 0;
   for (int p = 0; p < npre && p < 64; p++) {
     uint64_t e = (uint64_t)word[48 + 2 * p] | ((uint64_t)word[49 + 2 * p] << 32);
     int root = e & 0x3f, cv = (e >> 8) & 0x7ff, ncs = (e >> 20) & 0x7ff;
@@ -135,6 +137,7 @@ int adm_ref_decide(int map_count, int map_sfn, int map_fsample, int now, int loc
     if (root >= nroot || (p > 0 && root < prev) || cv >= len || ncs > len || nalias > 2 ||
         (nalias >= 1 && a0 >= len) || (nalias >= 2 && a1 >= len))
       invalid = 1;
+    if (root == nroot - 1) last_windows += 1 + nalias;
     prev = root;
   }
 
@@ -184,7 +187,8 @@ int adm_ref_decide(int map_count, int map_sfn, int map_fsample, int now, int loc
   for (int s = 0; s < 8; s++) streams += (smask >> s) & 1;
   int64_t nf = 0, nc = 0, nd = 0, nr = 0, bound = 0;
   if (m.ok) {
-    bound = bound_of(4 * (int64_t)last, &m, streams, fo, nroot, fabric, &nf, &nc, &nd, &nr);
+    bound = bound_of(4 * (int64_t)last, &m, streams, fo, nroot, last_windows, fabric, &nf, &nc,
+                     &nd, &nr);
   }
   int budget = bound > (m.lng ? limit_long : limit_short);
 
@@ -207,6 +211,7 @@ int adm_ref_decide(int map_count, int map_sfn, int map_fsample, int now, int loc
   out[G_BOUND_FIELD] = bound > 0xfffff ? 0xfffff : bound;
   out[G_CP_EXT] = cp_ext;
   out[G_T0] = t0;
+  out[G_LAST_WINDOWS] = last_windows;
 
   if (reason == R_NONE) {
     fft_free = nf;
@@ -228,16 +233,17 @@ int adm_ref_selftest(void) {
   struct mode m;
   int64_t a, b, c, d;
   struct {
-    int scs, lcode, wide, streams, fo, roots, bound;
+    int scs, lcode, wide, streams, fo, roots, last_windows, bound;
   } cases[] = {
-      {3, 0, 0, 8, 8, 4, 24212}, {0, 2, 0, 8, 1, 8, 30404}, {3, 1, 0, 8, 4, 4, 40276},
-      {3, 1, 1, 8, 4, 4, 41300}, {2, 3, 0, 8, 4, 4, 74580}, {2, 3, 1, 8, 4, 4, 76628},
+      {3, 0, 0, 8, 8, 4, 16, 24260}, {0, 2, 0, 8, 1, 8, 8, 30428},
+      {3, 1, 0, 8, 4, 4, 16, 40324}, {3, 1, 1, 8, 4, 4, 16, 41348},
+      {2, 3, 0, 8, 4, 4, 16, 74628}, {2, 3, 1, 8, 4, 4, 16, 76676},
   };
   for (unsigned k = 0; k < sizeof cases / sizeof cases[0]; k++) {
     adm_ref_reset();
     m = decode_mode(cases[k].scs, cases[k].lcode, cases[k].wide);
-    int64_t v = bound_of(1000000, &m, cases[k].streams, cases[k].fo, cases[k].roots, 4096, &a, &b,
-                         &c, &d);
+    int64_t v = bound_of(1000000, &m, cases[k].streams, cases[k].fo, cases[k].roots,
+                         cases[k].last_windows, 4096, &a, &b, &c, &d);
     if (v != cases[k].bound) {
       printf("adm_ref: bound case %u gives %lld, expected %d\n", k, (long long)v, cases[k].bound);
       bad++;
