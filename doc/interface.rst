@@ -123,10 +123,15 @@ occasion.
      - The stream's buffer is full, or its fill level rises above 28. The stream is damaged until it is realigned.
    * - Slip
      - A first-of-slot sample arrives at any other position than the first
-       round of a slot. The stream is realigned at it. The damage runs from
-       the last point at which the stream was known good (the previous
-       first-of-slot check) to the realignment, so occasions whose windows
-       were already reported cannot be marked. The block counts the slip in
+       round of a slot. The stream is realigned at it. The damaged interval
+       runs from sample 0 of the last slot whose first-of-slot check the
+       stream passed (the start of the current slot for an early sample, of
+       the previous slot for a late one) to the round of the slip, both
+       included. Every occasion whose stream mask includes the stream and
+       whose input window meets this interval is marked bad, also when its
+       window closed before the slip. The mark reaches the occasion within
+       64 clocks of the slip round and changes its records only if the
+       report writer has not yet started them. The block counts the slip in
        ``CNT_SLIP``, sets ``INT_STATUS.SLIP`` and writes no record for it.
    * - Strobe off period
      - A strobe that arrives other than 245,760 clocks after the previous one

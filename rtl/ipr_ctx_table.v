@@ -54,6 +54,7 @@ module ipr_ctx_table #(
   reg [NC-1:0] busy_reg;
   reg [NC-1:0] done_reg;
   reg [NC-1:0] bad_reg;
+  reg [NC-1:0] armed_reg;
   reg [3:0] reason_reg[0:NC-1];
   reg [AXW-1:0] ax_reg[0:NC-1];
   reg free_valid_reg;
@@ -92,6 +93,7 @@ module ipr_ctx_table #(
       busy_reg <= {NC{1'b0}};
       done_reg <= {NC{1'b0}};
       bad_reg <= {NC{1'b0}};
+      armed_reg <= {NC{1'b0}};
       free_valid_reg <= 1'b1;
       free_tag_reg <= {TW{1'b0}};
       all_free_reg <= 1'b1;
@@ -112,7 +114,8 @@ module ipr_ctx_table #(
           if (!bad_reg[i]) begin
             reason_reg[i] <= cancel_reason;
           end
-        end else if (bad_set && bad_tag == i[TW-1:0]) begin
+        end else if (bad_set && bad_tag == i[TW-1:0] &&
+                     (armed_reg[i] || (arm_fire && arm_tag == i[TW-1:0]))) begin
           bad_reg[i] <= 1'b1;
           if (!bad_reg[i]) begin
             reason_reg[i] <= `IPR_RR_STREAM;
@@ -121,7 +124,14 @@ module ipr_ctx_table #(
         if (done_set && done_tag == i[TW-1:0]) begin
           done_reg[i] <= 1'b1;
         end
+
+        // a stream mark counts only on an armed context, so a late mark
+        // cannot reach a context that was freed and taken again
+        if (arm_fire && arm_tag == i[TW-1:0]) begin
+          armed_reg[i] <= 1'b1;
+        end
         if ((wr && wr_tag == i[TW-1:0]) || (rel_valid && rel_tag == i[TW-1:0])) begin
+          armed_reg[i] <= 1'b0;
           done_reg[i] <= 1'b0;
           bad_reg[i] <= 1'b0;
           reason_reg[i] <= `IPR_RR_NONE;

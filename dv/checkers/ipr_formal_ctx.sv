@@ -8,6 +8,8 @@ module ipr_formal_ctx_chk (
     input logic [ 3:0] wr_tag,
     input logic        rel_valid,
     input logic [ 3:0] rel_tag,
+    input logic        arm_fire,
+    input logic [ 3:0] arm_tag,
     input logic        bad_set,
     input logic [ 3:0] bad_tag,
     input logic        cancel_valid,
@@ -29,6 +31,7 @@ module ipr_formal_ctx_chk (
   logic [15:0] owned_reg;
   logic [15:0] done_reg;
   logic [15:0] bad_reg;
+  logic [15:0] armed_reg;
   logic [63:0] reason_reg;
 
   always @(posedge clk) begin
@@ -36,10 +39,13 @@ module ipr_formal_ctx_chk (
       owned_reg  <= '0;
       done_reg   <= '0;
       bad_reg    <= '0;
+      armed_reg  <= '0;
       reason_reg <= '0;
     end else begin
       if (done_set) done_reg[done_tag] <= 1'b1;
-      if (bad_set && !bad_reg[bad_tag]) begin
+      // a stream mark counts only on an armed context
+      if (arm_fire) armed_reg[arm_tag] <= 1'b1;
+      if (bad_set && !bad_reg[bad_tag] && (armed_reg[bad_tag] || (arm_fire && arm_tag == bad_tag))) begin
         bad_reg[bad_tag] <= 1'b1;
         reason_reg[4*bad_tag+:4] <= 4'd7;
       end
@@ -51,12 +57,14 @@ module ipr_formal_ctx_chk (
         end
       end
       if (rel_valid) begin
+        armed_reg[rel_tag] <= 1'b0;
         owned_reg[rel_tag] <= 1'b0;
         done_reg[rel_tag] <= 1'b0;
         bad_reg[rel_tag] <= 1'b0;
         reason_reg[4*rel_tag+:4] <= 4'd0;
       end
       if (wr) begin
+        armed_reg[wr_tag] <= 1'b0;
         owned_reg[wr_tag] <= 1'b1;
         done_reg[wr_tag] <= 1'b0;
         bad_reg[wr_tag] <= 1'b0;

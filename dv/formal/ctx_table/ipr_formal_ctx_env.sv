@@ -95,6 +95,7 @@ module ipr_formal_ctx_env (
   logic [NC-1:0] owned_reg;
   logic [NC-1:0] done_reg;
   logic [NC-1:0] bad_reg;
+  logic [NC-1:0] armed_reg;
   logic [3:0] reason_reg[NC];
 
   always @(*) begin
@@ -113,10 +114,13 @@ module ipr_formal_ctx_env (
       owned_reg <= '0;
       done_reg  <= '0;
       bad_reg   <= '0;
+      armed_reg <= '0;
       for (int i = 0; i < NC; i++) reason_reg[i] <= `IPR_RR_NONE;
     end else begin
       if (done_set) done_reg[done_tag] <= 1'b1;
-      if (bad_set && !bad_reg[bad_tag]) begin
+      // a stream mark counts only on an armed context
+      if (arm_fire) armed_reg[arm_tag] <= 1'b1;
+      if (bad_set && !bad_reg[bad_tag] && (armed_reg[bad_tag] || (arm_fire && arm_tag == bad_tag))) begin
         bad_reg[bad_tag] <= 1'b1;
         reason_reg[bad_tag] <= `IPR_RR_STREAM;
       end
@@ -128,12 +132,14 @@ module ipr_formal_ctx_env (
         end
       end
       if (rel_valid) begin
+        armed_reg[rel_tag] <= 1'b0;
         owned_reg[rel_tag] <= 1'b0;
         done_reg[rel_tag] <= 1'b0;
         bad_reg[rel_tag] <= 1'b0;
         reason_reg[rel_tag] <= `IPR_RR_NONE;
       end
       if (wr) begin
+        armed_reg[wr_tag] <= 1'b0;
         owned_reg[wr_tag] <= 1'b1;
         done_reg[wr_tag] <= 1'b0;
         bad_reg[wr_tag] <= 1'b0;
@@ -156,6 +162,7 @@ module ipr_formal_ctx_env (
       ctx_offer_free : assert (!free_valid || !owned_reg[free_tag]);
       ctx_offer_lowest : assert (free_valid == !(&owned_reg) && (~owned_reg & below_offer) == '0);
       ctx_busy_exact : assert (dut.busy_reg == owned_reg);
+      ctx_armed_exact : assert (dut.armed_reg == armed_reg);
       ctx_all_free : assert (all_free == (owned_reg == '0));
       ctx_marks_owned : assert (((st_done | st_bad) & ~owned_reg) == '0);
       ctx_done_exact : assert (st_done == done_reg);

@@ -77,7 +77,7 @@ module tb_ctx_table;
   );
 
   // behavioural model
-  logic [NC-1:0] m_busy, m_done, m_bad;
+  logic [NC-1:0] m_busy, m_done, m_bad, m_armed;
   logic [3:0] m_reason[NC];
   logic [CXW-1:0] m_hdr[NC];
   logic [AXW-1:0] m_ax[NC];
@@ -113,6 +113,7 @@ module tb_ctx_table;
 
   task automatic model_reset();
     m_busy = '0;
+    m_armed = '0;
     m_done = '0;
     m_bad = '0;
     m_hdr_known = '0;
@@ -238,18 +239,20 @@ module tb_ctx_table;
       if (arm_fire) begin
         m_ax[arm_tag] = shadow_act[31:0];
         m_ax_known[arm_tag] = 1;
+        m_armed[arm_tag] = 1;
       end
       if (cancel_valid) begin
         if (!m_bad[cancel_tag]) m_reason[cancel_tag] = cancel_reason;
         m_bad[cancel_tag]  = 1;
         m_done[cancel_tag] = 1;
       end
-      if (bad_set && !(cancel_valid && cancel_tag == bad_tag)) begin
+      if (bad_set && !(cancel_valid && cancel_tag == bad_tag) && m_armed[bad_tag]) begin
         if (!m_bad[bad_tag]) m_reason[bad_tag] = `IPR_RR_STREAM;
         m_bad[bad_tag] = 1;
       end
       if (done_set) m_done[done_tag] = 1;
       if (rel_valid) begin
+        m_armed[rel_tag] = 0;
         m_busy[rel_tag] = 0;
         m_done[rel_tag] = 0;
         m_bad[rel_tag] = 0;
@@ -259,6 +262,7 @@ module tb_ctx_table;
         if (rel_valid) n_rel_alloc++;
         n_alloc++;
         m_busy[wr_tag] = 1;
+        m_armed[wr_tag] = 0;
         m_done[wr_tag] = 0;
         m_bad[wr_tag] = 0;
         m_reason[wr_tag] = 0;
