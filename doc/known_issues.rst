@@ -29,9 +29,6 @@ reason.
        samples keeps the fill level inside its band and is found only at the
        next first-of-slot check, so occasions whose windows closed before it
        are reported as good.
-   * - Slip damage not backdated
-     - Band extraction has no slip input, so an occasion whose window closed
-       between the previous first-of-slot check and a slip is not marked.
    * - Transform size change
      - A job of another size waits for the core to drain (up to N/4 + 64
        clocks), which the bound's FFT job time does not include when an
