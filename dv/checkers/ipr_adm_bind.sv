@@ -19,3 +19,14 @@ bind ipr_admission ipr_adm_chk u_adm_chk (
     .ev_reject (ev_reject),
     .adm_idle  (adm_idle)
 );
+
+bind ipr_admission ipr_adm_windows_chk u_adm_windows_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .adm_idle         (adm_idle),
+    .push             (push),
+    .last_windows     (last_windows_reg),
+    .windows_final    (windows_final),
+    .bound_header_done(bound_header_done),
+    .bound_done       (bound_done)
+);

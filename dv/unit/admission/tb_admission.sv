@@ -29,7 +29,7 @@ module tb_admission;
 
   localparam int G_ARM = 0, G_SEQ = 1, G_LAST = 2, G_LSYM = 3, G_BOUND = 4, G_DEC = 5;
   localparam int G_FFT = 6, G_IFFT = 7, G_LONG = 8, G_KEPT = 9, G_BOUND_FIELD = 10;
-  localparam int G_CP_EXT = 11;
+  localparam int G_CP_EXT = 11, G_LAST_WINDOWS = 13;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -217,6 +217,8 @@ module tb_admission;
   logic fired = 1'b0;
   logic [3:0] arm_tag_q;
   int reason_of[MAXD];
+  longint windows_of[MAXD];
+  longint bound_seen[MAXD];
 
   // frame mapping sample of the descriptor in flight
   longint map_count;
@@ -309,7 +311,8 @@ module tb_admission;
       );
       check($sformatf("descriptor %0d reason", d), tok_data[`IPR_TK_REASON], reason);
       reason_seen[reason]++;
-      reason_of[d] = reason;
+      reason_of[d]  = reason;
+      windows_of[d] = adm_ref_get(G_LAST_WINDOWS);
       check("accept flag", tok_data[`IPR_TK_ACCEPT], reason == 0);
       check("token lsym", tok_data[`IPR_TK_LSYM], adm_ref_get(G_LSYM));
       check("token fdm", tok_data[`IPR_TK_FDM_LOG2], dmem[d][0][6:5]);
@@ -349,6 +352,7 @@ module tb_admission;
       check("cx seq", ctx_hdr[`IPR_CX_SEQ_T], adm_ref_get(G_SEQ) & 32'hffffffff);
       check("cx last", ctx_hdr[`IPR_CX_LAST_T], adm_ref_get(G_LAST) & 32'hffffffff);
       check("cx bound", ctx_hdr[`IPR_CX_BOUND], adm_ref_get(G_BOUND_FIELD));
+      bound_seen[d] = ctx_hdr[`IPR_CX_BOUND];
       check("cx lsym", ctx_hdr[`IPR_CX_LSYM], adm_ref_get(G_LSYM));
       check("cx dec", ctx_hdr[`IPR_CX_DEC], adm_ref_get(G_DEC));
       check("cx fft", ctx_hdr[`IPR_CX_FFT_LOG2], adm_ref_get(G_FFT));
@@ -450,6 +454,7 @@ module tb_admission;
     d   = n_built;
     len = seq_len(x.lcode);
     fo  = 1 << x.fdm_log2;
+    if (d >= MAXD) $fatal(1, "descriptor store full");
     for (int i = 0; i < 176; i++) dmem[d][i] = $urandom();
     for (int i = 0; i < 16; i++) dmem[d][i] = 32'd0;
     dmem[d][0] = x.scs | (x.lcode << 2) | (x.wide << 4) | (x.fdm_log2 << 5) | (x.nrep << 8) |
@@ -597,6 +602,34 @@ module tb_admission;
     return -(width / 2) >= -limit && width - 1 - width / 2 <= limit;
   endfunction
 
+  // the last on_last preambles on root NROOT - 1 with nalias alias windows
+  // each, the others spread over the lower roots with random alias windows
+  task automatic build_last_root(input desc_t x, input int on_last, input int nalias);
+    int d;
+    int others;
+    d = n_built;
+    others = x.npre - on_last;
+    build(x);
+    for (int p = 0; p < x.npre; p++) begin
+      int root;
+      if (p >= others) root = x.nroot - 1;
+      else root = (p * (x.nroot - 1)) / others;
+      dmem[d][48+2*p][5:0] = 6'(root);
+      if (p >= others) dmem[d][49+2*p][1:0] = 2'(nalias);
+    end
+  endtask
+
+  // the short target of the worked numbers, 24,260 clocks with 16 windows
+  function automatic desc_t short_target();
+    desc_t x;
+    x = base_desc(3, 0, 0, 2, 576);
+    x.fdm_log2 = 3;
+    x.smask = 8'hff;
+    x.nroot = 4;
+    x.npre = 64;
+    return x;
+  endfunction
+
   task automatic wait_done(input int target);
     while (n_done < target) @(posedge clk);
   endtask
@@ -617,6 +650,11 @@ module tb_admission;
   int row_start;
   int row_seen[8];
   int late_index;
+  int worked_index[8];
+  int last_index[4][3];
+  int empty_index;
+  int single_index;
+  int jump_index;
 
   initial begin
     for (int t = 0; t < 16; t++) begin
@@ -803,6 +841,129 @@ module tb_admission;
     check("format 0 target accepted", reason_of[budget_index[1]], 0);
     check("L 571 FDM 4 over budget", reason_of[budget_index[2]], 5);
     check("L 1151 FDM 4 over budget", reason_of[budget_index[3]], 5);
+
+    // worked numbers: each bound is checked against the limit on both sides
+    tok_ready_pct = 100;
+    arm_ready_pct = 100;
+    x = short_target();
+    place(x, 40000, 4);
+    worked_index[0] = n_built;
+    build_last_root(x, 16, 0);
+    wait_idle();
+    limit_short = 24259;
+    place(x, 40000, 4);
+    worked_index[1] = n_built;
+    build_last_root(x, 16, 0);
+    wait_idle();
+    limit_short = 24576;
+    x = base_desc(0, 2, 0, 1, 4 * 3168);
+    x.smask = 8'hff;
+    x.nroot = 8;
+    x.npre = 64;
+    place(x, 40000, 4);
+    worked_index[2] = n_built;
+    build_last_root(x, 8, 0);
+    wait_idle();
+    limit_long = 30427;
+    place(x, 40000, 4);
+    worked_index[3] = n_built;
+    build_last_root(x, 8, 0);
+    wait_idle();
+    limit_long = 73728;
+    for (int k = 0; k < 2; k++) begin
+      x = (k == 0) ? base_desc(3, 1, 1, 2, 576) : base_desc(2, 3, 1, 2, 4 * 288);
+      x.fdm_log2 = 2;
+      x.smask = 8'hff;
+      x.nroot = 4;
+      x.npre = 64;
+      place(x, 40000, 4);
+      worked_index[4+2*k] = n_built;
+      build_last_root(x, 16, 0);
+      wait_idle();
+      limit_short = (k == 0) ? 41348 : 76676;
+      place(x, 40000, 4);
+      worked_index[5+2*k] = n_built;
+      build_last_root(x, 16, 0);
+      wait_idle();
+      limit_short = 24576;
+    end
+    check("short target accepted", reason_of[worked_index[0]], 0);
+    check("short target bound", bound_seen[worked_index[0]], 24260);
+    check("short target one below its bound", reason_of[worked_index[1]], 5);
+    check("format 0 target accepted", reason_of[worked_index[2]], 0);
+    check("format 0 target bound", bound_seen[worked_index[2]], 30428);
+    check("format 0 target one below its bound", reason_of[worked_index[3]], 5);
+    check("L 571 FDM 4 over budget", reason_of[worked_index[4]], 5);
+    check("L 571 FDM 4 on its bound", reason_of[worked_index[5]], 0);
+    check("L 571 FDM 4 bound", bound_seen[worked_index[5]], 41348);
+    check("L 1151 FDM 4 over budget", reason_of[worked_index[6]], 5);
+    check("L 1151 FDM 4 on its bound", reason_of[worked_index[7]], 0);
+    check("L 1151 FDM 4 bound", bound_seen[worked_index[7]], 76676);
+
+    // 1, 16 and 64 preambles on the last root with 0 to 2 alias windows,
+    // each three clocks a window away from the short target
+    for (int n = 0; n < 3; n++) begin
+      for (int nalias = 0; nalias < 3; nalias++) begin
+        int on_last;
+        on_last = (n == 0) ? 1 : (n == 1) ? 16 : 64;
+        x = short_target();
+        place(x, 40000, 4);
+        last_index[n][nalias] = n_built;
+        build_last_root(x, on_last, nalias);
+      end
+    end
+    // no preamble on the last root, and a single root that is the last one
+    x = short_target();
+    x.npre = 48;
+    place(x, 40000, 4);
+    empty_index = n_built;
+    build_last_root(x, 0, 0);
+    x = short_target();
+    x.nroot = 1;
+    place(x, 40000, 4);
+    single_index = n_built;
+    build_last_root(x, 64, 1);
+    wait_idle();
+    for (int n = 0; n < 3; n++) begin
+      for (int nalias = 0; nalias < 3; nalias++) begin
+        int d;
+        int windows;
+        int bound;
+        d = last_index[n][nalias];
+        windows = ((n == 0) ? 1 : (n == 1) ? 16 : 64) * (1 + nalias);
+        bound = 24260 + 3 * (windows - 16);
+        check($sformatf("W_L of descriptor %0d", d), windows_of[d], windows);
+        check($sformatf("W_L %0d verdict", windows), reason_of[d], bound > 24576 ? 5 : 0);
+        if (bound <= 24576) check($sformatf("W_L %0d bound", windows), bound_seen[d], bound);
+      end
+    end
+    check("W_L without last-root preambles", windows_of[empty_index], 0);
+    check("bound without last-root preambles", bound_seen[empty_index], 24260 - 3 * 16);
+    check("W_L of a single root", windows_of[single_index], 128);
+    check("single root accepted", reason_of[single_index], 0);
+    check("single root bound", bound_seen[single_index], 11540);
+
+    // a time jump while the decision waits for the token queue keeps the count
+    x = short_target();
+    place(x, 40000, 4);
+    jump_index = n_built;
+    tok_ready_pct = 0;
+    build_last_root(x, 64, 0);
+    while (n_sent < n_built) @(posedge clk);
+    repeat (60) @(posedge clk);
+    check("held before the jump", n_done, n_built - 1);
+    label_off <= label_off - FRAME;
+    tm_jump   <= 1'b1;
+    adm_ref_jump();
+    @(posedge clk);
+    tm_jump <= 1'b0;
+    repeat (30) @(posedge clk);
+    tok_ready_pct = 100;
+    wait_idle();
+    check("accepted after a jump in the decision", reason_of[jump_index], 0);
+    check("bound after a jump in the decision", bound_seen[jump_index], 24260 + 3 * 48);
+    tok_ready_pct = 80;
+    arm_ready_pct = 80;
 
     // time jump: the labels move, and an occasion at the same count as the
     // previous one passes because the order reference is dropped
