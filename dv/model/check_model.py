@@ -214,7 +214,7 @@ def check_generator(lib, rng):
         length = LENGTHS[lcode]
         nfo = 1 << fdm
         for f in range(nfo):
-            lib.ipr_desc_set_bin(desc, f, -length // 2 + 16 * f)
+            lib.ipr_desc_set_bin(desc, f, -(nfo * length) // 2 + length * f + 16)
         lib.ipr_desc_set_preambles(desc, int(rng.integers(1, length)), 13 if length == 139 else 26, 64)
 
         lsym, tsym, cpx, seq, last, arm = (ctypes.c_int() for _ in range(6))

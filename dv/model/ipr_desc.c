@@ -206,6 +206,8 @@ int ipr_desc_check_fields(const ipr_desc_t *d)
     int r;
     int p;
     int k;
+    int f;
+    int g;
 
     if (d->row < 0 || d->nu != mode_table[d->row].nu)
         return IPR_REASON_INVALID;
@@ -219,6 +221,12 @@ int ipr_desc_check_fields(const ipr_desc_t *d)
         return IPR_REASON_INVALID;
     if (d->l0 + d->nt * d->ndur + 14 * d->nslot >= 14 * (1 << d->mu))
         return IPR_REASON_INVALID;
+
+    /* frequency occasions that share a bin */
+    for (f = 0; f < d->nfo; f++)
+        for (g = f + 1; g < d->nfo; g++)
+            if (d->bin[f] - d->bin[g] < d->length && d->bin[g] - d->bin[f] < d->length)
+                return IPR_REASON_INVALID;
 
     for (r = 0; r < d->nroot; r++)
         if (d->root[r] == 0 || d->root[r] >= d->length)

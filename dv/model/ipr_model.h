@@ -57,7 +57,10 @@ extern "C" {
 /* descriptor build: header of a standard format */
 /* Returns 0, or IPR_ERR_ARG for a format, SCS or length outside the mode
  * table. scs and lcode are the descriptor codes. Clears the whole entry,
- * sets NCO to 0, every BIN[f] to -L/2 and NROOT = NPRE = 0. */
+ * sets NCO to 0, every BIN[f] to -L/2 and NROOT = NPRE = 0. With FDM_LOG2
+ * above 0 the caller must set every BIN[f] below 2^FDM_LOG2 at least L
+ * apart, because the default bins overlap and admission rejects the
+ * descriptor as INVALID. */
 int ipr_desc_build(unsigned int desc[256], int format, int scs, int lcode,
                    int wide, int fdm_log2, int smask, int cookie);
 

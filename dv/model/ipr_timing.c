@@ -2,7 +2,7 @@
 
 #include "ipr_internal.h"
 
-#define T_DL 128
+#define T_DL_BASE 128
 #define T_REC 48
 #define NEVER (LLONG_MIN / 4)
 
@@ -50,6 +50,8 @@ long long ipr_bound(ipr_sched *s, const ipr_desc_t *d, int last,
     long long corr = d->ifft_n / 4 + 4;
     long long t_cl = d->ifft_n / 4 + 128;
     long long streams = 0;
+    long long last_windows = 0;
+    long long t_dl;
     long long work;
     long long e;
     long long a;
@@ -64,17 +66,23 @@ long long ipr_bound(ipr_sched *s, const ipr_desc_t *d, int last,
         streams += (d->smask >> k) & 1;
     work = (long long)d->nfo * d->nroot * corr;
 
+    /* detector tail of the last root */
+    for (k = 0; k < d->npre; k++)
+        if (d->pre[k].root == d->nroot - 1)
+            last_windows += 1 + d->pre[k].nalias;
+    t_dl = T_DL_BASE + 3 * last_windows;
+
     e = clock_of(s, last, commit);
     a = max2(e + t_fe, s->fft_free);
     c_end = max2(s->corr_free + streams * work,
                  a + t_fl + job + work + (streams - 1) * max2(job, work));
-    d_end = max2(s->det_free + work, c_end + t_cl + corr) + T_DL;
+    d_end = max2(s->det_free + work, c_end + t_cl + corr) + t_dl;
     r_end = max2(max2(d_end, s->rec_free + s->rec_pend), e + s->rec_pend) + d->nfo * T_REC;
 
     if (commit) {
         s->fft_free = a + streams * job;
         s->corr_free = c_end;
-        s->det_free = d_end - T_DL;
+        s->det_free = d_end - t_dl;
         s->rec_free = r_end;
         s->rec_pend = 0;
     }

@@ -16,12 +16,167 @@ static void expect(const char *name, long long got, long long want)
     }
 }
 
+static const int lengths[4] = {139, 571, 839, 1151};
+
+/* frequency occasions side by side around DC */
+static void spread_bins(unsigned int *d, int length, int fdm_log2)
+{
+    int nfo = 1 << fdm_log2;
+    int f;
+
+    for (f = 0; f < nfo; f++)
+        ipr_desc_set_bin(d, f, -(nfo * length) / 2 + length * f);
+}
+
 static void short_desc(unsigned int *d, int format, int scs, int lcode, int wide, int fdm_log2,
                        int smask, int nroot)
 {
     ipr_desc_build(d, format, scs, lcode, wide, fdm_log2, smask, 0x55);
     ipr_desc_set_time(d, 10, 1, 0, 0, 0, -1);
     ipr_desc_set_preambles(d, 1, 0, nroot);
+    spread_bins(d, lengths[lcode], fdm_log2);
+}
+
+static void set_counts(unsigned int *d, int nroot, int npre)
+{
+    d[1] = (d[1] & ~0x7f7fu) | (unsigned)nroot | ((unsigned)npre << 8);
+}
+
+/* nroot roots with the same number of preambles each */
+static void grid_table(unsigned int *d, int length, int nroot, int per_root)
+{
+    int r;
+    int k;
+
+    for (r = 0; r < nroot; r++) {
+        ipr_desc_set_root(d, r, 1 + r);
+        for (k = 0; k < per_root; k++)
+            ipr_desc_set_preamble(d, r * per_root + k, r, k * (length / per_root),
+                                  length / per_root, 0, 0, 0);
+    }
+    set_counts(d, nroot, nroot * per_root);
+}
+
+static unsigned long long rng_state = 0x2545f4914f6cdd1dull;
+
+static int pick(int lo, int hi)
+{
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return lo + (int)(rng_state % (unsigned long long)(hi - lo + 1));
+}
+
+/* bound and schedule, kept apart from the model */
+#define SPEC_NEVER (-(1LL << 50))
+
+typedef struct {
+    long long fft_free;
+    long long corr_free;
+    long long det_free;
+    long long rec_free;
+    long long rec_pend;
+    long long d_end_det;
+} spec_sched;
+
+typedef struct {
+    int dec;
+    int fft_n;
+    int ifft_n;
+    int streams;
+    int nfo;
+    int nroot;
+    int last_windows;
+} spec_occ;
+
+static long long max_ll(long long a, long long b)
+{
+    return a > b ? a : b;
+}
+
+static void spec_clear(spec_sched *s)
+{
+    s->fft_free = SPEC_NEVER;
+    s->corr_free = SPEC_NEVER;
+    s->det_free = SPEC_NEVER;
+    s->rec_free = SPEC_NEVER;
+    s->rec_pend = 0;
+    s->d_end_det = 0;
+}
+
+static long long spec_bound(spec_sched *s, const spec_occ *o, long long e, int fabric, int commit)
+{
+    long long t_fe = o->dec <= 2 ? 768 : 4608;
+    long long job = o->fft_n / 4 + 16;
+    long long t_fl = o->fft_n / 4 + 128;
+    long long corr = o->ifft_n / 4 + 4;
+    long long t_cl = o->ifft_n / 4 + 128;
+    long long t_dl = 128 + 3LL * o->last_windows;
+    long long work = (long long)o->nfo * o->nroot * corr;
+    long long a = max_ll(e + t_fe, s->fft_free);
+    long long c_end = max_ll(s->corr_free + o->streams * work,
+                             a + t_fl + job + work + (o->streams - 1) * max_ll(job, work));
+    long long d_end = max_ll(s->det_free + work, c_end + t_cl + corr) + t_dl;
+    long long r_end = max_ll(max_ll(d_end, s->rec_free + s->rec_pend), e + s->rec_pend) +
+                      (long long)o->nfo * 48;
+
+    s->d_end_det = s->det_free + work > c_end + t_cl + corr;
+    if (commit) {
+        s->fft_free = a + o->streams * job;
+        s->corr_free = c_end;
+        s->det_free = d_end - t_dl;
+        s->rec_free = r_end;
+        s->rec_pend = 0;
+    }
+    return r_end - e + fabric;
+}
+
+/* windows of the last root, from the raw preamble table */
+static int spec_last_windows(const unsigned int *d)
+{
+    int nroot = d[1] & 0x7f;
+    int npre = (d[1] >> 8) & 0x7f;
+    int count = 0;
+    int p;
+
+    for (p = 0; p < npre; p++)
+        if ((int)(d[48 + 2 * p] & 0x3f) == nroot - 1)
+            count += 1 + (int)(d[49 + 2 * p] & 3);
+    return count;
+}
+
+static int popcount8(int mask)
+{
+    int n = 0;
+    int k;
+
+    for (k = 0; k < 8; k++)
+        n += (mask >> k) & 1;
+    return n;
+}
+
+/* last kept sample from the occasion timing rules, no timing offset */
+static long long spec_last(const unsigned int *d)
+{
+    int scs = d[0] & 3;
+    int mu = scs == 3 ? 1 : 0;
+    int nrep = (d[0] >> 8) & 0xf;
+    int sfn = d[2] & 0x3ff;
+    int subframe = (d[2] >> 10) & 0xf;
+    int l = ((d[2] >> 16) & 0xf) + ((d[2] >> 20) & 7) * ((d[2] >> 24) & 0xf) + 14 * ((d[2] >> 14) & 1);
+    int cp = d[3] & 0x1ffff;
+    int nu = d[4] & 0x1ffff;
+    long long t0 = (long long)l * ((8192 >> mu) + (576 >> mu));
+    int k;
+
+    for (k = 0; k < l; k++)
+        if (k == 0 || k == 7 << mu)
+            t0 += 64;
+    if (scs >= 2)
+        for (k = 0; k <= 2; k++)
+            if (61440LL * k >= t0 && 61440LL * k <= t0 + cp + (long long)nrep * nu)
+                cp += 64;
+    return (long long)sfn * 1228800 + 122880LL * subframe + t0 + cp + (long long)nrep * nu - 1;
 }
 
 /* prefix extension */
@@ -72,6 +227,15 @@ static void test_prefix(void)
 /* worked numbers of the latency bound */
 static void test_bound(void)
 {
+    static const spec_occ short_target = {2, 2048, 256, 8, 8, 4, 16};
+    static const spec_occ long_target = {12, 8192, 1024, 8, 1, 8, 8};
+    static const spec_occ cases[4] = {
+        {1, 4096, 1024, 8, 4, 4, 16},
+        {1, 8192, 2048, 8, 4, 4, 16},
+        {2, 2048, 1024, 8, 4, 4, 16},
+        {2, 4096, 2048, 8, 4, 4, 16},
+    };
+    spec_sched sched;
     unsigned int d[256];
     int seq;
     int last;
@@ -79,37 +243,61 @@ static void test_bound(void)
     int bound;
     int rc;
 
+    /* helper against the worked numbers */
+    spec_clear(&sched);
+    expect("spec short target", spec_bound(&sched, &short_target, 0, 4096, 0), 24260);
+    expect("spec long target", spec_bound(&sched, &long_target, 0, 4096, 0), 30428);
+    expect("spec 571 dec1", spec_bound(&sched, &cases[0], 0, 4096, 0), 41348);
+    expect("spec 1151 dec1", spec_bound(&sched, &cases[1], 0, 4096, 0), 76676);
+    expect("spec 571 dec2", spec_bound(&sched, &cases[2], 0, 4096, 0), 40324);
+    expect("spec 1151 dec2", spec_bound(&sched, &cases[3], 0, 4096, 0), 74628);
+
     ipr_model_reset();
     short_desc(d, IPR_FMT_A1, 3, 0, 0, 3, 0xff, 4);
-    expect("short bound", ipr_model_bound(d), 24212);
+    grid_table(d, 139, 4, 16);
+    expect("short target windows", spec_last_windows(d), 16);
+    expect("short bound", ipr_model_bound(d), 24260);
     rc = ipr_model_admit(d, 0, 9, 0, 1, &seq, &last, &arm, &bound);
     expect("short accept", rc, IPR_ACCEPT);
-    expect("short admit bound", bound, 24212);
+    expect("short admit bound", bound, 24260);
 
     ipr_model_reset();
     ipr_desc_build(d, IPR_FMT_0, 0, 2, 0, 0, 0xff, 0);
     ipr_desc_set_time(d, 10, 1, 0, 0, 0, -1);
-    ipr_desc_set_preambles(d, 1, 0, 8);
-    expect("long bound", ipr_model_bound(d), 30404);
+    grid_table(d, 839, 8, 8);
+    expect("long target windows", spec_last_windows(d), 8);
+    expect("long bound", ipr_model_bound(d), 30428);
 
     ipr_model_reset();
     short_desc(d, IPR_FMT_A1, 3, 1, 0, 2, 0xff, 4);
-    expect("571 dec2 bound", ipr_model_bound(d), 40276);
-    expect("571 dec2 budget", ipr_model_admit(d, 0, 9, 0, 1, &seq, &last, &arm, &bound), IPR_REASON_BUDGET);
+    grid_table(d, 571, 4, 16);
+    expect("571 dec2 bound", ipr_model_bound(d), 40324);
+    expect("571 dec2 region first", ipr_model_admit(d, 0, 9, 0, 1, &seq, &last, &arm, &bound),
+           IPR_REASON_REGION);
     short_desc(d, IPR_FMT_A1, 3, 1, 1, 2, 0xff, 4);
+    grid_table(d, 571, 4, 16);
     ipr_model_reset();
-    expect("571 dec1 bound", ipr_model_bound(d), 41300);
+    expect("571 dec1 bound", ipr_model_bound(d), 41348);
+    expect("571 dec1 budget", ipr_model_admit(d, 0, 9, 0, 1, &seq, &last, &arm, &bound),
+           IPR_REASON_BUDGET);
+    expect("571 dec1 admit bound", bound, 41348);
     short_desc(d, IPR_FMT_A1, 2, 3, 0, 2, 0xff, 4);
-    expect("1151 dec2 bound", ipr_model_bound(d), 74580);
+    grid_table(d, 1151, 4, 16);
+    expect("1151 dec2 bound", ipr_model_bound(d), 74628);
     short_desc(d, IPR_FMT_A1, 2, 3, 1, 2, 0xff, 4);
-    expect("1151 dec1 bound", ipr_model_bound(d), 76628);
+    grid_table(d, 1151, 4, 16);
+    expect("1151 dec1 bound", ipr_model_bound(d), 76676);
 }
 
 /* schedule across occasions */
 static void test_schedule(void)
 {
+    spec_sched sched;
+    spec_occ occ;
     unsigned int d[256];
     unsigned int e[256];
+    long long first_bound;
+    long long second_bound;
     int seq;
     int last;
     int arm;
@@ -118,16 +306,22 @@ static void test_schedule(void)
     ipr_model_reset();
     short_desc(d, IPR_FMT_A1, 3, 0, 0, 3, 0xff, 4);
     expect("first accept", ipr_model_admit(d, 0, 9, 0, 1, &seq, &last, &arm, &bound), IPR_ACCEPT);
+    expect("first last", last, spec_last(d));
 
     /* a heavy occasion right behind another waits for the correlator */
     ipr_model_reset();
     ipr_model_set_active(0, 0xfffff, 73728, 4096);
     short_desc(e, IPR_FMT_A1, 2, 3, 0, 1, 0xff, 16);
+    occ = (spec_occ){2, 4096, 2048, 8, 2, 16, spec_last_windows(e)};
+    spec_clear(&sched);
+    first_bound = spec_bound(&sched, &occ, 4 * spec_last(e), 4096, 1);
     expect("heavy first", ipr_model_admit(e, 0, 9, 0, 1, &seq, &last, &arm, &bound), IPR_ACCEPT);
-    expect("heavy first bound", bound, 140532);
+    expect("heavy first bound", bound, first_bound);
     ipr_desc_set_time(e, 10, 1, 0, 2, 0, -1);
+    second_bound = spec_bound(&sched, &occ, 4 * spec_last(e), 4096, 1);
+    expect("heavy second waits", second_bound > first_bound, 1);
     expect("heavy second", ipr_model_admit(e, 1, 9, 0, 1, &seq, &last, &arm, &bound), IPR_ACCEPT);
-    expect("heavy second bound", bound, 202484);
+    expect("heavy second bound", bound, second_bound);
 
     /* relabelled count: the second occasion keeps its place in the schedule */
     ipr_model_reset();
@@ -138,17 +332,20 @@ static void test_schedule(void)
     ipr_model_relabel(ipr_time(10, 0), ipr_time(15, 0));
     ipr_desc_set_time(e, 15, 1, 0, 2, 0, -1);
     expect("relabel second", ipr_model_admit(e, 1, 14, 0, 1, &seq, &last, &arm, &bound), IPR_ACCEPT);
-    expect("relabel second bound", bound, 202484);
+    expect("relabel second bound", bound, second_bound);
     ipr_model_set_active(0, 24576, 73728, 4096);
 
     /* rejected descriptors hold back the next records */
     ipr_model_reset();
     short_desc(d, IPR_FMT_A1, 3, 0, 0, 3, 0xff, 4);
+    occ = (spec_occ){2, 2048, 256, 8, 8, 4, spec_last_windows(d)};
+    spec_clear(&sched);
     memcpy(e, d, sizeof(e));
     e[0] &= ~(0xffu << 16);
     expect("empty mask invalid", ipr_model_admit(e, 0, 9, 0, 1, &seq, &last, &arm, &bound), IPR_REASON_INVALID);
+    sched.rec_pend += 8 * 48;
     expect("after reject", ipr_model_admit(d, 1, 9, 0, 1, &seq, &last, &arm, &bound), IPR_ACCEPT);
-    expect("after reject bound", bound, 24212);
+    expect("after reject bound", bound, spec_bound(&sched, &occ, 4 * spec_last(d), 4096, 1));
 
     /* sixty rejects of eight records each outlast the detector */
     ipr_model_reset();
@@ -228,6 +425,317 @@ static void test_reasons(void)
     ipr_model_set_active(0, 5000, 73728, 4096);
     expect("budget", ipr_model_admit(d, 0, now_sfn, now_fs, 1, NULL, NULL, NULL, &bound), IPR_REASON_BUDGET);
     expect("budget bound", bound > 5000, 1);
+}
+
+typedef struct {
+    int format;
+    int scs;
+    int lcode;
+    int wide;
+    int dec;
+    int fft_n;
+    int ifft_n;
+} spec_mode;
+
+static const spec_mode modes[] = {
+    {IPR_FMT_A1, 3, 0, 0, 2, 2048, 256},   {IPR_FMT_A1, 3, 1, 1, 1, 4096, 1024},
+    {IPR_FMT_A1, 3, 1, 0, 2, 2048, 1024},  {IPR_FMT_A1, 2, 3, 0, 2, 4096, 2048},
+    {IPR_FMT_A1, 2, 3, 1, 1, 8192, 2048},  {IPR_FMT_A1, 2, 0, 0, 2, 4096, 256},
+    {IPR_FMT_0, 0, 2, 0, 12, 8192, 1024},  {IPR_FMT_3, 1, 2, 0, 12, 2048, 1024},
+    {IPR_FMT_3, 1, 2, 1, 3, 8192, 1024},
+};
+
+#define MODES ((int)(sizeof(modes) / sizeof(modes[0])))
+
+static int spec_region_limit(int fft_n)
+{
+    return fft_n == 2048 ? 870 : fft_n == 4096 ? 1740 : 3481;
+}
+
+static int spec_overlap(const int *bins, int nfo, int length)
+{
+    int f;
+    int g;
+
+    for (f = 0; f < nfo; f++)
+        for (g = f + 1; g < nfo; g++) {
+            int lo = bins[f] > bins[g] ? bins[f] : bins[g];
+            int hi = (bins[f] < bins[g] ? bins[f] : bins[g]) + length - 1;
+            if (lo <= hi)
+                return 1;
+        }
+    return 0;
+}
+
+static int spec_out_of_region(const int *bins, int nfo, int length, int limit)
+{
+    int f;
+
+    for (f = 0; f < nfo; f++)
+        if (bins[f] < -limit || bins[f] + length - 1 > limit)
+            return 1;
+    return 0;
+}
+
+/* checks up to LATE only, because an unlocked counter rejects every valid descriptor */
+static int admit_unlocked(const unsigned int *d)
+{
+    return ipr_model_admit(d, 0, 9, 0, 0, NULL, NULL, NULL, NULL);
+}
+
+static void two_bins(unsigned int *d, int bin0, int bin1)
+{
+    short_desc(d, IPR_FMT_A1, 3, 0, 0, 1, 0x01, 1);
+    ipr_desc_set_bin(d, 0, bin0);
+    ipr_desc_set_bin(d, 1, bin1);
+}
+
+/* overlapping frequency occasions */
+static void test_overlap(void)
+{
+    static const int wide_layout[8] = {-870, -593, -454, -315, -176, -37, 102, 241};
+    unsigned int d[256];
+    unsigned int r[1088];
+    int count[IPR_REASON_TIMEJUMP + 1] = {0};
+    int bins[IPR_MAX_FO];
+    int n;
+    int f;
+
+    ipr_model_reset();
+
+    /* neighbours one bin apart and sharing one bin */
+    two_bins(d, 0, 139);
+    expect("adjacent occasions", admit_unlocked(d), IPR_REASON_LATE);
+    two_bins(d, 139, 0);
+    expect("adjacent occasions reversed", admit_unlocked(d), IPR_REASON_LATE);
+    two_bins(d, 0, 138);
+    expect("one shared bin", admit_unlocked(d), IPR_REASON_INVALID);
+    two_bins(d, 138, 0);
+    expect("one shared bin reversed", admit_unlocked(d), IPR_REASON_INVALID);
+    two_bins(d, -500, -500);
+    expect("same first bin", admit_unlocked(d), IPR_REASON_INVALID);
+    expect("overlap bound", ipr_model_bound(d) < 0, 1);
+    expect("overlap times", ipr_occasion_times(d, 0, NULL, NULL, NULL, NULL, NULL, NULL),
+           IPR_REASON_INVALID);
+
+    /* first and last of eight */
+    short_desc(d, IPR_FMT_A1, 3, 0, 0, 3, 0x01, 1);
+    for (f = 0; f < 8; f++)
+        ipr_desc_set_bin(d, f, wide_layout[f]);
+    expect("eight apart", admit_unlocked(d), IPR_REASON_LATE);
+    ipr_desc_set_bin(d, 7, -870 + 138);
+    expect("first and last share a bin", admit_unlocked(d), IPR_REASON_INVALID);
+
+    /* bins of occasions at or above 2^FDM_LOG2 are not looked at */
+    two_bins(d, 0, 139);
+    for (f = 2; f < 8; f++)
+        ipr_desc_set_bin(d, f, 0);
+    expect("unused bins ignored", admit_unlocked(d), IPR_REASON_LATE);
+
+    /* BIN is signed 16 bits */
+    two_bins(d, 32767, -32768);
+    expect("signed extremes apart", admit_unlocked(d), IPR_REASON_REGION);
+    two_bins(d, -10, 5);
+    expect("negative bin overlaps", admit_unlocked(d), IPR_REASON_INVALID);
+    two_bins(d, -10, 129);
+    expect("negative bin adjacent", admit_unlocked(d), IPR_REASON_LATE);
+
+    /* INVALID comes before REGION */
+    two_bins(d, 2000, 2050);
+    expect("overlap out of region", admit_unlocked(d), IPR_REASON_INVALID);
+    two_bins(d, 2000, 2139);
+    expect("apart out of region", admit_unlocked(d), IPR_REASON_REGION);
+
+    /* default bins of the builder */
+    ipr_desc_build(d, IPR_FMT_A1, 3, 0, 0, 1, 0x01, 0);
+    ipr_desc_set_time(d, 10, 1, 0, 0, 0, -1);
+    ipr_desc_set_preambles(d, 1, 0, 1);
+    expect("default bins with two occasions", admit_unlocked(d), IPR_REASON_INVALID);
+    ipr_desc_build(d, IPR_FMT_A1, 3, 0, 0, 0, 0x01, 0);
+    ipr_desc_set_time(d, 10, 1, 0, 0, 0, -1);
+    ipr_desc_set_preambles(d, 1, 0, 1);
+    expect("default bin with one occasion", admit_unlocked(d), IPR_REASON_LATE);
+
+    /* bins set first survive the other helpers */
+    ipr_desc_build(d, IPR_FMT_A1, 3, 0, 0, 3, 0xff, 0);
+    spread_bins(d, 139, 3);
+    ipr_desc_set_time(d, 10, 1, 0, 0, 0, -1);
+    ipr_desc_set_nco(d, 0x01000000);
+    ipr_desc_set_preambles(d, 1, 13, 64);
+    expect("helpers keep bins", admit_unlocked(d), IPR_REASON_LATE);
+
+    /* error records of an overlapping descriptor */
+    short_desc(d, IPR_FMT_A1, 3, 0, 0, 2, 0x01, 1);
+    ipr_desc_set_bin(d, 3, 0);
+    ipr_desc_set_bin(d, 2, 100);
+    n = ipr_model_error_records(d, 5, IPR_REASON_INVALID, r);
+    expect("overlap records", n, 4);
+    expect("overlap record reason", ipr_rec_field(&r[136 * 3], "REASON"), IPR_REASON_INVALID);
+    expect("overlap record lsym", ipr_rec_field(&r[136 * 3], "LSYM"), 0);
+
+    /* random layouts against the intersection rule */
+    for (n = 0; n < 4000; n++) {
+        const spec_mode *m = &modes[pick(0, MODES - 1)];
+        int length = lengths[m->lcode];
+        int limit = spec_region_limit(m->fft_n);
+        int fdm_log2 = pick(0, 3);
+        int nfo = 1 << fdm_log2;
+        int want;
+        int got;
+
+        ipr_desc_build(d, m->format, m->scs, m->lcode, m->wide, fdm_log2, pick(1, 255), n);
+        ipr_desc_set_time(d, 10, 1, 0, 0, 0, -1);
+        ipr_desc_set_preambles(d, pick(1, length - 1), 0, pick(1, 8));
+        for (f = 0; f < IPR_MAX_FO; f++) {
+            if (f == 0 || pick(0, 3) == 0)
+                bins[f] = pick(-limit - length, limit);
+            else
+                bins[f] = bins[f - 1] + length + pick(-2, 2 + pick(0, 1) * 200);
+            if (pick(0, 199) == 0)
+                bins[f] = pick(-32768, 32767);
+            ipr_desc_set_bin(d, f, bins[f]);
+        }
+        for (f = 0; f < IPR_MAX_FO; f++)
+            bins[f] = (short)(unsigned short)(bins[f] & 0xffff);
+        if (spec_overlap(bins, nfo, length))
+            want = IPR_REASON_INVALID;
+        else if (spec_out_of_region(bins, nfo, length, limit))
+            want = IPR_REASON_REGION;
+        else
+            want = IPR_REASON_LATE;
+        got = admit_unlocked(d);
+        count[want]++;
+        if (got != want) {
+            char name[96];
+            sprintf(name, "random layout %d L %d fdm %d", n, length, nfo);
+            expect(name, got, want);
+        }
+    }
+    expect("random layouts overlapping", count[IPR_REASON_INVALID] > 300, 1);
+    expect("random layouts out of region", count[IPR_REASON_REGION] > 300, 1);
+    expect("random layouts valid", count[IPR_REASON_LATE] > 300, 1);
+    printf("random layouts: %d invalid, %d region, %d valid\n", count[IPR_REASON_INVALID],
+           count[IPR_REASON_REGION], count[IPR_REASON_LATE]);
+}
+
+/* detector latency of the last root */
+static void test_detector_tail(void)
+{
+    spec_sched sched;
+    spec_sched stale;
+    spec_occ occ;
+    spec_occ second;
+    unsigned int d[256];
+    unsigned int e[256];
+    long long want;
+    int last;
+    int bound;
+    int p;
+    int n;
+
+    /* three roots, windows of the last one counted with their aliases */
+    ipr_model_reset();
+    short_desc(d, IPR_FMT_A1, 3, 0, 0, 0, 0x01, 1);
+    for (p = 0; p < 3; p++)
+        ipr_desc_set_root(d, p, 1 + p);
+    ipr_desc_set_preamble(d, 0, 0, 0, 20, 2, 5, 7);
+    for (p = 1; p < 5; p++)
+        ipr_desc_set_preamble(d, p, 0, 20 * p, 20, 0, 0, 0);
+    ipr_desc_set_preamble(d, 5, 1, 0, 30, 0, 0, 0);
+    ipr_desc_set_preamble(d, 6, 1, 30, 30, 1, 60, 0);
+    ipr_desc_set_preamble(d, 7, 2, 0, 40, 0, 0, 0);
+    ipr_desc_set_preamble(d, 8, 2, 40, 40, 1, 50, 0);
+    ipr_desc_set_preamble(d, 9, 2, 80, 40, 2, 10, 20);
+    for (p = 10; p < 13; p++)
+        ipr_desc_set_preamble(d, p, 2, 0, 40, 2, 10, 20);
+    set_counts(d, 3, 10);
+    expect("last root windows by hand", spec_last_windows(d), 6);
+    occ = (spec_occ){2, 2048, 256, 1, 1, 3, 6};
+    spec_clear(&sched);
+    want = spec_bound(&sched, &occ, 0, 4096, 0);
+    expect("last root windows bound", ipr_model_bound(d), want);
+    occ.last_windows = 0;
+    expect("three clocks per window", want - spec_bound(&sched, &occ, 0, 4096, 0), 18);
+
+    /* no preamble on the last root */
+    set_counts(d, 4, 10);
+    ipr_desc_set_root(d, 3, 4);
+    occ = (spec_occ){2, 2048, 256, 1, 1, 4, 0};
+    expect("empty last root", ipr_model_bound(d), spec_bound(&sched, &occ, 0, 4096, 0));
+
+    /* sixty-four preambles with two aliases each on a single root */
+    short_desc(d, IPR_FMT_A1, 3, 0, 0, 0, 0x01, 1);
+    for (p = 0; p < 64; p++)
+        ipr_desc_set_preamble(d, p, 0, 2 * p, 2, 2, 1, 138);
+    set_counts(d, 1, 64);
+    occ = (spec_occ){2, 2048, 256, 1, 1, 1, 192};
+    expect("full alias table", ipr_model_bound(d), spec_bound(&sched, &occ, 0, 4096, 0));
+
+    /* the detector holds the next occasion back by the first one's scan end, not its tail */
+    ipr_model_reset();
+    ipr_model_set_active(0, 0xfffff, 73728, 4096);
+    short_desc(e, IPR_FMT_A1, 2, 3, 0, 1, 0xff, 16);
+    for (p = 15; p < 64; p++)
+        ipr_desc_set_preamble(e, p, 15, 20 * (p - 15), 20, 2, 300, 700);
+    set_counts(e, 16, 64);
+    occ = (spec_occ){2, 4096, 2048, 8, 2, 16, spec_last_windows(e)};
+    expect("heavy tail windows", occ.last_windows, 49 * 3);
+    short_desc(d, IPR_FMT_A1, 3, 0, 0, 0, 0x01, 8);
+    ipr_desc_set_time(d, 10, 1, 0, 4, 0, -1);
+    second = (spec_occ){2, 2048, 256, 1, 1, 8, spec_last_windows(d)};
+
+    spec_clear(&sched);
+    want = spec_bound(&sched, &occ, 4 * spec_last(e), 4096, 1);
+    expect("tail first", ipr_model_admit(e, 0, 9, 0, 1, NULL, &last, NULL, &bound), IPR_ACCEPT);
+    expect("tail first last", last, spec_last(e));
+    expect("tail first bound", bound, want);
+    stale = sched;
+    stale.det_free += 3LL * occ.last_windows;
+    want = spec_bound(&sched, &second, 4 * spec_last(d), 4096, 1);
+    expect("tail second held by detector", sched.d_end_det, 1);
+    expect("tail second sensitive", spec_bound(&stale, &second, 4 * spec_last(d), 4096, 0) - want,
+           3LL * occ.last_windows);
+    expect("tail second", ipr_model_admit(d, 1, 9, 0, 1, NULL, &last, NULL, &bound), IPR_ACCEPT);
+    expect("tail second last", last, spec_last(d));
+    expect("tail second bound", bound, want);
+    ipr_model_set_active(0, 24576, 73728, 4096);
+
+    /* random tables and modes from an empty schedule */
+    for (n = 0; n < 600; n++) {
+        const spec_mode *m = &modes[pick(0, MODES - 1)];
+        int length = lengths[m->lcode];
+        int fdm_log2 = pick(0, 3);
+        int smask = pick(1, 255);
+        int nroot = pick(1, 8);
+        int npre = pick(nroot, 64);
+        int slot = 0;
+        int r;
+
+        ipr_model_reset();
+        ipr_desc_build(d, m->format, m->scs, m->lcode, m->wide, fdm_log2, smask, n);
+        ipr_desc_set_time(d, 10, 1, 0, 0, 0, -1);
+        spread_bins(d, length, fdm_log2);
+        for (r = 0; r < nroot; r++)
+            ipr_desc_set_root(d, r, pick(1, length - 1));
+        for (p = 0; p < 64; p++) {
+            if (slot < nroot - 1 && pick(0, 3) == 0)
+                slot++;
+            ipr_desc_set_preamble(d, p, slot, pick(0, length - 1), pick(0, length), pick(0, 2),
+                                  pick(0, length - 1), pick(0, length - 1));
+        }
+        set_counts(d, nroot, npre);
+        occ = (spec_occ){m->dec, m->fft_n, m->ifft_n, popcount8(smask), 1 << fdm_log2, nroot,
+                         spec_last_windows(d)};
+        spec_clear(&sched);
+        want = spec_bound(&sched, &occ, 0, 4096, 0);
+        if (ipr_model_bound(d) != want) {
+            char name[96];
+            sprintf(name, "random table %d L %d windows %d", n, length, occ.last_windows);
+            expect(name, ipr_model_bound(d), want);
+        } else {
+            passed++;
+        }
+    }
 }
 
 /* error records */
@@ -446,6 +954,8 @@ int main(void)
     test_bound();
     test_schedule();
     test_reasons();
+    test_overlap();
+    test_detector_tail();
     test_records();
     test_detector();
     test_receiver();
