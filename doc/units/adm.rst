@@ -26,15 +26,16 @@ Descriptor flow
    * - ``GATE``
      - Holds beat 4 until a context is free. It also lets the descriptor
        pass without a context once the header verdict is known and is a
-       reject, or once the arm point has passed. The tag offered by the
+       reject, or once the arm point has passed. The header verdict uses the
+       bound without the windows of the last root. The tag offered by the
        context table is latched here.
    * - ``TABLE``
      - Takes beats 4 to 43 and unpacks them into one table entry a cycle.
        Only the used entries (below ``NROOT`` or ``NPRE``) are checked and
        written, so a beat without used entries costs one cycle.
    * - ``DECIDE``
-     - Waits for the bound and for the last entry check, then pushes the
-       token.
+     - Waits for the last entry check and for the bound with the final
+       window count, then pushes the token.
 
 The root table and the preamble table are written speculatively at
 ``{tag, slot}`` of the latched free context. The context stays free until
@@ -44,8 +45,9 @@ context writes nothing and can only end rejected. It keeps the verdict that
 let it pass, because a time jump can clear the ``ORDER`` reference after its
 tables went unwritten.
 
-A descriptor with all 64 roots and 64 preambles takes about 130 cycles. A
-descriptor with few entries takes the 44 beats plus the wait for the bound.
+A descriptor with all 64 roots and 64 preambles takes about 145 cycles. A
+descriptor with few entries takes the 44 beats plus the wait for the bound,
+which ends no earlier than nine cycles after the last entry check.
 
 Timing pipeline
 ---------------
@@ -108,8 +110,43 @@ Bound and schedule
 
 ``ipr_adm_bound`` starts when the timing result is valid and takes 16 cycles.
 Times are kept in clocks modulo 2^34 on the scale of :doc:`../timing`, and a
-later-of-two operation compares by the sign of the difference. The schedule
-registers are listed below.
+later-of-two operation compares by the sign of the difference.
+
+The detector latency T_DL = 128 + 3·W_L depends on the preamble table, which
+arrives after the header. Admission counts W_L while the entries pass the
+check stage: a used preamble entry whose root slot equals ``NROOT`` - 1 adds
+1 + ``NALIAS``. The count is cleared at every push, so it is zero while a
+descriptor waits in ``GATE``. Because the bound grows with W_L, a bound over
+the limit with a partial count is also over the limit with the final one,
+and the gate may use it. The count enters the bound pipeline at T_DL in
+stage 7 and passes eight registers up to ``over``.
+``header_done`` marks the result over the header after 16 cycles. The count
+is final from the first cycle in ``DECIDE`` with no entry in the check stage,
+and ``done`` also requires it to have been final for eight cycles. A time
+jump restarts the pipeline but keeps the count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Register
+     - Bits
+     - Content
+   * - ``last_root_reg``
+     - 7
+     - ``NROOT`` - 1, in ``ipr_admission``.
+   * - ``last_windows_reg``
+     - 9
+     - W_L counted so far, in ``ipr_admission``. It reaches 256 only for a
+       table with ``NALIAS`` = 3, which is rejected ``INVALID``.
+   * - ``det_latency_reg``
+     - 10
+     - T_DL.
+   * - ``settle_reg``
+     - 8
+     - Shift register of the final count flag.
+
+The schedule registers are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -126,7 +163,8 @@ registers are listed below.
      - End of its correlator work.
    * - ``det_free_reg``
      - 34
-     - End of its detector scan.
+     - End of its detector scan, which is D_end minus the occasion's own
+       T_DL.
    * - ``rec_free_reg``
      - 34
      - End of its records.
@@ -175,7 +213,9 @@ bound over DPI, and the testbench compares every token, arm entry, context
 header and table entry with it. The reference also checks itself against the
 worked numbers of :doc:`../timing`. The checker ``ipr_adm_chk`` covers the
 descriptor handshake, one token per descriptor, tokens and arm entries, and
-the context write.
+the context write. The checker ``ipr_adm_windows_chk`` covers the window
+count, which is zero while idle, stays unchanged once final and has been
+final for eight cycles at every push.
 
 The directed cases are every long and short format at its spacings, C0 at
 30 kHz on l = 14, configurations 76 and 149, A2 at 15 kHz on l = 4, B4 on
@@ -183,6 +223,21 @@ l = 0, every ``INVALID`` and ``REGION`` variant, late and unlocked cases, an
 ``ORDER`` overlap, the budget cases of :doc:`../timing`, a wait for contexts
 with an occasion that turns late meanwhile, and a time jump. A random mix with
 back pressure and a negative timing offset follows.
+
+The worked numbers of :doc:`../timing` are checked as directed cases with
+token and arm queues always ready, so the push follows the table as early
+as possible. The short target (24,260) and the long target (30,428) are sent
+with the default limits and with a limit one below their bound, which must
+give ``BUDGET``. The two decimation 1 cases (41,348 and 76,676) are sent with
+the default limits, which must give ``BUDGET``, and with a limit equal to
+their bound. Every accepted case must carry its worked value in ``BOUND``. The short target is then sent with 1, 16 and 64 preambles on
+the last root and 0, 1 and 2 alias windows each, while the other roots keep
+random alias windows. Every case must have W_L in the reference equal to
+the built count and a bound of 24,260 + 3·(W_L - 16), which rejects the
+cases with 64 preambles and at least one alias window. Further cases have
+no preamble on the last root (bound 24,212), a single root with 64
+preambles of one alias window each (W_L = 128, bound 11,540) and a time
+jump while a descriptor with W_L = 64 waits for the token queue.
 
 The overlap cases then place the frequency occasions in a row in shuffled
 order, with the unused bins set onto occasion 0. For FDM 1, 2, 4 and 8 and
