@@ -171,6 +171,19 @@ module ipr_adm_bound (
     det_latency_reg <= DET_BASE + {last_windows, 1'b0} + {1'b0, last_windows};
   end
 
+  // the pending writer time is only 24 bits wide, so the upper bits of the
+  // record end take just its carry, selected one stage later to keep the
+  // full 34-bit carry chain out of a single stage
+  reg [DW:0] rec_after_low_reg;
+  reg [CW-DW-1:0] rec_free_high_reg;
+  reg [CW-DW-1:0] rec_free_up_reg;
+
+  always @(posedge clk) begin
+    rec_after_low_reg <= {1'b0, rec_free_reg[DW-1:0]} + {1'b0, rec_pend_reg};
+    rec_free_high_reg <= rec_free_reg[CW-1:DW];
+    rec_free_up_reg   <= rec_free_reg[CW-1:DW] + {{(CW - DW - 1) {1'b0}}, 1'b1};
+  end
+
   // stage 8 to 11: records
   reg [CW-1:0] det_end_reg;
   reg [CW-1:0] rec_after_reg;
@@ -181,7 +194,8 @@ module ipr_adm_bound (
 
   always @(posedge clk) begin
     det_end_reg <= scan_end_reg + {{(CW - LW) {1'b0}}, det_latency_reg};
-    rec_after_reg <= rec_free_reg + {{(CW - DW) {1'b0}}, rec_pend_reg};
+    rec_after_reg[DW-1:0] <= rec_after_low_reg[DW-1:0];
+    rec_after_reg[CW-1:DW] <= rec_after_low_reg[DW] ? rec_free_up_reg : rec_free_high_reg;
     rec_after_origin_reg <= origin_reg + {{(CW - DW) {1'b0}}, rec_pend_reg};
     rec_start_a_reg <= later(det_end_reg, rec_after_reg);
     rec_start_reg <= later(rec_start_a_reg, rec_after_origin_reg);
