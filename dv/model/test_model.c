@@ -437,7 +437,7 @@ typedef struct {
     int ifft_n;
 } spec_mode;
 
-static const spec_mode modes[] = {
+static const spec_mode mode_list[] = {
     {IPR_FMT_A1, 3, 0, 0, 2, 2048, 256},   {IPR_FMT_A1, 3, 1, 1, 1, 4096, 1024},
     {IPR_FMT_A1, 3, 1, 0, 2, 2048, 1024},  {IPR_FMT_A1, 2, 3, 0, 2, 4096, 2048},
     {IPR_FMT_A1, 2, 3, 1, 1, 8192, 2048},  {IPR_FMT_A1, 2, 0, 0, 2, 4096, 256},
@@ -445,7 +445,7 @@ static const spec_mode modes[] = {
     {IPR_FMT_3, 1, 2, 1, 3, 8192, 1024},
 };
 
-#define MODES ((int)(sizeof(modes) / sizeof(modes[0])))
+#define MODES ((int)(sizeof(mode_list) / sizeof(mode_list[0])))
 
 static int spec_region_limit(int fft_n)
 {
@@ -575,7 +575,7 @@ static void test_overlap(void)
 
     /* random layouts against the intersection rule */
     for (n = 0; n < 4000; n++) {
-        const spec_mode *m = &modes[pick(0, MODES - 1)];
+        const spec_mode *m = &mode_list[pick(0, MODES - 1)];
         int length = lengths[m->lcode];
         int limit = spec_region_limit(m->fft_n);
         int fdm_log2 = pick(0, 3);
@@ -702,7 +702,7 @@ static void test_detector_tail(void)
 
     /* random tables and modes from an empty schedule */
     for (n = 0; n < 600; n++) {
-        const spec_mode *m = &modes[pick(0, MODES - 1)];
+        const spec_mode *m = &mode_list[pick(0, MODES - 1)];
         int length = lengths[m->lcode];
         int fdm_log2 = pick(0, 3);
         int smask = pick(1, 255);
@@ -780,10 +780,7 @@ static void test_receiver(void)
         ipr_desc_build(d, modes[k][0], modes[k][1], modes[k][2], modes[k][3], 1, 0x22, 9);
         ipr_desc_set_time(d, 100, 5, 0, 0, 0, -1);
         ipr_desc_set_nco(d, -0x02000000);
-        {
-            static const int lengths[4] = {139, 571, 839, 1151};
-            ipr_desc_set_bin(d, 0, -lengths[modes[k][2]] - 10);
-        }
+        ipr_desc_set_bin(d, 0, -lengths[modes[k][2]] - 10);
         ipr_desc_set_bin(d, 1, 5);
         ipr_desc_set_preambles(d, 7, 13, 20);
         ipr_gen_reset(k);
