@@ -136,7 +136,8 @@ occasion.
    * - Strobe off period
      - A strobe that arrives other than 245,760 clocks after the previous one
        realigns the counter, counts in ``CNT_STROBE_ERR`` and is treated as a
-       time jump as well. Every stream is damaged until its next first-of-slot
+       time jump as well, so it also counts in ``CNT_TIMEJUMP`` and sets
+       ``INT_STATUS.TIMEJUMP``. Every stream is damaged until its next first-of-slot
        sample.
    * - Time jump
      - A strobe whose SFN and slot are not the successors of the previous
