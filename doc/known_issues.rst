@@ -18,12 +18,6 @@ reason.
        same peaks (2.12 and 2.74), so the miss comes from noise at that
        margin, not from the arithmetic. Decisions agree on 100% of 10,240
        cases. The test stays in the suite as a known failure.
-   * - Bound with many windows on the last root
-     - The detector's latency grows by about three clocks a window of the
-       last root (245 clocks with 64 preambles), and :doc:`timing` now counts
-       128 + 3·W_L for it. Admission and the reference model still use the
-       former constant of 128 clocks, so for more than 16 windows on the
-       last root the bound that admission computes may be exceeded.
    * - Stream loss inside the fill band
      - With jitter of ±8 samples, a loss or insertion of up to about 11
        samples keeps the fill level inside its band and is found only at the
