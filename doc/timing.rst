@@ -100,8 +100,8 @@ Descriptor quantities
    * - ``W``
      - Correlator work for one stream, F·R·C.
    * - ``W_L``
-     - Windows of the last root: the number of preambles whose root slot is
-       ``NROOT`` - 1, each counted 1 + ``NALIAS`` times.
+     - Windows of the last root: the number of preambles p below ``NPRE``
+       whose root slot is ``NROOT`` - 1, each counted 1 + ``NALIAS`` times.
 
 Formula
 -------
