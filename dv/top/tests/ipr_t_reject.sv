@@ -24,6 +24,7 @@ module ipr_t_reject;
     int unsigned desc[256];
     int accepted = 0;
     int rejected = 0;
+    int extra_records = 0;
 
     env.test_name = "reject";
     env.watchdog_cycles = 1_550_000;
@@ -55,7 +56,18 @@ module ipr_t_reject;
     base(desc, 0, 8, 'hB07);
     desc[2][19:16] = 14;
     submit_as(desc, R_INVALID);
-    rejected += 7;
+
+    // frequency occasions sharing a bin, also ahead of the region check
+    env.make_short(desc, FMT_C0, SCS_30K, 1, 8'h01, 'hB0E, SFN0, 0, 0, 8, 0, -1, 19, 2, 64);
+    void'(ipr_desc_set_bin(desc, 1, -1));
+    submit_as(desc, R_INVALID);
+    env.make_short(desc, FMT_C0, SCS_30K, 1, 8'h01, 'hB0F, SFN0, 0, 0, 8, 0, -1, 19, 2, 64);
+    void'(ipr_desc_set_bin(desc, 0, 2000));
+    void'(ipr_desc_set_bin(desc, 1, 2050));
+    submit_as(desc, R_INVALID);
+    rejected += 9;
+    // the two descriptors above have two frequency occasions each
+    extra_records += 2;
 
     // region, order
     base(desc, 0, 8, 'hB08);
@@ -97,7 +109,7 @@ module ipr_t_reject;
 
     env.check_counter(REG_CNT_ACCEPT, accepted, "CNT_ACCEPT");
     env.check_counter(REG_CNT_REJECT, rejected, "CNT_REJECT");
-    env.check_counter(REG_CNT_RECORD, accepted + rejected, "CNT_RECORD");
+    env.check_counter(REG_CNT_RECORD, accepted + rejected + extra_records, "CNT_RECORD");
     env.expect_reg(REG_INT_STATUS, 1 << INT_REJECT, 1 << INT_REJECT, "INT_STATUS.REJECT");
     env.report_end();
   endtask
