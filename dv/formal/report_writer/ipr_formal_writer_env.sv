@@ -1,0 +1,314 @@
+`include "ipr_defs.vh"
+
+module ipr_formal_writer_env #(
+    parameter bit PROGRESS = 1'b0,
+    parameter int BOUND    = 12
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     m_axi_awready,
+    input logic                     m_axi_wready,
+    input logic [              1:0] m_axi_bresp,
+    input logic                     m_axi_bvalid,
+    input logic [  `IPR_AXI_AW-1:0] cfg_base,
+    input logic [              3:0] cfg_size_log2,
+    input logic [             15:0] cfg_cons_free,
+    input logic                     soft_stop,
+    input logic                     tok_valid,
+    input logic [    `IPR_TK_W-1:0] tok_data,
+    input logic                     dr_valid,
+    input logic [   `IPR_TAG_W-1:0] dr_tag,
+    input logic [              2:0] dr_fo,
+    input logic [              5:0] dr_pre,
+    input logic                     dr_detect,
+    input logic                     dr_fo_valid,
+    input logic [   `IPR_TAG_W-1:0] dr_fo_tag,
+    input logic [              2:0] dr_fo_index,
+    input logic [    `IPR_NCTX-1:0] done_pulse,
+    input logic [    `IPR_NCTX-1:0] st_ctx_bad,
+    input logic [  `IPR_NCTX*4-1:0] st_ctx_reason,
+    input logic [              7:0] pick_seed,
+    input logic [              7:0] fdm_seed
+);
+
+  localparam int NC = `IPR_NCTX;
+  localparam int TW = `IPR_TAG_W;
+  localparam int DW = `IPR_AXI_DW;
+
+  logic [`IPR_AXI_IDW-1:0] m_axi_awid;
+  logic [ `IPR_AXI_AW-1:0] m_axi_awaddr;
+  logic [             7:0] m_axi_awlen;
+  logic [             2:0] m_axi_awsize;
+  logic [             1:0] m_axi_awburst;
+  logic                    m_axi_awlock;
+  logic [             3:0] m_axi_awcache;
+  logic [             2:0] m_axi_awprot;
+  logic [             3:0] m_axi_awqos;
+  logic                    m_axi_awvalid;
+  logic [          DW-1:0] m_axi_wdata;
+  logic [        DW/8-1:0] m_axi_wstrb;
+  logic                    m_axi_wlast;
+  logic                    m_axi_wvalid;
+  logic                    m_axi_bready;
+  logic                    tok_ready;
+  logic                    rel_valid;
+  logic [          TW-1:0] rel_tag;
+  logic [            15:0] st_prod;
+  logic                    st_wait;
+  logic                    ev_record;
+  logic                    ev_write_err;
+  logic                    ev_drop;
+  logic                    axi_idle;
+  logic [          NC-1:0] ctx_done_reg;
+  logic [            15:0] cfg_cons;
+
+  assign cfg_cons = PROGRESS ? st_prod : cfg_cons_free;
+
+  ipr_report_writer dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock (m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awqos  (m_axi_awqos),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    ({`IPR_AXI_IDW{1'b0}}),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .cfg_base     (cfg_base),
+      .cfg_size_log2(cfg_size_log2),
+      .cfg_cons     (cfg_cons),
+      .soft_stop    (soft_stop),
+      .tok_valid    (tok_valid),
+      .tok_ready    (tok_ready),
+      .tok_data     (tok_data),
+      .dr_valid     (dr_valid),
+      .dr_tag       (dr_tag),
+      .dr_fo        (dr_fo),
+      .dr_pre       (dr_pre),
+      .dr_detect    (dr_detect),
+      .dr_delay     ({`IPR_DELAY_W{1'b0}}),
+      .dr_power     ({`IPR_POWER_W{1'b0}}),
+      .dr_fo_valid  (dr_fo_valid),
+      .dr_fo_tag    (dr_fo_tag),
+      .dr_fo_index  (dr_fo_index),
+      .dr_noise     ({`IPR_POWER_W{1'b0}}),
+      .dr_exp       ({`IPR_EXP_W{1'b0}}),
+      .st_ctx_done  (ctx_done_reg),
+      .st_ctx_bad   (st_ctx_bad),
+      .st_ctx_reason(st_ctx_reason),
+      .rel_valid    (rel_valid),
+      .rel_tag      (rel_tag),
+      .st_prod      (st_prod),
+      .st_wait      (st_wait),
+      .ev_record    (ev_record),
+      .ev_write_err (ev_write_err),
+      .ev_drop      (ev_drop),
+      .axi_idle     (axi_idle)
+  );
+
+  // reset once at the start
+  logic started = 1'b0;
+  logic live_reg = 1'b0;
+
+  always @(posedge clk) begin
+    started  <= 1'b1;
+    live_reg <= started;
+  end
+
+  always @(*) begin
+    assume (rst_n == started);
+  end
+
+  // free values taken in the first cycle and held
+  logic [7:0] pick;
+  logic [7:0] fdm_table;
+
+  always @(posedge clk) begin
+    if (!started) begin
+      pick <= pick_seed;
+      fdm_table <= fdm_seed;
+    end
+  end
+
+  // tokens carry their number as the descriptor index, and the number of
+  // frequency occasions follows from the index through a free table
+  logic [15:0] tok_count_reg;
+  wire tok_push = tok_valid && tok_ready;
+  wire [TW-1:0] tok_tag = tok_data[`IPR_TK_TAG];
+  wire tok_accept = tok_data[`IPR_TK_ACCEPT];
+
+  function automatic [1:0] fdm_of(input [15:0] index);
+    fdm_of = fdm_table[2*index[1:0]+:2];
+  endfunction
+
+  // contexts: owned from an accepted token until released, done at most once
+  logic [NC-1:0] owned_reg;
+  logic [1:0] tag_fdm_reg[NC];
+
+  always @(*) begin
+    if (started) begin
+      assume (!tok_valid || tok_ready);
+      assume (!tok_valid || tok_data[`IPR_TK_DINDEX] == tok_count_reg);
+      assume (!tok_valid || tok_data[`IPR_TK_FDM_LOG2] == fdm_of(tok_count_reg));
+      assume (!(tok_valid && tok_accept) || !owned_reg[tok_tag]);
+      assume ((done_pulse & ~owned_reg) == '0);
+      assume (!dr_valid || (owned_reg[dr_tag] && !ctx_done_reg[dr_tag] &&
+                            dr_fo <= (3'd1 << tag_fdm_reg[dr_tag]) - 3'd1));
+      assume (!dr_fo_valid || (owned_reg[dr_fo_tag] && !ctx_done_reg[dr_fo_tag] &&
+                               dr_fo_index <= (3'd1 << tag_fdm_reg[dr_fo_tag]) - 3'd1));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tok_count_reg <= 16'd0;
+      owned_reg <= '0;
+      ctx_done_reg <= '0;
+    end else begin
+      if (tok_push) tok_count_reg <= tok_count_reg + 16'd1;
+      ctx_done_reg <= ctx_done_reg | done_pulse;
+      if (rel_valid) begin
+        owned_reg[rel_tag] <= 1'b0;
+        ctx_done_reg[rel_tag] <= 1'b0;
+      end
+      if (tok_push && tok_accept) begin
+        owned_reg[tok_tag] <= 1'b1;
+        tag_fdm_reg[tok_tag] <= tok_data[`IPR_TK_FDM_LOG2];
+      end
+    end
+  end
+
+  // write slave: a response only for a burst whose address and last beat
+  // were both taken, held until taken
+  logic [7:0] aw_count_reg;
+  logic [7:0] wlast_count_reg;
+  logic [7:0] b_count_reg;
+  wire aw_take = m_axi_awvalid && m_axi_awready;
+  wire w_take = m_axi_wvalid && m_axi_wready;
+  wire b_take = m_axi_bvalid && m_axi_bready;
+  wire [7:0] aw_open = aw_count_reg - b_count_reg;
+  wire [7:0] w_open = wlast_count_reg - b_count_reg;
+  logic b_hold_reg;
+
+  always @(*) begin
+    if (started) begin
+      assume (!m_axi_bvalid || (aw_open != 8'd0 && w_open != 8'd0));
+      if (b_hold_reg) assume (m_axi_bvalid);
+      if (PROGRESS) begin
+        assume (m_axi_awready && m_axi_wready && !soft_stop);
+        assume (cfg_size_log2 >= 4'd2 && cfg_size_log2 <= 4'd12);
+        assume (m_axi_bvalid == (aw_open != 8'd0 && w_open != 8'd0));
+        assume (fdm_table == 8'd0);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_count_reg <= 8'd0;
+      wlast_count_reg <= 8'd0;
+      b_count_reg <= 8'd0;
+      b_hold_reg <= 1'b0;
+    end else begin
+      if (aw_take) aw_count_reg <= aw_count_reg + 8'd1;
+      if (w_take && m_axi_wlast) wlast_count_reg <= wlast_count_reg + 8'd1;
+      if (b_take) b_count_reg <= b_count_reg + 8'd1;
+      b_hold_reg <= m_axi_bvalid && !m_axi_bready;
+    end
+  end
+
+  // records as seen on the write data channel
+  logic [5:0] beat_reg;
+  logic [15:0] exp_index_reg;
+  logic [2:0] exp_fo_reg;
+  logic [15:0] acked_reg;
+  wire header = w_take && (beat_reg == 6'd0);
+  wire [15:0] rec_index = m_axi_wdata[63:48];
+  wire [2:0] rec_fo = m_axi_wdata[10:8];
+  wire [1:0] rec_fdm = m_axi_wdata[13:12];
+  wire [1:0] exp_fdm = fdm_of(exp_index_reg);
+  wire exp_last = (exp_fo_reg == (3'd1 << exp_fdm) - 3'd1);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_reg <= 6'd0;
+      exp_index_reg <= 16'd0;
+      exp_fo_reg <= 3'd0;
+      acked_reg <= 16'd0;
+    end else begin
+      if (w_take) beat_reg <= m_axi_wlast ? 6'd0 : beat_reg + 6'd1;
+      if (header) begin
+        exp_fo_reg <= exp_last ? 3'd0 : exp_fo_reg + 3'd1;
+        if (exp_last) exp_index_reg <= exp_index_reg + 16'd1;
+      end
+      if (b_take) acked_reg <= acked_reg + 16'd1;
+    end
+  end
+
+  // safety properties
+  always @(posedge clk) begin
+    if (live_reg) begin
+      rw_record_order :
+      assert (!header || (rec_index == exp_index_reg && rec_fo == exp_fo_reg && rec_fdm == exp_fdm));
+      rw_record_known : assert (!header || exp_index_reg != tok_count_reg);
+      rw_beats : assert (!w_take || (m_axi_wlast == (beat_reg == 6'(`IPR_REC_BEATS - 1))));
+      rw_prod : assert (st_prod == acked_reg);
+      rw_release_owned : assert (!rel_valid || owned_reg[rel_tag]);
+      rw_two_open : assert (aw_open <= 8'd2);
+    end
+  end
+
+  // bounded progress: once every record ahead of the picked token is
+  // acknowledged and the token no longer waits for its context, its records
+  // are acknowledged within BOUND cycles
+  logic [15:0] rec_total_reg;
+  logic [15:0] pick_first_reg;
+  logic [15:0] pick_end_reg;
+  logic pick_pushed_reg;
+  logic pick_ready_reg;
+  logic [TW-1:0] pick_tag_reg;
+  logic pick_accept_reg;
+  logic [8:0] wait_reg;
+
+  wire pick_push = tok_push && (tok_count_reg[7:0] == pick) && (tok_count_reg[15:8] == 8'd0);
+  wire pick_due = pick_pushed_reg && (!pick_accept_reg || ctx_done_reg[pick_tag_reg]) &&
+      (acked_reg >= pick_first_reg) && (acked_reg < pick_end_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec_total_reg <= 16'd0;
+      pick_pushed_reg <= 1'b0;
+      wait_reg <= 9'd0;
+    end else begin
+      if (tok_push) rec_total_reg <= rec_total_reg + (16'd1 << tok_data[`IPR_TK_FDM_LOG2]);
+      if (pick_push) begin
+        pick_pushed_reg <= 1'b1;
+        pick_first_reg <= rec_total_reg;
+        pick_end_reg <= rec_total_reg + (16'd1 << tok_data[`IPR_TK_FDM_LOG2]);
+        pick_tag_reg <= tok_tag;
+        pick_accept_reg <= tok_accept;
+      end
+      if (pick_due && wait_reg != 9'h1FF) wait_reg <= wait_reg + 9'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (live_reg && PROGRESS) begin
+      rw_progress : assert (wait_reg <= 9'(BOUND));
+    end
+  end
+
+endmodule
