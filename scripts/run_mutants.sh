@@ -10,7 +10,7 @@ waived="$root/dv/mutants/waived.tsv"
 work="${BUILD_DIR:-$root/build}/mutants"
 mkdir -p "$work"
 if [ ! -f "$table" ]; then echo "no mutant table"; echo "0 passed, 1 failed"; exit 1; fi
-killed=0; survived=0; broken=0
+killed=0; survived=0; broken=0; equivalent=0; waived_n=0
 while IFS=$'\t' read -r id unit file line kind old new test; do
     case "$id" in ''|\#*) continue ;; esac
     copy="$work/$id"
@@ -43,8 +43,16 @@ PY
     elif [ "$nfail" -gt 0 ] && [ "$nfail" -eq "$ntimeout" ]; then
         echo "TIMEOUT $id ($unit, $file:$line): wall-clock time-out is no kill"; survived=$((survived+1))
     elif [ "$nfail" -eq 0 ]; then
-        if [ -f "$waived" ] && grep -q "^$id	" "$waived"; then
-            echo "WAIVED $id ($unit, $file:$line) $(grep "^$id	" "$waived" | cut -f2)"; killed=$((killed+1))
+        # a survivor counts only if its equivalence proof runs and passes, or
+        # if it is one of the at most two waived rows
+        if [ -f "$root/dv/mutants/equiv/$id/$id.eqy" ]; then
+            if BUILD_DIR="$work" bash "$root/dv/mutants/equiv/run.sh" "$id" > "$work/$id.equiv.log" 2>&1; then
+                echo "EQUIVALENT $id ($unit, $file:$line), proof passed"; equivalent=$((equivalent+1))
+            else
+                echo "SURVIVED $id ($unit, $file:$line) against $test, equivalence proof failed: $(tail -n 1 "$work/$id.equiv.log")"; survived=$((survived+1))
+            fi
+        elif [ -f "$waived" ] && grep -q "^$id	" "$waived"; then
+            echo "WAIVED $id ($unit, $file:$line) $(grep "^$id	" "$waived" | cut -f2)"; waived_n=$((waived_n+1))
         else
             echo "SURVIVED $id ($unit, $file:$line) against $test"; survived=$((survived+1))
         fi
@@ -53,6 +61,9 @@ PY
     fi
     rm -rf "$copy"
 done < "$table"
-echo "mutants killed $killed, survived $survived, unusable $broken"
-echo "$killed passed, $survived failed"
+if [ -f "$waived" ] && [ "$(grep -vc '^#' "$waived")" -gt 2 ]; then
+    echo "more than two waived rows in $waived"; survived=$((survived+1))
+fi
+echo "mutants killed $killed, proved equivalent $equivalent, waived $waived_n, survived $survived, unusable $broken"
+echo "$((killed+equivalent+waived_n)) passed, $survived failed"
 [ $survived -eq 0 ]
