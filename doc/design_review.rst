@@ -4,8 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. A second set of cases was raised against
 the plan later. Each row gives the failing case, its severity, the change made
-(or the reason for none) and the test or run that covers it. A covering test
-marked *planned* is not yet in the suite.
+(or the reason for none) and the test or run that covers it.
 
 First review
 ------------
@@ -27,7 +26,7 @@ First review
      - high
      - The prefix of short formats is extended by 64 samples for every 0.5 ms
        instant in the preamble's interval (interface, Occasion timing).
-     - ``adm_timing`` (unit), ``top_c0_l14``, ``top_layouts``
+     - ``adm_main`` (unit, C0 at l = 14 and configurations 76 and 149), ``top_c0_l14``, ``top_layouts``
    * - 2
      - Combining repetitions after the FFT needs a read-modify-write of the
        spectrum store in the FFT's scattered order at about five accesses a
@@ -36,7 +35,7 @@ First review
      - Repetitions are summed in the time domain in the input ring, the FFT
        being linear. The spectrum store is written once, banked by stream
        with a skewed sub-bank index.
-     - ``cpw_reps`` (unit, bank assertions), ``top_layouts`` (A3)
+     - ``cp_window_reps`` (unit), ``sc_extract`` and ``corr_path_*`` with the store bank assertions, ``top_layouts`` (A3), ``top_random_modes_*`` (B4)
    * - 3
      - The combiner's read-modify-write, the FFT reading a stream of the input
        ring while it is written, and the FFT delay lines each need a read and
@@ -54,7 +53,8 @@ First review
      - The detector reads each profile as soon as its last stream is added.
        The bound of :doc:`timing` includes the detector and is an upper bound
        of the pipeline.
-     - Record-time check on every record of every top-level test
+     - Record-time check on every record of every top-level test,
+       ``det_rate``, ``det_latency``
    * - 5
      - A commit between admission and the arm point changed the timing offset
        of an occasion already scheduled and moved its arm point before the
@@ -78,20 +78,21 @@ First review
      - high
      - A bias-correction table for each (L, N_IFFT) follows the three-point
        estimate.
-     - Delay accuracy of the model's accuracy run; detector unit test
+     - ``model_accuracy`` (known failure on a few noisy peaks, see
+       :doc:`known_issues`), ``det_model``, ``det_rtl``
    * - 8
      - L = 571 or 1151 at FDM 4, four roots and eight streams need 32,768 or
        65,536 correlator clocks, over the short limit.
      - medium
      - None. Admission rejects them as over budget under the default limit.
-     - ``adm_budget`` (unit), ``top_rejects``
+     - ``adm_main`` (unit), ``top_reject``
    * - 9
      - With the report ring and the report buffer full, a dropped occasion
        kept its context and got no record. After 14 drops admission stalled.
      - high
      - A dropped occasion's context is freed as soon as it is done and its
        token is marked. It later gets ``DROPPED`` error records.
-     - ``rw_drop`` (unit), ``top_ring_stall``
+     - ``rw_drop`` (unit), ``top_report_stall``
    * - 10
      - ``rst_n`` in mid-burst left the fabric with an open write burst and
        pending read beats.
@@ -99,7 +100,7 @@ First review
      - ``rst_n`` has AMBA ARESETn meaning for the AXI interfaces. A reset of
        one instance in a live system uses the soft reset, which drains the
        AXI master first.
-     - ``top_rst_mid``, ``top_soft_reset``
+     - ``top_hard_reset``, ``top_soft_reset``, ``fetch_err`` (unit)
    * - 11
      - A sample loss that kept the buffer non-empty was found only at the next
        first-of-slot check, after the damaged occasion had been reported and
@@ -108,7 +109,8 @@ First review
      - The fill level must stay in a band around its aligned level, so a loss
        is found within the jitter allowance. A slip found later raises a
        status bit, a counter and an interrupt, never a record.
-     - ``ing_errors`` (unit), ``top_stream_err``
+     - ``ing_errors`` (unit), ``top_stream_gap``, ``top_stream_overflow``,
+       ``top_stream_slip``
 
 Second review
 -------------
@@ -130,15 +132,15 @@ Second review
      - A window maximum counts only if it is a local maximum across window
        edges and is not leakage of a stronger peak of the same profile. An
        edge peak belongs to one preamble.
-     - ``det_single_peak`` (unit), single-peak invariant in every top-level
-       test
+     - ``det_model`` and ``det_rtl`` (units, C_v = 104 case), single-peak
+       invariant in every top-level test, ``top_window_edge``
    * - S2
      - The prefix extension counted instants only over one repetition. A2 at
        15 kHz, l = 4, ends after the instant at 15,360κ, so its prefix is 16κ
        longer and every delay read 64 samples high.
      - high
      - The interval covers every repetition: [t_0, t_0 + CP + NREP·NU].
-     - ``adm_timing`` (A2 at l = 4, B4 at l = 0)
+     - ``adm_main`` (A2 at l = 4, B4 at l = 0)
    * - S3
      - A strobe on its period but with a new SFN left accepted occasions that
        never armed at the head of the in-order report writer, blocking every
@@ -148,7 +150,8 @@ Second review
        off its period, is a time jump. Every accepted occasion not yet armed
        is closed with a ``TIMEJUMP`` error record, and admission resets its
        order reference.
-     - ``tm_jump`` (unit), ``top_time_jump``
+     - ``tm_jump`` (unit), ``top_sfn_jump``, ``top_strobe_off``,
+       ``top_jump_schedule``, ``formal_tm_jump``
    * - S4
      - A bad occasion's error record could be written at once and its context
        freed and reused while its data was still in the pipeline, so the
@@ -156,7 +159,7 @@ Second review
      - high
      - A bad occasion runs through the pipeline like a good one. Its context
        is freed only when it is done and its records are acknowledged.
-     - ``ctx_lifecycle`` (unit), ``top_stream_err``
+     - ``ctx_lifecycle`` (unit), ``formal_ctx_table``, ``top_stream_gap``
    * - S5
      - Occasions between a stream gap and the stream's realignment were
        reported as good although they used a shifted or missing stream.
@@ -164,7 +167,8 @@ Second review
      - A damaged stream stays damaged until it is realigned. Every occasion
        whose mask and window meet that interval, including one that arms
        during it, is bad.
-     - ``bx_damage`` (unit), ``top_stream_err``
+     - ``bx_damage``, ``bx_slip`` (units), ``top_stream_gap``,
+       ``top_stream_slip``
    * - S6
      - The same descriptor took the old or the new β depending on whether its
        fetch completed a few cycles before or after the strobe that applied a
