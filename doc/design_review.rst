@@ -44,8 +44,9 @@ First review
      - high
      - Memory rule: two banks steered to opposite operations, double-width
        words, or one-read-one-write macros, with a bank map per store.
-     - Bank-conflict assertions in the checkers of every RAM user; latency
-       target test ``top_latency_short``
+     - Bank-conflict assertions in the unit checkers (``cp_window_wide``,
+       ``corr_path_*``, ``combiner``), latency target test
+       ``top_latency_short``
    * - 4
      - The latency estimate left out the detector's pass, so a bound built on
        it was exceeded by every record.
