@@ -10,7 +10,7 @@ export BUILD_DIR
 
 include dv/model/model.mk
 
-.PHONY: all lint lint-verilator lint-slang test unit elab synth synth-units mutants clean
+.PHONY: all lint lint-verilator lint-slang test unit elab synth synth-units mutants formal pnr clean
 
 all: lint test elab
 
