@@ -38,11 +38,13 @@ cp "$netlist" "$results/1_2_yosys.v"
 sdc_file=$(flow_make print-SDC_FILE 2>/dev/null | sed -n 's/^SDC_FILE: //p')
 cp "$sdc_file" "$results/1_2_yosys.sdc"
 flow_make -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish \
-  > "$unit_dir/layout.log" 2>&1 || fail "layout"
-[ -s "$results/6_final.odb" ] && [ -s "$results/6_final.spef" ] || fail "no final layout"
+  > "$unit_dir/layout.log" 2>&1
+layout_rc=$?
 
 # router violations as the route step left them
-route_drc=$(sed -n 's/.*Number of violations = \([0-9]*\).*/\1/p' "$logs/5_2_route.log" | tail -n 1)
+route_drc=$(sed -n 's/.*Number of violations = \([0-9]*\).*/\1/p' "$logs/5_2_route.log" 2>/dev/null | tail -n 1)
+[ "$layout_rc" -eq 0 ] || fail "layout, ${route_drc:-no} router violations"
+[ -s "$results/6_final.odb" ] && [ -s "$results/6_final.spef" ] || fail "no final layout"
 [ -n "$route_drc" ] || fail "no violation count in the route log"
 
 # timing at each corner alone, on the extracted wires
