@@ -1,4 +1,2 @@
-# the regfile macros are most of the area, so the core is packed to keep the
-# clock tree short, and input hold against the tree needs many buffers
-export CORE_UTILIZATION    = 70
+# input hold against a clock tree spread over 46 macros needs many buffers
 export HOLD_BUFFER_PERCENT = 100
