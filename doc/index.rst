@@ -15,6 +15,7 @@ Interlaken-PRACH
    units/corr
    units/det
    units/synth
+   testplan
    verification
    design_review
    known_issues

@@ -1,0 +1,97 @@
+Test plan
+=========
+
+Every test is one line of a list in ``dv/lists/`` and runs from a random
+initial register state with a fixed seed. ``make test`` runs them all and
+``make unit T="..."`` a selection. A simulation test passes only when the
+simulator exits cleanly, the log reports ``TEST PASSED`` and no bound
+assertion has failed. Expected values come from the reference model
+(``dv/model``) at the top level and from each unit's own C reference in the
+unit tests, never from the design.
+
+Top level
+---------
+
+The top-level testbench (``dv/top``) drives the block through its ports only.
+Every test compares every record word for word with the model and checks the
+three invariants: exactly one record per frequency occasion of every
+descriptor in descriptor order, a clean undelayed preamble detected once at
+its own index, and every record acknowledged within the bound of
+:doc:`timing` after the nominal cycle of the occasion's last sample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Tests
+     - What they add
+   * - ``top_main_path``, ``top_c0_l14``, ``top_layouts``
+     - The main path with C0 and A1, the occasion on the 0.5 ms instant, and
+       the directed layouts of configurations 76 (A3) and 149 (C0 at 30 kHz).
+   * - ``top_random_1`` to ``_3``, ``top_random_modes_1`` to ``_4``
+     - Random occasions over every row of the mode table, FDM, masks, roots,
+       N_cs, UE delays, powers, frequency offsets, multipath, noise, jitter
+       and memory back-pressure.
+   * - ``top_window_edge``, ``top_ncs_zero``, ``top_near_far``,
+       ``top_full_scale``, ``top_desc_change``, ``top_alias``
+     - The corner cases: delays at a window edge, N_cs = 0, two preambles
+       20 dB apart on one root, saturated input, descriptor changes between
+       back-to-back C0 occasions, restricted-set alias windows.
+   * - ``top_reject``, ``top_desc_error``, ``top_write_error``
+     - Every reject reason, a descriptor read error with halt and queue
+       reset, a record write error.
+   * - ``top_commit``, ``top_report_stall``
+     - Shadow settings committed while occasions are queued, and a stalled
+       report ring with drops and resume.
+   * - ``top_hard_reset``, ``top_soft_reset``
+     - ``rst_n`` and the soft reset in mid-traffic, each followed by a
+       register access in the first cycle after it.
+   * - ``top_stream_gap``, ``top_stream_overflow``, ``top_stream_slip``
+     - Stream errors in mid-occasion on one stream.
+   * - ``top_sfn_jump``, ``top_sfn_wrap``, ``top_strobe_off``,
+       ``top_jump_schedule``
+     - Time jumps, the frame number wrap and an early strobe.
+   * - ``top_latency_short``, ``top_latency_long``
+     - The latency targets, printed as ``MEASURE`` lines.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Tests
+     - Unit
+   * - ``csr_regs``, ``csr_commit``, ``csr_soft_reset``
+     - Registers, shadow set, soft reset.
+   * - ``fetch_flow``, ``fetch_err``
+     - Descriptor fetch.
+   * - ``ctx_lifecycle``
+     - Context table.
+   * - ``rw_flow``, ``rw_drop``
+     - Report writer.
+   * - ``adm_main``, ``adm_seed3``, ``adm_seed7``, ``adm_seed11``
+     - Admission: timing of every format, every reason, the bound.
+   * - ``tm_jump``, ``ing_errors``, ``bx_modes``, ``bx_damage``,
+       ``bx_slip``
+     - Slot timer, stream ingest, band extraction.
+   * - ``fft_core_*``, ``cp_window_*``
+     - Transform core at every size in both directions, CP window.
+   * - ``sc_extract``, ``combiner``, ``correlator_*``, ``corr_path_*``
+     - Correlation path, with the transform core and alone.
+   * - ``det_root_gen``, ``det_model``, ``det_div``, ``det_rtl``,
+       ``det_rate``, ``det_b2b``, ``det_latency``
+     - Root generator and detector, bit-exact, rate and latency.
+   * - ``formal_*``
+     - The formal properties as concurrent assertions in simulation.
+   * - ``model_test``, ``model_check``, ``model_accuracy``
+     - The reference model's own tests, its NumPy cross-checks and the
+       accuracy run.
+
+Mutants
+-------
+
+``make mutants`` applies the deliberate test bugs of
+``dv/mutants/mutants.tsv`` one at a time to a copy of the repository and runs
+each row's tests there (``dv/mutants/README.rst``).
