@@ -1,0 +1,17 @@
+[gold]
+read_verilog -Igold gold/ipr_report_writer.v gold/ipr_ram_dp.v gold/ipr_fifo.v
+prep -top ipr_report_writer
+
+[gate]
+read_verilog -Igate gate/ipr_report_writer.v gate/ipr_ram_dp.v gate/ipr_fifo.v
+prep -top ipr_report_writer
+
+# keep both registers inside the partitions that read them, so that the
+# induction carries the relation between them instead of two free cut points
+[match ipr_report_writer]
+gold-nomatch ring_full_reg
+gold-nomatch prep_valid_reg
+
+[strategy pdr]
+use sby
+engine abc pdr
