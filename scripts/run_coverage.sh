@@ -7,6 +7,8 @@ root="$(cd "$(dirname "$0")/.." && pwd)"
 build="${BUILD_DIR:-$root/build}/coverage"
 jobs="${JOBS:-$(nproc)}"
 goal="${COVERAGE_GOAL:-90}"
+# unoptimised models run slower than the simulator the list timeouts were set for
+timeout_scale="${COVERAGE_TIMEOUT_SCALE:-2}"
 only=" $* "
 cd "$root" || exit 1
 start_all=$(date +%s)
@@ -47,11 +49,16 @@ if [ ${#tests[@]} -eq 0 ]; then
     exit 1
 fi
 
+build_options="OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1"
 build_one() {
     local key="$1" obj="$build/obj/$1" flist="${flist_of[$1]}" top="${top_of[$1]}"
     local csrcs="${csrc_of[$1]}" extra="" objs="" src rc
-    mkdir -p "$obj/csrc"
     if grep -qx 'rtl/ipr_top.v' "$flist"; then extra="dv/checkers/ipr_cov_points.sv"; fi
+
+    # make does not see a change of options, so a build made with others starts afresh
+    if [ "$(cat "$obj/options" 2>/dev/null)" != "$build_options" ]; then rm -rf "$obj"; fi
+    mkdir -p "$obj/csrc"
+    echo "$build_options" > "$obj/options"
     {
         if [ "$csrcs" != "-" ]; then
             for src in ${csrcs//,/ }; do
@@ -59,11 +66,11 @@ build_one() {
                 objs="$objs $obj/csrc/$(basename "$src" .c).o"
             done
         fi
-        # the C++ of a full-chip build is large, and -O1 runs as fast as the default here
+        # the C++ of a full-chip build is large: its start-up code compiles without
+        # optimisation, and the evaluation code at -O1, which runs as fast as -Os
         verilator --binary --timing --coverage-line --coverage-user -Wno-fatal \
             -f "$flist" $extra "$vlt" --top-module "$top" --prefix Vtb -o sim \
-            --Mdir "$obj" -j 2 -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" \
-            -LDFLAGS "$objs -lm"
+            --Mdir "$obj" -j 1 -MAKEFLAGS "$build_options" -LDFLAGS "$objs -lm"
     } > "$obj/build.log" 2>&1
     rc=$?
     echo "$rc" > "$obj/build.rc"
@@ -73,7 +80,7 @@ run_one() {
     local name="$1" key="${build_of[$1]}" log="$build/runs/$1.log" rc ok=0 start
     start=$(date +%s)
     if [ "$(cat "$build/obj/$key/build.rc" 2>/dev/null)" = "0" ]; then
-        (cd "$build/runs" && timeout "${tmo_of[$name]}" "$build/obj/$key/sim" \
+        (cd "$build/runs" && timeout "$(( ${tmo_of[$name]} * timeout_scale ))" "$build/obj/$key/sim" \
             +verilator+seed+"${seed_of[$name]}" +verilator+error+limit+100000 \
             +verilator+coverage+file+"$build/runs/$name.dat") > "$log" 2>&1
         rc=$?
@@ -89,31 +96,29 @@ run_one() {
     echo "$ok $rc $(( $(date +%s) - start ))" > "$build/runs/$name.result"
 }
 
-# full-chip builds first, they take longest
+# each build runs its own tests as soon as it is done, full-chip builds first
 keys=$(for key in "${!flist_of[@]}"; do
     if grep -qx 'rtl/ipr_top.v' "${flist_of[$key]}"; then echo "0 $key"; else echo "1 $key"; fi
 done | sort | cut -d' ' -f2)
-build_jobs=$(( jobs > 1 ? jobs / 2 : 1 ))
+build_and_run() {
+    local key="$1" name
+    build_one "$key"
+    for name in "${tests[@]}"; do
+        [ "${build_of[$name]}" = "$key" ] && run_one "$name"
+    done
+}
 for key in $keys; do
     rm -f "$build/obj/$key/build.rc"
-    while [ "$(jobs -rp | wc -l)" -ge "$build_jobs" ]; do sleep 1; done
-    build_one "$key" &
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 1; done
+    build_and_run "$key" &
 done
 wait
-built=$(date +%s)
 for key in $keys; do
     if [ "$(cat "$build/obj/$key/build.rc" 2>/dev/null)" != "0" ]; then
         echo "BUILD FAILED  $key (log $build/obj/$key/build.log)"
         grep -m 5 '%Error' "$build/obj/$key/build.log" | sed 's/^/      /'
     fi
 done
-echo "builds: $(echo $keys | wc -w) in $(( built - start_all ))s"
-
-for name in "${tests[@]}"; do
-    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 0.5; done
-    run_one "$name" &
-done
-wait
 
 pass=0; fail=0; kfail=0
 dats=()
@@ -150,6 +155,17 @@ if [ -s "$merged" ]; then
 else
     echo "FAIL  line coverage (no data)" | tee "$build/summary.txt"
     echo "FAIL  branch coverage (no data)" | tee -a "$build/summary.txt"
+fi
+# for information only, the figure if the failing runs counted as well
+all_dats=("$build"/runs/*.dat)
+if [ ${#dats[@]} -lt ${#all_dats[@]} ] && [ -s "${all_dats[0]}" ]; then
+    verilator_coverage --write "$build/data/all.dat" "${all_dats[@]}" >> "$build/data/merge.log" 2>&1
+    python3 dv/coverage/report.py "$build/data/all.dat" --goal "$goal" \
+        --exclusions dv/coverage/exclusions.txt --rtl rtl/*.v \
+        --uncovered "$build/uncovered_all.txt" --cover-points "$build/cover_points_all.txt" \
+        > "$build/summary_all.txt"
+    echo "with the failing runs as well (not counted): $(grep '^total' "$build/summary_all.txt"),"\
+        "$(grep '^cover points' "$build/summary_all.txt")"
 fi
 goal_pass=$(grep -c '^PASS ' "$build/summary.txt")
 goal_fail=$(( 2 - goal_pass ))

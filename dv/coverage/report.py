@@ -174,8 +174,12 @@ def main():
             print(f"{module:28s} {'':>13s} {'':>7s} {'':>13s} {'':>8s}  whole file")
             continue
         if not lines and not branches:
-            problems.append(f"{name}: no coverage data")
-            print(f"{module:28s} {'no data':>13s}")
+            # a module of wires and instances alone has no point to count
+            if any(re.search(r"\balways\b|\?", text) for text in sources[name]):
+                problems.append(f"{name}: no coverage data")
+                print(f"{module:28s} {'no data':>13s}")
+            else:
+                print(f"{module:28s} {'':>13s} {'':>7s} {'':>13s} {'':>8s}  wiring only")
             continue
         line_hit = sum(1 for c in lines.values() if c)
         branch_hit = sum(1 for c in branches.values() if c)
