@@ -13,6 +13,7 @@ if [ ! -f "$table" ]; then echo "no mutant table"; echo "0 passed, 1 failed"; ex
 killed=0; survived=0; broken=0; equivalent=0; waived_n=0
 while IFS=$'\t' read -r id unit file line kind old new test; do
     case "$id" in ''|\#*) continue ;; esac
+    if [ -n "${MUTANTS_ONLY:-}" ] && [[ " $MUTANTS_ONLY " != *" $id "* ]]; then continue; fi
     copy="$work/$id"
     rm -rf "$copy"; mkdir -p "$copy"
     (cd "$root" && tar --exclude=./build --exclude=./.git -cf - .) | (cd "$copy" && tar -xf -)
