@@ -3,7 +3,8 @@
 module tb_det_rtl #(
     parameter bit RATE = 1'b0,
     parameter bit BACK = 1'b0,
-    parameter bit WORST = 1'b0
+    parameter bit WORST = 1'b0,
+    parameter bit SWEEP = 1'b0
 );
 
   import "DPI-C" function int tb_scenario_count();
@@ -319,6 +320,10 @@ module tb_det_rtl #(
       for (int r = 0; r < tb_nroot(); r++) present(tag, f, r);
   endtask
 
+  // reset after reset_delay read cycles for reset_width cycles
+  int reset_delay = 20;
+  int reset_width = 3;
+
   task automatic run(int s, int tag, bit with_reset);
     int occ_start;
     tb_build(s, 1);
@@ -330,13 +335,13 @@ module tb_det_rtl #(
         drive(tag);
         begin
           @(posedge clk iff pb_rd_en);
-          repeat (20) @(posedge clk);
+          repeat (reset_delay) @(posedge clk);
         end
       join_any
       disable fork;
       pf_valid <= 1'b0;
       rst_n    <= 1'b0;
-      repeat (3) @(posedge clk);
+      repeat (reset_width) @(posedge clk);
       rst_n <= 1'b1;
       @(posedge clk);
       accepts.delete();
@@ -425,6 +430,14 @@ module tb_det_rtl #(
         $display("scenario %s done, %0d comparisons, %0d errors", tb_scenario_name(tb_rate_first() + l),
                  compared, errors);
       end
+    end else if (SWEEP) begin
+      // one-cycle resets at every phase of a pass and just after it
+      for (int d = 0; d < 80; d++) begin
+        reset_delay = d;
+        reset_width = 1;
+        run(16, d % 16, 1'b1);
+      end
+      $display("reset sweep done, %0d comparisons, %0d errors", compared, errors);
     end else begin
       for (int s = 0; s < tb_scenario_count(); s++) begin
         run(s, s % 16, 1'b0);
