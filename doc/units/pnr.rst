@@ -369,8 +369,9 @@ asserted, so the check can fail.
 
 ``syn/pnr/ipr_top_tb_gls.f`` is the file list of the top-level testbench of
 ``dv/top`` with the netlist (named by ``PNR_GLS_NETLIST``), the cell models
-and the memory models in place of the RTL. ``top_main_path`` was started on
-it from unknown values and had not finished after 30 minutes, so no
+and the memory models in place of the RTL. ``top_main_path`` was run on it
+from unknown values for 50 minutes. It got to the push of the two
+descriptors (cycle 248,378) but not to the comparison of the records, so no
 top-level test result on the netlist exists and ``make pnr`` does not run
 one.
 
