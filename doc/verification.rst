@@ -175,3 +175,190 @@ the unit tests apply back-pressure.
    * - ``formal_rw_flow``, ``formal_rw_drop``
      - ``ipr_formal_writer_chk``
      - The ``rw_flow`` and ``rw_drop`` testbenches.
+
+Coverage
+--------
+
+Line and branch coverage of the RTL is measured with Verilator over the
+simulation tests of ``dv/lists``. ``make coverage`` runs
+``scripts/run_coverage.sh``. Every testbench (a filelist with its top module)
+is built once with ``--coverage-line --coverage-user``, its tests run on their
+list seeds, and the data of the passing runs is merged with
+``verilator_coverage``. The script prints the figures of every file in
+``rtl/`` and the totals, and ends with ``N passed, N failed``, in which each
+test and each of the two goals counts. A goal is 90% of lines and 90% of
+branches, and the run fails below it. The command tests of the model are not
+run. A test passes by the same rule as with the simulator, and a ``%Error``
+line in its log (a failed assertion, say) fails it as well. Tests listed in
+``dv/known_failing.list`` are shown as known failures and do not count.
+Verilator starts every variable at zero, where the simulator starts the unit
+under test from a random state.
+
+The script writes the following into ``build/coverage/``: ``summary.txt``
+with the figures, ``uncovered.txt`` with every missed line and branch,
+``cover_points.txt`` with the hit count of every cover point, ``annotated/``
+with the annotated sources, and ``data/`` with the merged data
+(``merged.dat``, and ``coverage.info`` for lcov). A second figure that also
+counts the failing runs is printed for information and is not held against
+the goals.
+
+Counting
+~~~~~~~~
+
+A line counts when a coverage point of Verilator contains it, and it is hit
+when one of those points was reached. The branches are the two outcomes of
+every ``if`` (an ``if`` without ``else`` included), every ``case`` item and
+both arms of every ``?:``. Points at one source position are summed over
+instances and testbenches, so that a module counts once whatever its
+parameters. ``ipr_top``, ``ipr_fft`` and ``ipr_corr_path`` contain only wires
+and instances and have no points. Any other file without data fails the
+run.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds one exclusion a line: the file, the kind
+(``file``, ``line``, ``branch`` or one point kind such as ``else``), the
+source text in quotes and the reason. The source text must match exactly one
+line of the file, and an exclusion that matches no line or no point fails the
+run, so that the table follows edits of the RTL. A ``file`` exclusion keeps
+the file out of the instrumentation altogether.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Excluded
+     - Reason
+   * - ``ipr_bx_sine_rom``, ``ipr_fft_twiddle_octant``, ``ipr_rg_table``,
+       ``ipr_det_bias_rom``
+     - Generated constant tables, checked against the reference by the tests
+       of their units. A case item per address is data, not a decision.
+   * - Defaults of ``ipr_bx_coef_d3``, ``ipr_bx_coef_hb`` and
+       ``ipr_bx_coef_hbs``
+     - The polyphase branch counts down from the filter's last branch (2 or
+       1) and never reaches 3.
+   * - Default of the head state of ``ipr_report_writer``
+     - The state is only assigned its three named codes.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements of
+``dv/checkers/ipr_cov_points.sv``, bound to ``ipr_top`` in the top-level
+builds. They look at the ports, the order tokens (``tok_*``), the detector
+results (``dr_*``), the ingest lanes (``ing_*``) and the writes of admission
+into the context table (``adm_ctx_*`` and ``adm_pt_*``, whose fields are those
+of the context header and of the preamble table entry). A record's reason is
+read from its first write beat. A register access counts at its response.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Event
+   * - ``cp_class_short``, ``cp_class_long``
+     - An occasion of that class is admitted.
+   * - ``cp_mode_<scs>_<L>[_wide]``
+     - An occasion of that row of the mode table is admitted (nine rows,
+       with 15 kHz and 30 kHz split by length).
+   * - ``cp_reject_<reason>``
+     - A token with that reason (``INVALID`` to ``BUDGET``).
+   * - ``cp_fdm_1`` to ``cp_fdm_8``
+     - An occasion with that number of frequency occasions is admitted.
+   * - ``cp_mask_1_stream``, ``cp_mask_8_streams``
+     - An occasion with one stream, or all eight, is admitted.
+   * - ``cp_ncs_zero``
+     - An admitted descriptor has a preamble with ``NCS`` = 0.
+   * - ``cp_record_dropped``, ``_stream``, ``_timejump``
+     - A record with that reason is written.
+   * - ``cp_time_jump``
+     - A strobe whose SFN and slot do not follow the previous strobe's.
+   * - ``cp_stream_gap``, ``cp_stream_overflow``
+     - A stream sample is taken while the stream's count of samples since
+       its last first-of-slot sample trails, or leads, the nominal count by
+       more than 12.
+   * - ``cp_stream_slip``
+     - A first-of-slot sample after other than 61,440 samples.
+   * - ``cp_ingest_damage``
+     - A damaged sample on an ingest lane.
+   * - ``cp_ring_full_wait``
+     - A read of ``STATUS`` returns ``RPT_WAIT``.
+   * - ``cp_bresp_error``, ``cp_rresp_error``
+     - A write or read response other than OKAY.
+   * - ``cp_soft_reset_in_traffic``, ``cp_rst_n_in_traffic``
+     - A soft reset is written, or ``rst_n`` is low, while records of pushed
+       tokens are still owed.
+   * - ``cp_commit_with_queue``
+     - The first strobe after a commit write comes while records are owed.
+   * - ``cp_commit_held``
+     - A read of ``STATUS`` returns ``COMMIT_HELD``.
+   * - ``cp_two_detections_one_root``
+     - Two preambles of one root are detected in one frequency occasion.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - ``make coverage``
+     - Result
+   * - Tests run
+     - 82, of which 57 pass and 25 fail under Verilator
+   * - Lines, passing runs
+     - 98.7% (4,105 of 4,158)
+   * - Branches, passing runs
+     - 96.9% (1,521 of 1,569)
+   * - Lines and branches, failing runs included
+     - 98.8% and 98.7%
+   * - Cover points hit
+     - 39 of 39
+   * - Run time on 8 jobs
+     - 1,974 s (123 CPU minutes), on a machine shared with other jobs
+
+Every failing test passes with the simulator on the same sources. They are
+the unit tests of the transform core (``fft_core_*``), the CP window
+(``cp_window_*``), the correlation path (``corr_path_*``, ``combiner``,
+``sc_extract``, ``correlator_*``), the root generator (``det_root_gen``) and
+the detector (``det_rtl``, ``det_rate``, ``det_latency``), and
+``top_random_modes_2``. The unit failures start with framing checks (first
+and last flags of a job), so the branches that these tests alone reach are
+missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 12 54
+
+   * - Module
+     - Lines
+     - Branches
+     - Missed, and the tests that reach it
+   * - ``ipr_fft_radix4``
+     - 100%
+     - 50.0%
+     - Held stages while ``advance`` is low, which only the unit tests of
+       the core apply (``fft_core_*``).
+   * - ``ipr_fft_cmul``
+     - 100%
+     - 66.7%
+     - Held products while ``enable`` is low (``fft_core_*``).
+   * - ``ipr_corr_cmul``
+     - 88.2%
+     - 71.4%
+     - Saturation of the rounded and scaled products (``corr_path_*``).
+   * - ``ipr_fft_sdf_stage``
+     - 100%
+     - 76.9%
+     - Held stages while ``advance`` is low (``fft_core_*``).
+   * - ``ipr_combiner``
+     - 100%
+     - 87.5%
+     - Saturation of the sums and of the exponent (``combiner``).
+   * - ``ipr_adm_bound``
+     - 100%
+     - 89.5%
+     - The carry arm of the record free time and the saturation of the
+       pending sum, which no test reaches.
