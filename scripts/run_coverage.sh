@@ -123,10 +123,13 @@ done
 pass=0; fail=0; kfail=0
 dats=()
 known="dv/known_failing.list"
+known_cov="dv/coverage/known_failing.list"
 for name in "${tests[@]}"; do
     read -r ok rc secs < "$build/runs/$name.result" || { ok=0; rc=255; secs=0; }
     isknown=0
     if [ -f "$known" ] && sed 's/[[:space:]]*#.*//' "$known" | grep -qx "$name"; then isknown=1; fi
+    # failures seen only in this simulator's runs, listed in doc/known_issues.rst
+    if [ -f "$known_cov" ] && sed 's/[[:space:]]*#.*//' "$known_cov" | grep -qx "$name"; then isknown=1; fi
     if [ "$ok" = "1" ]; then
         pass=$((pass+1)); dats+=("$build/runs/$name.dat")
         echo "PASS  $name (${secs}s)"
