@@ -280,14 +280,15 @@ module ipr_det_scan #(
 
   always @(posedge clk) begin
     for (lane = 0; lane < 4; lane = lane + 1) begin
+      // masked here, so the next stage is a bare add
       n1_below_reg[lane] <= {8'd0, pb_rd_data[PW*lane+:PW]} < alpha_level_reg;
-      n1_power_reg[lane] <= pb_rd_data[PW*lane+:PW];
+      n1_power_reg[lane] <= ({8'd0, pb_rd_data[PW*lane+:PW]} < alpha_level_reg) ?
+          pb_rd_data[PW*lane+:PW] : {PW{1'b0}};
     end
     n1_first_reg <= (r2_word_reg == 9'd0);
     n1_last_reg  <= r2_last_reg;
     for (lane = 0; lane < 2; lane = lane + 1) begin
-      n2_pair_reg[lane] <= (n1_below_reg[2*lane] ? {1'b0, n1_power_reg[2*lane]} : {(PW + 1) {1'b0}}) +
-          (n1_below_reg[2*lane+1] ? {1'b0, n1_power_reg[2*lane+1]} : {(PW + 1) {1'b0}});
+      n2_pair_reg[lane]  <= {1'b0, n1_power_reg[2*lane]} + {1'b0, n1_power_reg[2*lane+1]};
       n2_count_reg[lane] <= {1'b0, n1_below_reg[2*lane]} + {1'b0, n1_below_reg[2*lane+1]};
     end
     n2_first_reg <= n1_first_reg;
