@@ -15,6 +15,7 @@ Interlaken-PRACH
    units/corr
    units/det
    units/synth
+   units/pnr
    testplan
    verification
    design_review

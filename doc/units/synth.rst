@@ -43,135 +43,163 @@ judge the clock. Hold is not timed by synthesis.
 Results
 -------
 
-Every unit and the top meet 2,035 ps. The slack of a few picoseconds is
-expected, because synthesis trades every spare picosecond for area. A build
-for speed would leave between 570 and 1,160 ps to spare in each unit and
-about 610 ps at the top.
+Every unit and the top meet 2,035 ps by the synthesis estimate
+(``make synth`` for ``ipr_top``, ``make synth-units`` for the rest). The
+slack of a few picoseconds is expected, because synthesis trades every spare
+picosecond for area. The unbuffered figure is negative in several units, by
+up to 3,033 ps at the top, on nets of high fan-out that layout buffers. Which
+of the two figures layout confirms is decided by ``make pnr``
+(:doc:`pnr`), not here. The top's ``ipr_top`` row was taken before the last
+change to the detector's noise stage, whose own row is current.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 14 16 18 12
+   :widths: 26 12 14 16 10 14
 
    * - Module
      - Slack (ps)
      - Cells
      - Area (um2)
      - Macros
+     - Unbuffered (ps)
    * - ``ipr_top``
-     - 27
-     - 869,911
-     - 800,188
-     - 395
+     - 21
+     - 899,282
+     - 564,248
+     - 1331
+     - -3,033
    * - ``ipr_csr``
      - 29
      - 4,511
      - 594
      - 0
+     - 11
    * - ``ipr_desc_fetch``
-     - 57
-     - 3,329
-     - 1,013
+     - 41
+     - 3,323
+     - 1,014
      - 2
+     - -80
    * - ``ipr_admission``
-     - 28
-     - 8,666
-     - 1,295
+     - 13
+     - 10,127
+     - 1,516
      - 0
+     - -193
    * - ``ipr_ctx_table``
-     - 629
-     - 4,551
-     - 11,895
+     - 593
+     - 4,602
+     - 11,903
      - 46
+     - 482
    * - ``ipr_slot_timer``
      - 551
      - 3,060
      - 439
      - 0
+     - 557
    * - ``ipr_stream_ingest``
      - 365
      - 32,354
      - 4,750
      - 0
+     - 373
    * - ``ipr_band_extract``
-     - 23
-     - 215,011
-     - 31,461
+     - 9
+     - 221,989
+     - 32,586
      - 0
+     - -257
    * - ``ipr_cp_window``
      - 1
-     - 33,097
-     - 407,032
-     - 120
+     - 42,280
+     - 170,781
+     - 480
+     - -63
    * - ``ipr_fft``
-     - 5
-     - 184,691
-     - 40,291
+     - 34
+     - 185,163
+     - 40,357
      - 51
+     - -2,166
    * - ``ipr_fft_core``
-     - 6
-     - 185,813
-     - 40,389
+     - 2
+     - 186,877
+     - 40,476
      - 51
-   * - ``ipr_root_gen``
-     - 5
-     - 12,615
-     - 1,436
-     - 0
-   * - ``ipr_report_writer``
-     - 208
-     - 20,963
-     - 5,243
-     - 8
-   * - ``ipr_fifo``
-     - 882
-     - 156
-     - 22
-     - 0
+     - -2,089
    * - ``ipr_corr_path``
-     - 20
-     - 211,849
-     - 267,019
-     - 143
+     - 1
+     - 215,422
+     - 228,974
+     - 591
+     - -2,889
    * - ``ipr_sc_extract``
      - 6
      - 5,653
      - 912
      - 0
+     - 26
    * - ``ipr_spec_store``
-     - 919
-     - 2,426
-     - 214,974
-     - 64
+     - 367
+     - 8,229
+     - 177,074
+     - 512
+     - 128
    * - ``ipr_correlator``
      - 19
      - 177,229
      - 29,692
      - 15
+     - -230
    * - ``ipr_combiner``
      - 0
      - 19,860
      - 2,949
      - 0
+     - -136
    * - ``ipr_prof_buf``
      - 467
      - 5,881
      - 18,461
      - 64
+     - 577
+   * - ``ipr_root_gen``
+     - 10
+     - 12,602
+     - 1,433
+     - 0
+     - -85
    * - ``ipr_detector``
-     - 12
-     - 137,736
-     - 31,592
-     - 42
+     - 11
+     - 146,427
+     - 68,260
+     - 170
+     - -3,013
    * - ``ipr_div_pipe``
      - 376
      - 710
      - 111
      - 0
+     - 326
    * - ``ipr_div_iter``
      - 809
      - 268
      - 41
      - 0
+     - 917
+   * - ``ipr_report_writer``
+     - 208
+     - 20,963
+     - 5,243
+     - 8
+     - 4
+   * - ``ipr_fifo``
+     - 882
+     - 156
+     - 22
+     - 0
+     - 982
 
 The top contains 170,928 registers and 395 macros, which take 673,936 um2 of
 its area. The standard cells take the remaining 126,252 um2.
