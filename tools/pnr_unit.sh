@@ -6,7 +6,6 @@ unit=$2
 unit_dir=$out_dir/$unit
 work=$unit_dir/flow
 results=$work/results/asap7/$unit/base
-reports=$work/reports/asap7/$unit/base
 logs=$work/logs/asap7/$unit/base
 rm -rf "$unit_dir"
 mkdir -p "$unit_dir" "$results"
