@@ -115,9 +115,10 @@ The four timing columns give the worst slack in picoseconds. Every unit
 that reached a final layout has a total negative slack of 0 at both corners.
 ``ipr_bx_fir``, ``ipr_corr_cmul`` and ``ipr_det_lane`` are parts of the band
 extraction, the correlator and the detector, synthesized alone with their
-default parameters. The proof of ``ipr_band_extract`` had not ended when
-the table was made (``open``), and it counts as failed until it ends with a
-proof.
+default parameters. The equivalence run of ``ipr_band_extract`` ended
+after 56 minutes without an answer (exit 2), with 29,925 registers of the
+RTL unrelated to the netlist, so the unit fails. The checker suggests naming
+the reset (``rst_n`` low) in the job, which was not tried.
 
 .. list-table::
    :header-rows: 1
@@ -264,8 +265,8 @@ proof.
      - 62.3
      - 649.7
      - 1.1
-     - open
-     - open
+     - no
+     - fail
    * - ``ipr_bx_fir``
      - 112,861
      - 0
