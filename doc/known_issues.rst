@@ -3,7 +3,10 @@ Known issues
 
 This is the one list of missed targets, failing tests kept in the suite,
 features not yet built and weaknesses found. Each entry has a line and a
-reason.
+reason. Figures name the make target that measured them.
+
+Targets and checks not met
+--------------------------
 
 .. list-table::
    :header-rows: 1
@@ -11,18 +14,68 @@ reason.
 
    * - Item
      - Reason
-   * - Fixed-point delay accuracy (``model_accuracy``)
-     - The reference model's accuracy run misses ±2 samples for peaks 6 dB
-       above threshold on a few peaks: formats 0 to 2 reach 2.12 samples and
-       L = 139 at 15 kHz 2.77, and the double-precision mode misses on the
-       same peaks (2.12 and 2.74), so the miss comes from noise at that
-       margin, not from the arithmetic. Decisions agree on 100% of 10,240
-       cases. The test stays in the suite as a known failure.
+   * - Delay accuracy on a few noisy peaks (``model_accuracy``, known
+       failure)
+     - ``make model-accuracy`` misses ±2 samples for peaks 6 dB above
+       threshold on one peak each in two modes: formats 0 to 2 at 1.25 kHz
+       (2.12 samples, one bin is 96 samples) and L = 139 at 15 kHz (2.77).
+       The double-precision mode misses on the same peaks (2.12 and 2.74),
+       so the three-point estimator at that signal-to-noise ratio, not the
+       fixed-point arithmetic, sets the figure. Every other mode is within
+       1.48 samples, and decisions agree on 100% of 10,240.
+   * - Layout of units with many macros (``make pnr``)
+     - ``ipr_ctx_table`` (533 router faults), ``ipr_report_writer`` (418),
+       ``ipr_correlator`` (338), ``ipr_fft_sdf_stage`` (697) and
+       ``ipr_prof_buf`` (over 4,000) do not route clean: the faults sit at
+       the edge pins of the fakeram and fakeregfile macros. Two attempts
+       (a pin-snap hook and wider halos) did not clear them. Twelve units
+       pass every check at both corners; see :doc:`units/pnr`.
+   * - Equivalence of ``ipr_band_extract`` after layout (``make pnr``)
+     - The routed netlist meets timing at both corners, but the equivalence
+       check ended without an answer (exit 2), which counts as a failure.
+   * - Whole block not laid out, netlist test not finished
+     - ``ipr_top`` (about 900,000 cells and 1,331 macros) was not placed and
+       routed, and the top-level test on the synthesized netlist was
+       stopped at 50 minutes before its first record. The gate-level reset
+       check (``make pnr-gls``) passes.
+   * - Raw timing of high fan-out nets (``make synth``)
+     - Synthesis meets 2,035 ps by its placed estimate in every unit, but
+       its unbuffered timing is negative by up to 3,033 ps at the top
+       (transform stage tags, detector selects). Only the units listed as
+       passing in :doc:`units/pnr` are confirmed after layout.
+   * - Tests that fail only in the coverage build
+     - ``dv/coverage/known_failing.list``: 25 tests (the transform core,
+       CP window, correlation path and detector unit benches and
+       ``top_random_modes_2``) pass in the team simulator but fail when
+       built with Verilator for coverage. The root generator bench was
+       reduced: its first descriptor loads the same values in both
+       simulators, and the second request is lost in the Verilator build
+       only. The cause, a simulator difference or a construct that both
+       tools accept but read differently, is not found. Line and branch
+       coverage is taken from the passing runs.
+   * - CI run time
+     - ``.ci/run`` took 22 minutes without coverage on 8 cores; with the
+       coverage build it takes about 45 to 55 minutes, over the half hour
+       aimed at. The reset-value proof of mutant M11 takes 8 minutes of it.
+   * - Mutants M13 and M16
+     - Two reset-value mutants are waived as equivalent without a machine
+       proof (``dv/mutants/waived.tsv``).
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
    * - Stream loss inside the fill band
      - With jitter of ±8 samples, a loss or insertion of up to about 11
        samples keeps the fill level inside its band and is found only at the
-       next first-of-slot check, so occasions whose windows closed before it
-       are reported as good.
+       next first-of-slot check. Occasions whose records have started by
+       then are reported as good and only the slip status, counter and
+       interrupt tell of it.
    * - Transform size change
      - A job of another size waits for the core to drain (up to N/4 + 64
        clocks), which the bound's FFT job time does not include when an
@@ -31,12 +84,27 @@ reason.
      - Two 8,192-point occasions that share a ring bank stay clear of each
        other only because of the minimum occasion length and spacing. The
        bank-clash assertion checks it in simulation.
+   * - Spectrum store overrun
+     - The forward transform has no back-pressure, so a new occasion is kept
+       out of a store half that is still in use only by the latency budget.
+       A checker flags it in simulation.
    * - Bound after an off-period strobe
      - The bound assumes the count runs on through a time jump. After a
        strobe off its period it is not guaranteed for occasions in flight.
-   * - Band extraction area
-     - About 38 kbit of filter accumulators are flip-flops, over the 4 kbit
-       rule for register arrays.
-   * - Context headers
-     - The five context read ports are five RAM copies of 16 x 371 bits,
-       which map onto mostly empty macro tiles.
+   * - Port timing of the units
+     - The port delays are relative to the ideal clock, so hold repair adds
+       many buffers behind the inputs of some units (23,000 on
+       ``ipr_stream_ingest``).
+   * - Area
+     - The band extraction keeps about 38 kbit of filter partial sums in
+       flip-flops, the detector about 150 kbit of per-profile state, and
+       the context headers are five RAM copies of 16 x 371 bits on mostly
+       empty macro tiles.
+   * - Formal depth
+     - The report writer is proved only to a depth of 20 cycles with records
+       cut to four beats, and the descriptor fetch has no proof
+       (:doc:`verification`).
+   * - Off-period strobe labels
+     - The relabelling of the count after a strobe that is off by a number
+       of clocks that is not a multiple of four is not specified, and only
+       multiples of four are tested.
