@@ -47,11 +47,13 @@ Targets and checks not met
      - ``dv/coverage/known_failing.list``: 25 tests (the transform core,
        CP window, correlation path and detector unit benches and
        ``top_random_modes_2``) pass in the team simulator but fail when
-       built with Verilator for coverage. The root generator bench was
-       reduced: its first descriptor loads the same values in both
-       simulators, and the second request is lost in the Verilator build
-       only. The cause, a simulator difference or a construct that both
-       tools accept but read differently, is not found. Line and branch
+       built with Verilator for coverage. In the root generator bench
+       the first root loads the same start values in both simulators, and
+       in the Verilator run a later root never starts, under a request
+       timing drawn from Verilator's own random sequence. Seven further
+       seeds in the team simulator pass. Whether this is a simulator
+       difference or a design fault that only that timing shows is not
+       known yet. Line and branch
        coverage is taken from the passing runs.
    * - CI run time
      - ``.ci/run`` took 22 minutes without coverage on 8 cores; with the
