@@ -45,25 +45,36 @@ one 491.52 MHz clock on ASAP7.
 | `make elab` | Elaboration check for latches, loops, undriven and multiply driven nets |
 | `make mutants` | Deliberate one-line test bugs from `dv/mutants/mutants.tsv`, each on a copy |
 | `make formal` | Proofs of the control invariants |
-| `make coverage` | Line and branch coverage with Verilator |
+| `make coverage` | Line and branch coverage with Verilator, and the cover points |
 | `make synth`, `make synth-units` | Synthesis of the block and of each unit |
+| `make pnr`, `make pnr-gls` | Layout of each unit with equivalence checks, and the gate-level reset check |
 | `make model-test`, `make model-check`, `make model-accuracy` | Reference model checks, NumPy cross-checks and the accuracy run |
 
-The CI test command is `bash .ci/run`, which runs lint, elab, test and
-mutants and ends with a line `N passed, N failed`. Which tool runs each step,
+The CI test command is `bash .ci/run`, which runs lint, elab, test, formal,
+mutants and coverage and ends with a line `N passed, N failed`. It installs
+what it needs from the distribution's packages where they are missing. The
+simulator, synthesis, layout and equivalence tools must be installed on the
+machine. Which tool runs each step,
 and the tool versions, are in `tools/README.rst`.
 
 ## Measured results
 
-The figures below come from the make targets named with them. The one list of
-missed targets, failing tests kept in the suite and open weaknesses is
+Every figure comes from the make target named with it. Missed targets,
+failing tests kept in the suite and open weaknesses are listed in
 `doc/known_issues.rst`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Short formats, L = 139, 30 kHz, FDM 8, 8 streams, 4 roots: worst report time after the last sample | 24,576 clocks | see below | `make unit T=top_latency_short` |
-| Long format 0, FDM 1, 8 streams, 8 roots | 73,728 clocks | 23,667 clocks | `make unit T=top_latency_long` |
-| Fixed-point and double-precision decision agreement | 99% | 100% of 10,240 | `make model-accuracy` |
+| Short formats (L = 139, 30 kHz, FDM 8, 8 streams, 4 roots, 14 back-to-back occasions): worst record time after the last sample | 24,576 clocks | 18,568 clocks, nothing dropped | `make unit T=top_latency_short` |
+| Long format 0, FDM 1, 8 streams, 8 roots | 73,728 clocks | 22,561 clocks | `make unit T=top_latency_long` |
+| Fixed-point against double-precision decisions | 99% | 100% of 10,240 | `make model-accuracy` |
+| Delay error, peaks 6 dB above threshold | ±2 samples | within 1.48 samples in seven modes; 2.12 (formats 0 to 2) and 2.77 (L = 139, 15 kHz), where double precision also misses | `make model-accuracy` |
+| Records equal to the model, top level | every record | 33 top-level tests pass | `make test` |
+| Line and branch coverage of the RTL | 90% | 98.7% and 96.9% of the passing runs | `make coverage` |
+| Formal proofs | | FIFO, context table, arm queue proven; report writer bounded at 20 cycles | `make formal` |
+| Mutants | 30 | 25 killed, 3 proven equivalent, 2 waived | `make mutants` |
+| Synthesis at the slow corner, 2,035 ps | met | 21 ps estimated slack, 899,282 cells, 564,248 µm² with 1,331 macros | `make synth` |
+| Layout, unit by unit, both corners | clean | 12 units clean and proven equal to their RTL; 5 units with many macros do not route clean | `make pnr` |
 
 ## Repository
 
