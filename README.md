@@ -69,7 +69,7 @@ failing tests kept in the suite and open weaknesses are listed in
 | Long format 0, FDM 1, 8 streams, 8 roots | 73,728 clocks | 22,561 clocks | `make unit T=top_latency_long` |
 | Fixed-point against double-precision decisions | 99% | 100% of 10,240 | `make model-accuracy` |
 | Delay error, peaks 6 dB above threshold | ±2 samples | within 1.48 samples in seven modes; 2.12 (formats 0 to 2) and 2.77 (L = 139, 15 kHz), where double precision also misses | `make model-accuracy` |
-| Records equal to the model, top level | every record | 33 top-level tests pass | `make test` |
+| Records equal to the model, top level | every record | 32 top-level tests pass | `make test` |
 | Line and branch coverage of the RTL | 90% | 98.7% and 96.9% of the passing runs | `make coverage` |
 | Formal proofs | | FIFO, context table, arm queue proven; report writer bounded at 20 cycles | `make formal` |
 | Mutants | 30 | 25 killed, 3 proven equivalent, 2 waived | `make mutants` |
