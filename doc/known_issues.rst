@@ -47,14 +47,16 @@ Targets and checks not met
      - ``dv/coverage/known_failing.list``: 25 tests (the transform core,
        CP window, correlation path and detector unit benches and
        ``top_random_modes_2``) pass in the team simulator but fail when
-       built with Verilator for coverage. In the root generator bench
-       the first root loads the same start values in both simulators, and
-       in the Verilator run a later root never starts, under a request
-       timing drawn from Verilator's own random sequence. Seven further
-       seeds in the team simulator pass. Whether this is a simulator
-       difference or a design fault that only that timing shows is not
-       known yet. Line and branch
-       coverage is taken from the passing runs.
+       built with Verilator for coverage. In the root generator bench the
+       cause is the bench: its driver reads ``req_ready`` in procedural code
+       right after ``@(posedge clk)``, which the team simulator evaluates
+       before that edge's updates and Verilator after them, so under
+       Verilator a request is counted as taken in the cycle its ready rises
+       and the bench expects a root the block never received. The other
+       unit benches are likely to share the pattern (sampling through a
+       clocking block would remove it) but were not each reduced, and the
+       one top-level mismatch is not explained. Line and branch coverage is
+       taken from the passing runs.
    * - CI run time
      - ``.ci/run`` took 22 minutes without coverage on 8 cores; with the
        coverage build it takes about 45 to 55 minutes, over the half hour
