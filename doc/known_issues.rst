@@ -44,7 +44,7 @@ Targets and checks not met
        (transform stage tags, detector selects). Only the units listed as
        passing in :doc:`units/pnr` are confirmed after layout.
    * - Tests that fail only in the coverage build
-     - ``dv/coverage/known_failing.list``: 25 tests (the transform core,
+     - ``dv/coverage/known_failing.list``: 26 tests (the transform core,
        CP window, correlation path and detector unit benches and
        ``top_random_modes_2``) pass in the team simulator but fail when
        built with Verilator for coverage. In the root generator bench the
