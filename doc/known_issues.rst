@@ -58,9 +58,9 @@ Targets and checks not met
        one top-level mismatch is not explained. Line and branch coverage is
        taken from the passing runs.
    * - CI run time
-     - ``.ci/run`` took 22 minutes without coverage on 8 cores; with the
-       coverage build it takes about 45 to 55 minutes, over the half hour
-       aimed at. The reset-value proof of mutant M11 takes 8 minutes of it.
+     - ``.ci/run`` took about 39 minutes on 8 cores (tests 8, mutants 13,
+       coverage 15), over the half hour aimed at. The reset-value proof of
+       mutant M11 takes 8 minutes of it.
    * - Mutants M13 and M16
      - Two reset-value mutants are waived as equivalent without a machine
        proof (``dv/mutants/waived.tsv``).
