@@ -55,8 +55,9 @@ build_one() {
     local csrcs="${csrc_of[$1]}" extra="" objs="" src rc
     if grep -qx 'rtl/ipr_top.v' "$flist"; then extra="dv/checkers/ipr_cov_points.sv"; fi
 
-    # make does not see a change of options, so a build made with others starts afresh
-    if [ "$(cat "$obj/options" 2>/dev/null)" != "$build_options" ]; then rm -rf "$obj"; fi
+    # every build starts afresh: make does not see a change of options, and the
+    # objects of the last build were deleted after linking
+    rm -rf "$obj"
     mkdir -p "$obj/csrc"
     echo "$build_options" > "$obj/options"
     {
@@ -73,6 +74,11 @@ build_one() {
             --Mdir "$obj" -j 1 -MAKEFLAGS "$build_options" -LDFLAGS "$objs -lm"
     } > "$obj/build.log" 2>&1
     rc=$?
+    # a full-chip build leaves some 250 MB of generated C++ and objects: only
+    # the model binary is needed to run, so the rest goes
+    if [ $rc -eq 0 ]; then
+        find "$obj" -maxdepth 1 \( -name '*.o' -o -name '*.a' -o -name '*.cpp' -o -name '*.h' -o -name '*.d' \) -delete
+    fi
     echo "$rc" > "$obj/build.rc"
 }
 
@@ -81,7 +87,7 @@ run_one() {
     start=$(date +%s)
     if [ "$(cat "$build/obj/$key/build.rc" 2>/dev/null)" = "0" ]; then
         (cd "$build/runs" && timeout "$(( ${tmo_of[$name]} * timeout_scale ))" "$build/obj/$key/sim" \
-            +verilator+seed+"${seed_of[$name]}" +verilator+error+limit+100000 \
+            +verilator+seed+"${seed_of[$name]}" +verilator+error+limit+100000 "+IPR_TEST=$name" \
             +verilator+coverage+file+"$build/runs/$name.dat") > "$log" 2>&1
         rc=$?
         # an assertion failure leaves the exit code at 0 with the raised error limit
@@ -117,6 +123,7 @@ for key in $keys; do
     if [ "$(cat "$build/obj/$key/build.rc" 2>/dev/null)" != "0" ]; then
         echo "BUILD FAILED  $key (log $build/obj/$key/build.log)"
         grep -m 5 '%Error' "$build/obj/$key/build.log" | sed 's/^/      /'
+        tail -n 3 "$build/obj/$key/build.log" | sed 's/^/      /'
     fi
 done
 

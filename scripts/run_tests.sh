@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Runs the tests of a list, JOBS at a time, and prints "N passed, N failed".
 # The simulator command comes from the make include: SIM, SIM_SEED_OPT,
-# SIM_RANDINIT_OPT (with @SEED@ and @DUT@ placeholders).
+# SIM_RANDINIT_OPT (with @SEED@ and @DUT@ placeholders). Every simulation gets
+# the plusarg +IPR_TEST=<name>, by which a bench that serves several tests picks one.
 set -u
 list="$1"; shift
 only=" $* "
@@ -23,7 +24,7 @@ run_one() {
         local cs="" ri
         if [ "$csrcs" != "-" ]; then cs="${csrcs//,/ }"; fi
         ri="${SIM_RANDINIT_OPT//@SEED@/$seed}"; ri="${ri//@DUT@/$dut}"
-        (cd "$root" && timeout "${tmo:-600}" $SIM -f "$flist" $cs --top "$top" ${SIM_SEED_OPT} "$seed" $ri) > "$log" 2>&1
+        (cd "$root" && timeout "${tmo:-600}" $SIM -f "$flist" $cs --top "$top" ${SIM_SEED_OPT} "$seed" $ri "+IPR_TEST=$name") > "$log" 2>&1
         rc=$?
     fi
     secs=$(( $(date +%s) - start ))
