@@ -4,7 +4,7 @@
 # counting every test and both goals.
 set -u
 root="$(cd "$(dirname "$0")/.." && pwd)"
-build="${BUILD_DIR:-$root/build}/coverage"
+build="$(cd "$root" && realpath -m "${BUILD_DIR:-$root/build}")/coverage"
 jobs="${JOBS:-$(nproc)}"
 goal="${COVERAGE_GOAL:-90}"
 # unoptimised models run slower than the simulator the list timeouts were set for
@@ -53,7 +53,9 @@ build_options="OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1"
 build_one() {
     local key="$1" obj="$build/obj/$1" flist="${flist_of[$1]}" top="${top_of[$1]}"
     local csrcs="${csrc_of[$1]}" extra="" objs="" src rc
-    if grep -qx 'rtl/ipr_top.v' "$flist"; then extra="dv/checkers/ipr_cov_points.sv"; fi
+    local cjobs=1
+    # the one full-chip build compiles on several cores while unit benches build beside it
+    if grep -qx 'rtl/ipr_top.v' "$flist"; then extra="dv/checkers/ipr_cov_points.sv"; cjobs=$(( jobs > 3 ? jobs / 2 : 1 )); fi
 
     # every build starts afresh: make does not see a change of options, and the
     # objects of the last build were deleted after linking
@@ -71,7 +73,7 @@ build_one() {
         # optimisation, and the evaluation code at -O1, which runs as fast as -Os
         verilator --binary --timing --coverage-line --coverage-user -Wno-fatal \
             -f "$flist" $extra "$vlt" --top-module "$top" --prefix Vtb -o sim \
-            --Mdir "$obj" -j 1 -MAKEFLAGS "$build_options" -LDFLAGS "$objs -lm"
+            --Mdir "$obj" -j "$cjobs" -MAKEFLAGS "$build_options" -LDFLAGS "$objs -lm"
     } > "$obj/build.log" 2>&1
     rc=$?
     # a full-chip build leaves some 250 MB of generated C++ and objects: only
@@ -102,21 +104,36 @@ run_one() {
     echo "$ok $rc $(( $(date +%s) - start ))" > "$build/runs/$name.result"
 }
 
-# each build runs its own tests as soon as it is done, full-chip builds first
+# builds first (full-chip ones at the head), then each test as soon as its
+# build is done, top-level tests first as they run longest
 keys=$(for key in "${!flist_of[@]}"; do
     if grep -qx 'rtl/ipr_top.v' "${flist_of[$key]}"; then echo "0 $key"; else echo "1 $key"; fi
 done | sort | cut -d' ' -f2)
-build_and_run() {
-    local key="$1" name
-    build_one "$key"
-    for name in "${tests[@]}"; do
-        [ "${build_of[$name]}" = "$key" ] && run_one "$name"
-    done
-}
-for key in $keys; do
-    rm -f "$build/obj/$key/build.rc"
-    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 1; done
-    build_and_run "$key" &
+for key in $keys; do rm -f "$build/obj/$key/build.rc"; done
+pending_keys=($keys)
+pending_tests=($(for name in "${tests[@]}"; do
+    if grep -qx 'rtl/ipr_top.v' "${flist_of[${build_of[$name]}]}"; then echo "0 $name"; else echo "1 $name"; fi
+done | sort -s -k1,1 | cut -d' ' -f2))
+while [ ${#pending_keys[@]} -gt 0 ] || [ ${#pending_tests[@]} -gt 0 ]; do
+    if [ "$(jobs -rp | wc -l)" -lt "$jobs" ]; then
+        if [ ${#pending_keys[@]} -gt 0 ]; then
+            build_one "${pending_keys[0]}" &
+            pending_keys=("${pending_keys[@]:1}")
+            continue
+        fi
+        launched=0
+        for i in "${!pending_tests[@]}"; do
+            name="${pending_tests[$i]}"
+            if [ -f "$build/obj/${build_of[$name]}/build.rc" ]; then
+                run_one "$name" &
+                unset "pending_tests[$i]"; pending_tests=("${pending_tests[@]}")
+                launched=1
+                break
+            fi
+        done
+        [ $launched -eq 1 ] && continue
+    fi
+    sleep 1
 done
 wait
 for key in $keys; do
