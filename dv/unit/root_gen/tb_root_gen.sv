@@ -88,26 +88,41 @@ module tb_root_gen;
   end
 
   // driver
+  int next_req = 0;
+
   initial begin
     rst_n = 1'b0;
-    req_valid = 1'b0;
-    req_tag = '0;
-    req_root = '0;
-    req_lcode = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-    @(posedge clk);
-    for (int n = 0; n < req_u.size(); n++) begin
-      while ($urandom_range(3) == 0) @(posedge clk);
-      req_valid <= 1'b1;
-      req_tag <= 4'(n >> 6);
-      req_root <= 6'(n & 63);
-      req_lcode <= 2'(req_code[n]);
-      @(posedge clk);
-      while (!req_ready) @(posedge clk);
-      exp_len.push_back(req_len[n]);
-      exp_u.push_back(req_u[n]);
+  end
+
+  // inputs change only with nonblocking assignments at the edge, and a request
+  // is held until the edge that sees both valid and ready
+  always @(posedge clk) begin
+    if (!rst_n) begin
       req_valid <= 1'b0;
+      req_tag   <= '0;
+      req_root  <= '0;
+      req_lcode <= '0;
+      next_req  <= 0;
+    end else if (!req_valid || req_ready) begin
+      if (next_req < req_u.size() && $urandom_range(3) != 0) begin
+        req_valid <= 1'b1;
+        req_tag   <= 4'(next_req >> 6);
+        req_root  <= 6'(next_req & 63);
+        req_lcode <= 2'(req_code[next_req]);
+        next_req  <= next_req + 1;
+      end else begin
+        req_valid <= 1'b0;
+      end
+    end
+  end
+
+  // accepted requests
+  always @(posedge clk) begin
+    if (rst_n && req_valid && req_ready) begin
+      exp_len.push_back(req_len[{req_tag, req_root}]);
+      exp_u.push_back(req_u[{req_tag, req_root}]);
     end
   end
 
