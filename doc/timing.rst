@@ -55,7 +55,11 @@ mode table).
    * - ``T_FL``
      - N/4 + 128
      - Forward transform latency: from the last input beat of a job to the
-       last output beat of the same job.
+       last output beat of the same job. The core takes a job of another
+       size only after the previous job has left it, so T_FL of the previous
+       size also bounds the time from the last input beat of a job to the
+       first input beat of a job of another size. The plain cost of both is
+       N/4 + 64.
    * - ``C``
      - M/4 + 4
      - Correlator job, one per stream, frequency occasion and root: M/4
@@ -106,11 +110,13 @@ Descriptor quantities
 Formula
 -------
 
-With the committed schedule ``fft_free``, ``corr_free``, ``det_free``,
-``rec_free`` and ``rec_pend`` (see `Schedule`_), the bound of an occasion
-is computed as follows:
+With the committed schedule ``fft_free``, ``N_prev``, ``corr_free``,
+``det_free``, ``rec_free`` and ``rec_pend`` (see `Schedule`_), the bound of
+an occasion is computed as follows:
 
-    A = max(E + T_FE, fft_free)
+    A = max(E + T_FE, fft_free) if N = N_prev
+
+    A = max(E + T_FE, fft_free + T_FL(N_prev)) if N differs from N_prev
 
     C_end = max(corr_free + S·W, A + T_FL + J + W + (S - 1)·max(J, W))
 
@@ -120,17 +126,25 @@ is computed as follows:
 
     BOUND = R_end - E + FABRIC_ALLOW
 
-The forward transform takes the S streams of the occasion one job after the
-other from A on, so the spectrum of the k-th stream (k = 0 to S - 1) is
-complete at A + (k + 1)·J + T_FL. The correlator works on the k-th stream
-only after that spectrum is complete and after its work on the previous
-stream (or the previous occasion), so its end is the maximum over the chain.
-The closed form of ``C_end`` is that maximum. Profiles become final one
-correlator job apart during the pass over the last stream, and the detector
-scans them at the same rate, so it ends one scan after the last profile
-unless it is still busy with earlier work. The records follow the detector,
-the previous accepted occasion's records and the error records of the
-descriptors rejected since then.
+T_FL(N_prev) is N_prev/4 + 128, and J, T_FL, C and T_CL without an argument
+belong to the occasion's own sizes. The forward transform takes the S
+streams of the occasion one job after the other from A on, so the spectrum of
+the k-th stream (k = 0 to S - 1) is complete at A + (k + 1)·J + T_FL. The
+correlator works on the k-th stream only after that spectrum is complete and
+after its work on the previous stream (or the previous occasion), so its end
+is the maximum over the chain. The closed form of ``C_end`` is that maximum.
+Profiles become final one correlator job apart during the pass over the last
+stream, and the detector scans them at the same rate, so it ends one scan
+after the last profile unless it is still busy with earlier work. The records
+follow the detector, the previous accepted occasion's records and the error
+records of the descriptors rejected since then.
+
+When the transform size changes, the first job also waits until the last job
+of the previous occasion has left the core, which is at most N_prev/4 + 64
+clocks after ``fft_free``. A job of the same size enters a busy core only a
+whole number of jobs after the previous one. That case needs no term,
+because ``ORDER`` keeps the last kept sample of an occasion at least 6,720
+clocks after the drain of an earlier occasion of the same size.
 
 ``BUDGET`` is decided on the exact value of ``BOUND``. The context field
 ``BOUND`` is 20 bits wide and holds 1,048,575 for larger values, which can
@@ -139,9 +153,12 @@ only occur for an occasion that is rejected anyway.
 Schedule
 --------
 
-The schedule starts empty, with ``fft_free``, ``corr_free``, ``det_free`` and
-``rec_free`` at minus infinity and ``rec_pend`` at zero. It changes only when
-admission decides on a descriptor.
+The schedule starts empty at reset and at a soft reset, with ``fft_free``,
+``corr_free``, ``det_free`` and ``rec_free`` at minus infinity, ``rec_pend``
+at zero and ``N_prev`` unset. A soft reset empties the transform core as
+well. While ``N_prev`` is unset, ``fft_free`` is at minus infinity and A is
+E + T_FE for either size. The schedule changes only when admission decides on
+a descriptor.
 
 .. list-table::
    :header-rows: 1
@@ -150,8 +167,8 @@ admission decides on a descriptor.
    * - Decision
      - Update
    * - Accept
-     - ``fft_free`` = A + S·J, ``corr_free`` = C_end, ``det_free`` = D_end -
-       T_DL, ``rec_free`` = R_end, ``rec_pend`` = 0.
+     - ``fft_free`` = A + S·J, ``N_prev`` = N, ``corr_free`` = C_end,
+       ``det_free`` = D_end - T_DL, ``rec_free`` = R_end, ``rec_pend`` = 0.
    * - Reject
      - ``rec_pend`` = ``rec_pend`` + F·T_REC. The error records of a
        rejected descriptor are written in token order, so they delay the
@@ -162,11 +179,15 @@ token is pushed before the next accepted occasion's arm point, and so before
 its E. Many rejected descriptors between two accepted ones make the bound of
 the second pessimistic.
 
-A time jump resets the ``ORDER`` reference but not the schedule, because the
-count runs on through a jump and the occasions in flight keep their
-resources. A strobe off its period moves the count by less than a slot. The
-bound is not guaranteed for occasions in flight at that moment, which are
-marked bad anyway, nor for the next occasion admitted after it.
+A time jump resets the ``ORDER`` reference but not the schedule, ``N_prev``
+included, because the count runs on through a jump and the occasions in
+flight keep their resources. Occasions cancelled at the jump never reach the
+transform, but the bound of a later occasion still covers the drain after
+every size change among the occasions that do run, because ``fft_free`` never
+decreases from one accepted occasion to the next. A strobe off its period
+moves the count by less than a slot. The bound is not guaranteed for
+occasions in flight at that moment, which are marked bad anyway, nor for the
+next occasion admitted after it.
 
 The bound holds when the fabric delays the records of an occasion by at most
 the fabric allowance in total. The allowance is not carried into the
@@ -176,8 +197,8 @@ their bound as well.
 Worked numbers
 --------------
 
-Both cases start from an empty schedule with the default fabric allowance of
-4,096 clocks, so A = E + T_FE.
+The short and long targets start from an empty schedule with the default
+fabric allowance of 4,096 clocks, so A = E + T_FE.
 
 Short target: L_RA = 139 at 30 kHz (decimation 2, N = 2048, M = 256), FDM 8,
 8 streams, 4 roots with 16 preambles each. J = 528, T_FL = 640, C = 68,
@@ -221,6 +242,32 @@ W = 2,080, W_L = 8, T_DL = 152.
      - 26,284 + 48 = 26,332
    * - BOUND
      - 30,428, below ``LIMIT_LONG`` = 73,728, accepted
+
+Size change: the first occasion is format 0 as in the long target but with
+one root and one preamble (W = 260, W_L = 1). It starts from an empty
+schedule at E0 and leaves ``fft_free`` = E0 + 21,120 and ``corr_free`` =
+E0 + 23,556. It is followed at E1 = E0 + 21,504, the earliest that ``ORDER``
+allows with one repetition of NU = 4,096, by an occasion with L_RA = 139 at
+30 kHz (decimation 2, N = 2048, M = 256), FDM 1, 8 streams and one root with
+one preamble (J = 528, T_FL = 640, C = 68, W = 68, W_L = 1). The drain term
+E0 + 21,120 + 2,176 = E1 + 1,792 sets A.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Term
+     - Value (clocks after E1)
+   * - A
+     - 1,792, against 768 without the size change
+   * - C_end
+     - 1,792 + 640 + 528 + 68 + 7·528 = 6,724
+   * - D_end
+     - 6,724 + 192 + 68 + 131 = 7,115
+   * - R_end
+     - 7,115 + 48 = 7,163
+   * - BOUND
+     - 11,259
 
 Under the default limits the following cases with 8 streams and 4 roots of
 16 preambles are

@@ -40,6 +40,7 @@ module ipr_adm_bound (
   localparam [LW-1:0] DET_BASE = 10'd128;
   localparam TAIL_STAGES = 8;
   localparam [DW-1:0] PEND_MAX = {DW{1'b1}};
+  localparam [3:0] FFT_LOG2_MAX = 4'd13;
 
   function [CW-1:0] later;
     input [CW-1:0] a;
@@ -53,6 +54,8 @@ module ipr_adm_bound (
 
   // committed schedule
   reg [CW-1:0] fft_free_reg;
+  reg [CW-1:0] fft_drain_reg;
+  reg [3:0] fft_size_reg;
   reg [CW-1:0] corr_free_reg;
   reg [CW-1:0] det_free_reg;
   reg [CW-1:0] rec_free_reg;
@@ -95,6 +98,7 @@ module ipr_adm_bound (
   // stage 1: origin and job times
   reg [CW-1:0] origin_reg;
   reg [CW-1:0] ring_reg;
+  reg [CW-1:0] fft_ready_reg;
   reg [DW-1:0] fft_job_reg;
   reg [DW-1:0] fft_lat_reg;
   reg [DW-1:0] stream_work_reg;
@@ -112,6 +116,9 @@ module ipr_adm_bound (
   always @(posedge clk) begin
     origin_reg <= {last_time, 2'b00};
     ring_reg <= {last_time, 2'b00} + ((dec == `IPR_DEC_1 || dec == `IPR_DEC_2) ? FE_SHORT : FE_LONG);
+    // the core takes a job of another size only after the previous job has
+    // left it, so a size change waits for the drain instead of fft_free
+    fft_ready_reg <= (fft_log2 == fft_size_reg) ? fft_free_reg : fft_drain_reg;
     fft_job_reg <= quarter_n + FFT_GAP;
     fft_lat_reg <= quarter_n + FFT_LATENCY;
     stream_work_reg <= (root_count << (ifft_log2 - 4'd2 + {2'd0, fdm_log2})) +
@@ -129,7 +136,7 @@ module ipr_adm_bound (
   reg [DW-1:0] first_spectrum_reg;
 
   always @(posedge clk) begin
-    fft_start_reg <= later(ring_reg, fft_free_reg);
+    fft_start_reg <= later(ring_reg, fft_ready_reg);
     corr_all_reg <= stream_work_reg * {20'd0, streams_reg};
     fft_all_reg <= fft_job_reg * {20'd0, streams_reg};
     step_reg <= (stream_work_reg > fft_job_reg) ? stream_work_reg : fft_job_reg;
@@ -152,10 +159,12 @@ module ipr_adm_bound (
   // stage 4 and 5: correlator end
   reg [CW-1:0] chain_end_reg;
   reg [CW-1:0] corr_end_reg;
+  reg [CW-1:0] fft_drained_reg;
 
   always @(posedge clk) begin
     chain_end_reg <= chain_base_reg + {{(CW - DW) {1'b0}}, chain_steps_reg};
-    corr_end_reg  <= later(corr_busy_reg, chain_end_reg);
+    corr_end_reg <= later(corr_busy_reg, chain_end_reg);
+    fft_drained_reg <= fft_next_reg + {{(CW - DW) {1'b0}}, fft_lat_reg};
   end
 
   // stage 6 and 7: detector scan end and latency
@@ -221,18 +230,23 @@ module ipr_adm_bound (
     now_reg <= {tm_count, 2'b00};
     if (!rst_n) begin
       fft_free_reg  <= {CW{1'b0}};
+      fft_drain_reg <= {CW{1'b0}};
+      fft_size_reg  <= FFT_LOG2_MAX;
       corr_free_reg <= {CW{1'b0}};
       det_free_reg  <= {CW{1'b0}};
       rec_free_reg  <= {CW{1'b0}};
       rec_pend_reg  <= {DW{1'b0}};
     end else if (commit) begin
       fft_free_reg  <= fft_next_reg;
+      fft_drain_reg <= fft_drained_reg;
+      fft_size_reg  <= fft_log2;
       corr_free_reg <= corr_end_reg;
       det_free_reg  <= scan_end_reg;
       rec_free_reg  <= rec_end_reg;
       rec_pend_reg  <= {DW{1'b0}};
     end else begin
       fft_free_reg  <= later(fft_free_reg, now_reg);
+      fft_drain_reg <= later(fft_drain_reg, now_reg);
       corr_free_reg <= later(corr_free_reg, now_reg);
       det_free_reg  <= later(det_free_reg, now_reg);
       rec_free_reg  <= later(rec_free_reg, now_reg);
