@@ -11,11 +11,13 @@ enum { R_NONE, R_INVALID, R_REGION, R_LATE, R_ORDER, R_BUDGET };
 
 enum {
   G_ARM, G_SEQ, G_LAST, G_LSYM, G_BOUND, G_DEC, G_FFT, G_IFFT, G_LONG, G_KEPT,
-  G_BOUND_FIELD, G_CP_EXT, G_T0, G_LAST_WINDOWS
+  G_BOUND_FIELD, G_CP_EXT, G_T0, G_LAST_WINDOWS, G_DRAIN
 };
 
 static uint32_t word[176];
 static int64_t fft_free, corr_free, det_free, rec_free, rec_pend;
+static int fft_prev; /* forward size of the last accepted occasion, 0 while unset */
+static int drain_set; /* the size-change term set A in the last bound */
 static int order_valid;
 static uint32_t order_end;
 static int64_t out[16];
@@ -57,6 +59,7 @@ static uint32_t bits(uint32_t w, int hi, int lo) {
 void adm_ref_reset(void) {
   fft_free = corr_free = det_free = rec_free = NEVER;
   rec_pend = 0;
+  fft_prev = 0;
   order_valid = 0;
   order_end = 0;
 }
@@ -79,7 +82,10 @@ static int64_t bound_of(int64_t e, const struct mode *m, int streams, int fo, in
   int64_t c = m->nifft / 4 + 4;
   int64_t tcl = m->nifft / 4 + 128;
   int64_t w = (int64_t)fo * roots * c;
-  int64_t a = max64(e + fe, fft_free);
+  int64_t ready = fft_free;
+  if (fft_prev != 0 && fft_prev != m->nfft) ready = fft_free + fft_prev / 4 + 128;
+  int64_t a = max64(e + fe, ready);
+  drain_set = ready > fft_free && ready > e + fe;
   int64_t c_end = max64(corr_free + streams * w, a + tfl + j + w + (streams - 1) * max64(j, w));
   int64_t t_dl = 128 + 3 * (int64_t)last_windows;
   int64_t d_end = max64(det_free + w, c_end + tcl + c) + t_dl;
@@ -212,9 +218,11 @@ int adm_ref_decide(int map_count, int map_sfn, int map_fsample, int now, int loc
   out[G_CP_EXT] = cp_ext;
   out[G_T0] = t0;
   out[G_LAST_WINDOWS] = last_windows;
+  out[G_DRAIN] = m.ok ? drain_set : 0;
 
   if (reason == R_NONE) {
     fft_free = nf;
+    fft_prev = m.nfft;
     corr_free = nc;
     det_free = nd;
     rec_free = nr;
@@ -248,6 +256,26 @@ int adm_ref_selftest(void) {
       printf("adm_ref: bound case %u gives %lld, expected %d\n", k, (long long)v, cases[k].bound);
       bad++;
     }
+  }
+  /* size change: format 0 with one root, then L 139 at 30 kHz 21,504 clocks later */
+  adm_ref_reset();
+  m = decode_mode(0, 2, 0);
+  bound_of(1000000, &m, 8, 1, 1, 1, 4096, &a, &b, &c, &d);
+  if (a != 1000000 + 21120 || b != 1000000 + 23556) {
+    printf("adm_ref: size change schedule %lld %lld\n", (long long)(a - 1000000),
+           (long long)(b - 1000000));
+    bad++;
+  }
+  fft_free = a;
+  corr_free = b;
+  det_free = c;
+  rec_free = d;
+  fft_prev = m.nfft;
+  m = decode_mode(3, 0, 0);
+  int64_t v = bound_of(1000000 + 21504, &m, 8, 1, 1, 1, 4096, &a, &b, &c, &d);
+  if (v != 11259) {
+    printf("adm_ref: size change bound %lld, expected 11259\n", (long long)v);
+    bad++;
   }
   if (sym_start(14, 1) != 61440) bad++;
   if (sym_start(7, 0) != 7 * 8768 + 64) bad++;

@@ -29,7 +29,7 @@ module tb_admission;
 
   localparam int G_ARM = 0, G_SEQ = 1, G_LAST = 2, G_LSYM = 3, G_BOUND = 4, G_DEC = 5;
   localparam int G_FFT = 6, G_IFFT = 7, G_LONG = 8, G_KEPT = 9, G_BOUND_FIELD = 10;
-  localparam int G_CP_EXT = 11, G_LAST_WINDOWS = 13;
+  localparam int G_CP_EXT = 11, G_LAST_WINDOWS = 13, G_DRAIN = 14;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -219,6 +219,8 @@ module tb_admission;
   int reason_of[MAXD];
   longint windows_of[MAXD];
   longint bound_seen[MAXD];
+  longint last_of[MAXD];
+  int drain_seen = 0;
 
   // frame mapping sample of the descriptor in flight
   longint map_count;
@@ -311,8 +313,10 @@ module tb_admission;
       );
       check($sformatf("descriptor %0d reason", d), tok_data[`IPR_TK_REASON], reason);
       reason_seen[reason]++;
-      reason_of[d]  = reason;
+      reason_of[d] = reason;
       windows_of[d] = adm_ref_get(G_LAST_WINDOWS);
+      last_of[d] = adm_ref_get(G_LAST);
+      if (reason == 0 && adm_ref_get(G_DRAIN) != 0) drain_seen++;
       check("accept flag", tok_data[`IPR_TK_ACCEPT], reason == 0);
       check("token lsym", tok_data[`IPR_TK_LSYM], adm_ref_get(G_LSYM));
       check("token fdm", tok_data[`IPR_TK_FDM_LOG2], dmem[d][0][6:5]);
@@ -655,6 +659,7 @@ module tb_admission;
   int empty_index;
   int single_index;
   int jump_index;
+  int size_index[4][2];
 
   initial begin
     for (int t = 0; t < 16; t++) begin
@@ -943,6 +948,71 @@ module tb_admission;
     check("single root accepted", reason_of[single_index], 0);
     check("single root bound", bound_seen[single_index], 11540);
 
+    // size change right after an 8,192-point occasion, alone, after a rejected
+    // descriptor, across a time jump and across a reset
+    // the second occasion (L 139 at 30 kHz, l = 25) gets a timing offset of 48
+    // samples, which puts its arm point exactly on the order limit
+    tok_ready_pct = 100;
+    arm_ready_pct = 100;
+    for (int variant = 0; variant < 4; variant++) begin
+      desc_t first;
+      first = base_desc(0, 2, 0, 1, 4 * 3168);
+      first.smask = 8'hff;
+      place(first, 40000, 4);
+      size_index[variant][0] = n_built;
+      build_last_root(first, 1, 0);
+      wait_idle();
+      x = base_desc(3, 0, 0, 1, 2480);
+      x.smask = 8'hff;
+      x.sfn = first.sfn;
+      x.subframe = first.subframe;
+      x.l0 = 11;
+      x.nslot = 1;
+      case (variant)
+        1: begin
+          build(first, 5);
+          wait_idle();
+        end
+        2: begin
+          label_off <= label_off + FRAME;
+          tm_jump   <= 1'b1;
+          adm_ref_jump();
+          @(posedge clk);
+          tm_jump <= 1'b0;
+          repeat (4) @(posedge clk);
+          x.sfn = (first.sfn + 1) % 1024;
+          plan_pos += FRAME;
+        end
+        3: begin
+          rst_n <= 1'b0;
+          repeat (5) @(posedge clk);
+          adm_ref_reset();
+          rst_n <= 1'b1;
+          repeat (5) @(posedge clk);
+        end
+        default: ;
+      endcase
+      toffset = 48;
+      size_index[variant][1] = n_built;
+      build_last_root(x, 1, 0);
+      wait_idle();
+      toffset = 0;
+    end
+    for (int variant = 0; variant < 4; variant++) begin
+      int d0;
+      int d1;
+      d0 = size_index[variant][0];
+      d1 = size_index[variant][1];
+      check($sformatf("size change %0d first accepted", variant), reason_of[d0], 0);
+      check($sformatf("size change %0d second accepted", variant), reason_of[d1], 0);
+      check($sformatf("size change %0d spacing", variant), last_of[d1] - last_of[d0], 5376);
+      // a reset empties the schedule, so A falls back from E + 1,792 to E + 768
+      check($sformatf("size change %0d bound", variant), bound_seen[d1],
+            variant == 3 ? 11259 - 1024 : 11259);
+    end
+    tok_ready_pct = 80;
+    arm_ready_pct = 80;
+
     // a time jump while the decision waits for the token queue keeps the count
     x = short_target();
     place(x, 40000, 4);
@@ -1109,6 +1179,9 @@ module tb_admission;
     compares++;
 
     // coverage of the scenario
+    $display("size changes that set the transform start: %0d", drain_seen);
+    if (drain_seen == 0) fail("no size change set the transform start");
+    compares++;
     $display("reasons: none %0d invalid %0d region %0d late %0d order %0d budget %0d",
              reason_seen[0], reason_seen[1], reason_seen[2], reason_seen[3], reason_seen[4],
              reason_seen[5]);
