@@ -30,3 +30,11 @@ bind ipr_admission ipr_adm_windows_chk u_adm_windows_chk (
     .bound_header_done(bound_header_done),
     .bound_done       (bound_done)
 );
+
+bind ipr_adm_bound ipr_adm_sched_chk u_adm_sched_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .fft_free (fft_free_reg),
+    .fft_drain(fft_drain_reg),
+    .fft_size (fft_size_reg)
+);
