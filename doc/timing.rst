@@ -144,7 +144,7 @@ of the previous occasion has left the core, which is at most N_prev/4 + 64
 clocks after ``fft_free``. A job of the same size enters a busy core only a
 whole number of jobs after the previous one. That case needs no term,
 because ``ORDER`` keeps the last kept sample of an occasion at least 6,720
-clocks after the drain of an earlier occasion of the same size.
+clocks after the drain of the previous occasion when both have the same size.
 
 ``BUDGET`` is decided on the exact value of ``BOUND``. The context field
 ``BOUND`` is 20 bits wide and holds 1,048,575 for larger values, which can
