@@ -80,10 +80,6 @@ Weaknesses
        next first-of-slot check. Occasions whose records have started by
        then are reported as good and only the slip status, counter and
        interrupt tell of it.
-   * - Transform size change
-     - A job of another size waits for the core to drain (up to N/4 + 64
-       clocks), which the bound's FFT job time does not include when an
-       8,192-point occasion is followed closely by a smaller one.
    * - Input ring sharing
      - Two 8,192-point occasions that share a ring bank stay clear of each
        other only because of the minimum occasion length and spacing. The

@@ -158,6 +158,14 @@ The schedule registers are listed below.
    * - ``fft_free_reg``
      - 34
      - End of the forward transform input of the last accepted occasion.
+   * - ``fft_drain_reg``
+     - 34
+     - ``fft_free_reg`` plus T_FL of the same occasion's forward size, the
+       earliest start of a job of another size.
+   * - ``fft_size_reg``
+     - 4
+     - Log2 of the forward size of the last accepted occasion (N_prev), 13
+       after reset.
    * - ``corr_free_reg``
      - 34
      - End of its correlator work.
@@ -172,6 +180,9 @@ The schedule registers are listed below.
      - 24
      - Writer time of the error records of descriptors rejected since, which
        saturates.
+
+Stage 1 takes ``fft_free_reg`` when the occasion's forward size equals
+``fft_size_reg`` and ``fft_drain_reg`` otherwise.
 
 Every entry that falls behind four times the count is pulled up to it each
 cycle. This cannot change a bound, because every term it is compared with
@@ -215,14 +226,18 @@ worked numbers of :doc:`../timing`. The checker ``ipr_adm_chk`` covers the
 descriptor handshake, one token per descriptor, tokens and arm entries, and
 the context write. The checker ``ipr_adm_windows_chk`` covers the window
 count, which is zero while idle, stays unchanged once final and has been
-final for eight cycles at every push.
+final for eight cycles at every push. The checker ``ipr_adm_sched_chk``
+covers the drain time, which lies 0 to 2,176 clocks after ``fft_free_reg``,
+and the stored size.
 
 The directed cases are every long and short format at its spacings, C0 at
 30 kHz on l = 14, configurations 76 and 149, A2 at 15 kHz on l = 4, B4 on
 l = 0, every ``INVALID`` and ``REGION`` variant, late and unlocked cases, an
 ``ORDER`` overlap, the budget cases of :doc:`../timing`, a wait for contexts
 with an occasion that turns late meanwhile, and a time jump. A random mix with
-back pressure and a negative timing offset follows.
+back pressure and a negative timing offset follows. A size change right
+after an 8,192-point occasion is sent alone, after a rejected descriptor,
+across a time jump and across a reset.
 
 The worked numbers of :doc:`../timing` are checked as directed cases with
 token and arm queues always ready, so the push follows the table as early
