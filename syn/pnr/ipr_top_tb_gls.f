@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/top/tests
 -f syn/pnr/cells.f
 $PNR_GLS_NETLIST
 dv/top/ipr_tb_pkg.sv
@@ -6,24 +7,9 @@ dv/top/ipr_tb_axi_mem.sv
 dv/top/ipr_tb_axil_master.sv
 dv/top/ipr_tb_rx.sv
 dv/top/ipr_tb_env.sv
+dv/top/ipr_tb_top.sv
 dv/checkers/ipr_top_axil_chk.sv
 dv/checkers/ipr_top_axi_chk.sv
 dv/checkers/ipr_top_axis_chk.sv
 dv/checkers/ipr_top_reset_chk.sv
 dv/checkers/ipr_top_bind.sv
-dv/top/tests/ipr_t_main_path.sv
-dv/top/tests/ipr_t_c0_l14.sv
-dv/top/tests/ipr_t_commit.sv
-dv/top/tests/ipr_t_report_stall.sv
-dv/top/tests/ipr_t_hard_reset.sv
-dv/top/tests/ipr_t_soft_reset.sv
-dv/top/tests/ipr_t_desc_error.sv
-dv/top/tests/ipr_t_write_error.sv
-dv/top/tests/ipr_t_reject.sv
-dv/top/tests/ipr_t_random.sv
-dv/top/tests/ipr_t_layouts.sv
-dv/top/tests/ipr_t_stream_body.sv
-dv/top/tests/ipr_t_sfn_jump.sv
-dv/top/tests/ipr_t_latency_short.sv
-dv/top/tests/ipr_t_latency_long.sv
-dv/top/tests/ipr_t_random_modes.sv
