@@ -88,6 +88,7 @@ void ipr_dft(const ipr_cplx *x, ipr_cplx *y, int n, int inverse);
 typedef struct {
     int started;
     long long fft_free;
+    int fft_prev;
     long long corr_free;
     long long det_free;
     long long rec_free;

@@ -10,6 +10,7 @@ void ipr_sched_clear(ipr_sched *s)
 {
     s->started = 1;
     s->fft_free = NEVER;
+    s->fft_prev = 0;
     s->corr_free = NEVER;
     s->det_free = NEVER;
     s->rec_free = NEVER;
@@ -74,6 +75,11 @@ long long ipr_bound(ipr_sched *s, const ipr_desc_t *d, int last,
 
     e = clock_of(s, last, commit);
     a = max2(e + t_fe, s->fft_free);
+
+    /* the core takes a job of another size only once the last one has left */
+    if (s->fft_prev != 0 && s->fft_prev != d->fft_n)
+        a = max2(e + t_fe, s->fft_free + s->fft_prev / 4 + 128);
+
     c_end = max2(s->corr_free + streams * work,
                  a + t_fl + job + work + (streams - 1) * max2(job, work));
     d_end = max2(s->det_free + work, c_end + t_cl + corr) + t_dl;
@@ -81,6 +87,7 @@ long long ipr_bound(ipr_sched *s, const ipr_desc_t *d, int last,
 
     if (commit) {
         s->fft_free = a + streams * job;
+        s->fft_prev = d->fft_n;
         s->corr_free = c_end;
         s->det_free = d_end - t_dl;
         s->rec_free = r_end;
