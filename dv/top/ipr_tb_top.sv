@@ -27,6 +27,7 @@ module ipr_tb_top;
   `include "ipr_t_alias.svh"
   `include "ipr_t_strobe_off.svh"
   `include "ipr_t_jump_schedule.svh"
+  `include "ipr_t_size_change.svh"
 
   // the runner names the test in +IPR_TEST
   initial begin
@@ -63,6 +64,7 @@ module ipr_tb_top;
       "top_alias": test_alias();
       "top_strobe_off": test_strobe_off();
       "top_jump_schedule": test_jump_schedule();
+      "top_size_change": test_size_change();
       default: begin
         $error("no top-level test named '%s' (+IPR_TEST)", name);
         $display("TEST FAILED");
