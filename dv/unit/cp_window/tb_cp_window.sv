@@ -134,6 +134,9 @@ module tb_cp_window #(
     return int'(r);
   endfunction
 
+  // drive each bus with a single nonblocking write per edge, because some
+  // simulators keep only one of several writes that a suspended task makes to
+  // a variable in one time step
   task automatic run_occasion(occasion_t o);
     int n = 1 << o.log2n;
     int sum_re[8][];
@@ -143,7 +146,7 @@ module tb_cp_window #(
     hdr[`IPR_CX_FFT_LOG2] = o.log2n;
     hdr[`IPR_CX_NREP] = o.nrep;
     hdr[`IPR_CX_SMASK] = o.smask;
-    context_hdr[o.tag] = hdr;
+    context_hdr[o.tag] <= hdr;
     for (int s = 0; s < 8; s++) begin
       sum_re[s] = new[n];
       sum_im[s] = new[n];
@@ -152,23 +155,30 @@ module tb_cp_window #(
     for (int i = 0; i < o.nrep * n; i++) begin
       int used = 0;
       for (int c = 0; c < streams.size(); c += 2) begin
-        bx_valid <= '0;
+        logic [1:0] valid = '0;
+        logic [5:0] stream = bx_stream;
+        logic [39:0] index = bx_index;
+        logic [4*`IPR_BX_W-1:0] data = bx_data;
         for (int k = 0; k < 2 && c + k < streams.size(); k++) begin
           int s = streams[c+k];
           int re = sample (o, s, i, 0);
           int im = sample (o, s, i, 1);
-          bx_valid[k] <= 1'b1;
-          bx_stream[3*k+:3] <= s[2:0];
-          bx_index[20*k+:20] <= i[19:0];
-          bx_data[32*k+:32] <= {im[15:0], re[15:0]};
-          bx_tag <= o.tag[TW-1:0];
+          valid[k] = 1'b1;
+          stream[3*k+:3] = s[2:0];
+          index[20*k+:20] = i[19:0];
+          data[32*k+:32] = {im[15:0], re[15:0]};
           sum_re[s][i%n] += re;
           sum_im[s][i%n] += im;
         end
+        bx_valid <= valid;
+        bx_stream <= stream;
+        bx_index <= index;
+        bx_data <= data;
+        bx_tag <= o.tag[TW-1:0];
         @(posedge clk);
         used++;
       end
-      bx_valid <= '0;
+      if (used < o.rate) bx_valid <= '0;
       while (used < o.rate) begin
         @(posedge clk);
         used++;
