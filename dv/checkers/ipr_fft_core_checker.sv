@@ -114,8 +114,18 @@ module ipr_fft_core_checker #(
     failures++;
     $error("output_fields_held");
   end
+
+  // A flag marks that the last valid beat closed a job. It stands in for
+  // "##1 out_valid [-> 1]", which Verilator matches past the first occurrence.
+  logic after_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) after_last <= 1'b0;
+    else if (out_valid) after_last <= out_last;
+  end
+
   first_after_last :
-  assert property (out_valid && out_last ##1 out_valid [-> 1] |-> out_first)
+  assert property (out_valid && after_last |-> out_first)
   else begin
     failures++;
     $error("first_after_last");

@@ -118,6 +118,15 @@ module tb_fft_core #(
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // input handshake as seen by the core
+  logic   in_taken;
+  longint taken_cycle;
+
+  always @(posedge clk) begin
+    in_taken <= in_valid && in_ready;
+    taken_cycle <= cycle;
+  end
+
   function automatic int sat18(real v);
     longint r = longint'($floor(v + 0.5));
     if (r > FULL) r = FULL;
@@ -183,6 +192,10 @@ module tb_fft_core #(
   endfunction
 
   // driver
+  // Inputs are written with blocking assignments on the falling edge, and a
+  // beat counts as taken only from the sampler above. Two nonblocking writes
+  // to one input in the same step (end of one job, start of the next) are
+  // not applied in execution order by every simulator.
   task automatic drive(job_t j);
     expect_t e = make_job(j);
     expect_t x;
@@ -200,30 +213,30 @@ module tb_fft_core #(
     x.timed = (SCENARIO != 3);
     for (int b = 0; b < n / 4; b++) begin
       if (j.stall && b > 0 && $urandom_range(7) == 0) begin
-        in_valid <= 0;
-        repeat ($urandom_range(5) + 1) @(posedge clk);
+        in_valid = 0;
+        repeat ($urandom_range(5) + 1) @(negedge clk);
       end
-      in_valid <= 1;
-      in_first <= (b == 0);
-      in_last <= (b == n / 4 - 1);
-      in_log2n <= j.log2n[3:0];
-      in_inverse <= j.inverse[0];
-      in_meta <= j.meta[META_W-1:0];
-      in_exp <= j.exp[7:0];
+      in_valid = 1;
+      in_first = (b == 0);
+      in_last = (b == n / 4 - 1);
+      in_log2n = j.log2n[3:0];
+      in_inverse = j.inverse[0];
+      in_meta = j.meta[META_W-1:0];
+      in_exp = j.exp[7:0];
       for (int q = 0; q < 4; q++) begin
-        in_data[2*q*DATA_W+:DATA_W] <= e.re[4*b+q][DATA_W-1:0];
-        in_data[(2*q+1)*DATA_W+:DATA_W] <= e.im[4*b+q][DATA_W-1:0];
+        in_data[2*q*DATA_W+:DATA_W] = e.re[4*b+q][DATA_W-1:0];
+        in_data[(2*q+1)*DATA_W+:DATA_W] = e.im[4*b+q][DATA_W-1:0];
       end
-      @(posedge clk);
-      while (!in_ready) @(posedge clk);
+      @(negedge clk);
+      while (!in_taken) @(negedge clk);
       if (b == 0) begin
-        x.start = cycle;
+        x.start = taken_cycle;
         pending.push_back(x);
       end
     end
-    in_valid <= 0;
-    in_first <= 0;
-    in_last  <= 0;
+    in_valid = 0;
+    in_first = 0;
+    in_last  = 0;
     jobs_sent++;
   endtask
 
@@ -336,14 +349,15 @@ module tb_fft_core #(
     end
 
     repeat (4) @(posedge clk);
-    rst_n <= 1;
-    @(posedge clk);
+    @(negedge clk);
+    rst_n = 1;
+    @(negedge clk);
     foreach (plan[i]) begin
       drive(plan[i]);
-      if (SCENARIO == 3 && $urandom_range(2) == 0) repeat ($urandom_range(300)) @(posedge clk);
+      if (SCENARIO == 3 && $urandom_range(2) == 0) repeat ($urandom_range(300)) @(negedge clk);
     end
-    while (jobs_done < plan.size() && cycle < WATCHDOG) @(posedge clk);
-    repeat (20) @(posedge clk);
+    while (jobs_done < plan.size() && cycle < WATCHDOG) @(negedge clk);
+    repeat (20) @(negedge clk);
     if (cycle >= WATCHDOG) begin
       $error("watchdog: %0d of %0d jobs done", jobs_done, plan.size());
       errors++;
