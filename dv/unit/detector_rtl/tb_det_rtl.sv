@@ -242,33 +242,49 @@ module tb_det_rtl #(
   // profile driver
   int slot = 0;
   int accepts[$];
+  int accept_count = 0;
   int presented = 0;
   int pass_target = 0;
   int widest_stall = 0;
+
+  // accepted profiles, with the cycle of the accepting edge
+  always @(posedge clk) begin
+    if (pf_valid && pf_ready) begin
+      accepts.push_back(cycles);
+      accept_count <= accept_count + 1;
+    end
+  end
+
+  // The tasks below run on the falling edge. They drive the inputs with
+  // blocking assignments and read only values that settled at the rising edge
+  // before. Code resumed by a rising edge sees that edge's register updates in
+  // one simulator and not in the other, and one of them keeps the first of two
+  // nonblocking writes to a signal in the same time step.
 
   // a profile buffer slot is written again only after the detector's pf_done for it
   task automatic present(int tag, int f, int r);
     int size = 1 << tb_log2m();
     int quarter = size / 4;
     int base = slot * 512;
-    while (passes + SLOTS <= presented) @(posedge clk);
+    int accepted_before;
+    while (passes + SLOTS <= presented) @(negedge clk);
     slot = (slot + 1) % SLOTS;
     for (int w = 0; w < quarter; w++)
       pbuf[base+w] = {tb_bin(f, r, w + 3 * quarter), tb_bin(f, r, w + 2 * quarter),
                       tb_bin(f, r, w + quarter), tb_bin(f, r, w)};
     presented++;
-    pf_valid <= 1'b1;
-    pf_tag   <= tag;
-    pf_fo    <= f;
-    pf_root  <= r;
-    pf_base  <= base;
-    pf_log2n <= tb_log2m();
-    pf_exp   <= tb_exp(f, r);
-    pf_sum   <= tb_sum(f, r);
-    pf_last  <= (f == tb_nfo() - 1) && (r == tb_nroot() - 1);
-    do @(posedge clk); while (!pf_ready);
-    accepts.push_back(cycles);
-    pf_valid <= 1'b0;
+    pf_valid = 1'b1;
+    pf_tag   = tag;
+    pf_fo    = f;
+    pf_root  = r;
+    pf_base  = base;
+    pf_log2n = tb_log2m();
+    pf_exp   = tb_exp(f, r);
+    pf_sum   = tb_sum(f, r);
+    pf_last  = (f == tb_nfo() - 1) && (r == tb_nroot() - 1);
+    accepted_before = accept_count;
+    do @(negedge clk); while (accept_count == accepted_before);
+    pf_valid = 1'b0;
   endtask
 
   function automatic void expect_occasion(int tag);
@@ -279,7 +295,8 @@ module tb_det_rtl #(
 
   // occasions one after the other with the correlator's grid of M/4 + 4 cycles a
   // profile: the correlator hands over profile j at t0 + j (M/4 + 4) unless the
-  // detector held an earlier one, and it may wait at most STALL_LIMIT cycles
+  // detector held an earlier one, and it may wait at most STALL_LIMIT cycles.
+  // due is the cycle count at the first edge that can accept the profile.
   task automatic drive_grid(int tags[$]);
     int job = (1 << tb_log2m()) / 4 + 4;
     int due = cycles + 1;
@@ -288,14 +305,14 @@ module tb_det_rtl #(
       for (int f = 0; f < tb_nfo(); f++) begin
         for (int r = 0; r < tb_nroot(); r++) begin
           int stall;
-          while (cycles < due) @(posedge clk);
+          while (cycles < due) @(negedge clk);
           present(tags[k], f, r);
-          stall = accepts[accepts.size()-1] - due - 1;
+          stall = accepts[accepts.size()-1] - due;
           if (stall > widest_stall) widest_stall = stall;
           if (stall > STALL_LIMIT)
             fail($sformatf("tag %0d fo %0d root %0d: correlator held %0d cycles by pf_ready", tags[k],
                            f, r, stall));
-          due = (stall > 0 ? accepts[accepts.size()-1] - 1 : due) + job;
+          due = (stall > 0 ? accepts[accepts.size()-1] : due) + job;
         end
       end
     end
@@ -320,7 +337,7 @@ module tb_det_rtl #(
       for (int r = 0; r < tb_nroot(); r++) present(tag, f, r);
   endtask
 
-  // reset after reset_delay read cycles for reset_width cycles
+  // reset reset_delay cycles after the first profile read, for reset_width cycles
   int reset_delay = 20;
   int reset_width = 3;
 
@@ -334,16 +351,16 @@ module tb_det_rtl #(
       fork
         drive(tag);
         begin
-          @(posedge clk iff pb_rd_en);
-          repeat (reset_delay) @(posedge clk);
+          @(negedge clk iff pb_rd_en);
+          repeat (reset_delay + 1) @(negedge clk);
         end
       join_any
       disable fork;
-      pf_valid <= 1'b0;
-      rst_n    <= 1'b0;
-      repeat (reset_width) @(posedge clk);
-      rst_n <= 1'b1;
-      @(posedge clk);
+      pf_valid = 1'b0;
+      rst_n    = 1'b0;
+      repeat (reset_width) @(negedge clk);
+      rst_n = 1'b1;
+      @(negedge clk);
       accepts.delete();
       tag_queue.delete();
       occ_profiles.delete();
@@ -354,8 +371,8 @@ module tb_det_rtl #(
     occ_start = occ_count;
     expect_occasion(tag);
     drive(tag);
-    @(posedge clk iff occ_count != occ_start);
-    @(posedge clk);
+    @(negedge clk iff occ_count != occ_start);
+    repeat (2) @(negedge clk);
     expecting = 1'b0;
     if (accepts.size() > 1) begin
       int size = 1 << tb_log2m();
@@ -385,8 +402,8 @@ module tb_det_rtl #(
     expecting = 1'b1;
     accepts.delete();
     drive_grid(tags);
-    @(posedge clk iff occ_count == occ_start + tags.size());
-    @(posedge clk);
+    @(negedge clk iff occ_count == occ_start + tags.size());
+    repeat (2) @(negedge clk);
     expecting = 1'b0;
     $display("%s: %0d occasions, correlator held at most %0d cycles, occasion done up to %0d cycles after the last pass",
              tb_scenario_name(tb_grid()), tags.size(), widest_stall, occ_latency);
@@ -415,9 +432,9 @@ module tb_det_rtl #(
   endtask
 
   initial begin
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
     if (BACK) begin
       run_grid();
     end else if (WORST) begin
