@@ -21,6 +21,7 @@ task automatic size_change_follow(input int unsigned desc[256], input int after,
 endtask
 
 task automatic test_size_change();
+  int unsigned c2_8192[256];
   int unsigned wide_8192[256];
   int unsigned long_8192[256];
   int unsigned short_2048[256];
@@ -35,7 +36,14 @@ task automatic test_size_change();
   env.bring_up();
   ipr_gen_set_noise(-40.0);
 
-  // C0 at 15 kHz wide (8192), format 0 (8192), C0 at 30 kHz (2048) and wide (4096)
+  // C2 at 15 kHz wide over 8 streams has a bound of about 25,600, over the default short limit
+  env.stage(REG_LIMIT_SHORT, 32768);
+  env.commit();
+  while (env.held_pending || env.commit_pending) env.wait_cycles(1000);
+
+  // C2 and C0 at 15 kHz wide (8192), format 0 (8192), C0 at 30 kHz (2048) and wide (4096)
+  env.make_occasion(c2_8192, FMT_C2, SCS_15K, L_1151, 1, 0, 8'hFF, 'h9005, SFN0, 0, 0, 0, 101, 17,
+                    64);
   env.make_occasion(wide_8192, FMT_C0, SCS_15K, L_1151, 1, 0, 8'h3F, 'h9001, SFN0, 0, 0, 0, 101,
                     17, 64);
   env.make_occasion(long_8192, FMT_0, SCS_1K25, L_839, 0, 0, 8'hFF, 'h9002, SFN0, 0, 0, 0, 129,
@@ -45,8 +53,12 @@ task automatic test_size_change();
   env.make_occasion(wide_4096, FMT_C0, SCS_30K, L_571, 1, 0, 8'hFF, 'h9004, SFN0, 0, 0, 0, 211,
                     8, 64);
 
-  // 8192 then 2048 twice, each as early as the order check allows
-  size_change_follow(wide_8192, env.rx.time_of_cycle(env.cycle) + 2500, 5, 8192, previous_size,
+  // the pair closest to the drain, then 8192 and 2048 twice, each as early as ORDER allows
+  size_change_follow(c2_8192, env.rx.time_of_cycle(env.cycle) + 2500, 9, 8192, previous_size,
+                     previous, occ);
+  size_change_follow(short_2048, occ.last + support_of(occ.desc), 3, 2048, previous_size,
+                     previous, occ);
+  size_change_follow(wide_8192, occ.last + support_of(occ.desc), 5, 8192, previous_size,
                      previous, occ);
   size_change_follow(short_2048, occ.last + support_of(occ.desc), 12, 2048, previous_size,
                      previous, occ);
@@ -69,7 +81,7 @@ task automatic test_size_change();
   end_cycle = occ.last_cycle;
   env.watchdog_cycles = end_cycle + 1_000_000;
   env.drain();
-  env.check_counter(REG_CNT_ACCEPT, 7, "CNT_ACCEPT");
+  env.check_counter(REG_CNT_ACCEPT, 9, "CNT_ACCEPT");
   env.check_counter(REG_CNT_REJECT, 0, "CNT_REJECT");
   env.report_end();
 endtask
