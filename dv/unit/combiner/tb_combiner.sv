@@ -135,6 +135,9 @@ module tb_combiner;
   int wi[2048];
   int wq[2048];
 
+  // inputs change on the falling edge with blocking assignments. verilator commits the
+  // nonblocking writes of a waiting task once per statement in source order, which keeps
+  // only the last lane of a loop and lets the closing ix_valid <= 0 hide the next job.
   task automatic run_job(input int log2m, input int slot, input int first, input int last,
                          input int out_exp, input int tag, input int fo, input int root,
                          input int pf_last_flag, input int level, input bit extreme);
@@ -175,37 +178,37 @@ module tb_combiner;
 
       // claim the final blocks as the correlator does
       rsv_mask = ((64'd1 << (m / 256)) - 1) << (slot * (m / 256));
-      while ((pb_busy & rsv_mask) != 0) @(posedge clk);
-      rsv_valid <= 1'b1;
-      @(posedge clk);
-      rsv_valid <= 1'b0;
+      while ((pb_busy & rsv_mask) != 0) @(negedge clk);
+      rsv_valid = 1'b1;
+      @(negedge clk);
+      rsv_valid = 1'b0;
     end
     for (int t = 0; t < m / 4; t++) begin
       kq = bitrev(t, log2m - 2);
       if ($urandom_range(99) < 3) begin
-        ix_valid <= 1'b0;
-        @(posedge clk);
+        ix_valid = 1'b0;
+        @(negedge clk);
       end
-      ix_valid        <= 1'b1;
-      ix_first        <= (t == 0);
-      ix_last         <= (t == m / 4 - 1);
-      ix_log2n        <= log2m;
-      ix_exp          <= out_exp;
-      ix_tag          <= tag;
-      ix_fo           <= fo;
-      ix_root         <= root;
-      ix_slot         <= slot;
-      ix_first_stream <= first;
-      ix_last_stream  <= last;
-      ix_pf_last      <= pf_last_flag;
+      ix_valid        = 1'b1;
+      ix_first        = (t == 0);
+      ix_last         = (t == m / 4 - 1);
+      ix_log2n        = log2m;
+      ix_exp          = out_exp;
+      ix_tag          = tag;
+      ix_fo           = fo;
+      ix_root         = root;
+      ix_slot         = slot;
+      ix_first_stream = first;
+      ix_last_stream  = last;
+      ix_pf_last      = pf_last_flag;
       for (int q = 0; q < 4; q++) begin
-        ix_data[2*q*18+:18]     <= wi[q*m/4+kq];
-        ix_data[(2*q+1)*18+:18] <= wq[q*m/4+kq];
-        ix_index[q*13+:13]      <= q * m / 4 + kq;
+        ix_data[2*q*18+:18]     = wi[q*m/4+kq];
+        ix_data[(2*q+1)*18+:18] = wq[q*m/4+kq];
+        ix_index[q*13+:13]      = q * m / 4 + kq;
       end
-      @(posedge clk);
+      @(negedge clk);
     end
-    ix_valid <= 1'b0;
+    ix_valid = 1'b0;
   endtask
 
   // a group of profiles, stream-major
@@ -223,7 +226,7 @@ module tb_combiner;
         e = extreme ? 3 : exps[s] + $urandom_range(2);
         run_job(log2m, p, s == 0, s == nstream - 1, e, tag, (p / 3) % 8, p % 3, (p % 3) == 2,
                 levels[s], extreme);
-        if ($urandom_range(99) < 10) repeat ($urandom_range(8)) @(posedge clk);
+        if ($urandom_range(99) < 10) repeat ($urandom_range(8)) @(negedge clk);
       end
     end
   endtask
@@ -337,9 +340,9 @@ module tb_combiner;
   initial begin
     profiles_checked = 0;
     profiles_total = 0;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
 
     // sizes, stream counts and partial groups; the last one saturates
     run_group(8, 32, 3, 1, 1'b0);
