@@ -298,11 +298,14 @@ module correlator_bench #(
     forever begin
       needed = (words > 844) ? 2'b11 : (2'b01 << u_sc_extract.next_half_reg);
       if ((u_sc_extract.u_corr_extract_chk.busy & needed) == 2'b00) break;
-      @(posedge clk);
+      @(negedge clk);
     end
   endtask
 
   // forward transform jobs, bit-reversed quarter columns
+  // inputs change on the falling edge with blocking assignments. verilator commits the
+  // nonblocking writes of a waiting task once per statement in source order, which keeps
+  // only the last lane of a loop and lets the closing fout_valid <= 0 hide the next stream.
   task automatic drive_occasion(input occasion_t o);
     int n;
     int kq;
@@ -312,30 +315,30 @@ module correlator_bench #(
     wait_for_half(o);
     for (int s = 0; s < 8; s++) begin
       if (!o.smask[s]) continue;
-      repeat ($urandom_range(20)) @(posedge clk);
+      repeat ($urandom_range(20)) @(negedge clk);
       for (int t = 0; t < n / 4; t++) begin
         kq = bitrev(t, o.log2n - 2);
         if ($urandom_range(99) < 5) begin
-          fout_valid <= 1'b0;
-          @(posedge clk);
+          fout_valid = 1'b0;
+          @(negedge clk);
         end
-        fout_valid  <= 1'b1;
-        fout_first  <= (t == 0);
-        fout_last   <= (t == n / 4 - 1);
-        fout_tag    <= o.tag;
-        fout_stream <= s;
-        fout_log2n  <= o.log2n;
-        fout_exp    <= corr_ref_fout_exp(o.tag, s);
+        fout_valid  = 1'b1;
+        fout_first  = (t == 0);
+        fout_last   = (t == n / 4 - 1);
+        fout_tag    = o.tag;
+        fout_stream = s;
+        fout_log2n  = o.log2n;
+        fout_exp    = corr_ref_fout_exp(o.tag, s);
         for (int q = 0; q < 4; q++) begin
           int bin;
           bin = q * n / 4 + kq;
-          fout_bin[q*13+:13] <= bin;
-          fout_data[2*q*18+:18] <= corr_ref_fout_i(o.tag, s, bin);
-          fout_data[(2*q+1)*18+:18] <= corr_ref_fout_q(o.tag, s, bin);
+          fout_bin[q*13+:13] = bin;
+          fout_data[2*q*18+:18] = corr_ref_fout_i(o.tag, s, bin);
+          fout_data[(2*q+1)*18+:18] = corr_ref_fout_q(o.tag, s, bin);
         end
-        @(posedge clk);
+        @(negedge clk);
       end
-      fout_valid <= 1'b0;
+      fout_valid = 1'b0;
     end
   endtask
 
@@ -453,11 +456,11 @@ module correlator_bench #(
   endtask
 
   task automatic reset_dut(input int cycles);
-    rst_n <= 1'b0;
-    fout_valid <= 1'b0;
-    repeat (cycles) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
+    rst_n = 1'b0;
+    fout_valid = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
   endtask
 
   longint cycles;
@@ -506,7 +509,7 @@ module correlator_bench #(
       setup_scenario(4);
       fork
         run_occasions();
-        repeat (900) @(posedge clk);
+        repeat (900) @(negedge clk);
       join_any
       disable fork;
       reset_dut(3);
@@ -519,7 +522,7 @@ module correlator_bench #(
     total = expected.size();
     run_occasions();
     wait (profiles_checked == total);
-    repeat (50) @(posedge clk);
+    repeat (50) @(negedge clk);
 
     // every job of the model seen once
     foreach (occasions[i]) begin

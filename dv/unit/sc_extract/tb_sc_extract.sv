@@ -157,6 +157,9 @@ module tb_sc_extract;
     return ((seq_len(o.lcode) + 3) / 4 + 1) * (1 << o.fdm_log2);
   endfunction
 
+  // inputs change on the falling edge with blocking assignments. verilator commits the
+  // nonblocking writes of a waiting task once per statement in source order, which keeps
+  // only the last lane of a loop and lets the closing fout_valid <= 0 hide the next stream.
   task automatic drive_occasion(input occasion_t o);
     int n;
     int kq;
@@ -165,30 +168,30 @@ module tb_sc_extract;
     forever begin
       needed = (region_words(o) > 844) ? 2'b11 : (2'b01 << dut.next_half_reg);
       if ((dut.u_corr_extract_chk.busy & needed) == 2'b00) break;
-      @(posedge clk);
+      @(negedge clk);
     end
     for (int s = 0; s < 8; s++) begin
       if (!o.smask[s]) continue;
-      repeat ($urandom_range(6)) @(posedge clk);
+      repeat ($urandom_range(6)) @(negedge clk);
       for (int t = 0; t < n / 4; t++) begin
         kq = bitrev(t, o.log2n - 2);
-        fout_valid  <= 1'b1;
-        fout_first  <= (t == 0);
-        fout_last   <= (t == n / 4 - 1);
-        fout_tag    <= o.tag;
-        fout_stream <= s;
-        fout_log2n  <= o.log2n;
-        fout_exp    <= corr_ref_fout_exp(o.tag, s);
+        fout_valid  = 1'b1;
+        fout_first  = (t == 0);
+        fout_last   = (t == n / 4 - 1);
+        fout_tag    = o.tag;
+        fout_stream = s;
+        fout_log2n  = o.log2n;
+        fout_exp    = corr_ref_fout_exp(o.tag, s);
         for (int q = 0; q < 4; q++) begin
           int bin;
           bin = q * n / 4 + kq;
-          fout_bin[q*13+:13] <= bin;
-          fout_data[2*q*18+:18] <= corr_ref_fout_i(o.tag, s, bin);
-          fout_data[(2*q+1)*18+:18] <= corr_ref_fout_q(o.tag, s, bin);
+          fout_bin[q*13+:13] = bin;
+          fout_data[2*q*18+:18] = corr_ref_fout_i(o.tag, s, bin);
+          fout_data[(2*q+1)*18+:18] = corr_ref_fout_q(o.tag, s, bin);
         end
-        @(posedge clk);
+        @(negedge clk);
       end
-      fout_valid <= 1'b0;
+      fout_valid = 1'b0;
     end
   endtask
 
@@ -243,14 +246,14 @@ module tb_sc_extract;
         group = ((o.first_bins[f] & 3) + e) >> 2;
         half = a.double_half ? (f >= fdm / 2) : a.half;
         f_local = a.double_half ? f % (fdm / 2) : f;
-        st_rd_en     <= 1'b1;
-        st_rd_half   <= half;
-        st_rd_stream <= a.stream;
-        st_rd_addr   <= f_local * words + group;
-        @(posedge clk);
-        st_rd_en <= 1'b0;
-        @(posedge clk);
-        @(posedge clk);
+        st_rd_en     = 1'b1;
+        st_rd_half   = half;
+        st_rd_stream = a.stream;
+        st_rd_addr   = f_local * words + group;
+        @(negedge clk);
+        st_rd_en = 1'b0;
+        @(negedge clk);
+        @(negedge clk);
         if (st_rd_data[sub*36+:18] !== 18'(corr_ref_fout_i(a.tag, a.stream, bin)) ||
             st_rd_data[sub*36+18+:18] !== 18'(corr_ref_fout_q(a.tag, a.stream, bin))) begin
           check(0, $sformatf("tag %0d stream %0d occasion %0d element %0d: wrong word", a.tag,
@@ -262,17 +265,17 @@ module tb_sc_extract;
     end
     streams_checked++;
     if (a.last) begin
-      rel_valid  <= 1'b1;
-      rel_half   <= a.half;
-      rel_double <= a.double_half;
-      @(posedge clk);
-      rel_valid <= 1'b0;
+      rel_valid  = 1'b1;
+      rel_half   = a.half;
+      rel_double = a.double_half;
+      @(negedge clk);
+      rel_valid = 1'b0;
     end
   endtask
 
   initial begin
     forever begin
-      @(posedge clk);
+      @(negedge clk);
       if (rst_n && announced.size() != 0) read_back(announced.pop_front());
     end
   end
@@ -290,25 +293,25 @@ module tb_sc_extract;
   initial begin
     int total;
     streams_checked = 0;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
 
     // an occasion cut by a reset must leave nothing behind
     checking = 1'b0;
     add_occasion(1, 2, 2, 13, 8'b0000_0011, -2000, 900);
     fork
       drive_occasion(occasions[0]);
-      repeat (1500) @(posedge clk);
+      repeat (1500) @(negedge clk);
     join_any
     disable fork;
-    rst_n <= 1'b0;
-    fout_valid <= 1'b0;
-    repeat (3) @(posedge clk);
+    rst_n = 1'b0;
+    fout_valid = 1'b0;
+    repeat (3) @(negedge clk);
     announced.delete();
-    rst_n <= 1'b1;
+    rst_n = 1'b1;
     occasions.delete();
-    @(posedge clk);
+    @(negedge clk);
     checking = 1'b1;
 
     // sizes, FDM 1 to 8, masks and both double-half cases
@@ -323,7 +326,7 @@ module tb_sc_extract;
     foreach (occasions[i]) total += $countones(occasions[i].smask);
     foreach (occasions[i]) drive_occasion(occasions[i]);
     wait (streams_checked == total);
-    repeat (20) @(posedge clk);
+    repeat (20) @(negedge clk);
     $display("%0d checks, %0d errors, %0d streams", checks, errors, streams_checked);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
