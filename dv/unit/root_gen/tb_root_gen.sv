@@ -88,7 +88,7 @@ module tb_root_gen;
   end
 
   // driver
-  int next_req = 0;
+  int next_req;
 
   initial begin
     rst_n = 1'b0;
