@@ -30,46 +30,59 @@ module ipr_tb_top;
   `include "ipr_t_size_change.svh"
 
   // the runner names the test in +IPR_TEST
+  int selections = 0;
+
+  function automatic bit selected(string name);
+    string wanted;
+    if (!$value$plusargs("IPR_TEST=%s", wanted)) wanted = "";
+    if (wanted == name) selections++;
+    return wanted == name;
+  endfunction
+
+  // one initial block a test, because Verilator inlines a task into its caller, and a single
+  // caller of every test became one C++ function too large to compile
+  initial if (selected("top_main_path")) test_main_path(SFN0);
+  initial if (selected("top_sfn_wrap")) test_main_path(0);
+  initial if (selected("top_c0_l14")) test_c0_l14();
+  initial if (selected("top_commit")) test_commit();
+  initial if (selected("top_report_stall")) test_report_stall();
+  initial if (selected("top_hard_reset")) test_hard_reset();
+  initial if (selected("top_soft_reset")) test_soft_reset();
+  initial if (selected("top_desc_error")) test_desc_error();
+  initial if (selected("top_write_error")) test_write_error();
+  initial if (selected("top_reject")) test_reject();
+  initial if (selected("top_random_1")) test_random();
+  initial if (selected("top_random_2")) test_random();
+  initial if (selected("top_random_3")) test_random();
+  initial if (selected("top_layouts")) test_layouts();
+  initial if (selected("top_stream_gap")) test_stream(env.rx.INJ_GAP);
+  initial if (selected("top_stream_overflow")) test_stream(env.rx.INJ_OVERFLOW);
+  initial if (selected("top_stream_slip")) test_stream(env.rx.INJ_SLIP);
+  initial if (selected("top_sfn_jump")) test_sfn_jump();
+  initial if (selected("top_latency_short")) test_latency_short();
+  initial if (selected("top_latency_long")) test_latency_long();
+  initial if (selected("top_random_modes_1")) test_random_modes(1);
+  initial if (selected("top_random_modes_2")) test_random_modes(2);
+  initial if (selected("top_random_modes_3")) test_random_modes(3);
+  initial if (selected("top_random_modes_4")) test_random_modes(4);
+  initial if (selected("top_window_edge")) test_window_edge();
+  initial if (selected("top_ncs_zero")) test_ncs_zero();
+  initial if (selected("top_near_far")) test_near_far();
+  initial if (selected("top_full_scale")) test_full_scale();
+  initial if (selected("top_desc_change")) test_desc_change();
+  initial if (selected("top_alias")) test_alias();
+  initial if (selected("top_strobe_off")) test_strobe_off();
+  initial if (selected("top_jump_schedule")) test_jump_schedule();
+  initial if (selected("top_size_change")) test_size_change();
+
   initial begin
-    string name;
-    if (!$value$plusargs("IPR_TEST=%s", name)) name = "";
-    case (name)
-      "top_main_path": test_main_path(SFN0);
-      "top_sfn_wrap": test_main_path(0);
-      "top_c0_l14": test_c0_l14();
-      "top_commit": test_commit();
-      "top_report_stall": test_report_stall();
-      "top_hard_reset": test_hard_reset();
-      "top_soft_reset": test_soft_reset();
-      "top_desc_error": test_desc_error();
-      "top_write_error": test_write_error();
-      "top_reject": test_reject();
-      "top_random_1", "top_random_2", "top_random_3": test_random();
-      "top_layouts": test_layouts();
-      "top_stream_gap": test_stream(env.rx.INJ_GAP);
-      "top_stream_overflow": test_stream(env.rx.INJ_OVERFLOW);
-      "top_stream_slip": test_stream(env.rx.INJ_SLIP);
-      "top_sfn_jump": test_sfn_jump();
-      "top_latency_short": test_latency_short();
-      "top_latency_long": test_latency_long();
-      "top_random_modes_1": test_random_modes(1);
-      "top_random_modes_2": test_random_modes(2);
-      "top_random_modes_3": test_random_modes(3);
-      "top_random_modes_4": test_random_modes(4);
-      "top_window_edge": test_window_edge();
-      "top_ncs_zero": test_ncs_zero();
-      "top_near_far": test_near_far();
-      "top_full_scale": test_full_scale();
-      "top_desc_change": test_desc_change();
-      "top_alias": test_alias();
-      "top_strobe_off": test_strobe_off();
-      "top_jump_schedule": test_jump_schedule();
-      "top_size_change": test_size_change();
-      default: begin
-        $error("no top-level test named '%s' (+IPR_TEST)", name);
-        $display("TEST FAILED");
-        $finish;
-      end
-    endcase
+    string wanted;
+    #1;
+    if (selections != 1) begin
+      if (!$value$plusargs("IPR_TEST=%s", wanted)) wanted = "";
+      $error("no top-level test named '%s' (+IPR_TEST)", wanted);
+      $display("TEST FAILED");
+      $finish;
+    end
   end
 endmodule
