@@ -251,14 +251,15 @@ module ipr_root_gen #(
   // rounded table index
   reg [PROD_W-1:0] rounded[0:LANES-1];
   reg [IDX_W-1:0] index2_reg[0:LANES-1];
+  integer round_lane;
 
   always @(*) begin
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
+    for (round_lane = 0; round_lane < LANES; round_lane = round_lane + 1) begin
       case (lcode1_reg)
-        2'd0: rounded[lane] = (prod1_reg[lane] + RND0) >> S0_INT;
-        2'd1: rounded[lane] = (prod1_reg[lane] + RND1) >> S1_INT;
-        2'd2: rounded[lane] = (prod1_reg[lane] + RND2) >> S2_INT;
-        default: rounded[lane] = (prod1_reg[lane] + RND3) >> S3_INT;
+        2'd0: rounded[round_lane] = (prod1_reg[round_lane] + RND0) >> S0_INT;
+        2'd1: rounded[round_lane] = (prod1_reg[round_lane] + RND1) >> S1_INT;
+        2'd2: rounded[round_lane] = (prod1_reg[round_lane] + RND2) >> S2_INT;
+        default: rounded[round_lane] = (prod1_reg[round_lane] + RND3) >> S3_INT;
       endcase
     end
   end
