@@ -152,6 +152,8 @@ module ipr_det_prep (
   end
 
   // queue data, the head moves up when it is popped
+  // an entry is loaded only in the cycle its read returns, because the
+  // pointer of the read moves on while the head waits for its alias windows
   always @(posedge clk) begin
     inflight_ptr_reg <= ptr_reg;
     if (pop) begin
@@ -159,12 +161,14 @@ module ipr_det_prep (
       queue_ptr_reg[0]   <= (queue_count_reg == 2'd2) ? queue_ptr_reg[1] : inflight_ptr_reg;
       queue_entry_reg[1] <= pt_rd_data;
       queue_ptr_reg[1]   <= inflight_ptr_reg;
-    end else if (queue_count_reg == 2'd0) begin
-      queue_entry_reg[0] <= pt_rd_data;
-      queue_ptr_reg[0]   <= inflight_ptr_reg;
-    end else begin
-      queue_entry_reg[1] <= pt_rd_data;
-      queue_ptr_reg[1]   <= inflight_ptr_reg;
+    end else if (inflight_reg) begin
+      if (queue_count_reg == 2'd0) begin
+        queue_entry_reg[0] <= pt_rd_data;
+        queue_ptr_reg[0]   <= inflight_ptr_reg;
+      end else begin
+        queue_entry_reg[1] <= pt_rd_data;
+        queue_ptr_reg[1]   <= inflight_ptr_reg;
+      end
     end
   end
 
