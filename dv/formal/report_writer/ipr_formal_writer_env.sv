@@ -2,33 +2,34 @@
 
 module ipr_formal_writer_env #(
     parameter bit PROGRESS = 1'b0,
+    parameter bit CONTROL  = 1'b0,
     parameter int BOUND    = 12
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     m_axi_awready,
-    input logic                     m_axi_wready,
-    input logic [              1:0] m_axi_bresp,
-    input logic                     m_axi_bvalid,
-    input logic [  `IPR_AXI_AW-1:0] cfg_base,
-    input logic [              3:0] cfg_size_log2,
-    input logic [             15:0] cfg_cons_free,
-    input logic                     soft_stop,
-    input logic                     tok_valid,
-    input logic [    `IPR_TK_W-1:0] tok_data,
-    input logic                     dr_valid,
-    input logic [   `IPR_TAG_W-1:0] dr_tag,
-    input logic [              2:0] dr_fo,
-    input logic [              5:0] dr_pre,
-    input logic                     dr_detect,
-    input logic                     dr_fo_valid,
-    input logic [   `IPR_TAG_W-1:0] dr_fo_tag,
-    input logic [              2:0] dr_fo_index,
-    input logic [    `IPR_NCTX-1:0] done_pulse,
-    input logic [    `IPR_NCTX-1:0] st_ctx_bad,
-    input logic [  `IPR_NCTX*4-1:0] st_ctx_reason,
-    input logic [              7:0] pick_seed,
-    input logic [              7:0] fdm_seed
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   m_axi_awready,
+    input logic                   m_axi_wready,
+    input logic [            1:0] m_axi_bresp,
+    input logic                   m_axi_bvalid,
+    input logic [`IPR_AXI_AW-1:0] cfg_base,
+    input logic [            3:0] cfg_size_log2,
+    input logic [           15:0] cfg_cons_free,
+    input logic                   soft_stop,
+    input logic                   tok_valid,
+    input logic [  `IPR_TK_W-1:0] tok_data,
+    input logic                   dr_valid,
+    input logic [ `IPR_TAG_W-1:0] dr_tag,
+    input logic [            2:0] dr_fo,
+    input logic [            5:0] dr_pre,
+    input logic                   dr_detect,
+    input logic                   dr_fo_valid,
+    input logic [ `IPR_TAG_W-1:0] dr_fo_tag,
+    input logic [            2:0] dr_fo_index,
+    input logic [  `IPR_NCTX-1:0] done_pulse,
+    input logic [  `IPR_NCTX-1:0] st_ctx_bad,
+    input logic [`IPR_NCTX*4-1:0] st_ctx_reason,
+    input logic [            7:0] pick_seed,
+    input logic [            7:0] fdm_seed
 );
 
   localparam int NC = `IPR_NCTX;
@@ -185,7 +186,7 @@ module ipr_formal_writer_env #(
         ctx_done_reg[rel_tag] <= 1'b0;
       end
       if (tok_push && tok_accept) begin
-        owned_reg[tok_tag] <= 1'b1;
+        owned_reg[tok_tag]   <= 1'b1;
         tag_fdm_reg[tok_tag] <= tok_data[`IPR_TK_FDM_LOG2];
       end
     end
@@ -261,12 +262,14 @@ module ipr_formal_writer_env #(
   // safety properties
   always @(posedge clk) begin
     if (live_reg) begin
-      rw_record_order :
-      assert (!header || (rec_index == exp_index_reg && rec_fo == exp_fo_reg && rec_fdm == exp_fdm));
-      rw_record_known : assert (!header || exp_index_reg != tok_count_reg);
+      if (!CONTROL) begin
+        rw_record_order :
+        assert (!header || (rec_index == exp_index_reg && rec_fo == exp_fo_reg && rec_fdm == exp_fdm));
+        rw_record_known : assert (!header || exp_index_reg != tok_count_reg);
+        rw_release_owned : assert (!rel_valid || owned_reg[rel_tag]);
+      end
       rw_beats : assert (!w_take || (m_axi_wlast == (beat_reg == 6'(`IPR_REC_BEATS - 1))));
       rw_prod : assert (st_prod == acked_reg);
-      rw_release_owned : assert (!rel_valid || owned_reg[rel_tag]);
       rw_two_open : assert (aw_open <= 8'd2);
     end
   end
@@ -308,6 +311,61 @@ module ipr_formal_writer_env #(
   always @(posedge clk) begin
     if (live_reg && PROGRESS) begin
       rw_progress : assert (wait_reg <= 9'(BOUND));
+    end
+  end
+
+  // induction helpers for the bursts and beats, used by the control task:
+  // the beats between the generator and the bus are followed by their place
+  // in the record
+  localparam logic [5:0] LAST_BEAT = 6'(`IPR_REC_BEATS - 1);
+  localparam int WCHAIN = 5;
+
+  wire [2:0] w_count = dut.u_wfifo.count_reg;
+  wire w_stage = dut.beat_valid_reg;
+  wire [2:0] w_len = w_count + 3'(w_stage);
+  wire [7:0] w_fill = 8'(dut.u_wfifo.wr_ptr_reg - dut.u_wfifo.rd_ptr_reg);
+  wire [6:0] w_end = 7'(beat_reg) + 7'(w_len);
+  wire [6:0] gen_place = dut.gen_active_reg ? 7'(dut.gen_beat_reg) : 7'd0;
+
+  logic w_last_bad;
+  logic [2:0] w_lasts;
+
+  always @(*) begin
+    logic last;
+    logic [6:0] sum;
+    logic [5:0] pos;
+    w_last_bad = 1'b0;
+    w_lasts = 3'd0;
+    for (int j = 0; j < WCHAIN; j++) begin
+      last = (3'(j) < w_count) ? dut.u_wfifo.mem[2'(dut.u_wfifo.rd_ptr_reg + j)][DW] : dut.beat_last_reg;
+      sum = 7'(beat_reg) + 7'(j);
+      pos = 6'(sum % 7'(`IPR_REC_BEATS));
+      if (3'(j) < w_len) begin
+        if (last != (pos == LAST_BEAT)) w_last_bad = 1'b1;
+        if (last) w_lasts = w_lasts + 3'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (live_reg && CONTROL) begin
+      hw_out_count : assert (8'(dut.out_count_reg) == aw_open + 8'(m_axi_awvalid));
+      hw_out_limit : assert (dut.out_count_reg <= 2'd2);
+      hw_w_open :
+      assert (8'(dut.out_count_reg) - w_open == 8'(dut.gen_active_reg) + 8'(w_lasts) &&
+              w_open <= 8'(dut.out_count_reg));
+      hw_w_fifo : assert (w_count <= 3'd4 && 2'(w_fill) == w_count[1:0] && w_len <= 3'd4);
+      hw_w_places :
+      assert (beat_reg <= LAST_BEAT && (!dut.gen_active_reg || dut.gen_beat_reg <= LAST_BEAT) && !w_last_bad &&
+              (w_end % 7'(`IPR_REC_BEATS)) == (gen_place % 7'(`IPR_REC_BEATS)));
+      hw_b_hold : assert (!b_hold_reg || (aw_open != 8'd0 && w_open != 8'd0));
+    end
+  end
+
+  // a whole record acknowledged, for the reach task
+  always @(posedge clk) begin
+    if (live_reg && CONTROL) begin
+      cv_record : cover (b_take && acked_reg == 16'd0);
     end
   end
 
