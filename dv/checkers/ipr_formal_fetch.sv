@@ -112,7 +112,7 @@ module ipr_formal_fetch_chk (
     for (int k = 0; k < held.size(); k++) begin
       if (!take_found && held[k].index == desc_index) begin
         take_found = 1'b1;
-        take_pos = k;
+        take_pos   = k;
       end
       if (!take_found && !held[k].flushed) break;
     end
@@ -137,7 +137,7 @@ module ipr_formal_fetch_chk (
       r_beat = 0;
       cons_ref_reg <= 16'd0;
       halt_ref_reg <= 1'b0;
-      error_prev <= 1'b0;
+      error_prev   <= 1'b0;
       held.delete();
       out_beat = 0;
     end else begin
@@ -168,7 +168,7 @@ module ipr_formal_fetch_chk (
       if (ar_take) begin
         burst_t b;
         b.index = request_index;
-        b.live = request_live && !kill;
+        b.live  = request_live && !kill;
         bursts.push_back(b);
       end
 
@@ -176,9 +176,9 @@ module ipr_formal_fetch_chk (
       if (desc_done) cons_ref_reg <= cons_ref_reg + 16'd1;
       if (beat_error) halt_ref_reg <= 1'b1;
       if (cfg_qreset) begin
-        cons_ref_reg <= cfg_prod;
+        cons_ref_reg  <= cfg_prod;
         issue_ref_reg <= cfg_prod;
-        halt_ref_reg <= 1'b0;
+        halt_ref_reg  <= 1'b0;
       end
 
       // output
@@ -208,35 +208,55 @@ module ipr_formal_fetch_chk (
   f_df_ar_4k :
   assert property (m_axi_arvalid |-> {1'b0, m_axi_araddr[11:0]} + 13'd704 <= 13'h1000);
   f_df_ar_stable :
-  assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(m_axi_araddr) &&
-                   $stable(m_axi_arlen) && $stable(m_axi_arsize) && $stable(m_axi_arburst));
+  assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arlen
+  ) && $stable(
+      m_axi_arsize
+  ) && $stable(
+      m_axi_arburst
+  ));
   f_df_ar_addr :
   assert property (new_request |->
                    m_axi_araddr == cfg_base + {14'd0, issue_ref_reg & ring_mask, 10'd0});
   f_df_ar_due :
   assert property (new_request |-> enable_prev && !soft_stop_prev &&
                    16'(issue_ref_reg - cons_ref_reg) < 16'(cfg_prod - cons_ref_reg));
-  f_df_two_bursts : assert property (outstanding <= 2);
-  f_df_room : assert property (live_beats + int'(8'(wr_ptr_reg - rd_ptr_reg)) <= 128);
+  f_df_two_bursts :
+  assert property (outstanding <= 2);
+  f_df_room :
+  assert property (live_beats + int'(8'(wr_ptr_reg - rd_ptr_reg)) <= 128);
 
   // consumer index, halt and error
-  f_df_cons : assert property (st_cons == cons_ref_reg);
+  f_df_cons :
+  assert property (st_cons == cons_ref_reg);
   f_df_cons_prod :
   assert property (desc_done |-> 16'(cfg_prod - head_index) != 16'd0 &&
                    17'(16'(cfg_prod - head_index)) <= ring_size);
-  f_df_halt : assert property (st_halt == halt_ref_reg);
-  f_df_error_event : assert property (ev_desc_err == error_prev);
-  f_df_error_cons : assert property (beat_error |-> st_cons == head_index);
+  f_df_halt :
+  assert property (st_halt == halt_ref_reg);
+  f_df_error_event :
+  assert property (ev_desc_err == error_prev);
+  f_df_error_cons :
+  assert property (beat_error |-> st_cons == head_index);
 
   // descriptors at the output
   f_df_out_hold :
-  assert property (desc_valid && !desc_ready |=> desc_valid && $stable(desc_data) &&
-                   $stable(desc_last) && $stable(desc_index));
-  f_df_out_order : assert property (start |-> take_found);
+  assert property (desc_valid && !desc_ready |=> desc_valid && $stable(
+      desc_data
+  ) && $stable(
+      desc_last
+  ) && $stable(
+      desc_index
+  ));
+  f_df_out_order :
+  assert property (start |-> take_found);
   f_df_out_whole :
   assert property (pop |-> desc_last == (out_beat == BEATS - 1) &&
                    (out_beat == 0 || desc_index == current_index));
-  f_df_out_data : assert property (pop && (!start || take_found) |-> desc_data == expected_data);
+  f_df_out_data :
+  assert property (pop && (!start || take_found) |-> desc_data == expected_data);
 
 endmodule
 

@@ -4,6 +4,7 @@ free
 reach
 
 [options]
+vcd_sim on
 fixed: mode prove
 fixed: depth 3
 free: mode prove

@@ -3,6 +3,7 @@ halt
 flush
 
 [options]
+vcd_sim on
 mode bmc
 halt: depth 20
 flush: depth 60

@@ -1,8 +1,8 @@
 `include "ipr_defs.vh"
 
 module ipr_formal_fetch_env #(
-    parameter bit FREE_CFG  = 1'b0,
-    parameter int SPEC      = 0
+    parameter bit FREE_CFG = 1'b0,
+    parameter int SPEC     = 0
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -103,8 +103,8 @@ module ipr_formal_fetch_env #(
     if (!started) assume (!rst_n);
   end
 
-  // SPEC selects one reading of the interface text that the unit is known
-  // to break, checked alone, and 3 the cover points alone
+  // SPEC 1 and 2 select one reading of the interface that the unit breaks,
+  // and 3 the cover points, each checked without the other assertions
   wire check = live_reg && rst_n && (SPEC == 0);
   wire check_spec = live_reg && rst_n;
 
@@ -250,9 +250,9 @@ module ipr_formal_fetch_env #(
           held_index_reg[2'(held_head_reg + k)] == desc_index) begin
         take_found = 1'b1;
         take_pos = 3'(k);
-        take_flushed = held_flushed_reg[2'(held_head_reg + k)];
+        take_flushed = held_flushed_reg[2'(held_head_reg+k)];
       end
-      if (3'(k) < held_count_reg && !held_flushed_reg[2'(held_head_reg + k)]) clear = 1'b0;
+      if (3'(k) < held_count_reg && !held_flushed_reg[2'(held_head_reg+k)]) clear = 1'b0;
     end
   end
 
@@ -321,9 +321,9 @@ module ipr_formal_fetch_env #(
       if (desc_done) cons_ref_reg <= cons_ref_reg + 16'd1;
       if (beat_error) halt_ref_reg <= 1'b1;
       if (cfg_qreset) begin
-        cons_ref_reg <= cfg_prod;
+        cons_ref_reg  <= cfg_prod;
         issue_ref_reg <= cfg_prod;
-        halt_ref_reg <= 1'b0;
+        halt_ref_reg  <= 1'b0;
       end
 
       // held descriptors, of which a queue reset spares only the one that is
@@ -335,7 +335,7 @@ module ipr_formal_fetch_env #(
       end else begin
         held_count_reg <= held_count_after + 3'(desc_done);
         if (desc_done) begin
-          held_index_reg[2'(held_head_after+held_count_after)] <= head_index;
+          held_index_reg[2'(held_head_after+held_count_after)]   <= head_index;
           held_flushed_reg[2'(held_head_after+held_count_after)] <= 1'b0;
         end
       end
@@ -362,7 +362,7 @@ module ipr_formal_fetch_env #(
     desc_index_prev <= desc_index;
   end
 
-  wire [5:0] remaining = (burst_count_reg != 3'd0 && head_live) ? 6'(BEATS) - r_beat_reg : 6'd0;
+  wire  [5:0] remaining = (burst_count_reg != 3'd0 && head_live) ? 6'(BEATS) - r_beat_reg : 6'd0;
   logic [8:0] live_beats;
 
   always @(*) begin
@@ -377,7 +377,7 @@ module ipr_formal_fetch_env #(
     end
   end
 
-  wire [7:0] ram_held = 8'(dut.wr_ptr_reg - dut.rd_ptr_reg);
+  wire [ 7:0] ram_held = 8'(dut.wr_ptr_reg - dut.rd_ptr_reg);
   wire [12:0] burst_bytes = 13'((m_axi_arlen + 9'd1) << m_axi_arsize);
 
   // read requests
@@ -450,7 +450,8 @@ module ipr_formal_fetch_env #(
     if (check_spec && SPEC == 3) begin
       cv_two_bursts : cover (burst_count_reg == 3'd2);
       cv_error : cover (beat_error && burst_count_reg == 3'd2);
-      cv_track : cover (pop && desc_index == pick_index && out_beat_reg == pick_beat && track_written_reg);
+      cv_track :
+      cover (pop && desc_index == pick_index && out_beat_reg == pick_beat && track_written_reg);
       cv_kept : cover (start && take_flushed);
     end
   end
@@ -547,9 +548,11 @@ module ipr_formal_fetch_env #(
       assert (8'(dut_commit - dut_rd) <= 8'(dut_wr - dut_rd) && 8'(dut_wr - dut_rd) <= 8'(dut_alloc - dut_rd));
       hf_index_count :
       assert (9'(8'(dut_commit - dut_rd)) + 9'(dut.rd_beat_reg) == 9'(BEATS) * 9'(dut.idx_count_reg));
-      hf_index_ptrs : assert (2'(dut.idx_wr_reg - dut.idx_rd_reg) == dut.idx_count_reg[1:0] &&
+      hf_index_ptrs :
+      assert (2'(dut.idx_wr_reg - dut.idx_rd_reg) == dut.idx_count_reg[1:0] &&
                               dut.idx_count_reg <= 3'd3);
-      hf_rd_beat : assert (dut.rd_beat_reg <= LAST_BEAT && (dut.idx_count_reg != 3'd0 || dut.rd_beat_reg == 6'd0));
+      hf_rd_beat :
+      assert (dut.rd_beat_reg <= LAST_BEAT && (dut.idx_count_reg != 3'd0 || dut.rd_beat_reg == 6'd0));
     end
   end
 
@@ -582,21 +585,22 @@ module ipr_formal_fetch_env #(
     chain_start = 1'b0;
     chain_start_index = 16'd0;
     for (int j = 0; j < CHAIN; j++) begin
-      entry = dut.u_out.mem[2'(dut.u_out.rd_ptr_reg + j)];
+      entry = dut.u_out.mem[2'(dut.u_out.rd_ptr_reg+j)];
       if (3'(j) < out_count) begin
         entry_index[j] = entry[DW+1+:16];
-        entry_last[j] = entry[DW];
-        entry_data[j] = entry[DW-1:0];
+        entry_last[j]  = entry[DW];
+        entry_data[j]  = entry[DW-1:0];
       end else begin
         entry_index[j] = dut.rd_index_reg;
-        entry_last[j] = dut.rd_last_reg;
-        entry_data[j] = dut.u_ram.rd_data_reg;
+        entry_last[j]  = dut.rd_last_reg;
+        entry_data[j]  = dut.u_ram.rd_data_reg;
       end
       sum = 7'(out_beat_reg) + 7'(j);
       pos = (sum >= 7'(BEATS)) ? 6'(sum - 7'(BEATS)) : 6'(sum);
       if (3'(j) < chain_len) begin
         if (entry_last[j] != (pos == LAST_BEAT)) chain_last_bad = 1'b1;
-        if (j == 0 && out_beat_reg != 6'd0 && entry_index[j] != out_index_reg) chain_index_bad = 1'b1;
+        if (j == 0 && out_beat_reg != 6'd0 && entry_index[j] != out_index_reg)
+          chain_index_bad = 1'b1;
         if (j > 0 && !entry_last[j-1] && entry_index[j] != entry_index[j-1]) chain_index_bad = 1'b1;
         if (pos == 6'd0) begin
           chain_start = 1'b1;
@@ -615,8 +619,8 @@ module ipr_formal_fetch_env #(
   end
 
   // descriptors not yet started at the output, as the unit holds them
-  logic [15:0] waiting_index[4];
-  logic [2:0] waiting_count;
+  logic [15:0] waiting_index [4];
+  logic [ 2:0] waiting_count;
 
   always @(*) begin
     waiting_count = 3'd0;
@@ -627,7 +631,7 @@ module ipr_formal_fetch_env #(
     end
     for (int k = 0; k < 3; k++) begin
       if (3'(k) < index_count && (k > 0 || rd_beat == 6'd0)) begin
-        waiting_index[waiting_count[1:0]] = dut.idx_mem_reg[2'(dut.idx_rd_reg + k)];
+        waiting_index[waiting_count[1:0]] = dut.idx_mem_reg[2'(dut.idx_rd_reg+k)];
         waiting_count = waiting_count + 3'd1;
       end
     end
@@ -647,13 +651,13 @@ module ipr_formal_fetch_env #(
 
   // ages of the held descriptors behind the consumer index: oldest first,
   // strictly falling, the unflushed ones ending at one
-  wire in_progress = (out_beat_reg != 6'd0);
+  wire  in_progress = (out_beat_reg != 6'd0);
   logic age_bad;
 
   always @(*) begin
     logic [15:0] age;
     logic [15:0] last_age;
-    age_bad = 1'b0;
+    age_bad  = 1'b0;
     last_age = 16'h4000;
     if (in_progress) begin
       last_age = 16'(cons_ref_reg - out_index_reg);
@@ -663,7 +667,8 @@ module ipr_formal_fetch_env #(
       if (3'(k) < held_count_reg) begin
         age = 16'(cons_ref_reg - held_index_reg[2'(held_head_reg+k)]);
         if (age == 16'd0 || age >= last_age) age_bad = 1'b1;
-        if (!held_flushed_reg[2'(held_head_reg+k)] && age != 16'(held_count_reg - 3'(k))) age_bad = 1'b1;
+        if (!held_flushed_reg[2'(held_head_reg+k)] && age != 16'(held_count_reg - 3'(k)))
+          age_bad = 1'b1;
         last_age = age;
       end
     end
@@ -675,17 +680,17 @@ module ipr_formal_fetch_env #(
 
   always @(*) begin
     track_in_ram = 1'b0;
-    track_place = 8'd0;
+    track_place  = 8'd0;
     for (int k = 0; k < 3; k++) begin
       if (3'(k) < index_count && dut.idx_mem_reg[2'(dut.idx_rd_reg + k)] == pick_index &&
           (k > 0 || pick_beat >= rd_beat)) begin
         track_in_ram = 1'b1;
-        track_place = 8'(dut_rd - 8'(rd_beat) + 8'(BEATS * k) + 8'(pick_beat));
+        track_place  = 8'(dut_rd - 8'(rd_beat) + 8'(BEATS * k) + 8'(pick_beat));
       end
     end
     if (burst_count_reg != 3'd0 && head_live && head_index == pick_index && pick_beat < r_beat_reg) begin
       track_in_ram = 1'b1;
-      track_place = 8'(dut_commit + 8'(pick_beat));
+      track_place  = 8'(dut_commit + 8'(pick_beat));
     end
   end
 
@@ -694,16 +699,17 @@ module ipr_formal_fetch_env #(
 
   always @(posedge clk) begin
     if (check) begin
-      hf_out_fifo : assert (out_count <= 3'd4 && 2'(out_fill) == out_count[1:0] && chain_len <= 3'd4);
+      hf_out_fifo :
+      assert (out_count <= 3'd4 && 2'(out_fill) == out_count[1:0] && chain_len <= 3'd4);
       hf_out_beat : assert (out_beat_reg <= LAST_BEAT);
-      hf_chain_pos :
-      assert (chain_end == 7'(rd_beat) || chain_end == 7'(rd_beat) + 7'(BEATS));
+      hf_chain_pos : assert (chain_end == 7'(rd_beat) || chain_end == 7'(rd_beat) + 7'(BEATS));
       hf_chain_last : assert (!chain_last_bad);
       hf_chain_index : assert (!chain_index_bad);
       hf_chain_empty :
       assert (chain_len != 3'd0 || out_beat_reg == 6'd0 ||
               (dut.rd_index_reg == out_index_reg && !dut.rd_last_reg));
-      hf_ram_current : assert (rd_beat == 6'd0 || dut.idx_mem_reg[dut.idx_rd_reg] == dut.rd_index_reg);
+      hf_ram_current :
+      assert (rd_beat == 6'd0 || dut.idx_mem_reg[dut.idx_rd_reg] == dut.rd_index_reg);
       hf_held : assert (!held_bad && held_count_reg <= 3'd3);
       hf_age : assert (!age_bad);
       hf_track_addr : assert (!track_written_reg || track_ptr_reg[6:0] == dut.u_ram.track_addr);
