@@ -4,33 +4,188 @@ Verification
 Formal proofs
 -------------
 
-The control invariants of the FIFO, the context table, the arm queue and the
-report writer are checked with SymbiYosys at small sizes. ``make formal`` runs
-every ``.sby`` job under ``dv/formal/`` through ``scripts/run_formal.sh`` and
-ends with ``N passed, N failed``. A job passes only when every task of it
-reports PASS, so an undecided induction, an error or a time-out counts as a
-failure. Logs and traces are placed in ``build/formal/``. The whole run takes
-about two minutes on two cores.
+The control invariants of the FIFO, the context table, the arm queue, the
+descriptor fetch and the report writer are checked with SymbiYosys.
+``make formal`` runs every ``.sby`` job under ``dv/formal/`` through
+``scripts/run_formal.sh`` and ends with ``N passed, N failed``. A job passes
+only when every task of it reports PASS, so an undecided induction, an
+unreached cover point, an error or a time-out counts as a failure. The tasks
+of a job run in parallel. Logs and traces are placed in ``build/formal/``.
+``BUILD_DIR`` must be an absolute path when it is set, because the jobs run
+from their own folders.
 
 Each unit is instantiated in a harness (``dv/formal/<unit>/``) whose inputs
 are free apart from the stated assumptions. The harness applies a reset in
-the first cycle. The FIFO, context table and arm queue harnesses allow a
-reset in any later cycle as well. Order is checked by following one entry of
-arbitrary position, chosen by a free value held from the first cycle, from
-its push to its exit. The full proofs use k-induction with the yices solver
-and helper assertions on internal pointers and storage. The RAM wrappers are
-replaced by a model with free read data (``dv/formal/common``), so no proof
-depends on RAM contents.
+the first cycle. The FIFO, context table, arm queue and descriptor fetch
+harnesses allow a reset in any later cycle as well. Order is checked by
+following one entry of arbitrary position, chosen by a free value held from
+the first cycle, from its push to its exit. The full proofs use k-induction
+with helper assertions (``hf_*``, ``hw_*``) on internal pointers and storage.
+Most tasks use the yices solver. The descriptor fetch and the report writer
+tasks at full record length use bitwuzla, because the induction step of the
+fetch did not finish in ten minutes with yices. Traces are written by
+simulating the solver's witness (``vcd_sim``), which is much faster than
+reading every value back from bitwuzla. The RAM wrappers are replaced by a
+model with free read data (``dv/formal/common``), so no proof depends on RAM
+contents. The descriptor fetch is the exception described below.
 
-The report writer is too deep for induction at its real record length. Its
-harness reads ``ipr_formal_short_record.vh``, which sets ``IPR_REC_BEATS`` to
-4 (two header and two entry beats), and it is checked by bounded model
-checking. Tokens carry their push number as ``DINDEX`` and take
-``FDM_LOG2`` from a free four-entry table indexed by that number. The write
-slave takes addresses and beats at random, answers only a burst whose address
-and last beat it has taken, and holds a response until it is taken. Results
-and done marks arrive only for owned contexts that are not yet done, with a
-frequency occasion inside the token's range.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 36 14 10 12
+
+   * - Job
+     - Task
+     - Checked
+     - Kind
+     - Depth
+     - Time
+   * - ``fifo``
+     - ``depth4``, ``depth2``
+     - Count, valid, ready and order of ``ipr_fifo``
+     - k-induction
+     - 8, 6
+     - 1 s
+   * - ``ctx_table``
+     - 
+     - Offer, busy, done, bad and reason of ``ipr_ctx_table``
+     - k-induction
+     - 6
+     - 3 s
+   * - ``arm_queue``
+     - 
+     - Order, exits, fire time and cancels of ``ipr_tm_arm_queue``
+     - k-induction
+     - 8
+     - 5 s
+   * - ``desc_fetch``
+     - ``fixed``
+     - Every ``df_*`` property below, ring base and size held
+     - k-induction
+     - 3
+     - 72 s
+   * - 
+     - ``free``
+     - Every ``df_*`` property below but ``df_ar_addr``, ring base and size
+       free in every cycle
+     - k-induction
+     - 3
+     - 
+   * - 
+     - ``reach``
+     - Cover points ``cv_two_bursts``, ``cv_error`` (step 6), ``cv_track``
+       and ``cv_kept`` (step 50)
+     - cover
+     - 70
+     - 
+   * - ``desc_fetch_spec``
+     - ``halt``, ``flush``
+     - ``df_halt_no_request`` and ``df_qreset_flush``, which fail
+     - bounded
+     - 20, 60
+     - 67 s
+   * - ``report_writer``
+     - ``safety``
+     - ``rw_*`` safety properties, 4-beat records
+     - bounded
+     - 20
+     - 210 s
+   * - 
+     - ``progress``
+     - ``rw_progress``, 4-beat records
+     - bounded
+     - 20
+     - 
+   * - 
+     - ``full``
+     - ``rw_*`` safety properties, 34-beat records
+     - bounded
+     - 44
+     - 
+   * - 
+     - ``control``
+     - ``rw_beats``, ``rw_prod``, ``rw_two_open``, 34-beat records
+     - k-induction
+     - 4
+     - 
+   * - 
+     - ``reach``
+     - Cover point ``cv_record`` (step 43), 34-beat records
+     - cover
+     - 45
+     - 
+
+The times are those of one ``make formal`` run on eight cores that were
+shared with other work. The whole run took six minutes. The longest task is
+``full`` of the report writer, with 209 s.
+
+Descriptor fetch
+~~~~~~~~~~~~~~~~
+
+The read slave of the fetch harness takes requests at random and answers the
+accepted bursts in order, each with 44 beats at random times and any
+``RRESP`` on any beat. A beat is held until it is taken. Enable, soft stop,
+queue reset and the ready of admission are free in every cycle. Software is
+modelled by three assumptions:
+
+* ``DESC_PROD`` only advances, and ``DESC_PROD - DESC_CONS`` stays at most
+  the ring size.
+* ``DESC_PROD`` stays within 2^14 of the oldest descriptor that the unit
+  holds, so no index is held twice after the 16-bit index wraps.
+* Ring base and size are held for the whole run in the ``fixed`` task and
+  change in any cycle in the ``free`` task. Bits [9:0] of the base are zero
+  and the size is at most 12.
+
+The harness keeps a reference of the consumer index, the halt and the
+descriptors received and not yet started at the output, driven by the read
+channels and the queue reset. At a queue reset the reference keeps only the
+held descriptor that the unit is reading out of the descriptor RAM. This one
+choice is taken from the unit (see ``df_qreset_flush``).
+
+Data is followed by one beat of one ring index, both free, which the slave
+returns with a free constant. The descriptor RAM is replaced by a model
+(``ipr_ram_dp_track.sv``) that stores the word of one free address only and
+returns free data at every other address. When the followed beat is written
+at that address, it must leave the unit with the constant, at its index and
+place. As the address is free, this covers every placement. The job script
+turns the address of the model into a free constant with ``setundef``,
+because the front end drops the ``anyconst`` attribute. Four faults put by
+hand into a copy of the unit (a wrong index at the RAM read, a looser issue
+limit, a shifted RAM read address and a missing halt term) each make the
+``fixed`` task fail.
+
+``desc_fetch_spec`` checks two readings of the interface text that the unit
+does not meet, each in its own task, and fails. In the ``halt`` task a read
+error arrives on the first beat of the first burst in the cycle in which the
+next burst is decided, and the request for it appears in the next cycle while
+``DESC_HALT`` is already set (step 5). That burst is read and discarded. In
+the ``flush`` task the first beat of a complete descriptor leaves the
+descriptor RAM, ``QRESET`` is written in the next cycle while admission has
+taken none of its beats, and the descriptor is delivered afterwards (step
+50).
+
+Report writer
+~~~~~~~~~~~~~
+
+The ``safety`` and ``progress`` tasks read ``ipr_formal_short_record.vh``,
+which sets ``IPR_REC_BEATS`` to 4 (two header and two entry beats). The
+other tasks use the real record of 34 beats. Tokens carry their push number
+as ``DINDEX`` and take ``FDM_LOG2`` from a free four-entry table indexed by
+that number. The write slave takes addresses and beats at random, answers
+only a burst whose address and last beat it has taken, and holds a response
+until it is taken. Results and done marks arrive only for owned contexts that
+are not yet done, with a frequency occasion inside the token's range.
+
+The ``control`` task proves the burst and beat properties for the real record
+length. Its helpers follow the beats between the beat generator and the bus
+by their place in the record. The ``full`` task checks every safety property
+with 34-beat records for 44 cycles, which is the first record from its token
+to its response. Record order is not proved beyond that. With 4-beat
+records, abc pdr did not converge within 400 seconds, and k-induction without
+helpers fails on ``rw_record_order``. A proof would need invariants over the
+token queue, the record slots and the header pipeline.
+
+Properties
+~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -104,27 +259,98 @@ frequency occasion inside the token's range.
      - pass
      - Whether a ``LATE`` cancel is due, which depends on the count
        arithmetic.
+   * - ``df_ar_format``, ``df_ar_4k``, ``df_ar_stable``: every request has
+       ``ARLEN`` 43, ``ARSIZE`` 4, ``INCR`` and a 1,024-byte aligned address,
+       stays inside one 4 KB page, and is held unchanged until ``ARREADY``
+     - ``ipr_desc_fetch``
+     - smtbmc bitwuzla
+     - full proof
+     - pass
+     - ``RID``, which the unit ignores because every burst uses ID 0.
+   * - ``df_ar_addr``, ``df_ar_due``: a new request reads the next index at
+       ``DESC_BASE + (index mod 2^DESC_SIZE) * 1024``, and only while the
+       queue is enabled, out of soft reset and the ring holds that index
+     - ``ipr_desc_fetch``
+     - smtbmc bitwuzla
+     - full proof
+     - pass
+     - The address while base or size change (``free`` task).
+   * - ``df_two_bursts``, ``df_room``: at most two bursts are requested and
+       not answered, and the beats still due from live bursts fit in the
+       descriptor RAM beside the beats it holds
+     - ``ipr_desc_fetch``
+     - smtbmc bitwuzla
+     - full proof
+     - pass
+     - 
+   * - ``df_cons``, ``df_cons_prod``: ``DESC_CONS`` advances by one when the
+       last of 44 OKAY beats of a live burst arrives, takes ``DESC_PROD`` at a
+       queue reset and never passes ``DESC_PROD``
+     - ``ipr_desc_fetch``
+     - smtbmc bitwuzla
+     - full proof
+     - pass
+     - 
+   * - ``df_halt``, ``df_error_event``, ``df_error_cons``: an error response
+       on a live burst sets ``DESC_HALT`` until the next queue reset, pulses
+       ``DESC_ERR`` once and leaves ``DESC_CONS`` at the failed descriptor
+     - ``ipr_desc_fetch``
+     - smtbmc bitwuzla
+     - full proof
+     - pass
+     - 
+   * - ``df_out_order``, ``df_out_whole``, ``df_out_hold``: descriptors leave
+       in ring order and at most once, each as 44 beats of one index with the
+       last flag on the last, a queue reset drops only descriptors not yet
+       started, and the output holds while admission is not ready
+     - ``ipr_desc_fetch``
+     - smtbmc bitwuzla
+     - full proof
+     - pass
+     - Which held descriptor survives a queue reset is taken from the unit.
+   * - ``df_out_data``: the followed beat leaves with the value read from
+       memory
+     - ``ipr_desc_fetch``
+     - smtbmc bitwuzla
+     - full proof
+     - pass
+     - 
+   * - ``df_halt_no_request``: no request starts after the cycle of an error
+       response until the next queue reset
+     - ``ipr_desc_fetch``
+     - smtbmc bitwuzla
+     - bounded, 20 cycles
+     - fail
+     - 
+   * - ``df_qreset_flush``: a descriptor of which admission has taken no beat
+       when ``QRESET`` is seen is not delivered
+     - ``ipr_desc_fetch``
+     - smtbmc bitwuzla
+     - bounded, 60 cycles
+     - fail
+     - 
    * - ``rw_record_order``, ``rw_record_known``: record headers carry the
        token index, the frequency occasion and ``FDM_LOG2`` in token order,
        one record per frequency occasion
-     - ``ipr_report_writer`` (4-beat records)
-     - smtbmc yices
-     - bounded, 20 cycles
+     - ``ipr_report_writer`` (4-beat and 34-beat records)
+     - smtbmc yices, bitwuzla
+     - bounded, 20 cycles (4 beats), 44 cycles (34 beats)
      - pass
-     - Anything later than 20 cycles after reset, status, reason and entry
-       data, full-length records.
+     - Anything later than 20 or 44 cycles after reset, status, reason and
+       entry data.
    * - ``rw_beats``, ``rw_prod``, ``rw_two_open``: last beat on the last beat
        of a record, ``st_prod`` counts responses, two bursts open at most
-     - ``ipr_report_writer`` (4-beat records)
-     - smtbmc yices
-     - bounded, 20 cycles
+     - ``ipr_report_writer`` (34-beat records)
+     - smtbmc bitwuzla
+     - full proof
      - pass
-     - As above.
+     - A slave that responds before it has taken the address and the last
+       beat.
    * - ``rw_release_owned``: a release names a context held by an accepted
        token, so no context is released twice
-     - ``ipr_report_writer`` (4-beat records)
-     - smtbmc yices
-     - bounded, 20 cycles
+     - ``ipr_report_writer`` (4-beat and 34-beat records)
+     - smtbmc yices, bitwuzla
+     - bounded, 20 and 44 cycles
      - pass
      - That the release follows the last response, and that every accepted
        token is released.
@@ -139,8 +365,6 @@ frequency occasion inside the token's range.
        early as allowed, ``RPT_CONS`` following ``RPT_PROD`` and no soft stop.
        A bound of 9 cycles is violated.
 
-The descriptor fetch has no proof yet.
-
 Simulation of the formal properties
 -----------------------------------
 
@@ -148,7 +372,11 @@ Every property above is also written as a concurrent assertion in a bound
 checker (``dv/checkers/ipr_formal_*.sv``), with a reference queue in place of
 the followed entry. The tests of ``dv/lists/formal.list`` run them. The
 progress bound of the report writer is not checked in simulation, because
-the unit tests apply back-pressure.
+the unit tests apply back-pressure. Neither are ``df_halt_no_request`` and
+``df_qreset_flush``, which the unit does not meet. The fetch checker keeps
+all 44 beats of every descriptor and compares every beat at the output.
+The ``df_cons_prod`` check is made when a descriptor completes, because the
+unit testbench keeps the old ``DESC_PROD`` for one cycle after a reset.
 
 .. list-table::
    :header-rows: 1
@@ -175,6 +403,9 @@ the unit tests apply back-pressure.
    * - ``formal_rw_flow``, ``formal_rw_drop``
      - ``ipr_formal_writer_chk``
      - The ``rw_flow`` and ``rw_drop`` testbenches.
+   * - ``formal_fetch_flow``, ``formal_fetch_err``
+     - ``ipr_formal_fetch_chk``
+     - The ``fetch_flow`` and ``fetch_err`` testbenches.
 
 Coverage
 --------
