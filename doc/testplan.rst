@@ -81,7 +81,8 @@ Units
    * - ``sc_extract``, ``combiner``, ``correlator_*``, ``corr_path_*``
      - Correlation path, with the transform core and alone.
    * - ``det_root_gen``, ``det_model``, ``det_div``, ``det_rtl``,
-       ``det_rate``, ``det_b2b``, ``det_latency``
+       ``det_rate``, ``det_b2b``, ``det_latency``, ``det_reset_sweep``,
+       ``det_prep_walk``
      - Root generator and detector, bit-exact, rate and latency.
    * - ``formal_*``
      - The formal properties as concurrent assertions in simulation.

@@ -363,8 +363,15 @@ correlator's grid of M/4 + 4 cycles. It compares every result and checks the
 order of the occasions, and it fails when ``pf_ready`` holds a profile more
 than four cycles past its slot on the grid. ``det_latency`` runs 64
 preambles on the last of four roots and fails when ``dr_occ_done`` comes
-more than ``T_DL`` cycles after the last ``pf_done``. It is a known failure
-at 245 cycles.
+more than ``T_DL`` cycles after the last ``pf_done``.
+
+``det_prep_walk`` drives the preamble walk alone with a table of two root
+slots whose last entry of slot 0 has no, one and then two alias windows. The
+walk of slot 0 must stop at the first entry of slot 1 with one window for
+each entry and alias, and the walk of slot 1 must start there. An earlier
+walk reloaded its second queue entry from a read pointer that had moved on
+while the head emitted its alias windows, so it skipped the first preamble
+of the next slot.
 
 The checker ``ipr_det_stage_chk`` asserts that both dividers are free when
 they start, that the pass and the window stage never use the same piece
