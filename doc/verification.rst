@@ -181,8 +181,11 @@ by their place in the record. The ``full`` task checks every safety property
 with 34-beat records for 44 cycles, which is the first record from its token
 to its response. Record order is not proved beyond that. With 4-beat
 records, abc pdr did not converge within 400 seconds, and k-induction without
-helpers fails on ``rw_record_order``. A proof would need invariants over the
-token queue, the record slots and the header pipeline.
+helpers fails on ``rw_record_order``. With 34-beat records, k-induction was
+tried with further helpers that follow the record of every header from the
+token queue through the prepared and generated record to the bus. Its
+induction step did not finish within four minutes with bitwuzla, yices or
+boolector at depths 3 and 4.
 
 Properties
 ~~~~~~~~~~
