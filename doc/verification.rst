@@ -184,8 +184,9 @@ records, abc pdr did not converge within 400 seconds, and k-induction without
 helpers fails on ``rw_record_order``. With 34-beat records, k-induction was
 tried with further helpers that follow the record of every header from the
 token queue through the prepared and generated record to the bus. Its
-induction step did not finish within four minutes with bitwuzla, yices or
-boolector at depths 3 and 4.
+induction step did not finish in ten minutes with bitwuzla at depth 4, nor in
+about three minutes with yices or boolector at depth 4 or with bitwuzla at
+depth 3.
 
 Properties
 ~~~~~~~~~~
