@@ -3,7 +3,7 @@
 # A job counts as passed only when every task of it reports PASS.
 set -u
 root="$(cd "$(dirname "$0")/.." && pwd)"
-build="${BUILD_DIR:-$root/build}/formal"
+build="$(cd "$root" && realpath -m "${BUILD_DIR:-$root/build}")/formal"
 only=" $* "
 mkdir -p "$build"
 pass=0; fail=0
