@@ -8,11 +8,12 @@ PNR_FLOW_MAKE  ?= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile
 PNR_SYNTH_RUN  ?= tools/synth_run.sh
 PNR_REF_CMD    ?= gatesyn ref
 PNR_GLS_TOP    ?= ipr_top
+PNR_GLS_TEST   ?= top_main_path
 PNR_RUN        ?= tools/pnr_run.sh $(PNR_DIR) $(PNR_UNITS)
 PNR_GLS_RUN    ?= tools/pnr_gls.sh $(PNR_DIR)/gls $(PNR_GLS_TOP)
 
 export PNR_CONFIG PNR_JOBS PNR_CORES PNR_EXE PNR_FLOW_MAKE PNR_SYNTH_RUN
-export PNR_REF_CMD PNR_GLS_RUN EQ_CMD
+export PNR_REF_CMD PNR_GLS_RUN PNR_GLS_TEST EQ_CMD
 
 .PHONY: pnr pnr-gls
 
