@@ -45,6 +45,7 @@ module ipr_desc_fetch (
   localparam [PW-1:0] BURST = BEATS;
   localparam [PW-1:0] ISSUE_LIMIT = DEPTH - BEATS;
   localparam [5:0] LAST_BEAT = BEATS - 1;
+  localparam [5:0] DESC_BEATS = BEATS;
   localparam [7:0] ARLEN = BEATS - 1;
   localparam OUT_DEPTH = 4;
   localparam OW = DW + 1 + 16;
@@ -84,14 +85,19 @@ module ipr_desc_fetch (
   reg rd_last_reg;
   reg [15:0] rd_index_reg;
 
+  // admission side: beats taken of the open descriptor, and beats at the head
+  // of the out fifo that a queue reset has flushed
+  reg [5:0] out_beat_reg;
+  reg [2:0] drop_count_reg;
+
   wire [2:0] out_count;
   wire [DW-1:0] ram_rdata;
+  wire out_valid;
+  wire out_ready;
 
   // issue decision
   wire [15:0] size_mask = ~(16'hFFFF << cfg_size_log2);
   wire [PW-1:0] reserved = alloc_ptr_reg - rd_ptr_reg;
-  wire can_issue = cfg_enable && !halt_reg && !soft_stop && !cfg_qreset && !arvalid_reg &&
-      (issue_idx_reg != cfg_prod) && (burst_count_reg != 2'd2) && (reserved <= ISSUE_LIMIT);
   wire [29:0] entry_addr = cfg_base[`IPR_AXI_AW-1:10] + {14'd0, issue_idx_reg & size_mask};
 
   // beat classification
@@ -102,14 +108,30 @@ module ipr_desc_fetch (
   wire beat_done = beat_keep && m_axi_rlast;
   wire burst_end = beat && m_axi_rlast;
 
+  // an error beat blocks the request decided in its own cycle, because a
+  // request once raised cannot be withdrawn
+  wire can_issue = cfg_enable && !halt_reg && !beat_err && !soft_stop && !cfg_qreset && !arvalid_reg &&
+      (issue_idx_reg != cfg_prod) && (burst_count_reg != 2'd2) && (reserved <= ISSUE_LIMIT);
+
+  // admission position after this cycle
+  wire out_drop = (drop_count_reg != 3'd0) && (out_beat_reg == 6'd0);
+  wire out_take = out_valid && out_ready;
+  wire desc_take = out_take && !out_drop;
+  wire [5:0] out_beat_next = !desc_take ? out_beat_reg : (out_beat_reg == LAST_BEAT) ? 6'd0 : out_beat_reg + 6'd1;
+  wire [2:0] chain_count = out_count + {2'd0, rd_inflight_reg} - {2'd0, out_take};
+  wire [5:0] chain_end = out_beat_next + {3'd0, chain_count};
+
+  // A queue reset keeps only the descriptor that admission has opened. Its
+  // rest stays in the ram while the ram read has not passed its last beat.
+  // Every other beat between the ram and admission is dropped at the output.
+  wire keep_current = (out_beat_next != 6'd0) && (rd_beat_reg != 6'd0) && (chain_end == rd_beat_reg);
+  wire [PW-1:0] keep_end = rd_ptr_reg + (keep_current ? BURST - {2'd0, rd_beat_reg} : {PW{1'b0}});
+  wire [5:0] flush_beats = chain_end - ((out_beat_next != 6'd0) ? DESC_BEATS : 6'd0);
+
   // ram read decision, with room in the out fifo for every read in flight
   wire rd_fire = (commit_ptr_reg != rd_ptr_reg) && ({1'b0, out_count} + {3'd0, rd_inflight_reg} < OUT_DEPTH) &&
-      !(cfg_qreset && rd_beat_reg == 6'd0);
+      !(cfg_qreset && !keep_current);
   wire rd_end = rd_fire && (rd_beat_reg == LAST_BEAT);
-
-  // queue reset keeps the rest of a descriptor whose beats already left the ram
-  wire keep_current = (rd_beat_reg != 6'd0);
-  wire [PW-1:0] keep_end = rd_ptr_reg + (keep_current ? BURST - {2'd0, rd_beat_reg} : {PW{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -218,6 +240,8 @@ module ipr_desc_fetch (
       rd_last_reg <= 1'b0;
       rd_index_reg <= 16'd0;
       idx_rd_reg <= 2'd0;
+      out_beat_reg <= 6'd0;
+      drop_count_reg <= 3'd0;
     end else begin
       rd_inflight_reg <= rd_fire;
       if (rd_fire) begin
@@ -229,11 +253,21 @@ module ipr_desc_fetch (
       if (rd_end) begin
         idx_rd_reg <= idx_rd_reg + 2'd1;
       end
+
+      // flushed beats leave the out fifo unseen
+      out_beat_reg <= out_beat_next;
+      if (cfg_qreset) begin
+        drop_count_reg <= keep_current ? 3'd0 : flush_beats[2:0];
+      end else if (out_drop && out_valid) begin
+        drop_count_reg <= drop_count_reg - 3'd1;
+      end
+      if (cfg_qreset && !keep_current) begin
+        rd_beat_reg <= 6'd0;
+      end
     end
   end
 
   // beats to admission
-  wire out_valid;
   wire out_in_ready;
   wire [OW-1:0] out_data;
 
@@ -247,12 +281,13 @@ module ipr_desc_fetch (
       .in_ready (out_in_ready),
       .in_data  ({rd_index_reg, rd_last_reg, ram_rdata}),
       .out_valid(out_valid),
-      .out_ready(desc_ready),
+      .out_ready(out_ready),
       .out_data (out_data),
       .count    (out_count)
   );
 
-  assign desc_valid = out_valid;
+  assign out_ready = desc_ready || out_drop;
+  assign desc_valid = out_valid && !out_drop;
   assign desc_data = out_data[DW-1:0];
   assign desc_last = out_data[DW];
   assign desc_index = out_data[DW+1+:16];
@@ -277,7 +312,8 @@ module ipr_desc_fetch (
   assign fetch_idle = (cons_reg == cfg_prod) && (burst_count_reg == 2'd0) && (commit_ptr_reg == rd_ptr_reg) &&
       !rd_inflight_reg && !out_valid;
 
-  // every burst uses id 0, and the out fifo has room by credit
-  wire unused_ok = &{1'b0, m_axi_rid, cfg_base[9:0], out_in_ready};
+  // every burst uses id 0, the out fifo has room by credit, and a flush drops
+  // at most the four beats between the ram and admission
+  wire unused_ok = &{1'b0, m_axi_rid, cfg_base[9:0], out_in_ready, flush_beats[5:3]};
 
 endmodule
