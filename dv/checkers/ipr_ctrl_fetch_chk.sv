@@ -18,7 +18,12 @@ module ipr_ctrl_fetch_chk (
     input logic [  7:0] commit_ptr_reg,
     input logic [  7:0] rd_ptr_reg,
     input logic [  2:0] idx_count_reg,
+    input logic [  5:0] rd_beat_reg,
     input logic         rd_inflight_reg,
+    input logic [  5:0] out_beat_reg,
+    input logic [  2:0] drop_count_reg,
+    input logic [  2:0] out_count,
+    input logic         cfg_qreset,
     input logic         soft_stop
 );
 
@@ -26,11 +31,12 @@ module ipr_ctrl_fetch_chk (
   endclocking
   default disable iff (!rst_n);
 
-  // request and descriptor handshakes
+  // request and descriptor handshakes, where a queue reset withdraws a
+  // descriptor that admission has not started
   a_ar_hold :
   assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(m_axi_araddr));
   a_desc_hold :
-  assert property (desc_valid && !desc_ready |=> desc_valid && $stable(
+  assert property (desc_valid && !desc_ready && !cfg_qreset |=> desc_valid && $stable(
       desc_data
   ) && $stable(
       desc_last
@@ -53,8 +59,20 @@ module ipr_ctrl_fetch_chk (
   assert property (8'(alloc_ptr_reg - wr_ptr_reg) <= 8'(alloc_ptr_reg - rd_ptr_reg));
   a_order_commit :
   assert property (8'(wr_ptr_reg - commit_ptr_reg) <= 8'(wr_ptr_reg - rd_ptr_reg));
+  // a third complete descriptor fits only once four beats of the first have
+  // left the ram
   a_index_fifo :
-  assert property (idx_count_reg <= 3'd2);
+  assert property (idx_count_reg <= 3'd3);
+  a_index_third :
+  assert property (idx_count_reg == 3'd3 |-> rd_beat_reg >= 6'd4);
+
+  // flushed beats wait only behind the open descriptor and are never shown
+  a_drop_bound :
+  assert property (drop_count_reg <= 3'(out_count + 3'(rd_inflight_reg)));
+  a_drop_hidden :
+  assert property (drop_count_reg != 0 && out_beat_reg == 0 |-> !desc_valid);
+  a_queue_reset_open :
+  assert property (cfg_qreset && out_beat_reg == 0 && !(desc_valid && desc_ready) |=> !desc_valid);
 
   // output fifo never overflows
   a_out_room :
