@@ -1,7 +1,8 @@
 `timescale 1ns / 1ps
 `include "ipr_defs.vh"
 
-// MODE 0: back-pressure, latency and soft stop; 1: read errors, queue resets and resets in mid-burst
+// MODE 0: back-pressure, latency and soft stop; 1: directed halt and flush
+// cases, then read errors, queue resets and resets in mid-burst
 module tb_desc_fetch #(
     parameter int MODE = 0
 );
@@ -113,7 +114,6 @@ module tb_desc_fetch #(
   // consumer state
   logic [15:0] last_index;
   logic have_last;
-  logic allow_one;
   logic [15:0] restart_index;
   logic restart_pending;
   int beat_in_desc;
@@ -127,15 +127,18 @@ module tb_desc_fetch #(
     sw_prod = 0;
     have_last = 0;
     restart_pending = 0;
-    allow_one = 0;
     beat_in_desc = 0;
     halted_seen = 0;
     qreset_wait = 0;
     stop_left = 0;
   endtask
 
+  // the directed cases drive the unit themselves
+  logic directed = 1'b0;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (directed) begin
+    end else if (!rst_n) begin
       tb_reset();
       arready <= 0;
       rvalid <= 0;
@@ -146,15 +149,6 @@ module tb_desc_fetch #(
       if (axi_idle) begin
         check("axi idle, no burst", bursts.size(), 0);
         check("axi idle, no request", arvalid, 1'b0);
-      end
-
-      // a queue reset seen by the unit at this edge
-      if (cfg_qreset) begin
-        n_qreset++;
-        restart_index = cfg_prod;
-        restart_pending = 1;
-        allow_one = 1;
-        halted_seen = 0;
       end
 
       // request checks
@@ -216,14 +210,8 @@ module tb_desc_fetch #(
         if (beat_in_desc == 0) begin
           cur_index = desc_index;
           if (restart_pending) begin
-            if (desc_index == restart_index) begin
-              restart_pending = 0;
-            end else if (allow_one && have_last && desc_index == last_index + 1) begin
-              allow_one = 0;
-            end else begin
-              check("index after queue reset", desc_index, restart_index);
-              restart_pending = 0;
-            end
+            check("index after queue reset", desc_index, restart_index);
+            restart_pending = 0;
           end else if (have_last) begin
             check("index order", desc_index, last_index + 16'd1);
           end else begin
@@ -244,6 +232,15 @@ module tb_desc_fetch #(
         end
       end
       desc_ready <= ($urandom_range(0, 3) != 0);
+
+      // A queue reset seen at this edge flushes every descriptor of which no
+      // beat was taken up to this edge, so it is applied after the pops.
+      if (cfg_qreset) begin
+        n_qreset++;
+        restart_index = cfg_prod;
+        restart_pending = 1;
+        halted_seen = 0;
+      end
 
       // idle outputs
       if (fetch_idle) begin
@@ -302,11 +299,193 @@ module tb_desc_fetch #(
     end
   end
 
+  // directed monitor: requests after a read error, and descriptors taken by
+  // admission, which must be whole, in order and never a flushed one
+  logic error_taken;
+  logic ar_open;
+  int unsigned ar_count;
+  int unsigned error_beats;
+  int unsigned error_events;
+  logic [15:0] pop_index;
+  int pop_beat;
+  logic started[2];
+  logic flushed[2];
+  int unsigned delivered[2];
+
+  task automatic directed_clear();
+    error_taken = 0;
+    ar_count = 0;
+    error_beats = 0;
+    error_events = 0;
+    pop_beat = 0;
+    for (int k = 0; k < 2; k++) begin
+      started[k]   = 0;
+      flushed[k]   = 0;
+      delivered[k] = 0;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (directed && rst_n) begin
+      if (arvalid && !ar_open && error_taken) begin
+        errors++;
+        $error("read request raised after a read error at %0t", $time);
+      end
+      if (arvalid && arready) ar_count++;
+      if (ev_desc_err) error_events++;
+
+      if (desc_valid && desc_ready) begin
+        if (pop_beat == 0) begin
+          pop_index = desc_index;
+          check("directed index in range", desc_index < 2, 1'b1);
+          if (desc_index < 2) begin
+            check($sformatf("descriptor %0d after its flush", desc_index), flushed[desc_index],
+                  1'b0);
+            started[desc_index] = 1;
+          end
+        end
+        check("directed index held", desc_index, pop_index);
+        check($sformatf("directed data of %0d beat %0d", pop_index, pop_beat), desc_data, content(
+              pop_index, pop_beat));
+        check("directed last", desc_last, pop_beat == BEATS - 1);
+        pop_beat = (pop_beat == BEATS - 1) ? 0 : pop_beat + 1;
+        if (pop_beat == 0 && pop_index < 2) delivered[pop_index]++;
+      end
+
+      // every descriptor of which no beat has been taken up to this edge is flushed
+      if (cfg_qreset) begin
+        for (int k = 0; k < 2; k++) if (!started[k] && k < cfg_prod) flushed[k] = 1;
+      end
+
+      if (rvalid && rready && rresp != 2'b00) error_taken = 1;
+    end
+    ar_open <= rst_n && arvalid && !arready;
+  end
+
+  task automatic directed_reset(input logic ready);
+    rst_n <= 1'b0;
+    arready <= 1'b1;
+    rvalid <= 1'b0;
+    rresp <= 2'b00;
+    rlast <= 1'b0;
+    cfg_qreset <= 1'b0;
+    soft_stop <= 1'b0;
+    cfg_prod <= 16'd0;
+    desc_ready <= ready;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    directed_clear();
+    @(posedge clk);
+  endtask
+
+  // one burst of ring entry index, an error response on beat err_beat
+  task automatic directed_burst(input logic [15:0] index, input int err_beat);
+    for (int b = 0; b < BEATS; b++) begin
+      rvalid <= 1'b1;
+      rdata  <= content(index, b);
+      rresp  <= (b == err_beat) ? 2'b10 : 2'b00;
+      rlast  <= (b == BEATS - 1);
+      do @(posedge clk); while (!rready);
+    end
+    rvalid <= 1'b0;
+  endtask
+
+  task automatic directed_wait_request();
+    do @(posedge clk); while (!(arvalid && arready));
+  endtask
+
+  // The producer index moves from 1 to 2 in the cycle the first beat of
+  // entry 0 returns with an error, shift cycles later or earlier. No request
+  // may be raised once that beat is taken, until the queue reset.
+  task automatic directed_halt(input int shift);
+    directed_reset(1'b1);
+    cfg_prod <= 16'd1;
+    directed_wait_request();
+    repeat (3) @(posedge clk);
+    if (shift < 0) begin
+      cfg_prod <= 16'd2;
+      @(posedge clk);
+    end
+    fork
+      directed_burst(16'd0, 0);
+      begin
+        repeat (shift > 0 ? shift : 0) @(posedge clk);
+        cfg_prod <= 16'd2;
+      end
+    join
+    // a request raised before the error is answered and its beats dropped
+    if (ar_count > 1) directed_burst(16'd1, -1);
+    repeat (60) @(posedge clk);
+    check("error beats taken", error_taken, 1'b1);
+    check("halt after error", st_halt, 1'b1);
+    check("consumer at failed entry", st_cons, 16'd0);
+    check("one error event", error_events, 1);
+    check("requests before the error", ar_count, (shift < 0) ? 2 : 1);
+    check("no descriptor after error", delivered[0] + delivered[1], 0);
+    check("axi idle after error", axi_idle, 1'b1);
+
+    // the queue restarts at the producer index
+    cfg_qreset <= 1'b1;
+    @(posedge clk);
+    cfg_qreset <= 1'b0;
+    error_taken = 0;
+    @(posedge clk);
+    check("consumer after queue reset", st_cons, 16'd2);
+    check("halt cleared", st_halt, 1'b0);
+  endtask
+
+  // Entry 0 arrives whole and QRESET is written delay cycles after its last
+  // beat, while its first beats move from the ram towards admission.
+  task automatic directed_flush(input int delay, input logic ready);
+    directed_reset(ready);
+    cfg_prod <= 16'd1;
+    directed_wait_request();
+    directed_burst(16'd0, -1);
+    repeat (delay) @(posedge clk);
+    cfg_qreset <= 1'b1;
+    @(posedge clk);
+    cfg_qreset <= 1'b0;
+    repeat (10) @(posedge clk);
+    desc_ready <= 1'b1;
+    repeat (60) @(posedge clk);
+
+    // entry 1 after the reset is delivered whole
+    cfg_prod <= 16'd2;
+    directed_wait_request();
+    directed_burst(16'd1, -1);
+    repeat (60) @(posedge clk);
+    check($sformatf("descriptor 0 with a queue reset %0d cycles after it", delay), delivered[0],
+          started[0] ? 1 : 0);
+    check("descriptor 1 after the queue reset", delivered[1], 1);
+    check("idle after the queue reset", fetch_idle, 1'b1);
+  endtask
+
+  int unsigned flush_kept = 0, flush_dropped = 0;
+
+  task automatic directed_cases();
+    directed = 1'b1;
+    cfg_size_log2 = 4'd4;
+    for (int shift = -1; shift <= 1; shift++) directed_halt(shift);
+    for (int delay = 0; delay <= 5; delay++) begin
+      for (int ready = 0; ready < 2; ready++) begin
+        directed_flush(delay, ready[0]);
+        if (started[0]) flush_kept++;
+        else flush_dropped++;
+      end
+    end
+    // both outcomes must be seen, or the cases missed the window
+    check("flush cases with descriptor 0 kept", flush_kept > 0, 1'b1);
+    check("flush cases with descriptor 0 dropped", flush_dropped > 0, 1'b1);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    directed = 1'b0;
+  endtask
+
   int   first_desc = 0;
   logic rst_n_prev = 1'b0;
   always @(posedge clk) rst_n_prev <= rst_n;
   always @(negedge clk) begin
-    if (rst_n && !rst_n_prev) begin
+    if (rst_n && !rst_n_prev && !directed) begin
       // first cycle after reset: a descriptor is already waiting
       entry_index[0] = 0;
       sw_prod = 1;
@@ -323,6 +502,11 @@ module tb_desc_fetch #(
     cfg_size_log2 = 4'($urandom_range(0, 5));
     cfg_prod = 0;
     for (int k = 0; k < 4096; k++) entry_index[k] = 16'hFFFF;
+    if (MODE == 1) begin
+      directed_cases();
+      cfg_size_log2 = 4'($urandom_range(0, 5));
+      cfg_prod = 0;
+    end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     if (MODE == 1) err_rate = 3000;
