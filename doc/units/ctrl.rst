@@ -76,20 +76,33 @@ addition to the space already reserved, so ``m_axi_rready`` stays high from
 the first cycle after reset. Beats are written as they arrive, and a
 descriptor becomes visible to admission only when its last beat has arrived
 without error. ``DESC_CONS`` advances in the cycle after that beat. The FIFO
-holds two whole descriptors plus 40 beats, so a third request is issued only
-after admission has started to drain the first.
+holds two whole descriptors plus 40 beats, and its output stage holds four
+beats. A third request is therefore issued once four beats of the first
+descriptor have moved to the output stage, which can happen before admission
+takes any of them. The FIFO then holds three descriptors, one of them partly
+read.
 
 A read error discards the beats of the failed descriptor, marks every
 outstanding burst for discarding, sets ``DESC_HALT`` and pulses
-``ev_desc_err`` once. Beats of marked bursts are accepted and dropped.
+``ev_desc_err`` once. Beats of marked bursts are accepted and dropped. An
+error beat also blocks the request that would otherwise be raised in the
+cycle after it, so no request follows a taken error beat until the halt is
+cleared.
 
 ``cfg_qreset`` marks every outstanding burst for discarding, sets the
-consumer index to the producer index, clears the halt and empties the FIFO.
-A descriptor whose first beat has already been read from the FIFO memory is
-completed, because admission may already hold its first beats. ``fetch_idle``
-is high when the consumer index equals the producer index, no burst is open
-and the FIFO and its output stage are empty. ``axi_idle`` is high when no
-burst is requested or open.
+consumer index to the producer index and clears the halt. Only the
+descriptor that admission has opened is completed, which is the one of which
+at least one beat has been taken, counting a beat taken in the cycle of the
+reset. Its beats still in the FIFO memory are kept, and everything else in
+the memory is freed. Beats of unopened descriptors that are already in the
+output stage are counted and removed there without being offered. For this
+reason ``desc_valid`` can fall in the cycle after the reset while its beat
+was not taken, and admission must not expect an offered first beat to stay
+across a queue reset.
+
+``fetch_idle`` is high when the consumer index equals the producer index, no
+burst is open and the FIFO and its output stage are empty. ``axi_idle`` is
+high when no burst is requested or open.
 
 Context table
 -------------
@@ -193,7 +206,10 @@ of traffic and makes an access in the first cycle after each reset.
      - Random read latency, data and descriptor back-pressure, ring sizes and
        soft stops.
    * - ``fetch_err``
-     - Read errors, queue resets and a reset in the middle of a burst.
+     - Directed cases first: a read error in the cycle in which the next
+       request is decided, and a queue reset at each of the first cycles
+       after a descriptor has arrived, with admission ready or not. Then
+       random read errors, queue resets and a reset in the middle of a burst.
    * - ``rw_flow``
      - Random tokens and results, a slow report ring, write back-pressure,
        write errors, damaged and cancelled occasions and soft stops.
