@@ -133,11 +133,11 @@ module tb_desc_fetch #(
     stop_left = 0;
   endtask
 
-  // the directed cases drive the unit themselves
   logic directed = 1'b0;
 
   always @(posedge clk) begin
     if (directed) begin
+      // driven by the directed cases
     end else if (!rst_n) begin
       tb_reset();
       arready <= 0;
@@ -304,7 +304,6 @@ module tb_desc_fetch #(
   logic error_taken;
   logic ar_open;
   int unsigned ar_count;
-  int unsigned error_beats;
   int unsigned error_events;
   logic [15:0] pop_index;
   int pop_beat;
@@ -315,7 +314,6 @@ module tb_desc_fetch #(
   task automatic directed_clear();
     error_taken = 0;
     ar_count = 0;
-    error_beats = 0;
     error_events = 0;
     pop_beat = 0;
     for (int k = 0; k < 2; k++) begin
