@@ -72,14 +72,14 @@ contents. The descriptor fetch is the exception described below.
      - 
    * - 
      - ``reach``
-     - Cover points ``cv_two_bursts``, ``cv_error`` (step 6), ``cv_track``
-       and ``cv_kept`` (step 50)
+     - Cover points ``cv_two_bursts``, ``cv_error`` (step 6), ``cv_track``,
+       ``cv_flush_moving`` and ``cv_flush_offered``
      - cover
      - 70
      - 
    * - ``desc_fetch_spec``
      - ``halt``, ``flush``
-     - ``df_halt_no_request`` and ``df_qreset_flush``, which fail
+     - ``df_halt_no_request`` and ``df_qreset_flush``
      - bounded
      - 20, 60
      - 67 s
@@ -137,9 +137,9 @@ modelled by three assumptions:
 
 The harness keeps a reference of the consumer index, the halt and the
 descriptors received and not yet started at the output, driven by the read
-channels and the queue reset. At a queue reset the reference keeps only the
-held descriptor that the unit is reading out of the descriptor RAM. This one
-choice is taken from the unit (see ``df_qreset_flush``).
+channels and the queue reset. A queue reset flushes every held descriptor,
+and the chain of beats between the descriptor RAM and admission skips the
+beats that the unit drops after it.
 
 Data is followed by one beat of one ring index, both free, which the slave
 returns with a free constant. The descriptor RAM is replaced by a model
@@ -153,15 +153,13 @@ hand into a copy of the unit (a wrong index at the RAM read, a looser issue
 limit, a shifted RAM read address and a missing halt term) each make the
 ``fixed`` task fail.
 
-``desc_fetch_spec`` checks two readings of the interface text that the unit
-does not meet, each in its own task, and fails. In the ``halt`` task a read
-error arrives on the first beat of the first burst in the cycle in which the
-next burst is decided, and the request for it appears in the next cycle while
-``DESC_HALT`` is already set (step 5). That burst is read and discarded. In
+``desc_fetch_spec`` checks two rules of the interface text at the cases
+that an earlier version of the unit broke, each in its own task. In the
+``halt`` task a read error arrives on the first beat of the first burst in
+the cycle in which the next burst is decided, and no request may follow. In
 the ``flush`` task the first beat of a complete descriptor leaves the
-descriptor RAM, ``QRESET`` is written in the next cycle while admission has
-taken none of its beats, and the descriptor is delivered afterwards (step
-50).
+descriptor RAM and ``QRESET`` is written in the next cycle while admission
+has taken none of its beats, and the descriptor must never be started.
 
 Report writer
 ~~~~~~~~~~~~~

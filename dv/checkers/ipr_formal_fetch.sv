@@ -189,15 +189,8 @@ module ipr_formal_fetch_chk (
       end
       if (pop) out_beat = desc_last ? 0 : out_beat + 1;
 
-      // a queue reset spares only the descriptor being read out of the ram
-      if (cfg_qreset) begin
-        if (held.size() != 0 && rd_beat_reg != 6'd0 && held[0].index == rd_index_reg) begin
-          held[0].flushed = 1'b1;
-          while (held.size() > 1) void'(held.pop_back());
-        end else begin
-          held.delete();
-        end
-      end
+      // a queue reset flushes every descriptor not yet started
+      if (cfg_qreset) held.delete();
     end
   end
 
@@ -243,7 +236,7 @@ module ipr_formal_fetch_chk (
 
   // descriptors at the output
   f_df_out_hold :
-  assert property (desc_valid && !desc_ready |=> desc_valid && $stable(
+  assert property (desc_valid && !desc_ready && !cfg_qreset |=> desc_valid && $stable(
       desc_data
   ) && $stable(
       desc_last

@@ -326,12 +326,15 @@ module ipr_formal_fetch_env #(
         halt_ref_reg  <= 1'b0;
       end
 
-      // held descriptors, of which a queue reset spares only the one that is
-      // being read out of the ram
+      // held descriptors, all of which a queue reset flushes; the flush task
+      // keeps the one being read out of the ram, marked, to check it is never
+      // started
       held_head_reg <= held_head_after;
-      if (cfg_qreset) begin
+      if (cfg_qreset && SPEC == 2) begin
         held_count_reg <= {2'd0, keep_held};
         held_flushed_reg[held_head_after] <= 1'b1;
+      end else if (cfg_qreset) begin
+        held_count_reg <= 3'd0;
       end else begin
         held_count_reg <= held_count_after + 3'(desc_done);
         if (desc_done) begin
@@ -343,7 +346,7 @@ module ipr_formal_fetch_env #(
       // output
       if (pop) out_beat_reg <= desc_last ? 6'd0 : out_beat_reg + 6'd1;
       if (start) out_index_reg <= desc_index;
-      out_hold_reg <= desc_valid && !desc_ready;
+      out_hold_reg <= desc_valid && !desc_ready && !cfg_qreset;
 
       if (track_beat) begin
         track_written_reg <= (dut.u_ram.wr_addr == dut.u_ram.track_addr);
@@ -452,7 +455,8 @@ module ipr_formal_fetch_env #(
       cv_error : cover (beat_error && burst_count_reg == 3'd2);
       cv_track :
       cover (pop && desc_index == pick_index && out_beat_reg == pick_beat && track_written_reg);
-      cv_kept : cover (start && take_flushed);
+      cv_flush_moving : cover (cfg_qreset && held_count_reg != 3'd0 && dut.rd_beat_reg != 6'd0 && !desc_valid);
+      cv_flush_offered : cover (cfg_qreset && desc_valid && !desc_ready && out_beat_reg == 6'd0);
     end
   end
 
@@ -563,6 +567,8 @@ module ipr_formal_fetch_env #(
   wire [2:0] out_count = dut.u_out.count_reg;
   wire inflight = dut.rd_inflight_reg;
   wire [2:0] chain_len = out_count + 3'(inflight);
+  wire [2:0] drop = dut.drop_count_reg;
+  wire [5:0] open_tail = (out_beat_reg != 6'd0) ? 6'(BEATS) - out_beat_reg : 6'd0;
   wire [5:0] rd_beat = dut.rd_beat_reg;
   wire [2:0] index_count = dut.idx_count_reg;
 
@@ -579,6 +585,7 @@ module ipr_formal_fetch_env #(
     logic [DW-1:0] entry_data[CHAIN];
     logic [6:0] sum;
     logic [5:0] pos;
+    logic junk[CHAIN];
     chain_index_bad = 1'b0;
     chain_last_bad = 1'b0;
     chain_data_bad = 1'b0;
@@ -595,13 +602,15 @@ module ipr_formal_fetch_env #(
         entry_last[j]  = dut.rd_last_reg;
         entry_data[j]  = dut.u_ram.rd_data_reg;
       end
-      sum = 7'(out_beat_reg) + 7'(j);
+      junk[j] = (7'(j) >= 7'(open_tail)) && (7'(j) < 7'(open_tail) + 7'(drop));
+      sum = 7'(out_beat_reg) + 7'(j) - ((7'(j) >= 7'(open_tail) + 7'(drop)) ? 7'(drop) : 7'd0);
       pos = (sum >= 7'(BEATS)) ? 6'(sum - 7'(BEATS)) : 6'(sum);
-      if (3'(j) < chain_len) begin
+      if (3'(j) < chain_len && !junk[j]) begin
         if (entry_last[j] != (pos == LAST_BEAT)) chain_last_bad = 1'b1;
         if (j == 0 && out_beat_reg != 6'd0 && entry_index[j] != out_index_reg)
           chain_index_bad = 1'b1;
-        if (j > 0 && !entry_last[j-1] && entry_index[j] != entry_index[j-1]) chain_index_bad = 1'b1;
+        if (j > 0 && !junk[j-1] && !entry_last[j-1] && entry_index[j] != entry_index[j-1])
+          chain_index_bad = 1'b1;
         if (pos == 6'd0) begin
           chain_start = 1'b1;
           chain_start_index = entry_index[j];
@@ -695,13 +704,15 @@ module ipr_formal_fetch_env #(
   end
 
   wire [7:0] out_fill = 8'(dut.u_out.wr_ptr_reg - dut.u_out.rd_ptr_reg);
-  wire [6:0] chain_end = 7'(out_beat_reg) + 7'(chain_len);
+  wire [6:0] chain_end = 7'(out_beat_reg) + 7'(chain_len) - 7'(drop);
 
   always @(posedge clk) begin
     if (check) begin
       hf_out_fifo :
       assert (out_count <= 3'd4 && 2'(out_fill) == out_count[1:0] && chain_len <= 3'd4);
-      hf_out_beat : assert (out_beat_reg <= LAST_BEAT);
+      hf_out_beat : assert (out_beat_reg <= LAST_BEAT && dut.out_beat_reg == out_beat_reg);
+      hf_drop :
+      assert (drop == 3'd0 || 7'(chain_len) >= 7'(open_tail) + 7'(drop));
       hf_chain_pos : assert (chain_end == 7'(rd_beat) || chain_end == 7'(rd_beat) + 7'(BEATS));
       hf_chain_last : assert (!chain_last_bad);
       hf_chain_index : assert (!chain_index_bad);
