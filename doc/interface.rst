@@ -379,6 +379,10 @@ Simultaneous requests
    * - ``QRESET`` and a descriptor beat arriving
      - The beat is discarded. Beats of a burst that was already issued are
        accepted and discarded.
+   * - ``QRESET`` and a descriptor offered to admission but not taken
+     - The descriptor is flushed, and the offer is withdrawn in the next
+       cycle. A beat taken in the cycle of ``QRESET`` counts as started, so
+       that descriptor is completed.
 
 Descriptor ring
 ---------------
