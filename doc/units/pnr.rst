@@ -343,11 +343,21 @@ these units have no timing or equivalence result.
 Gate-level simulation
 ---------------------
 
-The synthesized netlist of ``ipr_top`` is simulated in four states from
-unknown register and memory contents with the cell models of the PDK
-(timing checks off) and the memory models of ``syn/pnr/macro_models.v``.
-The testbench ``syn/pnr/ipr_top_reset_tb.sv`` holds ``rst_n`` low for 16
-cycles with every input at 0, then keeps the block idle for 64 cycles. It
+``make pnr-gls``, which ``make pnr`` runs after the units, synthesizes
+``ipr_top`` by the same script as ``make synth`` (or takes the netlist named
+by ``PNR_GLS_NETLIST``) and runs two simulations on that netlist: a reset
+check and one top-level test. The step fails unless both pass. Both start
+from unknown register and memory contents and run in four states with the
+cell models of the PDK listed in ``syn/pnr/cells.f`` (timing checks off)
+and the memory models of ``syn/pnr/macro_models.v``.
+
+The memory models hold their read data while not enabled and replace the
+word on a write, as the wrappers without macros do. The models of the
+platform do not fit the pins of the fakeregfile macros and return unknown
+data whenever a memory is not enabled, so they are not used.
+
+The reset testbench ``syn/pnr/ipr_top_reset_tb.sv`` holds ``rst_n`` low for
+16 cycles with every input at 0, then keeps the block idle for 64 cycles. It
 checks every valid, ready and ``irq`` output at each edge:
 
 * from the second edge in reset, each is known and low;
@@ -355,26 +365,50 @@ checks every valid, ready and ``irq`` output at each edge:
 * after the idle cycles, every ``s_axis_rx_tready`` bit is high and the
   response valids, the memory request valids and ``irq`` are low.
 
-The memory models hold their read data while not enabled and replace the
-word on a write, as the wrappers without macros do. The models of the
-platform do not fit the pins of the fakeregfile macros and return unknown
-data whenever a memory is not enabled, so they are not used.
+The same testbench passes on the RTL, and fails with every output unknown
+when ``rst_n`` is never asserted, so the check can fail.
 
-The netlist of ``ipr_top``, synthesized by the same script as
-``make synth`` (868,870 cells, 395 macros), passes: 95 checks, none failed,
-in under 20 s of simulation. After the idle cycles the register port is
-ready for both channels, the memory port is ready for responses and idle,
-and every stream is ready. The same testbench passes on
-the RTL, and fails with every output unknown when ``rst_n`` is never
-asserted, so the check can fail.
+The top-level test runs the testbench of ``dv/top`` on the netlist through
+``syn/pnr/ipr_top_tb_gls.f``, which lists the netlist, the cell models and
+the memory models in place of the RTL. The protocol and reset checkers are
+bound to the ports of ``ipr_top``, so they check the netlist too. The test is
+``top_main_path`` with the seed of its line in ``dv/lists/top.list``
+(``PNR_GLS_TEST`` names another). It is the shortest top-level test that
+pushes descriptors, runs occasions end to end and compares their records
+with the model: a C0 and an A1 occasion at 30 kHz, with one preamble each,
+give two records, and the warm-up slot takes the first 248,379 cycles. It
+passes on the same rule as every simulation.
 
-``syn/pnr/ipr_top_tb_gls.f`` is the file list of the top-level testbench of
-``dv/top`` with the netlist (named by ``PNR_GLS_NETLIST``), the cell models
-and the memory models in place of the RTL. ``top_main_path`` was run on it
-from unknown values for 50 minutes. It got to the push of the two
-descriptors (cycle 248,378) but not to the comparison of the records, so no
-top-level test result on the netlist exists and ``make pnr`` does not run
-one.
+The simulator runs this netlist at about 135 cycles a second, with one
+thread as with four, so the test takes 53 minutes and the whole step about
+an hour with synthesis. Its two-state mode
+with a random start and Verilator were tried and are not faster on a netlist
+of this size. Both grew past 8 GB, and the Verilator build was stopped
+after 26 minutes, before its model was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 12 14 10
+
+   * - Test
+     - Netlist
+     - Cycles
+     - Wall time
+     - Result
+   * - Reset check
+     - 915,728 cells, 1,331 macros
+     - 80
+     - 7 s
+     - pass, 95 checks
+   * - ``top_main_path``
+     - 905,249 cells, 1,331 macros, from the RTL before the last two changes
+       of the root generator
+     - 428,061
+     - 53 min
+     - pass, 2 records compared
+
+On the netlist the test compares both records word by word with the model
+and measures the same worst latency as on the RTL, 2,050 clocks.
 
 Not run
 -------
@@ -383,8 +417,9 @@ Not run
   ``ipr_fft_core``, ``ipr_corr_path``, ``ipr_detector``, ``ipr_cp_window``
   and ``ipr_spec_store``. All of these hold macros, which do not route at
   present.
-* No top-level test ran on a netlist to its end, and no routed netlist was
-  simulated. The reset check runs on the synthesized netlist without timing.
+* Only ``top_main_path`` runs on the netlist, and no routed netlist was
+  simulated. The netlist runs have no timing, and the top-level test on the
+  netlist was not shown to fail on a planted fault.
 * Only the rule check of the router was run. There is no DRC or LVS deck for
   asap7 beyond the flow's, and the GDS was not checked in KLayout.
 * Each unit is proved against its own RTL. The units are not proved
