@@ -38,6 +38,9 @@ while read -r name flist top dut seed csrcs tmo; do
     [ "$flist" = "!" ] && continue
     if [ -n "${*:-}" ] && [[ "$only" != *" $name "* ]]; then continue; fi
     key="$(basename "$flist" .f)__${top}"
+    # the top-level testbench is built once a test, as a model of every test
+    # is far larger and slower
+    if grep -qx 'rtl/ipr_top.v' "$flist"; then key="${key}__${name}"; fi
     tests+=("$name")
     build_of[$name]="$key"; flist_of[$key]="$flist"; top_of[$key]="$top"
     csrc_of[$key]="$csrcs"; seed_of[$name]="$seed"; tmo_of[$name]="${tmo:-600}"
@@ -53,9 +56,10 @@ build_options="OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1"
 build_one() {
     local key="$1" obj="$build/obj/$1" flist="${flist_of[$1]}" top="${top_of[$1]}"
     local csrcs="${csrc_of[$1]}" extra="" objs="" src rc
-    local cjobs=1
-    # the one full-chip build compiles on several cores while unit benches build beside it
-    if grep -qx 'rtl/ipr_top.v' "$flist"; then extra="dv/checkers/ipr_cov_points.sv"; cjobs=$(( jobs > 3 ? jobs / 2 : 1 )); fi
+    # a full-chip build holds one top-level test, named in the key
+    if grep -qx 'rtl/ipr_top.v' "$flist"; then
+        extra="dv/checkers/ipr_cov_points.sv -GONLY=\"${key##*__}\""
+    fi
 
     # every build starts afresh: make does not see a change of options, and the
     # objects of the last build were deleted after linking
@@ -73,7 +77,7 @@ build_one() {
         # optimisation, and the evaluation code at -O1, which runs as fast as -Os
         verilator --binary --timing --coverage-line --coverage-user -Wno-fatal \
             -f "$flist" $extra "$vlt" --top-module "$top" --prefix Vtb -o sim \
-            --Mdir "$obj" -j "$cjobs" -MAKEFLAGS "$build_options" -LDFLAGS "$objs -lm"
+            --Mdir "$obj" -j 1 -MAKEFLAGS "$build_options" -LDFLAGS "$objs -lm"
     } > "$obj/build.log" 2>&1
     rc=$?
     # a full-chip build leaves some 250 MB of generated C++ and objects: only

@@ -1,5 +1,8 @@
-module ipr_tb_top;
+module ipr_tb_top
   import ipr_tb_pkg::*;
+#(
+    parameter string ONLY = ""
+);
 
   ipr_tb_env env ();
 
@@ -41,39 +44,109 @@ module ipr_tb_top;
 
   // one initial block a test, because Verilator inlines a task into its caller, and a single
   // caller of every test became one C++ function too large to compile
-  initial if (selected("top_main_path")) test_main_path(SFN0);
-  initial if (selected("top_sfn_wrap")) test_main_path(0);
-  initial if (selected("top_c0_l14")) test_c0_l14();
-  initial if (selected("top_commit")) test_commit();
-  initial if (selected("top_report_stall")) test_report_stall();
-  initial if (selected("top_hard_reset")) test_hard_reset();
-  initial if (selected("top_soft_reset")) test_soft_reset();
-  initial if (selected("top_desc_error")) test_desc_error();
-  initial if (selected("top_write_error")) test_write_error();
-  initial if (selected("top_reject")) test_reject();
-  initial if (selected("top_random_1")) test_random();
-  initial if (selected("top_random_2")) test_random();
-  initial if (selected("top_random_3")) test_random();
-  initial if (selected("top_layouts")) test_layouts();
-  initial if (selected("top_stream_gap")) test_stream(env.rx.INJ_GAP);
-  initial if (selected("top_stream_overflow")) test_stream(env.rx.INJ_OVERFLOW);
-  initial if (selected("top_stream_slip")) test_stream(env.rx.INJ_SLIP);
-  initial if (selected("top_sfn_jump")) test_sfn_jump();
-  initial if (selected("top_latency_short")) test_latency_short();
-  initial if (selected("top_latency_long")) test_latency_long();
-  initial if (selected("top_random_modes_1")) test_random_modes(1);
-  initial if (selected("top_random_modes_2")) test_random_modes(2);
-  initial if (selected("top_random_modes_3")) test_random_modes(3);
-  initial if (selected("top_random_modes_4")) test_random_modes(4);
-  initial if (selected("top_window_edge")) test_window_edge();
-  initial if (selected("top_ncs_zero")) test_ncs_zero();
-  initial if (selected("top_near_far")) test_near_far();
-  initial if (selected("top_full_scale")) test_full_scale();
-  initial if (selected("top_desc_change")) test_desc_change();
-  initial if (selected("top_alias")) test_alias();
-  initial if (selected("top_strobe_off")) test_strobe_off();
-  initial if (selected("top_jump_schedule")) test_jump_schedule();
-  initial if (selected("top_size_change")) test_size_change();
+  //
+  // a model built with ONLY set holds that one test: with every test in it,
+  // the inlined tasks made the Verilator model three times larger and its
+  // runs about six times slower
+  if (ONLY == "" || ONLY == "top_main_path") begin : g_top_main_path
+    initial if (selected("top_main_path")) test_main_path(SFN0);
+  end
+  if (ONLY == "" || ONLY == "top_sfn_wrap") begin : g_top_sfn_wrap
+    initial if (selected("top_sfn_wrap")) test_main_path(0);
+  end
+  if (ONLY == "" || ONLY == "top_c0_l14") begin : g_top_c0_l14
+    initial if (selected("top_c0_l14")) test_c0_l14();
+  end
+  if (ONLY == "" || ONLY == "top_commit") begin : g_top_commit
+    initial if (selected("top_commit")) test_commit();
+  end
+  if (ONLY == "" || ONLY == "top_report_stall") begin : g_top_report_stall
+    initial if (selected("top_report_stall")) test_report_stall();
+  end
+  if (ONLY == "" || ONLY == "top_hard_reset") begin : g_top_hard_reset
+    initial if (selected("top_hard_reset")) test_hard_reset();
+  end
+  if (ONLY == "" || ONLY == "top_soft_reset") begin : g_top_soft_reset
+    initial if (selected("top_soft_reset")) test_soft_reset();
+  end
+  if (ONLY == "" || ONLY == "top_desc_error") begin : g_top_desc_error
+    initial if (selected("top_desc_error")) test_desc_error();
+  end
+  if (ONLY == "" || ONLY == "top_write_error") begin : g_top_write_error
+    initial if (selected("top_write_error")) test_write_error();
+  end
+  if (ONLY == "" || ONLY == "top_reject") begin : g_top_reject
+    initial if (selected("top_reject")) test_reject();
+  end
+  if (ONLY == "" || ONLY == "top_random_1") begin : g_top_random_1
+    initial if (selected("top_random_1")) test_random();
+  end
+  if (ONLY == "" || ONLY == "top_random_2") begin : g_top_random_2
+    initial if (selected("top_random_2")) test_random();
+  end
+  if (ONLY == "" || ONLY == "top_random_3") begin : g_top_random_3
+    initial if (selected("top_random_3")) test_random();
+  end
+  if (ONLY == "" || ONLY == "top_layouts") begin : g_top_layouts
+    initial if (selected("top_layouts")) test_layouts();
+  end
+  if (ONLY == "" || ONLY == "top_stream_gap") begin : g_top_stream_gap
+    initial if (selected("top_stream_gap")) test_stream(env.rx.INJ_GAP);
+  end
+  if (ONLY == "" || ONLY == "top_stream_overflow") begin : g_top_stream_overflow
+    initial if (selected("top_stream_overflow")) test_stream(env.rx.INJ_OVERFLOW);
+  end
+  if (ONLY == "" || ONLY == "top_stream_slip") begin : g_top_stream_slip
+    initial if (selected("top_stream_slip")) test_stream(env.rx.INJ_SLIP);
+  end
+  if (ONLY == "" || ONLY == "top_sfn_jump") begin : g_top_sfn_jump
+    initial if (selected("top_sfn_jump")) test_sfn_jump();
+  end
+  if (ONLY == "" || ONLY == "top_latency_short") begin : g_top_latency_short
+    initial if (selected("top_latency_short")) test_latency_short();
+  end
+  if (ONLY == "" || ONLY == "top_latency_long") begin : g_top_latency_long
+    initial if (selected("top_latency_long")) test_latency_long();
+  end
+  if (ONLY == "" || ONLY == "top_random_modes_1") begin : g_top_random_modes_1
+    initial if (selected("top_random_modes_1")) test_random_modes(1);
+  end
+  if (ONLY == "" || ONLY == "top_random_modes_2") begin : g_top_random_modes_2
+    initial if (selected("top_random_modes_2")) test_random_modes(2);
+  end
+  if (ONLY == "" || ONLY == "top_random_modes_3") begin : g_top_random_modes_3
+    initial if (selected("top_random_modes_3")) test_random_modes(3);
+  end
+  if (ONLY == "" || ONLY == "top_random_modes_4") begin : g_top_random_modes_4
+    initial if (selected("top_random_modes_4")) test_random_modes(4);
+  end
+  if (ONLY == "" || ONLY == "top_window_edge") begin : g_top_window_edge
+    initial if (selected("top_window_edge")) test_window_edge();
+  end
+  if (ONLY == "" || ONLY == "top_ncs_zero") begin : g_top_ncs_zero
+    initial if (selected("top_ncs_zero")) test_ncs_zero();
+  end
+  if (ONLY == "" || ONLY == "top_near_far") begin : g_top_near_far
+    initial if (selected("top_near_far")) test_near_far();
+  end
+  if (ONLY == "" || ONLY == "top_full_scale") begin : g_top_full_scale
+    initial if (selected("top_full_scale")) test_full_scale();
+  end
+  if (ONLY == "" || ONLY == "top_desc_change") begin : g_top_desc_change
+    initial if (selected("top_desc_change")) test_desc_change();
+  end
+  if (ONLY == "" || ONLY == "top_alias") begin : g_top_alias
+    initial if (selected("top_alias")) test_alias();
+  end
+  if (ONLY == "" || ONLY == "top_strobe_off") begin : g_top_strobe_off
+    initial if (selected("top_strobe_off")) test_strobe_off();
+  end
+  if (ONLY == "" || ONLY == "top_jump_schedule") begin : g_top_jump_schedule
+    initial if (selected("top_jump_schedule")) test_jump_schedule();
+  end
+  if (ONLY == "" || ONLY == "top_size_change") begin : g_top_size_change
+    initial if (selected("top_size_change")) test_size_change();
+  end
 
   initial begin
     string wanted;
