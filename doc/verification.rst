@@ -417,7 +417,10 @@ simulation tests of ``dv/lists``. ``make coverage`` runs
 ``scripts/run_coverage.sh``. Every testbench (a filelist with its top module)
 is built once with ``--coverage-line --coverage-user``, its tests run on their
 list seeds, and the data of the passing runs is merged with
-``verilator_coverage``. The script prints the figures of every file in
+``verilator_coverage``. The top-level testbench holds every top-level test
+and picks one by ``+IPR_TEST``; for coverage it is built once a test with
+the parameter ``ONLY`` naming that test, because a model of every test was
+three times larger and ran about six times slower. The script prints the figures of every file in
 ``rtl/`` and the totals, and ends with ``N passed, N failed``, in which each
 test and each of the two goals counts. A goal is 90% of lines and 90% of
 branches, and the run fails below it. The command tests of the model are not
@@ -425,7 +428,17 @@ run. A test passes by the same rule as with the simulator, and a ``%Error``
 line in its log (a failed assertion, say) fails it as well. Tests listed in
 ``dv/known_failing.list`` are shown as known failures and do not count.
 Verilator starts every variable at zero, where the simulator starts the unit
-under test from a random state.
+under test from a random state. The two simulators draw different random
+numbers from the same seed, so a random test covers other stimulus in each.
+
+Benches drive the inputs of the unit under test from tasks on the falling
+edge, or from ``always`` blocks with one nonblocking write a signal and edge.
+Verilator 5.052 commits the nonblocking writes of a task that waits on an
+edge in the order of the source statements, not of their execution, so a
+``valid <= 0`` at the end of one job overrode the ``valid <= 1`` of the next
+job in the same time step, and a loop of writes to the lanes of one bus kept
+only the last lane. The unit benches that failed only in the coverage build
+had these patterns and were rewritten.
 
 The script writes the following into ``build/coverage/``: ``summary.txt``
 with the figures, ``uncovered.txt`` with every missed line and branch,
