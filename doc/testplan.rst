@@ -53,6 +53,10 @@ its own index, and every record acknowledged within the bound of
      - Time jumps, the frame number wrap and an early strobe.
    * - ``top_latency_short``, ``top_latency_long``
      - The latency targets, printed as ``MEASURE`` lines.
+   * - ``top_size_change``
+     - Occasions of 8,192-point forward transforms followed as closely as
+       the order rule allows by 2,048- and 4,096-point ones, each record
+       checked against the model's bound.
 
 Units
 -----

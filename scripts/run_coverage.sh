@@ -83,7 +83,7 @@ build_one() {
     # a full-chip build leaves some 250 MB of generated C++ and objects: only
     # the model binary is needed to run, so the rest goes
     if [ $rc -eq 0 ]; then
-        find "$obj" -maxdepth 1 \( -name '*.o' -o -name '*.a' -o -name '*.cpp' -o -name '*.h' -o -name '*.d' \) -delete
+        find "$obj" -maxdepth 1 \( -name '*.o' -o -name '*.a' -o -name '*.cpp' -o -name '*.h' -o -name '*.d' -o -name '*.gch' \) -delete
     fi
     echo "$rc" > "$obj/build.rc"
 }
