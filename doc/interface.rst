@@ -142,9 +142,12 @@ occasion.
    * - Time jump
      - A strobe whose SFN and slot are not the successors of the previous
        strobe's. The labels of the count are realigned to the new SFN and
-       slot, every accepted occasion whose arm point has not been reached is
-       closed with an error record of reason ``TIMEJUMP``, and admission
-       drops its ``ORDER`` reference and keeps its schedule on the count.
+       slot. Every accepted occasion whose arm point has not been reached
+       is closed with an error record of reason ``TIMEJUMP``. An arm point
+       counts as reached when it is earlier than the count of the realigning
+       round. Occasions already armed run on and keep taking samples.
+       Admission sets its ``ORDER`` reference to the end of the latest armed
+       occasion and keeps its schedule on the count.
 
 Damage marks every occasion whose stream mask includes the damaged stream and
 whose input window (arm point to last kept sample plus the filter support)
@@ -688,11 +691,21 @@ reason:
    * - ``LATE`` (3)
      - The arm point is not at least 64 samples after the current count when
        the descriptor is checked, or it passes while admission waits for a
-       free context, or the counter is not locked.
+       free context, or the counter is not locked, or the frame difference
+       is 512 or more. The frame difference d is ``SFN`` minus the SFN label
+       of the count, modulo 1,024. For d below 512, frame_start(SFN) is d
+       frames of 1,228,800 samples after the start of the count's current
+       frame.
    * - ``ORDER`` (4)
-     - The arm point is earlier than the previously accepted occasion's last
-       kept sample plus its filter support (128 samples for decimation 1
-       and 2, 1,024 for decimation 3 and 12) plus one.
+     - The arm point is earlier than the ``ORDER`` reference. The reference
+       is the end of the last accepted occasion, which is its last kept
+       sample plus its filter support (128 samples for decimation 1 and 2,
+       1,024 for decimation 3 and 12) plus one. A time jump replaces it by
+       the end of the latest armed occasion (see `Sample streams and slot
+       timing`_). A reference that the count has passed rejects nothing,
+       however long ago it was set, because it is held at the count from
+       then on. With no such occasion since reset the reference is the
+       count.
    * - ``BUDGET`` (5)
      - The latency bound of :doc:`timing` exceeds the limit of the
        occasion's class (``LIMIT_SHORT`` or ``LIMIT_LONG``).
