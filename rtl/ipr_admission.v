@@ -36,6 +36,8 @@ module ipr_admission (
     input  wire                   arm_ready,
     output wire [ `IPR_TAG_W-1:0] arm_tag,
     output wire [`IPR_TIME_W-1:0] arm_time,
+    input  wire                   arm_fire,
+    input  wire                   cancel_valid,
     output reg                    ev_accept,
     output reg                    ev_reject,
     output wire                   adm_idle
@@ -51,6 +53,9 @@ module ipr_admission (
   localparam [2:0] ST_DECIDE = 3'd4;
 
   localparam [5:0] BEAT_PRE = 6'd12;
+
+  localparam END_DEPTH = 16;
+  localparam END_PTR_W = 5;
 
   // shadow values
   wire [17:0] timing_offset = shadow_act[`IPR_SH_TOFFSET];
@@ -93,6 +98,8 @@ module ipr_admission (
   reg [TW-1:0] arm_early_reg;
   reg order_valid_reg;
   reg [TW-1:0] order_end_reg;
+  reg armed_valid_reg;
+  reg [TW-1:0] armed_end_reg;
 
   wire beat_fire = desc_valid && desc_ready;
 
@@ -246,7 +253,7 @@ module ipr_admission (
         end
         ST_GATE: begin
           // a descriptor that passes without a context keeps the verdict
-          // that let it pass, because a time jump can clear the order
+          // that let it pass, because a time jump can move the order
           // reference after its tables went unwritten
           if (gate_pass) begin
             state_reg <= ST_TABLE;
@@ -381,20 +388,54 @@ module ipr_admission (
     pt_data <= entry_reg;
   end
 
+  // ends of the occasions in the arm queue
+  // every entry leaves the arm queue as exactly one arm_fire or cancel_valid,
+  // in queue order, so these pointers follow it without a tag compare
+  reg [TW-1:0] end_mem[0:END_DEPTH-1];
+  reg [END_PTR_W-1:0] end_wr_reg;
+  reg [END_PTR_W-1:0] end_rd_reg;
+  wire end_push = arm_valid && arm_ready;
+  wire end_pop = arm_fire || cancel_valid;
+
+  always @(posedge clk) begin
+    if (end_push) end_mem[end_wr_reg[END_PTR_W-2:0]] <= occ_order_end;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      end_wr_reg <= {END_PTR_W{1'b0}};
+      end_rd_reg <= {END_PTR_W{1'b0}};
+    end else begin
+      if (end_push) end_wr_reg <= end_wr_reg + 1'b1;
+      if (end_pop) end_rd_reg <= end_rd_reg + 1'b1;
+    end
+  end
+
+  // a reference that the count has passed is dropped, which leaves the same
+  // verdicts as holding it at the count and keeps the sign compare in range
+  wire order_passed = $signed(order_end_reg - tm_count) < 0;
+  wire armed_passed = $signed(armed_end_reg - tm_count) < 0;
+
   // live late and order verdicts
   always @(posedge clk) begin
     if (!rst_n) begin
       late_reg <= 1'b1;
       order_reg <= 1'b0;
       order_valid_reg <= 1'b0;
+      armed_valid_reg <= 1'b0;
     end else begin
       late_reg  <= !tm_locked || timing_past || $signed(arm_early_reg - tm_count) < 0;
       order_reg <= order_valid_reg && $signed(occ_arm - order_end_reg) < 0;
-      if (tm_jump) order_valid_reg <= 1'b0;
+      if (tm_jump) order_valid_reg <= armed_valid_reg;
       else if (push && accept) order_valid_reg <= 1'b1;
+      else if (order_passed) order_valid_reg <= 1'b0;
+      if (arm_fire) armed_valid_reg <= 1'b1;
+      else if (armed_passed) armed_valid_reg <= 1'b0;
     end
     arm_early_reg <= occ_arm - 32'd64;
-    if (push && accept) order_end_reg <= occ_order_end;
+    if (tm_jump) order_end_reg <= armed_end_reg;
+    else if (push && accept) order_end_reg <= occ_order_end;
+    if (arm_fire) armed_end_reg <= end_mem[end_rd_reg[END_PTR_W-2:0]];
   end
 
   // decision

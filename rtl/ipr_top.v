@@ -387,6 +387,8 @@ module ipr_top (
       .arm_ready     (arm_ready),
       .arm_tag       (arm_tag),
       .arm_time      (arm_time),
+      .arm_fire      (arm_fire),
+      .cancel_valid  (cancel_valid),
       .ev_accept     (ev_accept),
       .ev_reject     (ev_reject),
       .adm_idle      (adm_idle)
