@@ -38,3 +38,19 @@ bind ipr_adm_bound ipr_adm_sched_chk u_adm_sched_chk (
     .fft_drain(fft_drain_reg),
     .fft_size (fft_size_reg)
 );
+
+bind ipr_admission ipr_adm_order_chk u_adm_order_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .tm_jump     (tm_jump),
+    .tm_count    (tm_count),
+    .arm_fire    (arm_fire),
+    .cancel_valid(cancel_valid),
+    .end_push    (end_push),
+    .end_wr      (end_wr_reg),
+    .end_rd      (end_rd_reg),
+    .order_valid (order_valid_reg),
+    .order_end   (order_end_reg),
+    .armed_valid (armed_valid_reg),
+    .armed_end   (armed_end_reg)
+);

@@ -11,7 +11,7 @@ enum { R_NONE, R_INVALID, R_REGION, R_LATE, R_ORDER, R_BUDGET };
 
 enum {
   G_ARM, G_SEQ, G_LAST, G_LSYM, G_BOUND, G_DEC, G_FFT, G_IFFT, G_LONG, G_KEPT,
-  G_BOUND_FIELD, G_CP_EXT, G_T0, G_LAST_WINDOWS, G_DRAIN
+  G_BOUND_FIELD, G_CP_EXT, G_T0, G_LAST_WINDOWS, G_DRAIN, G_ORDER_END
 };
 
 static uint32_t word[176];
@@ -20,6 +20,12 @@ static int fft_prev; /* forward size of the last accepted occasion, 0 while unse
 static int drain_set; /* the size-change term set A in the last bound */
 static int order_valid;
 static uint32_t order_end;
+/* accepted occasions not yet known to be armed, and the latest armed one */
+#define PEND_MAX 64
+static uint32_t pend_arm[PEND_MAX], pend_end[PEND_MAX];
+static int pend_n;
+static int armed_valid;
+static uint32_t armed_end;
 static int64_t out[16];
 
 struct mode {
@@ -62,13 +68,43 @@ void adm_ref_reset(void) {
   fft_prev = 0;
   order_valid = 0;
   order_end = 0;
+  pend_n = 0;
+  armed_valid = 0;
+  armed_end = 0;
 }
 
 void adm_ref_word(int i, int w) {
   if (i >= 0 && i < 176) word[i] = (uint32_t)w;
 }
 
-void adm_ref_jump(void) { order_valid = 0; }
+/* an occasion has armed once the count is past its arm point */
+static void settle(uint32_t now) {
+  int keep = 0;
+  for (int k = 0; k < pend_n; k++) {
+    if ((int32_t)(pend_arm[k] - now) < 0) {
+      armed_valid = 1;
+      armed_end = pend_end[k];
+    } else {
+      pend_arm[keep] = pend_arm[k];
+      pend_end[keep] = pend_end[k];
+      keep++;
+    }
+  }
+  pend_n = keep;
+  /* a reference the count has passed is held at the count */
+  if (order_valid && (int32_t)(order_end - now) < 0) order_valid = 0;
+  if (armed_valid && (int32_t)(armed_end - now) < 0) armed_valid = 0;
+}
+
+void adm_ref_advance(int now) { settle((uint32_t)now); }
+
+/* now: the count of the realigning round; later arm points are cancelled */
+void adm_ref_jump(int now) {
+  settle((uint32_t)now);
+  pend_n = 0;
+  order_valid = armed_valid;
+  order_end = armed_end;
+}
 
 int64_t adm_ref_get(int what) { return (what >= 0 && what < 16) ? out[what] : 0; }
 
@@ -103,6 +139,31 @@ static int64_t sym_start(int l, int mu) {
   for (int k = 0; k < l; k++)
     if (k == 0 || k == 7 * (1 << mu)) e++;
   return l * (nu + ncp) + 64 * e;
+}
+
+/* arm point and order end of the loaded descriptor, without a verdict */
+int64_t adm_ref_place(int map_count, int map_sfn, int map_fsample, int toffset) {
+  uint32_t w0 = word[0], w2 = word[2], w3 = word[3];
+  struct mode m = decode_mode(bits(w0, 1, 0), bits(w0, 3, 2), bits(w0, 4, 4));
+  int nrep = bits(w0, 11, 8);
+  int sfn = bits(w2, 9, 0), subframe = bits(w2, 13, 10), nslot = bits(w2, 14, 14);
+  int l = bits(w2, 19, 16) + bits(w2, 22, 20) * bits(w2, 27, 24) + 14 * nslot;
+  int cp = bits(w3, 16, 0);
+  int64_t t0 = sym_start(l, m.mu), rep = (int64_t)nrep * m.nu, cp_ext = cp;
+  if (!m.lng) {
+    int n = 0;
+    for (int k = 0; k < 3; k++)
+      if (t0 <= 61440 * k && 61440 * k <= t0 + cp + rep) n++;
+    cp_ext += 64 * n;
+  }
+  int diff = (sfn - map_sfn) & 1023;
+  uint32_t seq = (uint32_t)map_count - (uint32_t)map_fsample + (uint32_t)diff * 1228800u +
+                 122880u * subframe + (uint32_t)t0 + (uint32_t)cp_ext + (uint32_t)toffset;
+  uint32_t last = seq + (uint32_t)rep - 1;
+  out[G_ARM] = (uint32_t)(seq - ((m.dec <= 2) ? 256 : 2048));
+  out[G_LAST] = last;
+  out[G_ORDER_END] = (uint32_t)(last + ((m.dec <= 2) ? 128 : 1024) + 1);
+  return out[G_ARM];
 }
 
 /*
@@ -187,6 +248,7 @@ int adm_ref_decide(int map_count, int map_sfn, int map_fsample, int now, int loc
   uint32_t last = seq + (uint32_t)rep - 1;
   uint32_t arm = seq - ((m.dec <= 2) ? 256 : 2048);
   int late = !locked || diff >= 512 || (int32_t)(arm - (uint32_t)now) < 64;
+  settle((uint32_t)now);
   int order = order_valid && (int32_t)(arm - order_end) < 0;
 
   int streams = 0;
@@ -219,6 +281,7 @@ int adm_ref_decide(int map_count, int map_sfn, int map_fsample, int now, int loc
   out[G_T0] = t0;
   out[G_LAST_WINDOWS] = last_windows;
   out[G_DRAIN] = m.ok ? drain_set : 0;
+  out[G_ORDER_END] = (uint32_t)(last + ((m.dec <= 2) ? 128 : 1024) + 1);
 
   if (reason == R_NONE) {
     fft_free = nf;
@@ -229,6 +292,16 @@ int adm_ref_decide(int map_count, int map_sfn, int map_fsample, int now, int loc
     rec_pend = 0;
     order_valid = 1;
     order_end = last + ((m.dec <= 2) ? 128 : 1024) + 1;
+    if (pend_n == PEND_MAX) {
+      for (int k = 1; k < PEND_MAX; k++) {
+        pend_arm[k - 1] = pend_arm[k];
+        pend_end[k - 1] = pend_end[k];
+      }
+      pend_n--;
+    }
+    pend_arm[pend_n] = arm;
+    pend_end[pend_n] = order_end;
+    pend_n++;
   } else {
     rec_pend += fo * 48;
   }

@@ -5,5 +5,6 @@ rtl/ipr_admission.v
 dv/checkers/ipr_adm_chk.sv
 dv/checkers/ipr_adm_windows_chk.sv
 dv/checkers/ipr_adm_sched_chk.sv
+dv/checkers/ipr_adm_order_chk.sv
 dv/checkers/ipr_adm_bind.sv
 dv/unit/admission/tb_admission.sv

@@ -7,7 +7,14 @@ module tb_admission;
     input int i,
     input int w
   );
-  import "DPI-C" function void adm_ref_jump();
+  import "DPI-C" function void adm_ref_jump(input int now);
+  import "DPI-C" function void adm_ref_advance(input int now);
+  import "DPI-C" function longint adm_ref_place(
+    input int map_count,
+    input int map_sfn,
+    input int map_fsample,
+    input int toffset
+  );
   import "DPI-C" function longint adm_ref_get(input int what);
   import "DPI-C" function int adm_ref_decide(
     input int map_count,
@@ -29,7 +36,7 @@ module tb_admission;
 
   localparam int G_ARM = 0, G_SEQ = 1, G_LAST = 2, G_LSYM = 3, G_BOUND = 4, G_DEC = 5;
   localparam int G_FFT = 6, G_IFFT = 7, G_LONG = 8, G_KEPT = 9, G_BOUND_FIELD = 10;
-  localparam int G_CP_EXT = 11, G_LAST_WINDOWS = 13, G_DRAIN = 14;
+  localparam int G_CP_EXT = 11, G_LAST_WINDOWS = 13, G_DRAIN = 14, G_ORDER_END = 15;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -66,6 +73,8 @@ module tb_admission;
   logic arm_ready;
   logic [3:0] arm_tag;
   logic [31:0] arm_time;
+  logic arm_fire = 1'b0;
+  logic cancel_valid = 1'b0;
   logic ev_accept;
   logic ev_reject;
   logic adm_idle;
@@ -103,6 +112,8 @@ module tb_admission;
       .arm_ready     (arm_ready),
       .arm_tag       (arm_tag),
       .arm_time      (arm_time),
+      .arm_fire      (arm_fire),
+      .cancel_valid  (cancel_valid),
       .ev_accept     (ev_accept),
       .ev_reject     (ev_reject),
       .adm_idle      (adm_idle)
@@ -139,11 +150,19 @@ module tb_admission;
 
   // time base, the count runs on through a jump and only the labels move
   longint count = 64'd3000000;
+  longint count_step = 1;
   longint label_off = 64'd0;
   int phase = 0;
+  // while the arm queue is full the count skips to just before its head,
+  // which only shortens the wait for the next arm
+  logic [31:0] arm_queue[$];
   always @(posedge clk) begin
     phase <= (phase + 1) % 4;
-    if (phase == 3) count <= count + 1;
+    if (phase == 3) begin
+      if (arm_queue.size() == 16 && longint'(arm_queue[0]) - 8 > count + 1)
+        count <= longint'(arm_queue[0]) - 8;
+      else count <= count + count_step;
+    end
   end
   always_comb begin
     tm_count = count[31:0];
@@ -154,6 +173,49 @@ module tb_admission;
   function automatic longint labelled_now();
     return count + label_off;
   endfunction
+
+  // arm queue model
+  // an entry fires in the first cycle of its arm count unless a jump comes
+  // with that count, a jump cancels every entry, and a passed entry is late
+  int arm_ready_pct = 80;
+  int drain_left = 0;
+  longint last_fired = -1;
+  longint last_cancelled = -1;
+
+  always @(negedge clk) begin
+    arm_fire <= 1'b0;
+    cancel_valid <= 1'b0;
+    if (rst_n && arm_queue.size() != 0) begin
+      if (drain_left != 0) cancel_valid <= 1'b1;
+      else if (!tm_jump && phase == 0 && tm_count == arm_queue[0]) arm_fire <= 1'b1;
+      else if ($signed(arm_queue[0] - tm_count) < 0) cancel_valid <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arm_queue.delete();
+      drain_left = 0;
+    end else begin
+      if (arm_fire) last_fired = arm_queue.pop_front();
+      if (cancel_valid) last_cancelled = arm_queue.pop_front();
+      if (tm_jump) drain_left = arm_queue.size();
+      else if (cancel_valid && drain_left != 0) drain_left--;
+      if (arm_valid && arm_ready) arm_queue.push_back(arm_time);
+    end
+    arm_ready <= ($urandom_range(0, 99) < arm_ready_pct) && arm_queue.size() < 16;
+  end
+
+  // jump at the first cycle of a count, as the slot timer does
+  task automatic time_jump(input longint shift);
+    @(posedge clk);
+    while (phase != 3) @(posedge clk);
+    label_off <= label_off + shift;
+    tm_jump   <= 1'b1;
+    adm_ref_jump(int'(count + count_step));
+    @(posedge clk);
+    tm_jump <= 1'b0;
+  endtask
 
   // context table model
   bit busy[16];
@@ -200,10 +262,8 @@ module tb_admission;
 
   // token and arm sinks
   int tok_ready_pct = 80;
-  int arm_ready_pct = 80;
   always @(posedge clk) begin
     tok_ready <= ($urandom_range(0, 99) < tok_ready_pct);
-    arm_ready <= ($urandom_range(0, 99) < arm_ready_pct);
   end
 
   // descriptor store
@@ -220,6 +280,8 @@ module tb_admission;
   longint windows_of[MAXD];
   longint bound_seen[MAXD];
   longint last_of[MAXD];
+  longint arm_of[MAXD];
+  longint end_of[MAXD];
   int drain_seen = 0;
 
   // frame mapping sample of the descriptor in flight
@@ -316,6 +378,8 @@ module tb_admission;
       reason_of[d] = reason;
       windows_of[d] = adm_ref_get(G_LAST_WINDOWS);
       last_of[d] = adm_ref_get(G_LAST);
+      arm_of[d] = adm_ref_get(G_ARM);
+      end_of[d] = adm_ref_get(G_ORDER_END);
       if (reason == 0 && adm_ref_get(G_DRAIN) != 0) drain_seen++;
       check("accept flag", tok_data[`IPR_TK_ACCEPT], reason == 0);
       check("token lsym", tok_data[`IPR_TK_LSYM], adm_ref_get(G_LSYM));
@@ -659,6 +723,8 @@ module tb_admission;
   int empty_index;
   int single_index;
   int jump_index;
+  int armed_index;
+  int order_index[2];
   int size_index[4][2];
 
   initial begin
@@ -974,11 +1040,7 @@ module tb_admission;
           wait_idle();
         end
         2: begin
-          label_off <= label_off + FRAME;
-          tm_jump   <= 1'b1;
-          adm_ref_jump();
-          @(posedge clk);
-          tm_jump <= 1'b0;
+          time_jump(FRAME);
           repeat (4) @(posedge clk);
           x.sfn = (first.sfn + 1) % 1024;
           plan_pos += FRAME;
@@ -1022,11 +1084,7 @@ module tb_admission;
     while (n_sent < n_built) @(posedge clk);
     repeat (60) @(posedge clk);
     check("held before the jump", n_done, n_built - 1);
-    label_off <= label_off - FRAME;
-    tm_jump   <= 1'b1;
-    adm_ref_jump();
-    @(posedge clk);
-    tm_jump <= 1'b0;
+    time_jump(-FRAME);
     repeat (30) @(posedge clk);
     tok_ready_pct = 100;
     wait_idle();
@@ -1036,17 +1094,13 @@ module tb_admission;
     arm_ready_pct = 80;
 
     // time jump: the labels move, and an occasion at the same count as the
-    // previous one passes because the order reference is dropped
+    // previous one passes because that one was cancelled before it armed
     x = base_desc(3, 0, 0, 2, 576);
     place(x, 40000, 0);
     build(x);
     wait_idle();
     @(posedge clk);
-    label_off <= label_off + 3 * FRAME + 7 * SUBFRAME;
-    tm_jump   <= 1'b1;
-    adm_ref_jump();
-    @(posedge clk);
-    tm_jump <= 1'b0;
+    time_jump(3 * FRAME + 7 * SUBFRAME);
     repeat (4) @(posedge clk);
     plan_pos += 3 * FRAME + 7 * SUBFRAME;
     x.sfn = int'((plan_pos / FRAME) % 1024);
@@ -1055,6 +1109,81 @@ module tb_admission;
     wait_idle();
     check("same count accepted after the jump", reason_of[n_built-1], 0);
     plan_pos += 4 * SUBFRAME;
+
+    // time jump while a long occasion is armed and a later one is not: the
+    // reference becomes the end of the armed one, not of the cancelled one
+    tok_ready_pct = 100;
+    arm_ready_pct = 100;
+    limit_short = 1000000;
+    @(negedge clk);
+    if (plan_pos - label_off > count) count = plan_pos - label_off;
+    repeat (40) @(posedge clk);
+    x = base_desc(0, 2, 0, 1, 4 * 3168);
+    place(x, 40000, 2);
+    armed_index = n_built;
+    build(x);
+    x = base_desc(3, 0, 0, 1, 2480);
+    place(x, 0, 0);
+    build(x);
+    wait_idle();
+    check("armed occasion accepted", reason_of[armed_index], 0);
+    check("cancelled occasion accepted", reason_of[armed_index+1], 0);
+    while (count < arm_of[armed_index] + 100) @(posedge clk);
+    check("occasion armed before the jump", last_fired, arm_of[armed_index]);
+    time_jump(5 * FRAME + 3 * SUBFRAME);
+    repeat (8) @(posedge clk);
+    check("later occasion cancelled by the jump", last_cancelled, arm_of[armed_index+1]);
+    check("arm queue drained", arm_queue.size(), 0);
+    plan_pos = labelled_now();
+    for (int k = 0; k < 2; k++) begin
+      longint target;
+      longint arm0;
+      // last sample inside the armed window, then the first one after it
+      target = end_of[armed_index] - 1 + k;
+      x = base_desc(3, 0, 0, 1, 2480);
+      x.sfn = int'(((target + label_off + 256) / FRAME) % 1024);
+      x.subframe = int'(((target + label_off + 256) % FRAME) / SUBFRAME);
+      order_index[k] = n_built;
+      build(x);
+      for (int i = 0; i < 176; i++) adm_ref_word(i, dmem[order_index[k]][i]);
+      arm0 = adm_ref_place(int'(count), tm_sfn, tm_fsample, 0);
+      toffset = int'((target - arm0) & 64'hffffffff);
+      wait_idle();
+      toffset = 0;
+      check($sformatf("order case %0d arm point", k), arm_of[order_index[k]],
+            target & 64'hffffffff);
+    end
+    check("arm point inside the armed window", reason_of[order_index[0]], 4);
+    check("arm point at the end of the armed window", reason_of[order_index[1]], 0);
+    plan_pos = labelled_now() + 4 * SUBFRAME;
+
+    // an idle period of more than 2^31 samples leaves a passed reference,
+    // which must not reject the next occasion
+    x = base_desc(3, 0, 0, 1, 2480);
+    place(x, 40000, 0);
+    build(x);
+    wait_idle();
+    check("occasion before the idle period", reason_of[n_built-1], 0);
+    @(negedge clk);
+    count_step = 64'h10000000;
+    for (int k = 0; k < 10; k++) begin
+      repeat (4) @(posedge clk);
+      adm_ref_advance(int'(count));
+    end
+    @(negedge clk);
+    count_step = 1;
+    repeat (8) @(posedge clk);
+    adm_ref_advance(int'(count));
+    limit_short = 24576;
+    x = base_desc(3, 0, 0, 1, 2480);
+    plan_pos = 0;
+    place(x, 40000, 0);
+    build(x);
+    wait_idle();
+    check("occasion after the idle period", reason_of[n_built-1], 0);
+    plan_pos = labelled_now() + 4 * SUBFRAME;
+    tok_ready_pct = 80;
+    arm_ready_pct = 80;
 
     // random mix with back pressure and offsets
     toffset = -3000;
@@ -1191,7 +1320,7 @@ module tb_admission;
     if (n_done != n_built) fail("not every descriptor produced a token");
     compares++;
 
-    if (errors == 0 && compares > 0) $display("TEST PASSED (%0d comparisons)", compares);
+    if (errors == 0 && compares > 0) $display("TEST PASSED (%0d comparisons, %0d cycles)", compares, cycle);
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
   end
