@@ -93,16 +93,13 @@ typedef struct {
     long long det_free;
     long long rec_free;
     long long rec_pend;
-    int have_ref;
-    int ref_time;
-    long long ref_clock;
 } ipr_sched;
 
 void ipr_sched_clear(ipr_sched *s);
-long long ipr_bound(ipr_sched *s, const ipr_desc_t *d, int last,
+/* last is the last kept sample on the count */
+long long ipr_bound(ipr_sched *s, const ipr_desc_t *d, long long last,
                     int fabric_allow, int commit);
 void ipr_sched_reject(ipr_sched *s, int nfo);
-void ipr_sched_relabel(ipr_sched *s, int shift);
 
 /* receiver */
 int ipr_rx_double(const ipr_desc_t *d, int seq_start, int alpha, int beta,

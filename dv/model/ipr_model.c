@@ -1,19 +1,46 @@
+#include <stdlib.h>
 #include <string.h>
 
 #include "ipr_internal.h"
+
+/* accepted occasions on the count, arm point and end */
+typedef struct {
+    long long arm;
+    long long end;
+} model_occ;
 
 static struct {
     int timing_offset;
     int limit_short;
     int limit_long;
     int fabric_allow;
-    int have_prev;
-    int prev_end;
+
+    /* count at the last decision, and its label */
+    int have_count;
+    long long count;
+    int count_label;
+
+    /* sample of a relabel not yet taken by a time jump */
+    int jump_pending;
+    long long jump_count;
+
+    /* order reference and the end of the latest armed occasion */
+    int have_ref;
+    long long ref_end;
+    int have_armed;
+    long long armed_end;
+
+    /* accepted occasions that may not be armed yet, in arm order */
+    model_occ *waiting;
+    int waiting_count;
+    int waiting_size;
+
     ipr_sched sched;
-} model = {0, 24576, 73728, 4096, 0, 0, {0}};
+} model = {.limit_short = 24576, .limit_long = 73728, .fabric_allow = 4096};
 
 void ipr_model_reset(void)
 {
+    free(model.waiting);
     memset(&model, 0, sizeof(model));
     model.limit_short = 24576;
     model.limit_long = 73728;
@@ -33,14 +60,79 @@ void ipr_model_set_active(int timing_offset, int limit_short, int limit_long,
     model.fabric_allow = fabric_allow & 0xffff;
 }
 
-void ipr_model_time_jump(void)
+/* count of a label near the last decision */
+static long long count_of(int time)
 {
-    model.have_prev = 0;
+    if (!model.have_count)
+        return time;
+    return model.count + ipr_time_diff(time, model.count_label);
+}
+
+static void move_count(int time)
+{
+    model.count = count_of(time);
+    model.count_label = ipr_time_wrap(time);
+    model.have_count = 1;
+}
+
+/* occasions whose arm point is earlier than count are armed */
+static void settle(long long count)
+{
+    int k = 0;
+    int n;
+
+    while (k < model.waiting_count && model.waiting[k].arm < count) {
+        model.have_armed = 1;
+        model.armed_end = model.waiting[k].end;
+        k++;
+    }
+    for (n = k; n < model.waiting_count; n++)
+        model.waiting[n - k] = model.waiting[n];
+    model.waiting_count -= k;
+}
+
+static int keep_waiting(long long arm, long long end)
+{
+    if (model.waiting_count == model.waiting_size) {
+        int size = model.waiting_size ? 2 * model.waiting_size : 64;
+        model_occ *grown = realloc(model.waiting, sizeof(model_occ) * (size_t)size);
+        if (grown == NULL)
+            return IPR_ERR_FULL;
+        model.waiting = grown;
+        model.waiting_size = size;
+    }
+    model.waiting[model.waiting_count].arm = arm;
+    model.waiting[model.waiting_count].end = end;
+    model.waiting_count++;
+    return 0;
+}
+
+void ipr_model_advance(int frames)
+{
+    long long samples = (long long)frames * IPR_FRAME_SAMPLES;
+
+    model.count += samples;
+    model.count_label = ipr_time_wrap((long long)model.count_label + samples);
 }
 
 void ipr_model_relabel(int old_time, int new_time)
 {
-    ipr_sched_relabel(&model.sched, ipr_time_diff(new_time, old_time));
+    if (!model.have_count)
+        move_count(old_time);
+    model.jump_pending = 1;
+    model.jump_count = count_of(old_time);
+    model.count_label = ipr_time_wrap((long long)model.count_label + new_time - old_time);
+}
+
+void ipr_model_time_jump(void)
+{
+    settle(model.jump_pending ? model.jump_count : model.count);
+    model.jump_pending = 0;
+
+    /* the occasions still waiting get TIMEJUMP records and leave no reference */
+    model.waiting_count = 0;
+    model.have_ref = model.have_armed;
+    model.ref_end = model.armed_end;
 }
 
 static int clamp_bound(long long b)
@@ -56,7 +148,7 @@ int ipr_model_bound(const unsigned int desc[256])
     if (ipr_desc_decode(desc, &d) != 0)
         return -1;
     ipr_occasion_times(desc, model.timing_offset, NULL, NULL, NULL, NULL, &last, NULL);
-    return clamp_bound(ipr_bound(&model.sched, &d, last, model.fabric_allow, 0));
+    return clamp_bound(ipr_bound(&model.sched, &d, count_of(last), model.fabric_allow, 0));
 }
 
 static int reject(const ipr_desc_t *d, int reason)
@@ -72,8 +164,12 @@ int ipr_model_admit(const unsigned int desc[256], int dindex, int now_sfn,
     ipr_desc_t d;
     int now = ipr_time(now_sfn, now_fsample);
     int seq = 0;
-    int end = 0;
-    int arm_t = 0;
+    int last_time = 0;
+    int arm_time = 0;
+    int frames;
+    long long arm_count;
+    long long last_count;
+    long long end_count;
     int b = 0;
     int limit;
 
@@ -86,37 +182,48 @@ int ipr_model_admit(const unsigned int desc[256], int dindex, int now_sfn,
         *arm = 0;
     if (bound)
         *bound = 0;
+    move_count(now);
+    settle(model.count);
 
     if (ipr_desc_decode(desc, &d) != 0)
         return reject(&d, IPR_REASON_INVALID);
 
-    ipr_occasion_times(desc, model.timing_offset, NULL, NULL, NULL, &seq, &end, &arm_t);
+    ipr_occasion_times(desc, model.timing_offset, NULL, NULL, NULL, &seq, &last_time, &arm_time);
     if (seq_start)
         *seq_start = seq;
     if (last)
-        *last = end;
+        *last = last_time;
     if (arm)
-        *arm = arm_t;
+        *arm = arm_time;
 
     if (ipr_desc_check_region(&d) != 0)
         return reject(&d, IPR_REASON_REGION);
 
-    if (!locked || ipr_time_diff(arm_t, now) < 64)
+    /* the frame difference places the occasion on the count */
+    frames = (d.sfn - ipr_time_sfn(now)) & 1023;
+    arm_count = model.count - ipr_time_fsample(now) + (long long)frames * IPR_FRAME_SAMPLES +
+                ipr_time_diff(arm_time, ipr_time(d.sfn, 0));
+    last_count = arm_count + ipr_time_diff(last_time, arm_time);
+    end_count = last_count + ipr_filter_support(d.dec) + 1;
+    if (!locked || frames >= 512 || arm_count - model.count < 64)
         return reject(&d, IPR_REASON_LATE);
 
-    if (model.have_prev && ipr_time_diff(arm_t, model.prev_end) < 0)
+    /* a reference that the count has passed is below every arm point that is not late */
+    if (model.have_ref && arm_count < model.ref_end)
         return reject(&d, IPR_REASON_ORDER);
 
-    b = clamp_bound(ipr_bound(&model.sched, &d, end, model.fabric_allow, 0));
+    b = clamp_bound(ipr_bound(&model.sched, &d, last_count, model.fabric_allow, 0));
     if (bound)
         *bound = b;
     limit = d.long_class ? model.limit_long : model.limit_short;
     if (b > limit)
         return reject(&d, IPR_REASON_BUDGET);
 
-    ipr_bound(&model.sched, &d, end, model.fabric_allow, 1);
-    model.have_prev = 1;
-    model.prev_end = ipr_time_wrap((long long)end + ipr_filter_support(d.dec) + 1);
+    if (keep_waiting(arm_count, end_count) != 0)
+        return IPR_ERR_FULL;
+    ipr_bound(&model.sched, &d, last_count, model.fabric_allow, 1);
+    model.have_ref = 1;
+    model.ref_end = end_count;
     return IPR_ACCEPT;
 }
 

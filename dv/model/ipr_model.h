@@ -170,25 +170,37 @@ void ipr_model_reset(void);
 void ipr_model_set_active(int timing_offset, int limit_short,
                           int limit_long, int fabric_allow);
 
-/* model: time jump */
-/* Drops the order reference, as admission does when the counter is
- * realigned. The committed schedule is kept. */
-void ipr_model_time_jump(void);
-
 /* model: new labels of the count */
 /* The sample labelled old_time is labelled new_time from now on, as after a
  * strobe that realigns the labels. The count runs on, so the committed
  * schedule keeps its clocks and later occasions are placed through the new
- * labels. Call it with ipr_model_time_jump for a time jump. */
+ * labels. Every relabel is a time jump: call ipr_model_time_jump after it. */
 void ipr_model_relabel(int old_time, int new_time);
+
+/* model: time jump */
+/* Cancels every accepted occasion whose arm point is not earlier than the
+ * sample of the last ipr_model_relabel (those get TIMEJUMP records) and sets
+ * the order reference to the end of the latest occasion armed before it.
+ * Without a relabel since the last jump, the count of the last admission
+ * takes the place of that sample. The committed schedule is kept. */
+void ipr_model_time_jump(void);
+
+/* model: idle period */
+/* The count runs on by the given number of frames with no admission and no
+ * time jump, so the labels repeat every 1,024 frames. Admissions up to 512
+ * frames apart need no call, because the model follows the count through
+ * the labels. */
+void ipr_model_advance(int frames);
 
 /* model: admission of one descriptor */
 /* now is the count when the descriptor is checked, locked the counter
  * state. Returns IPR_ACCEPT or the reason code. seq_start, last and arm are
  * times (valid whenever the fields decode), bound the exact latency bound in
  * clocks (0 when not computed, the context field saturates at 1,048,575).
+ * The occasion is placed on the count by its frame difference to now.
  * Every decision updates the committed schedule that the order check and
- * the bound of later occasions see. */
+ * the bound of later occasions see. Returns IPR_ERR_FULL when the model
+ * runs out of memory. */
 int ipr_model_admit(const unsigned int desc[256], int dindex, int now_sfn,
                     int now_fsample, int locked, int *seq_start, int *last,
                     int *arm, int *bound);

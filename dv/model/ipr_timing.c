@@ -15,9 +15,6 @@ void ipr_sched_clear(ipr_sched *s)
     s->det_free = NEVER;
     s->rec_free = NEVER;
     s->rec_pend = 0;
-    s->have_ref = 0;
-    s->ref_time = 0;
-    s->ref_clock = 0;
 }
 
 static long long max2(long long a, long long b)
@@ -25,24 +22,7 @@ static long long max2(long long a, long long b)
     return a > b ? a : b;
 }
 
-/* clock of a wrapped sample time, unwrapped against the previous one */
-static long long clock_of(ipr_sched *s, int time, int commit)
-{
-    long long count;
-
-    if (!s->have_ref)
-        count = time;
-    else
-        count = s->ref_clock / 4 + ipr_time_diff(time, s->ref_time);
-    if (commit) {
-        s->have_ref = 1;
-        s->ref_time = time;
-        s->ref_clock = 4 * count;
-    }
-    return 4 * count;
-}
-
-long long ipr_bound(ipr_sched *s, const ipr_desc_t *d, int last,
+long long ipr_bound(ipr_sched *s, const ipr_desc_t *d, long long last,
                     int fabric_allow, int commit)
 {
     long long t_fe = d->dec <= 2 ? 768 : 4608;
@@ -73,7 +53,7 @@ long long ipr_bound(ipr_sched *s, const ipr_desc_t *d, int last,
             last_windows += 1 + d->pre[k].nalias;
     t_dl = T_DL_BASE + 3 * last_windows;
 
-    e = clock_of(s, last, commit);
+    e = 4 * last;
     a = max2(e + t_fe, s->fft_free);
 
     /* the core takes a job of another size only once the last one has left */
@@ -101,10 +81,4 @@ void ipr_sched_reject(ipr_sched *s, int nfo)
     if (!s->started)
         ipr_sched_clear(s);
     s->rec_pend += (long long)nfo * T_REC;
-}
-
-void ipr_sched_relabel(ipr_sched *s, int shift)
-{
-    if (s->have_ref)
-        s->ref_time = ipr_time_wrap((long long)s->ref_time + shift);
 }

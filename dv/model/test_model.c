@@ -72,6 +72,7 @@ static int pick(int lo, int hi)
 
 typedef struct {
     long long fft_free;
+    int fft_prev;
     long long corr_free;
     long long det_free;
     long long rec_free;
@@ -97,6 +98,7 @@ static long long max_ll(long long a, long long b)
 static void spec_clear(spec_sched *s)
 {
     s->fft_free = SPEC_NEVER;
+    s->fft_prev = 0;
     s->corr_free = SPEC_NEVER;
     s->det_free = SPEC_NEVER;
     s->rec_free = SPEC_NEVER;
@@ -114,15 +116,23 @@ static long long spec_bound(spec_sched *s, const spec_occ *o, long long e, int f
     long long t_dl = 128 + 3LL * o->last_windows;
     long long work = (long long)o->nfo * o->nroot * corr;
     long long a = max_ll(e + t_fe, s->fft_free);
-    long long c_end = max_ll(s->corr_free + o->streams * work,
-                             a + t_fl + job + work + (o->streams - 1) * max_ll(job, work));
-    long long d_end = max_ll(s->det_free + work, c_end + t_cl + corr) + t_dl;
-    long long r_end = max_ll(max_ll(d_end, s->rec_free + s->rec_pend), e + s->rec_pend) +
-                      (long long)o->nfo * 48;
+    long long c_end;
+    long long d_end;
+    long long r_end;
+
+    /* a job of another size waits until the previous one has left the core */
+    if (s->fft_prev != 0 && s->fft_prev != o->fft_n)
+        a = max_ll(e + t_fe, s->fft_free + s->fft_prev / 4 + 128);
+    c_end = max_ll(s->corr_free + o->streams * work,
+                   a + t_fl + job + work + (o->streams - 1) * max_ll(job, work));
+    d_end = max_ll(s->det_free + work, c_end + t_cl + corr) + t_dl;
+    r_end = max_ll(max_ll(d_end, s->rec_free + s->rec_pend), e + s->rec_pend) +
+            (long long)o->nfo * 48;
 
     s->d_end_det = s->det_free + work > c_end + t_cl + corr;
     if (commit) {
         s->fft_free = a + o->streams * job;
+        s->fft_prev = o->fft_n;
         s->corr_free = c_end;
         s->det_free = d_end - t_dl;
         s->rec_free = r_end;
@@ -177,6 +187,36 @@ static long long spec_last(const unsigned int *d)
             if (61440LL * k >= t0 && 61440LL * k <= t0 + cp + (long long)nrep * nu)
                 cp += 64;
     return (long long)sfn * 1228800 + 122880LL * subframe + t0 + cp + (long long)nrep * nu - 1;
+}
+
+/* admission with the timing offset that puts the arm point on target */
+static int admit_limited(const unsigned int *d, int target, int now, int limit, int *last,
+                         int *bound)
+{
+    int arm;
+    int offset;
+    int placed;
+    int rc;
+
+    target = ipr_time(0, target);
+    ipr_occasion_times(d, 0, NULL, NULL, NULL, NULL, NULL, &arm);
+    offset = ipr_time_diff(target, arm);
+    if (offset < -131072 || offset > 131071) {
+        expect("testbench: arm point within the timing offset range", offset, 0);
+        return -1;
+    }
+    ipr_model_set_active(offset, limit, 73728, 4096);
+    rc = ipr_model_admit(d, 0, ipr_time_sfn(now), ipr_time_fsample(now), 1, NULL, last, &placed,
+                         bound);
+    ipr_model_set_active(0, 24576, 73728, 4096);
+    if (placed != target)
+        expect("testbench: arm point placed", placed, target);
+    return rc;
+}
+
+static int admit_at_arm(const unsigned int *d, int target, int now, int *last, int *bound)
+{
+    return admit_limited(d, target, now, 24576, last, bound);
 }
 
 /* prefix extension */
@@ -287,6 +327,35 @@ static void test_bound(void)
     short_desc(d, IPR_FMT_A1, 2, 3, 1, 2, 0xff, 4);
     grid_table(d, 1151, 4, 16);
     expect("1151 dec1 bound", ipr_model_bound(d), 76676);
+
+    /* size change: the drain of the previous transform sets A */
+    {
+        static const spec_occ long_first = {12, 8192, 1024, 8, 1, 1, 1};
+        static const spec_occ short_next = {2, 2048, 256, 8, 1, 1, 1};
+        unsigned int e[256];
+        spec_sched kept;
+
+        spec_clear(&sched);
+        spec_bound(&sched, &long_first, 0, 4096, 1);
+        expect("size change first transform free", sched.fft_free, 21120);
+        expect("size change first correlator free", sched.corr_free, 23556);
+        kept = sched;
+        expect("spec size change", spec_bound(&sched, &short_next, 21504, 4096, 0), 11259);
+        kept.fft_prev = 2048;
+        expect("spec same size", spec_bound(&kept, &short_next, 21504, 4096, 0), 10235);
+
+        ipr_model_reset();
+        ipr_desc_build(d, IPR_FMT_0, 0, 2, 0, 0, 0xff, 1);
+        ipr_desc_set_time(d, 10, 1, 0, 0, 0, -1);
+        ipr_desc_set_preambles(d, 1, 0, 1);
+        expect("size change first", ipr_model_admit(d, 0, 9, 0, 1, &seq, &last, &arm, &bound),
+               IPR_ACCEPT);
+        short_desc(e, IPR_FMT_C0, 3, 0, 0, 0, 0xff, 1);
+        ipr_desc_set_time(e, 10, 1, 0, 26, 0, -1);
+        expect("size change next", admit_at_arm(e, last + 1025, ipr_time(9, 0), NULL, &bound),
+               IPR_ACCEPT);
+        expect("size change next bound", bound, 11259);
+    }
 }
 
 /* schedule across occasions */
@@ -328,8 +397,8 @@ static void test_schedule(void)
     ipr_model_set_active(0, 0xfffff, 73728, 4096);
     ipr_desc_set_time(e, 10, 1, 0, 0, 0, -1);
     expect("relabel first", ipr_model_admit(e, 0, 9, 0, 1, &seq, &last, &arm, &bound), IPR_ACCEPT);
-    ipr_model_time_jump();
     ipr_model_relabel(ipr_time(10, 0), ipr_time(15, 0));
+    ipr_model_time_jump();
     ipr_desc_set_time(e, 15, 1, 0, 2, 0, -1);
     expect("relabel second", ipr_model_admit(e, 1, 14, 0, 1, &seq, &last, &arm, &bound), IPR_ACCEPT);
     expect("relabel second bound", bound, second_bound);
@@ -738,6 +807,185 @@ static void test_detector_tail(void)
     }
 }
 
+/* format 0 in subframe 0 of frame 10, one stream */
+static void long_occasion(unsigned int *d)
+{
+    ipr_desc_build(d, IPR_FMT_0, 0, 2, 0, 0, 0x01, 0x77);
+    ipr_desc_set_time(d, 10, 0, 0, 0, 0, -1);
+    ipr_desc_set_preambles(d, 1, 0, 1);
+}
+
+/* C0 at 30 kHz near symbol l0 of a subframe */
+static void short_occasion(unsigned int *d, int sfn, int subframe, int l0)
+{
+    short_desc(d, IPR_FMT_C0, 3, 0, 0, 0, 0x01, 1);
+    ipr_desc_set_time(d, sfn, subframe, l0 / 14, l0 % 14, 0, -1);
+}
+
+/* order reference across time jumps */
+static void test_jump_order(void)
+{
+    static const int jump_after_arm[3] = {-1, 0, 1};
+    unsigned int a[256];
+    unsigned int b[256];
+    unsigned int d[256];
+    char name[96];
+    int seq;
+    int last_a;
+    int arm_a;
+    int last_b;
+    int end_a;
+    int end_b;
+    int jump;
+    int shift;
+    int now;
+    int k;
+
+    /* a jump while the long occasion takes samples, the next one not yet armed */
+    ipr_model_reset();
+    long_occasion(a);
+    ipr_occasion_times(a, 0, NULL, NULL, NULL, &seq, &last_a, &arm_a);
+    now = arm_a - 20000;
+    end_a = last_a + 1025;
+    expect("in flight accept", ipr_model_admit(a, 0, ipr_time_sfn(now), ipr_time_fsample(now), 1, NULL, NULL, NULL, NULL),
+           IPR_ACCEPT);
+    short_occasion(b, 10, 0, 25);
+    expect("cancelled accept at the end", admit_at_arm(b, end_a, now, &last_b, NULL), IPR_ACCEPT);
+    jump = seq + 50000;
+    shift = ipr_time_diff(ipr_time(600, 0), jump);
+    ipr_model_relabel(jump, ipr_time(600, 0));
+    ipr_model_time_jump();
+    now = ipr_time(600, 100);
+    short_occasion(d, 600, 0, 2);
+    expect("inside the armed window", admit_at_arm(d, end_a + shift - 1, now, NULL, NULL),
+           IPR_REASON_ORDER);
+    expect("at the end of the armed window", admit_at_arm(d, end_a + shift, now, NULL, NULL),
+           IPR_ACCEPT);
+    expect("order after the jump", admit_at_arm(d, end_a + shift + 1, now, NULL, NULL),
+           IPR_REASON_ORDER);
+
+    /* the jump just before, at and just after the arm point of the short occasion */
+    for (k = 0; k < 3; k++) {
+        int armed = jump_after_arm[k] > 0;
+
+        ipr_model_reset();
+        now = arm_a - 20000;
+        ipr_model_admit(a, 0, ipr_time_sfn(now), ipr_time_fsample(now), 1, NULL, NULL, NULL, NULL);
+        admit_at_arm(b, end_a, now, &last_b, NULL);
+        end_b = last_b + 129;
+        jump = end_a + jump_after_arm[k];
+        shift = ipr_time_diff(ipr_time(600, 0), jump);
+        ipr_model_relabel(jump, ipr_time(600, 0));
+        ipr_model_time_jump();
+        now = ipr_time(600, 100);
+        sprintf(name, "jump %+d from the arm point, inside its window", jump_after_arm[k]);
+        expect(name, admit_at_arm(d, end_a + shift + 2000, now, NULL, NULL),
+               armed ? IPR_REASON_ORDER : IPR_ACCEPT);
+        sprintf(name, "jump %+d from the arm point, at its end", jump_after_arm[k]);
+        expect(name, admit_at_arm(d, end_b + shift, now, NULL, NULL),
+               armed ? IPR_ACCEPT : IPR_REASON_ORDER);
+    }
+
+    /* nothing armed since reset: the cancelled occasion leaves no reference */
+    ipr_model_reset();
+    now = arm_a - 20000;
+    expect("cancelled long accept", ipr_model_admit(a, 0, ipr_time_sfn(now), ipr_time_fsample(now), 1, NULL, NULL, NULL, NULL),
+           IPR_ACCEPT);
+    jump = arm_a - 5000;
+    shift = ipr_time_diff(ipr_time(600, 0), jump);
+    ipr_model_relabel(jump, ipr_time(600, 0));
+    ipr_model_time_jump();
+    now = ipr_time(600, 100);
+    expect("inside the cancelled window",
+           admit_limited(d, arm_a + shift + 30000, now, 0xfffff, NULL, NULL), IPR_ACCEPT);
+    expect("inside the cancelled window, held by its schedule",
+           admit_at_arm(d, arm_a + shift + 40000, now, NULL, NULL), IPR_REASON_BUDGET);
+
+    /* a second jump keeps the occasion armed before the first one */
+    ipr_model_reset();
+    now = arm_a - 20000;
+    ipr_model_admit(a, 0, ipr_time_sfn(now), ipr_time_fsample(now), 1, NULL, NULL, NULL, NULL);
+    jump = seq + 20000;
+    shift = ipr_time_diff(ipr_time(600, 0), jump);
+    ipr_model_relabel(jump, ipr_time(600, 0));
+    ipr_model_time_jump();
+    ipr_model_relabel(ipr_time(600, 20000), ipr_time(300, 0));
+    ipr_model_time_jump();
+    shift += ipr_time_diff(ipr_time(300, 0), ipr_time(600, 20000));
+    now = ipr_time(300, 100);
+    short_occasion(d, 300, 0, 2);
+    expect("two jumps, inside", admit_at_arm(d, end_a + shift - 1, now, NULL, NULL), IPR_REASON_ORDER);
+    expect("two jumps, at the end", admit_at_arm(d, end_a + shift, now, NULL, NULL), IPR_ACCEPT);
+}
+
+/* a reference that the count has passed long ago */
+static void test_idle(void)
+{
+    static const int idle_frames[3] = {1748, 2048, 3496};
+    unsigned int a[256];
+    int last;
+    int arm;
+    int first_bound;
+    int bound;
+    int now;
+    int k;
+
+    for (k = 0; k < 3; k++) {
+        char name[96];
+        int frames = idle_frames[k];
+        int later;
+
+        ipr_model_reset();
+        long_occasion(a);
+        ipr_occasion_times(a, 0, NULL, NULL, NULL, NULL, &last, &arm);
+        now = arm - 20000;
+        expect("idle first", ipr_model_admit(a, 0, ipr_time_sfn(now), ipr_time_fsample(now), 1, NULL, NULL, NULL,
+                                             &first_bound),
+               IPR_ACCEPT);
+        expect("idle same count", ipr_model_admit(a, 1, ipr_time_sfn(now), ipr_time_fsample(now), 1, NULL, NULL,
+                                                  NULL, NULL),
+               IPR_REASON_ORDER);
+
+        /* the labels come back after 1,024 frames, the count does not */
+        ipr_model_advance(frames);
+        later = (ipr_time_sfn(now) + frames) & 1023;
+        a[2] = (a[2] & ~0x3ffu) | (unsigned)((10 + frames) & 1023);
+        sprintf(name, "idle %d frames", frames);
+        expect(name, ipr_model_admit(a, 2, later, ipr_time_fsample(now), 1, NULL, NULL, NULL, &bound),
+               IPR_ACCEPT);
+        sprintf(name, "idle %d frames, empty schedule", frames);
+        expect(name, bound, first_bound);
+        sprintf(name, "idle %d frames, new reference", frames);
+        expect(name, ipr_model_admit(a, 3, later, ipr_time_fsample(now), 1, NULL, NULL, NULL, NULL),
+               IPR_REASON_ORDER);
+    }
+}
+
+/* frame difference of the late check */
+static void test_late_frames(void)
+{
+    unsigned int d[256];
+    int now = ipr_time(10, 0);
+
+    short_occasion(d, 521, 9, 24);
+    ipr_model_reset();
+    expect("511 frames ahead", admit_at_arm(d, ipr_time(521, 9 * 122880 + 100000), now, NULL, NULL),
+           IPR_ACCEPT);
+    ipr_model_reset();
+    expect("511 frames ahead, past half the labels",
+           admit_at_arm(d, ipr_time(522, 20000), now, NULL, NULL), IPR_ACCEPT);
+    short_occasion(d, 522, 0, 2);
+    ipr_model_reset();
+    expect("512 frames ahead", admit_at_arm(d, ipr_time(522, 5000), now, NULL, NULL),
+           IPR_REASON_LATE);
+    short_occasion(d, 9, 9, 24);
+    ipr_model_reset();
+    expect("previous frame", admit_at_arm(d, ipr_time(10, 20000), now, NULL, NULL), IPR_REASON_LATE);
+    short_occasion(d, 10, 0, 2);
+    ipr_model_reset();
+    expect("same frame", admit_at_arm(d, ipr_time(10, 20000), now, NULL, NULL), IPR_ACCEPT);
+}
+
 /* error records */
 static void test_records(void)
 {
@@ -953,6 +1201,9 @@ int main(void)
     test_reasons();
     test_overlap();
     test_detector_tail();
+    test_jump_order();
+    test_idle();
+    test_late_frames();
     test_records();
     test_detector();
     test_receiver();
