@@ -31,6 +31,7 @@ module ipr_tb_top
   `include "ipr_t_strobe_off.svh"
   `include "ipr_t_jump_schedule.svh"
   `include "ipr_t_size_change.svh"
+  `include "ipr_t_jump_inflight.svh"
 
   // the runner names the test in +IPR_TEST
   int selections = 0;
@@ -146,6 +147,9 @@ module ipr_tb_top
   end
   if (ONLY == "" || ONLY == "top_size_change") begin : g_top_size_change
     initial if (selected("top_size_change")) test_size_change();
+  end
+  if (ONLY == "" || ONLY == "top_jump_inflight") begin : g_top_jump_inflight
+    initial if (selected("top_jump_inflight")) test_jump_inflight();
   end
 
   initial begin
