@@ -380,8 +380,8 @@ give two records, and the warm-up slot takes the first 248,379 cycles. It
 passes on the same rule as every simulation.
 
 The simulator runs this netlist at about 135 cycles a second, with one
-thread as with four, so the test takes 53 minutes and the whole step about
-an hour with synthesis. Its two-state mode
+thread as with four, so the test takes 55 minutes and the whole step,
+with synthesis, 61 minutes. Its two-state mode
 with a random start and Verilator were tried and are not faster on a netlist
 of this size. Both grew past 8 GB, and the Verilator build was stopped
 after 26 minutes, before its model was written.
@@ -401,10 +401,9 @@ after 26 minutes, before its model was written.
      - 7 s
      - pass, 95 checks
    * - ``top_main_path``
-     - 905,249 cells, 1,331 macros, from the RTL before the last two changes
-       of the root generator
+     - 915,728 cells, 1,331 macros
      - 428,061
-     - 53 min
+     - 55 min
      - pass, 2 records compared
 
 On the netlist the test compares both records word by word with the model
