@@ -17,11 +17,11 @@ Running
 -------
 
 ``make pnr`` runs every unit of ``syn/pnr/units.list``, two at a time
-(``PNR_JOBS``) on four cores each (``PNR_CORES``), then the gate-level reset
-check of the top. Each unit leaves its synthesis, layout, timing and
-equivalence runs in ``build/pnr/<unit>/`` and one line in
-``build/pnr/summary.txt``. ``PNR_UNITS`` names other units, and
-``make pnr-gls`` runs the reset check alone.
+(``PNR_JOBS``) on four cores each (``PNR_CORES``), then the gate-level
+checks of the top (see `Gate-level simulation`_). Each unit leaves its
+synthesis, layout, timing and equivalence runs in ``build/pnr/<unit>/`` and
+one line in ``build/pnr/summary.txt``. ``PNR_UNITS`` names other units, and
+``make pnr-gls`` runs the gate-level checks alone.
 
 A unit passes only if all of the following hold. Anything that cannot be
 run or read, such as a missing report or an equivalence run that ends
