@@ -25,7 +25,7 @@ for unit in "$@"; do
 done
 echo "units $#, failed $failed" | tee -a "$table"
 
-# gate-level reset check of the synthesized netlist
+# gate-level checks of the synthesized netlist
 gls_rc=0
 if [ -n "${PNR_GLS_RUN:-}" ]; then
   $PNR_GLS_RUN
