@@ -179,9 +179,11 @@ token is pushed before the next accepted occasion's arm point, and so before
 its E. Many rejected descriptors between two accepted ones make the bound of
 the second pessimistic.
 
-A time jump resets the ``ORDER`` reference but not the schedule, ``N_prev``
-included, because the count runs on through a jump and the occasions in
-flight keep their resources. Occasions cancelled at the jump never reach the
+A time jump sets the ``ORDER`` reference to the end of the latest armed
+occasion and keeps the schedule, ``N_prev`` included, because the count runs
+on through a jump and the occasions in flight keep their resources. The
+schedule of the occasions cancelled at the jump stays as well, which can
+only make a later bound larger. Occasions cancelled at the jump never reach the
 transform, but the bound of a later occasion still covers the drain after
 every size change among the occasions that do run, because ``fft_free`` never
 decreases from one accepted occasion to the next. A strobe off its period
