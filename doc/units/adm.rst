@@ -42,8 +42,8 @@ The root table and the preamble table are written speculatively at
 ``ctx_wr``, because only admission allocates, so a rejected descriptor leaves
 it free with stale table contents. A descriptor that passed the gate without a
 context writes nothing and can only end rejected. It keeps the verdict that
-let it pass, because a time jump can clear the ``ORDER`` reference after its
-tables went unwritten.
+let it pass, because a time jump can move the ``ORDER`` reference back after
+its tables went unwritten.
 
 A descriptor with all 64 roots and 64 preambles takes about 145 cycles. A
 descriptor with few entries takes the 44 beats plus the wait for the bound,
@@ -197,9 +197,48 @@ current count (``arm - 64 - tm_count`` negative, ``tm_locked`` low or a frame
 difference of 512 or more) and from the ``ORDER`` reference. The decision
 therefore uses the count of the cycle before the push. While a descriptor
 waits for token or arm queue space the verdict is re-evaluated, so an
-occasion whose arm point passes meanwhile is rejected ``LATE``. ``tm_jump``
-clears the ``ORDER`` reference, and no token is pushed in the cycle of a jump
-or the cycle after it.
+occasion whose arm point passes meanwhile is rejected ``LATE``. No token is
+pushed in the cycle of a jump or the cycle after it.
+
+The ``ORDER`` reference is the end (last kept sample plus filter support plus
+one) of the last accepted occasion. A time jump cancels the occasions still
+in the arm queue, while the armed ones keep taking samples, so the reference
+is then replaced by the end of the latest armed occasion. Admission learns
+which occasion armed from the arm queue itself. Every entry leaves that queue
+as exactly one ``arm_fire`` or ``cancel_valid`` pulse, in the order of
+acceptance, so a 16-entry queue of ends in admission is written at each arm
+entry and read at each of these pulses. The end read at an ``arm_fire`` is
+kept as the armed end. The arm queue only fires an entry at least three
+cycles after it was written, and ``arm_fire`` never comes in the cycle of
+``tm_jump``, so the armed end is complete when the jump takes it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Content
+   * - ``order_end_reg``, ``order_valid_reg``
+     - ``ORDER`` reference, taken at an accept or from the armed end at
+       ``tm_jump``.
+   * - ``armed_end_reg``, ``armed_valid_reg``
+     - End of the latest armed occasion, taken at ``arm_fire``.
+   * - ``end_mem``, ``end_wr_reg``, ``end_rd_reg``
+     - Ends of the occasions in the arm queue, 16 entries of 32 bits.
+
+Both references are compared with the count by the sign of a 32-bit
+difference, so each one is dropped (its valid bit cleared) in the cycle after
+the count passes it. A passed reference cannot reject an occasion that is not
+``LATE``, so this gives the same verdicts as holding the reference at the
+count. A reference left from before an idle period of 2^31 samples (17.5 s)
+or more therefore never rejects the next descriptor.
+
+The arm point of a descriptor is fixed when its timing is computed and is
+compared with the live count for ``LATE``. A descriptor whose arm point has
+passed and whose token then waits more than 2^31 samples for ``tok_ready``
+would see the sign of that difference turn and could be accepted. The design
+does not guard against this, because it needs the token queue to stall for
+17.5 s.
 
 Outputs
 -------
@@ -215,10 +254,15 @@ not fit in 20 bits. ``LSYM`` is zero in the token when the reason is
 Verification
 ------------
 
-The unit test (``adm_main``, ``adm_seed7`` and ``adm_seed3`` in
-``dv/lists/adm.list``)
-drives descriptors with random gaps into the unit with a behavioural context
-table, token sink and arm sink with random ready. A C reference written from
+The unit test (``adm_main``, ``adm_seed7``, ``adm_seed3`` and ``adm_seed11``
+in ``dv/lists/adm.list``) drives descriptors with random gaps into the unit
+with a behavioural context table, token sink and arm queue. The arm queue
+model holds 16 entries, offers ready at random while it has space, fires an
+entry in the first cycle of its arm count, cancels every entry at a time jump
+and cancels an entry whose arm count has passed. While it is full the count
+skips to eight samples before its head, which only shortens the wait.
+Time jumps are raised in the first cycle of a count, as the slot timer
+raises them. A C reference written from
 :doc:`../interface` and :doc:`../timing` computes every verdict, time and
 bound over DPI, and the testbench compares every token, arm entry, context
 header and table entry with it. The reference also checks itself against the
@@ -228,7 +272,10 @@ the context write. The checker ``ipr_adm_windows_chk`` covers the window
 count, which is zero while idle, stays unchanged once final and has been
 final for eight cycles at every push. The checker ``ipr_adm_sched_chk``
 covers the drain time, which lies 0 to 2,176 clocks after ``fft_free_reg``,
-and the stored size.
+and the stored size. The checker ``ipr_adm_order_chk`` covers the queue of
+ends (no overflow, no read while empty, never ``arm_fire`` with
+``cancel_valid`` or ``tm_jump``) and keeps every valid reference less than
+2^30 samples ahead of the count or dropped one cycle after it falls behind.
 
 The directed cases are every long and short format at its spacings, C0 at
 30 kHz on l = 14, configurations 76 and 149, A2 at 15 kHz on l = 4, B4 on
@@ -245,7 +292,8 @@ as possible. The short target (24,260) and the long target (30,428) are sent
 with the default limits and with a limit one below their bound, which must
 give ``BUDGET``. The two decimation 1 cases (41,348 and 76,676) are sent with
 the default limits, which must give ``BUDGET``, and with a limit equal to
-their bound. Every accepted case must carry its worked value in ``BOUND``. The short target is then sent with 1, 16 and 64 preambles on
+their bound. Every accepted case must carry its worked value in ``BOUND``.
+The short target is then sent with 1, 16 and 64 preambles on
 the last root and 0, 1 and 2 alias windows each, while the other roots keep
 random alias windows. Every case must have W_L in the reference equal to
 the built count and a bound of 24,260 + 3·(W_L - 16), which rejects the
@@ -263,3 +311,15 @@ bin must end ``INVALID``. Sixty rows with random gaps, one-bin overlaps, partial
 overlaps and coinciding occasions follow. The last cases use timing offsets of
 -2^17 and 2^17 - 1, and the test fails unless at least one accepted
 ``seq_start`` borrowed from the upper 12 bits and one carried into them.
+
+Two cases cover the ``ORDER`` reference. In the first, a long occasion at
+1.25 kHz is accepted and a C0 occasion two subframes later is accepted
+behind it. A time jump comes 100 samples after the long occasion has armed,
+so the C0 occasion is cancelled. A C0 descriptor whose arm point is the last
+sample of the long occasion's window must then end ``ORDER``, and one whose
+arm point is the end of that window must be accepted. The timing offset
+places both arm points exactly, and the latency limits are raised so that
+the bound does not decide. In the second case an occasion is accepted and
+the count then advances by 10·2^28 samples in steps of 2^28, after which a
+new occasion must be accepted. Both cases fail on the previous design,
+which dropped the reference at a jump and kept it without limit otherwise.
