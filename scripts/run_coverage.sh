@@ -108,8 +108,8 @@ run_one() {
     echo "$ok $rc $(( $(date +%s) - start ))" > "$build/runs/$name.result"
 }
 
-# builds first (full-chip ones at the head), then each test as soon as its
-# build is done, top-level tests first as they run longest
+# full-chip builds first, and each test as soon as its build is done,
+# top-level tests first as they run longest
 keys=$(for key in "${!flist_of[@]}"; do
     if grep -qx 'rtl/ipr_top.v' "${flist_of[$key]}"; then echo "0 $key"; else echo "1 $key"; fi
 done | sort | cut -d' ' -f2)
@@ -120,11 +120,7 @@ pending_tests=($(for name in "${tests[@]}"; do
 done | sort -s -k1,1 | cut -d' ' -f2))
 while [ ${#pending_keys[@]} -gt 0 ] || [ ${#pending_tests[@]} -gt 0 ]; do
     if [ "$(jobs -rp | wc -l)" -lt "$jobs" ]; then
-        if [ ${#pending_keys[@]} -gt 0 ]; then
-            build_one "${pending_keys[0]}" &
-            pending_keys=("${pending_keys[@]:1}")
-            continue
-        fi
+        # a test whose build is done goes ahead of the next build
         launched=0
         for i in "${!pending_tests[@]}"; do
             name="${pending_tests[$i]}"
@@ -136,6 +132,11 @@ while [ ${#pending_keys[@]} -gt 0 ] || [ ${#pending_tests[@]} -gt 0 ]; do
             fi
         done
         [ $launched -eq 1 ] && continue
+        if [ ${#pending_keys[@]} -gt 0 ]; then
+            build_one "${pending_keys[0]}" &
+            pending_keys=("${pending_keys[@]:1}")
+            continue
+        fi
     fi
     sleep 1
 done
