@@ -33,30 +33,16 @@ Targets and checks not met
    * - Equivalence of ``ipr_band_extract`` after layout (``make pnr``)
      - The routed netlist meets timing at both corners, but the equivalence
        check ended without an answer (exit 2), which counts as a failure.
-   * - Whole block not laid out, netlist test not finished
+   * - Whole block not laid out
      - ``ipr_top`` (about 900,000 cells and 1,331 macros) was not placed and
-       routed, and the top-level test on the synthesized netlist was
-       stopped at 50 minutes before its first record. The gate-level reset
-       check (``make pnr-gls``) passes.
+       routed. Its synthesized netlist passes the gate-level reset check and
+       ``top_main_path`` from unknown state (``make pnr-gls``, 55 minutes),
+       without timing.
    * - Raw timing of high fan-out nets (``make synth``)
      - Synthesis meets 2,035 ps by its placed estimate in every unit, but
        its unbuffered timing is negative by up to 3,033 ps at the top
        (transform stage tags, detector selects). Only the units listed as
        passing in :doc:`units/pnr` are confirmed after layout.
-   * - Tests that fail only in the coverage build
-     - ``dv/coverage/known_failing.list``: 26 tests (the transform core,
-       CP window, correlation path and detector unit benches and
-       ``top_random_modes_2``) pass in the team simulator but fail when
-       built with Verilator for coverage. In the root generator bench the
-       cause is the bench: its driver reads ``req_ready`` in procedural code
-       right after ``@(posedge clk)``, which the team simulator evaluates
-       before that edge's updates and Verilator after them, so under
-       Verilator a request is counted as taken in the cycle its ready rises
-       and the bench expects a root the block never received. The other
-       unit benches are likely to share the pattern (sampling through a
-       clocking block would remove it) but were not each reduced, and the
-       one top-level mismatch is not explained. Line and branch coverage is
-       taken from the passing runs.
    * - CI run time
      - ``.ci/run`` took about 39 minutes on 8 cores (tests 8, mutants 13,
        coverage 15), over the half hour aimed at. The reset-value proof of
@@ -101,10 +87,52 @@ Weaknesses
        the context headers are five RAM copies of 16 x 371 bits on mostly
        empty macro tiles.
    * - Formal depth
-     - The report writer is proved only to a depth of 20 cycles with records
-       cut to four beats, and the descriptor fetch has no proof
-       (:doc:`verification`).
+     - Record order of the report writer (``rw_record_order``,
+       ``rw_record_known``) and ``rw_release_owned`` are checked only to 20
+       cycles with four-beat records and to 44 cycles with full records. Its
+       burst and beat properties and the descriptor fetch are proved
+       (:doc:`verification`). The fetch proof assumes that ``DESC_PROD``
+       stays within 2^14 of the oldest descriptor held, so the wrap of the
+       16-bit index with a descriptor held is not covered.
    * - Off-period strobe labels
      - The relabelling of the count after a strobe that is off by a number
        of clocks that is not a multiple of four is not specified, and only
        multiples of four are tested.
+   * - Transform drain term
+     - The size-change term of the bound cannot change a bound in any
+       sequence that the order rule allows: the next occasion's last sample
+       always lies at least 1,600 clocks past the drain. Only the admission
+       unit test, which places occasions without that spacing, tells the
+       term apart. The same-size spacing also rests on the order rule.
+   * - Mutant M27
+     - The detector tests kill M27 from the random start state of the
+       simulator runs, but not from every start state (it survives a run
+       from zero), so the kill depends on the list seed.
+   * - Seeds across simulators
+     - A list seed gives different random stimulus in the simulator and in
+       the coverage build, so a random test covers other cases in each and a
+       failure seen in one is reproduced in the other only by recording the
+       draws.
+   * - Sequence operators in the coverage build
+     - Verilator 5.052 was seen to match a goto repetition (``[->1]``) past
+       its first hit and to miss a violation of ``[*0:$]``. The checkers
+       run in both simulators, but a checker with these operators may stay
+       silent in the coverage build.
+   * - Netlist test
+     - Only ``top_main_path`` runs on the synthesized netlist, without
+       timing, and it was not shown to fail with a fault planted in the
+       netlist. No routed netlist was simulated.
+   * - Late verdict after a very long wait
+     - A descriptor that has a context and is already late, then waits more
+       than 2^31 samples (17.5 s) for space in the token queue, sees the sign
+       of its late test turn back and can be accepted (:doc:`units/adm`).
+   * - Queue of occasion ends
+     - Admission's queue of ends follows the arm queue on the assumptions
+       that the arm queue holds 16 entries, fires an entry at least three
+       cycles after writing it and never fires in the cycle of a time jump.
+       The checker ``ipr_adm_order_chk`` asserts this in the admission unit
+       test only, and it is not proved.
+   * - Schedule after a time jump
+     - Occasions cancelled at a time jump keep their place in the latency
+       schedule, so a new occasion placed inside a cancelled occasion's
+       window can be rejected ``BUDGET`` although its real latency would fit.
