@@ -149,8 +149,8 @@ Second review
      - high
      - A strobe whose SFN and slot are not the expected successors, or that is
        off its period, is a time jump. Every accepted occasion not yet armed
-       is closed with a ``TIMEJUMP`` error record, and admission resets its
-       order reference.
+       is closed with a ``TIMEJUMP`` error record, and admission sets its
+       order reference to the end of the latest armed occasion (see C2).
      - ``tm_jump`` (unit), ``top_sfn_jump``, ``top_strobe_off``,
        ``top_jump_schedule``, ``formal_tm_jump``
    * - S4
@@ -178,3 +178,47 @@ Second review
      - α and β are copied at the occasion's arm point. The other staged values
        apply only while no descriptor is held.
      - ``top_commit``, ``csr_commit`` (unit)
+
+Changes after the reviews
+-------------------------
+
+The cases below were found by proofs, tests and reasoning while the block was
+built, and each changed the plan. They were not put to a separate review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Change
+     - Covered by
+   * - C1
+     - An occasion with an 8,192-point forward transform followed closely by
+       one with a smaller transform waits for the transform to drain, which
+       the latency bound did not include.
+     - low
+     - The bound starts the next job no earlier than the previous job's
+       free time plus T_FL of its size when the size changes. The order rule
+       keeps every allowed sequence clear of the term.
+     - ``adm_main`` (unit), ``top_size_change``, model tests
+   * - C2
+     - After a time jump admission dropped its order reference, so a new
+       occasion could arm inside the window of an occasion still taking
+       samples and switch the front end's settings under it, and the older
+       occasion was reported good. After 2^31 samples without an accepted
+       occasion the reference also compared the wrong way and rejected every
+       descriptor.
+     - high
+     - After a jump the reference is the end of the latest armed occasion,
+       and a reference that the count has passed rejects nothing.
+     - ``adm_main`` (unit), ``top_jump_inflight``, model tests
+   * - C3
+     - A read error arriving in the cycle in which the fetch chose its next
+       burst let one more request out, and a queue reset kept a descriptor
+       that admission had not started.
+     - medium
+     - An error beat blocks the next request in its own cycle, and a queue
+       reset flushes every descriptor of which admission has taken no beat.
+     - ``desc_fetch``, ``desc_fetch_spec`` (formal), ``fetch_err`` (unit)
