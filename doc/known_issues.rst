@@ -44,9 +44,11 @@ Targets and checks not met
        (transform stage tags, detector selects). Only the units listed as
        passing in :doc:`units/pnr` are confirmed after layout.
    * - CI run time
-     - ``.ci/run`` took about 39 minutes on 8 cores (tests 8, mutants 13,
-       coverage 15), over the half hour aimed at. The reset-value proof of
-       mutant M11 takes 8 minutes of it.
+     - ``.ci/run`` took about 35 minutes on 8 cores (test 2, formal 4,
+       mutants 6, coverage 23), over the half hour aimed at. Coverage builds
+       the top-level testbench once for each of its 34 tests, about two
+       minutes of compiling each, because a model of every test ran six
+       times slower. On fewer cores it takes longer.
    * - Mutants M13 and M16
      - Two reset-value mutants are waived as equivalent without a machine
        proof (``dv/mutants/waived.tsv``).

@@ -65,16 +65,17 @@ failing tests kept in the suite and open weaknesses are listed in
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Short formats (L = 139, 30 kHz, FDM 8, 8 streams, 4 roots, 14 back-to-back occasions): worst record time after the last sample | 24,576 clocks | 18,568 clocks, nothing dropped | `make unit T=top_latency_short` |
-| Long format 0, FDM 1, 8 streams, 8 roots | 73,728 clocks | 22,561 clocks | `make unit T=top_latency_long` |
+| Short formats (L = 139, 30 kHz, FDM 8, 8 streams, 4 roots, 14 back-to-back occasions): worst record time after the last sample | 24,576 clocks | 18,572 clocks, nothing dropped | `make unit T=top_latency_short` |
+| Long format 0, FDM 1, 8 streams, 8 roots | 73,728 clocks | 22,572 clocks | `make unit T=top_latency_long` |
 | Fixed-point against double-precision decisions | 99% | 100% of 10,240 | `make model-accuracy` |
 | Delay error, peaks 6 dB above threshold | ±2 samples | within 1.48 samples in seven modes; 2.12 (formats 0 to 2) and 2.77 (L = 139, 15 kHz), where double precision also misses | `make model-accuracy` |
-| Records equal to the model, top level | every record | 32 top-level tests pass | `make test` |
-| Line and branch coverage of the RTL | 90% | 98.7% and 96.9% of the passing runs | `make coverage` |
-| Formal proofs | | FIFO, context table, arm queue proven; report writer bounded at 20 cycles | `make formal` |
+| Records equal to the model, top level | every record | 34 top-level tests pass | `make test` |
+| Line and branch coverage of the RTL | 90% | 98.9% and 98.7%, every test passing | `make coverage` |
+| Formal proofs | | FIFO, context table, arm queue and descriptor fetch proven; report writer bursts and beats proven, record order bounded at 20 cycles (4-beat records) and 44 (full records) | `make formal` |
 | Mutants | 30 | 25 killed, 3 proven equivalent, 2 waived | `make mutants` |
-| Synthesis at the slow corner, 2,035 ps | met | 21 ps estimated slack, 899,282 cells, 564,248 µm² with 1,331 macros | `make synth` |
+| Synthesis at the slow corner, 2,035 ps | met | 21 ps estimated slack, 909,316 cells, 564,911 µm² with 1,331 macros | `make synth` |
 | Layout, unit by unit, both corners | clean | 12 units clean and proven equal to their RTL; 5 units with many macros do not route clean | `make pnr` |
+| Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check and `top_main_path` pass, 55 minutes, no timing | `make pnr-gls` |
 
 ## Repository
 
