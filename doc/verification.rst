@@ -553,26 +553,15 @@ Results
    * - ``make coverage``
      - Result
    * - Tests run
-     - 82, of which 57 pass and 25 fail under Verilator
-   * - Lines, passing runs
-     - 98.7% (4,105 of 4,158)
-   * - Branches, passing runs
-     - 96.9% (1,521 of 1,569)
-   * - Lines and branches, failing runs included
-     - 98.8% and 98.7%
+     - 88, all passing under Verilator
+   * - Lines
+     - 98.9% (4,143 of 4,191)
+   * - Branches
+     - 98.7% (1,580 of 1,601)
    * - Cover points hit
      - 39 of 39
    * - Run time on 8 jobs
-     - 1,974 s (123 CPU minutes), on a machine shared with other jobs
-
-Every failing test passes with the simulator on the same sources. They are
-the unit tests of the transform core (``fft_core_*``), the CP window
-(``cp_window_*``), the correlation path (``corr_path_*``, ``combiner``,
-``sc_extract``, ``correlator_*``), the root generator (``det_root_gen``) and
-the detector (``det_rtl``, ``det_rate``, ``det_latency``), and
-``top_random_modes_2``. The unit failures start with framing checks (first
-and last flags of a job), so the branches that these tests alone reach are
-missed.
+     - 1,374 s, in a CI run on a machine shared with a netlist simulation
 
 .. list-table::
    :header-rows: 1

@@ -47,10 +47,11 @@ Every unit and the top meet 2,035 ps by the synthesis estimate
 (``make synth`` for ``ipr_top``, ``make synth-units`` for the rest). The
 slack of a few picoseconds is expected, because synthesis trades every spare
 picosecond for area. The unbuffered figure is negative in several units, by
-up to 3,033 ps at the top, on nets of high fan-out that layout buffers. Which
+up to 3,028 ps at the top, on nets of high fan-out that layout buffers. Which
 of the two figures layout confirms is decided by ``make pnr``
-(:doc:`pnr`), not here. The top's ``ipr_top`` row was taken before the last
-change to the detector's noise stage, whose own row is current.
+(:doc:`pnr`), not here. The rows of ``ipr_top``, ``ipr_desc_fetch``,
+``ipr_admission``, ``ipr_root_gen`` and ``ipr_detector`` are from the
+current RTL; the other units have not changed since their rows were taken.
 
 .. list-table::
    :header-rows: 1
@@ -64,10 +65,10 @@ change to the detector's noise stage, whose own row is current.
      - Unbuffered (ps)
    * - ``ipr_top``
      - 21
-     - 899,282
-     - 564,248
+     - 909,316
+     - 564,911
      - 1331
-     - -3,033
+     - -3,028
    * - ``ipr_csr``
      - 29
      - 4,511
@@ -75,17 +76,17 @@ change to the detector's noise stage, whose own row is current.
      - 0
      - 11
    * - ``ipr_desc_fetch``
-     - 41
-     - 3,323
-     - 1,014
+     - 88
+     - 3,452
+     - 1,027
      - 2
-     - -80
+     - -23
    * - ``ipr_admission``
-     - 13
-     - 10,127
-     - 1,516
+     - 5
+     - 12,615
+     - 1,874
      - 0
-     - -193
+     - -191
    * - ``ipr_ctx_table``
      - 593
      - 4,602
@@ -171,11 +172,11 @@ change to the detector's noise stage, whose own row is current.
      - 0
      - -85
    * - ``ipr_detector``
-     - 11
-     - 146,427
-     - 68,260
+     - 7
+     - 145,826
+     - 68,211
      - 170
-     - -3,013
+     - -3,026
    * - ``ipr_div_pipe``
      - 376
      - 710
