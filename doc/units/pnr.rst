@@ -396,17 +396,18 @@ after 26 minutes, before its model was written.
      - Wall time
      - Result
    * - Reset check
-     - 915,728 cells, 1,331 macros
+     - 909,316 cells, 1,331 macros
      - 80
      - 7 s
      - pass, 95 checks
    * - ``top_main_path``
-     - 915,728 cells, 1,331 macros
+     - 909,316 cells, 1,331 macros
      - 428,061
-     - 55 min
+     - 56 min
      - pass, 2 records compared
 
-On the netlist the test compares both records word by word with the model
+The netlist in the table is the one of ``make synth`` on the final RTL,
+given to the step by ``PNR_GLS_NETLIST``. On the netlist the test compares both records word by word with the model
 and measures the same worst latency as on the RTL, 2,050 clocks.
 
 Not run
