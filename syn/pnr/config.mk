@@ -24,9 +24,7 @@ export MACRO_PLACE_HALO = 2 2
 # macros are moved after placement until a track of the layer above runs
 # this far inside their pin centres, which the router needs to reach the pins
 export MACRO_PIN_TRACK_OFFSET = 0.011
-
-# hold buffers, in percent of the cells
-export HOLD_BUFFER_PERCENT = 60
+export POST_MACRO_PLACE_TCL = $(PNR_HOME)macro_snap.tcl
 
 # floorplan
 export CORE_UTILIZATION  ?= 45

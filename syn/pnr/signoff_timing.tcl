@@ -1,0 +1,23 @@
+read_db $::env(PNR_RESULTS)/6_final.odb
+foreach lib $::env(PNR_LIBS) {
+  read_liberty $lib
+}
+read_sdc $::env(PNR_RESULTS)/6_final.sdc
+set_propagated_clock [all_clocks]
+source $::env(PLATFORM_DIR)/setRC.tcl
+read_spef $::env(PNR_RESULTS)/6_final.spef
+
+# worst paths for the log
+report_checks -path_delay max -group_path_count 3 -fields {slew cap fanout}
+report_checks -path_delay min -group_path_count 3 -fields {slew cap fanout}
+check_setup -unconstrained_endpoints -loops
+report_check_types -max_slew -max_capacitance -violators
+
+# clock arrival at the registers, for the port latency of the constraints
+report_clock_latency
+
+# summary lines that the run script reads
+report_worst_slack -max -digits 1
+report_tns -max -digits 1
+report_worst_slack -min -digits 1
+report_tns -min -digits 1
