@@ -13,13 +13,11 @@ mkdir -p "$unit_dir" "$results"
 flow_make() {
   $PNR_FLOW_MAKE DESIGN_CONFIG="$PNR_CONFIG" DESIGN_NAME="$unit" WORK_HOME="$work" \
     FLOW_VARIANT=base OPENROAD_EXE="$PNR_EXE" NUM_CORES="$PNR_CORES" \
-    SYNTH_NETLIST_FILES="$netlist" POST_MACRO_PLACE_TCL="$PWD/tools/pnr_macro_snap.tcl" \
-    PRE_CTS_TCL="$PWD/tools/pnr_hold.tcl" PRE_GLOBAL_ROUTE_TCL="$PWD/tools/pnr_hold.tcl" \
-    ${PNR_FLOW_ARGS:-} "$@"
+    SYNTH_NETLIST_FILES="$netlist" ${PNR_FLOW_ARGS:-} "$@"
 }
 
-corner_libs() {
-  flow_make "print-$1_LIB_FILES" 2>/dev/null | sed -n "s/^$1_LIB_FILES: //p"
+flow_value() {
+  flow_make "print-$1" 2>/dev/null | sed -n "s/^$1: //p"
 }
 
 fail() {
@@ -34,7 +32,7 @@ netlist=$unit_dir/synth/$unit/$unit.v
 
 # layout from the netlist, with synthesis kept out of the flow's make
 cp "$netlist" "$results/1_2_yosys.v"
-sdc_file=$(flow_make print-SDC_FILE 2>/dev/null | sed -n 's/^SDC_FILE: //p')
+sdc_file=$(flow_value SDC_FILE)
 cp "$sdc_file" "$results/1_2_yosys.sdc"
 flow_make -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish \
   > "$unit_dir/layout.log" 2>&1
@@ -46,16 +44,21 @@ route_drc=$(sed -n 's/.*Number of violations = \([0-9]*\).*/\1/p' "$logs/5_2_rou
 [ -s "$results/6_final.odb" ] && [ -s "$results/6_final.spef" ] || fail "no final layout"
 [ -n "$route_drc" ] || fail "no violation count in the route log"
 
+# wiring and rule checks of the final layout
+PNR_RESULTS="$results" PNR_DRC_REPORT="$unit_dir/final_drc.rpt" \
+  $PNR_EXE -exit -no_init -threads "$PNR_CORES" tools/pnr_checks.tcl > "$unit_dir/checks.log" 2>&1 ||
+  fail "wiring and rule checks"
+opens=$(sed -n 's/^PNR-OPENS //p' "$unit_dir/checks.log")
+final_drc=$(sed -n 's/.*check_drc: \([0-9]*\) violations.*/\1/p' "$unit_dir/checks.log")
+[ -n "$opens" ] && [ -n "$final_drc" ] || fail "no wiring or rule check"
+
 # timing at each corner alone, on the extracted wires
 declare -A wns tns hold_wns hold_tns
 for corner in WC BC; do
   log=$unit_dir/timing_$corner.log
-  checks=0
-  [ "$corner" = WC ] && checks=1
-  CORNER=$corner PNR_LIBS="$(corner_libs $corner)" PNR_RESULTS="$results" \
-    PNR_CHECKS=$checks PNR_DRC_REPORT="$unit_dir/final_drc.rpt" \
+  CORNER=$corner PNR_LIBS="$(flow_value ${corner}_LIB_FILES)" PNR_RESULTS="$results" \
     PLATFORM_DIR="$FLOW_HOME/platforms/asap7" \
-    $PNR_EXE -exit -no_init -threads "$PNR_CORES" tools/pnr_timing.tcl > "$log" 2>&1 ||
+    $PNR_EXE -exit -no_init -threads "$PNR_CORES" syn/pnr/signoff_timing.tcl > "$log" 2>&1 ||
     fail "timing at $corner"
   wns[$corner]=$(sed -n 's/^worst slack max //p' "$log")
   tns[$corner]=$(sed -n 's/^tns max //p' "$log")
@@ -68,9 +71,10 @@ for corner in WC BC; do
     fail "unconstrained endpoints or loops at $corner"
   fi
 done
-opens=$(sed -n 's/^PNR-OPENS //p' "$unit_dir/timing_WC.log")
-final_drc=$(sed -n 's/.*check_drc: \([0-9]*\) violations.*/\1/p' "$unit_dir/timing_WC.log")
-[ -n "$opens" ] && [ -n "$final_drc" ] || fail "no wiring or rule check"
+
+# hold buffers of every repair
+hold_buffers=$(cat "$logs"/4_1_cts.log "$logs"/5_1_grt.log 2>/dev/null |
+  sed -n 's/.*Inserted \([0-9]*\) hold buffers.*/\1/p' | awk '{ n += $1 } END { print n + 0 }')
 
 # cells and area without fillers and taps
 read -r cells area macros < <(python3 - "$logs/6_report.json" <<'EOF'
@@ -89,13 +93,16 @@ eq_dir=$unit_dir/eq
 mkdir -p "$eq_dir/in"
 lib_args=()
 lib_list=""
-for lib in $(corner_libs WC); do
+for lib in $(flow_value WC_LIB_FILES); do
   lib_args+=(--lib "$lib")
   lib_list="$lib_list, '$lib'"
 done
 $PNR_REF_CMD --top "$unit" "${lib_args[@]}" -D IPR_MACROS -f rtl/ipr.f \
   -o "$eq_dir/in/ref.v" --findings "$eq_dir/in/ref.findings" > "$eq_dir/ref.log" 2>&1 ||
   fail "reference"
+reset_line=""
+reset=$(flow_value EQUIVALENCE_RESET)
+[ -n "$reset" ] && reset_line="reset: {$reset}"
 cp "$results/6_final.v" "$eq_dir/in/net.v"
 cat > "$eq_dir/job.yaml" <<EOF
 input_paths:
@@ -108,6 +115,7 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['clk']
+$reset_line
 report_json: 'eq.json'
 log_file: 'eq.log'
 threads: $PNR_CORES
@@ -126,9 +134,9 @@ for corner in WC BC; do
     status=FAILED
 done
 
-printf 'PNR-RESULT %s %s drc %s/%s opens %s WC %s %s %s %s BC %s %s %s %s cells %s macros %s area %s eq %s(%s)\n' \
+printf 'PNR-RESULT %s %s drc %s/%s opens %s WC %s %s %s %s BC %s %s %s %s cells %s macros %s area %s hold buffers %s eq %s(%s)\n' \
   "$unit" "$status" "$route_drc" "$final_drc" "$opens" \
   "${wns[WC]}" "${tns[WC]}" "${hold_wns[WC]}" "${hold_tns[WC]}" \
   "${wns[BC]}" "${tns[BC]}" "${hold_wns[BC]}" "${hold_tns[BC]}" \
-  "$cells" "$macros" "$area" "$equivalence" "$eq_rc"
+  "$cells" "$macros" "$area" "$hold_buffers" "$equivalence" "$eq_rc"
 [ "$status" = PASS ]

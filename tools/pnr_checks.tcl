@@ -1,0 +1,4 @@
+read_db $::env(PNR_RESULTS)/6_final.odb
+
+puts "PNR-OPENS [check_wiring]"
+drt::check_drc -output_file $::env(PNR_DRC_REPORT)
