@@ -5,7 +5,8 @@ export DESIGN_NAME ?= ipr_top
 PNR_HOME := $(dir $(realpath $(lastword $(MAKEFILE_LIST))))
 REPO_HOME := $(realpath $(PNR_HOME)/../..)
 
-export SDC_FILE      = $(REPO_HOME)/syn/ipr_top.sdc
+export TOP_SDC_FILE  = $(REPO_HOME)/syn/ipr_top.sdc
+export SDC_FILE      = $(REPO_HOME)/syn/ipr_layout.sdc
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 
 # corners
@@ -25,6 +26,10 @@ export MACRO_PLACE_HALO = 2 2
 # this far inside their pin centres, which the router needs to reach the pins
 export MACRO_PIN_TRACK_OFFSET = 0.011
 export POST_MACRO_PLACE_TCL = $(PNR_HOME)macro_snap.tcl
+
+# hold buffers after the clock tree, in percent of the cells
+export HOLD_BUFFER_PERCENT = 60
+export POST_CTS_TCL = $(PNR_HOME)hold_repair.tcl
 
 # floorplan
 export CORE_UTILIZATION  ?= 45

@@ -1,0 +1,14 @@
+source $::env(TOP_SDC_FILE)
+
+# The register across a port sits on a clock tree of its own, which the
+# layout of a unit takes to be like the unit's own tree. The minimum port
+# delays therefore count from the clock's arrival at one register of the unit
+# rather than from the ideal edge, at each corner. Counted from the ideal
+# edge, hold repair delays every input path by the whole tree. Synthesis
+# times no hold and keeps the ideal edge.
+set far_register [lindex [all_registers -clock_pins] 0]
+set in_ports [all_inputs -no_clocks]
+unset_input_delay -min -clock clk $in_ports
+unset_output_delay -min -clock clk [all_outputs]
+set_input_delay  -clock clk -min 50 -add_delay -reference_pin $far_register $in_ports
+set_output_delay -clock clk -min 50 -add_delay -reference_pin $far_register [all_outputs]
