@@ -7,9 +7,11 @@ mkdir -p "$out_dir"
 table=$out_dir/summary.txt
 : > "$table"
 
-# units, PNR_JOBS at a time
+# units, PNR_JOBS at a time, from a copy of the unit script that edits of
+# the checkout cannot change under a running shell
+cp tools/pnr_unit.sh "$out_dir/pnr_unit.sh"
 printf '%s\n' "$@" | xargs -P "${PNR_JOBS:-2}" -I UNIT \
-  sh -c 'tools/pnr_unit.sh "$1" "$2" > "$1/$2.out" 2>&1' sh "$out_dir" UNIT
+  sh -c 'bash "$1/pnr_unit.sh" "$1" "$2" > "$1/$2.out" 2>&1' sh "$out_dir" UNIT
 
 failed=0
 for unit in "$@"; do

@@ -7,7 +7,13 @@ unit_dir=$out_dir/$unit
 work=$unit_dir/flow
 results=$work/results/asap7/$unit/base
 logs=$work/logs/asap7/$unit/base
-rm -rf "$unit_dir"
+# PNR_KEEP_LAYOUT=1 redoes only the checks of a finished layout
+keep_layout=0
+if [ "${PNR_KEEP_LAYOUT:-0}" = 1 ] && [ -s "$results/6_final.odb" ]; then
+  keep_layout=1
+else
+  rm -rf "$unit_dir"
+fi
 mkdir -p "$unit_dir" "$results"
 
 flow_make() {
@@ -25,18 +31,30 @@ fail() {
   exit 1
 }
 
+# sources, with the unit's own wrapper where it has one
+file_list=$unit_dir/files.f
+cp "${SYNTH_FILELIST:-rtl/ipr.f}" "$file_list"
+wrapper=syn/pnr/units/$unit.v
+[ -f "$wrapper" ] && echo "$wrapper" >> "$file_list"
+
 # synthesis
-$PNR_SYNTH_RUN "$unit_dir/synth" "$unit" > "$unit_dir/synth.out" 2>&1 || fail "synthesis"
+if [ "$keep_layout" = 0 ]; then
+  SYNTH_FILELIST=$file_list $PNR_SYNTH_RUN "$unit_dir/synth" "$unit" > "$unit_dir/synth.out" 2>&1 ||
+    fail "synthesis"
+fi
 netlist=$unit_dir/synth/$unit/$unit.v
 [ -s "$netlist" ] || fail "no netlist"
 
 # layout from the netlist, with synthesis kept out of the flow's make
-cp "$netlist" "$results/1_2_yosys.v"
-sdc_file=$(flow_value SDC_FILE)
-cp "$sdc_file" "$results/1_2_yosys.sdc"
-flow_make -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish \
-  > "$unit_dir/layout.log" 2>&1
-layout_rc=$?
+layout_rc=0
+if [ "$keep_layout" = 0 ]; then
+  cp "$netlist" "$results/1_2_yosys.v"
+  sdc_file=$(flow_value SDC_FILE)
+  cp "$sdc_file" "$results/1_2_yosys.sdc"
+  flow_make -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish \
+    > "$unit_dir/layout.log" 2>&1
+  layout_rc=$?
+fi
 
 # router violations as the route step left them
 route_drc=$(sed -n 's/.*Number of violations = \([0-9]*\).*/\1/p' "$logs/5_2_route.log" 2>/dev/null | tail -n 1)
@@ -97,7 +115,7 @@ for lib in $(flow_value WC_LIB_FILES); do
   lib_args+=(--lib "$lib")
   lib_list="$lib_list, '$lib'"
 done
-$PNR_REF_CMD --top "$unit" "${lib_args[@]}" -D IPR_MACROS -f rtl/ipr.f \
+$PNR_REF_CMD --top "$unit" "${lib_args[@]}" -D IPR_MACROS -f "$file_list" \
   -o "$eq_dir/in/ref.v" --findings "$eq_dir/in/ref.findings" > "$eq_dir/ref.log" 2>&1 ||
   fail "reference"
 reset_line=""
