@@ -8,6 +8,7 @@ Interlaken-PRACH
    design
    arithmetic
    timing
+   memory
    units/ctrl
    units/adm
    units/front

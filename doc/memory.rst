@@ -1,0 +1,679 @@
+Memory organization
+===================
+
+The block holds about 7.4 Mbit in RAM wrappers. Two stores carry most of it,
+the input ring of the CP window (3.9 Mbit) and the spectrum store (1.9 Mbit).
+The profile buffer, the transform delay lines and the detector hold most of
+the rest. Every RAM is an ``ipr_ram_sp`` (one port) or ``ipr_ram_dp`` (one
+read and one write port) wrapper, and with ``IPR_MACROS`` defined the
+wrappers tile every array over 4,096 bits with macros of the ASAP7 platform.
+Arrays of 4,096 bits or less are registers.
+
+This chapter gives every array with its accesses and its present tiling, and
+the organization that replaces it. The new organization places 212 macros
+instead of 1,348, almost all of them one-port macros with sparse pins. The
+counts are taken from the tiling rules of the wrappers, not from a synthesis
+run.
+
+Macros
+------
+
+The platform's macros have all their signal pins on one long edge. The
+router faults of the units with ``fakeregfile`` macros sit in front of pins
+that are 0.144 um apart (:doc:`units/pnr`). The table gives the closest pin
+spacing of every shape, measured on the LEF views. Shapes with pins 0.288 um
+apart or more are used. The 0.288 um shapes have not yet been laid out, so a
+layout of one ``fakeram_256x128`` in a small block must route clean before the
+RTL change is built on them. Area is the LEF outline.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 14 14 28
+
+   * - Macro
+     - Outline (um)
+     - Area (um2)
+     - Pin spacing (um)
+     - Use
+   * - ``fakeram7_2048x39``
+     - 20.33 x 166.60
+     - 3,387
+     - 1.776
+     - Input ring, spectrum store
+   * - ``fakeram_256x128``
+     - 16.72 x 84.00
+     - 1,404
+     - 0.288
+     - Profile buffer, delay lines, tables, detector
+   * - ``fakeram_256x64``
+     - 16.72 x 42.00
+     - 702
+     - 0.288
+     - Not used
+   * - ``fakeram7_256x32``
+     - 8.36 x 42.00
+     - 351
+     - 0.528
+     - Root table
+   * - ``fakeram7_256x34``
+     - 8.93 x 42.00
+     - 375
+     - 0.528
+     - Not used
+   * - ``fakeram_512x8``
+     - 4.18 x 42.00
+     - 176
+     - 1.488
+     - Detector owner maps
+   * - ``fakeram7_256x256``
+     - 33.25 x 84.00
+     - 2,793
+     - 0.144
+     - Avoided
+   * - ``fakeram7_64x256``
+     - 33.25 x 46.80
+     - 1,556
+     - 0.048
+     - Avoided
+   * - ``fakeram7_128x64``
+     - 16.72 x 21.60
+     - 361
+     - 0.144
+     - Avoided
+   * - ``fakeram7_64x21``, ``fakeram_64x20``, ``fakeram_64x22``
+     - about 5.5 x 11.2
+     - 60 to 66
+     - 0.192
+     - Not used
+   * - ``fakeram7_64x25``, ``fakeram7_64x28``, ``fakeram_32x46``
+     - up to 14.63 x 11.20
+     - 68 to 88
+     - 0.048 to 0.096
+     - Avoided
+   * - ``fakeregfile_128x64``
+     - 8.36 x 33.60
+     - 281
+     - 0.144
+     - Detector end maps only
+   * - ``fakeregfile_64x64``, ``fakeregfile_32x46``
+     - 8.36 x 28.00, 6.08 x 16.80
+     - 234, 102
+     - 0.096
+     - Not used
+
+Every one-port macro has ``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in``
+and ``rd_out`` and no write mask. Only the ``fakeregfile`` macros have a
+separate read port and a bit write mask (``wmask_in``). The clock to output
+delay of the macros is 218 ps in their Liberty views, so every organization
+below keeps a registered read of one clock at the macro.
+
+Present tiling
+--------------
+
+``ipr_ram_sp`` tiles arrays of up to 1,024 words with ``fakeram7_256x32`` and
+deeper arrays with ``fakeram7_2048x39``. ``ipr_ram_dp`` tiles arrays of up to
+64 words with ``fakeregfile_64x64`` and deeper arrays with
+``fakeregfile_128x64``. Each wrapper places ceil(depth / macro depth) x
+ceil(width / macro width) macros. The table lists every array over 4,096 bits
+and the accesses it sees in the worst clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 10 34 20
+
+   * - Array (unit, instance)
+     - Depth x width
+     - Bits
+     - Accesses a clock
+     - Present macros
+   * - Input ring (``ipr_cpw_stream``, ``u_bank``), 24 banks
+     - 1,024 x 160
+     - 3,932,160
+     - Word operations (read, add, write two clocks later) at one word per
+       4 samples of a stream, transform reads at one word a clock of one
+       stream. One access per bank.
+     - 480 ``256x32``
+   * - Spectrum store (``ipr_spec_store``, ``u_ram``), 64 banks
+     - 844 x 36
+     - 1,944,576
+     - Extraction writes four bins a clock (one per sub-bank), the
+       correlator reads four bins a clock. One access per bank.
+     - 512 ``256x32``
+   * - Running sums (``ipr_prof_buf``, ``u_acc``)
+     - 2,048 x 128
+     - 262,144
+     - Combiner read-modify-write, one read and one write a clock, both
+       streaming.
+     - 32 ``fakeregfile_128x64``
+   * - Final profiles (``ipr_prof_buf``, ``u_final``)
+     - 2,048 x 128
+     - 262,144
+     - Combiner writes one word a clock, detector reads one word a clock,
+       both streaming and on different profiles.
+     - 32 ``fakeregfile_128x64``
+   * - Forward delay lines (``ipr_fft_sdf_stage``, ``u_line``), H = 1,024 to 32
+     - H x 152
+     - 306,432
+     - One read and one write a clock, circular.
+     - 45 ``fakeregfile_128x64``, 6 ``fakeregfile_64x64``
+   * - Inverse delay lines (``ipr_correlator``), H = 256 to 32
+     - H x 152
+     - 72,960
+     - One read and one write a clock, circular.
+     - 9 ``fakeregfile_128x64``, 6 ``fakeregfile_64x64``
+   * - Context headers (``ipr_ctx_table``, ``u_hdr``), 5 copies
+     - 16 x 371
+     - 29,680
+     - One write a descriptor, one random read a clock per copy.
+     - 30 ``fakeregfile_64x64``
+   * - Root table (``ipr_ctx_table``, ``u_root``)
+     - 1,024 x 16
+     - 16,384
+     - Admission writes one entry a clock in slot order, root generation
+       reads at most one every second clock at random.
+     - 8 ``fakeregfile_128x64``
+   * - Preamble table (``ipr_ctx_table``, ``u_pre``)
+     - 1,024 x 64
+     - 65,536
+     - Admission writes one entry a clock in slot order, the detector
+       preparation walks one entry a clock.
+     - 8 ``fakeregfile_128x64``
+   * - Report buffer (``ipr_report_writer``, ``u_buf_even``, ``u_buf_odd``)
+     - 2 x 512 x 64
+     - 65,536
+     - One result a clock in preamble order, one 128-bit beat a clock out.
+     - 8 ``fakeregfile_128x64``
+   * - Descriptor buffer (``ipr_desc_fetch``, ``u_ram``)
+     - 128 x 128
+     - 16,384
+     - One beat a clock in, one beat a clock out.
+     - 2 ``fakeregfile_128x64``
+   * - Result store (``ipr_det_emit``, ``u_store``)
+     - 128 x 65
+     - 8,320
+     - One result a clock in, one a clock out, on different frequency
+       occasions.
+     - 2 ``fakeregfile_128x64``
+   * - End maps (``ipr_det_marks``, ``u_end_map``), 3 sets
+     - 2,048 x 8
+     - 49,152
+     - Preparation reads and writes the set it prepares at random bins, the
+       window lookups read another set.
+     - 48 ``fakeregfile_128x64``
+   * - Window list (``ipr_det_marks``, ``u_list``)
+     - 1,024 x 81
+     - 82,944
+     - Preparation writes one set, the window phase reads another.
+     - 16 ``fakeregfile_128x64``
+   * - Owner maps (``ipr_det_marks``, ``u_map``), 4 quarters
+     - 2,048 x 8
+     - 65,536
+     - Preparation writes one set, the lanes read another, one word per
+       quarter a clock.
+     - 64 ``fakeregfile_128x64``
+   * - Piece banks (``ipr_det_scan``, ``u_pieces``), 4 quarters
+     - 512 x 108
+     - 221,184
+     - The lane writes one parity, the window phase reads the other.
+     - 32 ``fakeregfile_128x64``
+   * - Peak store (``ipr_det_peak``, ``u_peaks``)
+     - 512 x 80
+     - 40,960
+     - Peaks of one parity in, the mask reads the other parity.
+     - 8 ``fakeregfile_128x64``
+
+The sum is 1,348 macros with 446,344 um2 of outline. The netlist of
+``make synth`` in :doc:`units/pnr` holds 1,331 macros. The difference of 17
+has not been traced. A likely cause is header tiles whose read data no reader
+uses, which synthesis removes at the top but not in the unit alone, where all
+46 tiles of ``ipr_ctx_table`` remain.
+
+Wrapper changes
+---------------
+
+The one-port wrappers take a ``SHAPE`` parameter that names the macro, with
+the present rule as its default. A new wrapper, ``ipr_ram_pair``, gives a
+one-read-one-write interface on a one-port array of rows of two words. A
+second one, ``ipr_ram_line``, holds a delay-feedback line on a one-port array.
+``ipr_ram_dp`` gains a byte write enable for the end maps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Wrapper
+     - Function
+   * - ``ipr_ram_sp``
+     - ``SHAPE`` selects ``fakeram7_2048x39``, ``fakeram_256x128``,
+       ``fakeram7_256x32`` or ``fakeram_512x8``. Tiling and the registers
+       under 4,096 bits are unchanged.
+   * - ``ipr_ram_pair``
+     - Ports of ``ipr_ram_dp``, plus ``wr_flush``. The array is DEPTH/2 rows
+       of 2·WIDTH bits. A clock phase, reset to 0 and toggled every clock,
+       gives reads the even clocks and writes the odd clocks. A read fetches
+       the row of its word into a row register on the first even clock at or
+       after the request, and a read whose row is already held is served
+       from the register. A write of an even address waits in a one-row
+       write buffer for its odd partner and the full row is written on the
+       next odd clock. ``wr_flush`` writes a half row with the other half
+       zero. Reads of a word held in the write buffer are forwarded from it.
+       ``READ_LAT`` is 2 when read runs start at even addresses and 3 for
+       runs that start anywhere.
+   * - ``ipr_ram_line``
+     - A delay line of H words on H/2 rows of two words, driven by the
+       stage's ``advance`` and position. An advance at an even position
+       fetches the row two positions ahead. An advance at an odd position
+       writes the row of its own word and the word of the previous advance.
+       The output keeps the one-clock latency of the present line.
+   * - ``ipr_ram_dp`` with ``BYTES``
+     - Byte write enables, mapped onto ``wmask_in`` of ``fakeregfile_128x64``.
+
+``ipr_ram_pair`` preconditions, which the unit checkers assert:
+
+* At most one read and one write are requested a clock.
+* Writes come in runs of consecutive addresses that start at an even
+  address. A run of odd length ends with ``wr_flush``.
+* Reads are runs of consecutive addresses at one a clock, or single reads at
+  most one every second clock.
+
+A run of reads at one a clock needs one row every second clock, and a run of
+writes at one a clock fills one row every second clock. The even clocks serve
+the reads and the odd clocks the writes, so the port never sees two accesses
+in one clock. A write row that completes on an even clock waits one clock in
+the buffer. A second row can complete no earlier than two clocks later, so
+one waiting row and one filling row are enough. A reset clears the phase,
+the row register and the write buffer. A half-written row is dropped, which
+loses only data of the occasion that the reset abandons.
+
+Input ring
+----------
+
+The ring keeps 8 streams of 3 thirds of 1,024 words of 160 bits. Streams s
+and s + 2 of the same third share one array of 2,048 x 160 bits, with the
+stream's bit 1 as the top address bit. The pairs are (0, 2), (1, 3), (4, 6)
+and (5, 7). Each array is five ``fakeram7_2048x39`` wide and fills their
+depth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Value
+   * - Array
+     - Third t, stream group {s[2], s[0]}, 12 arrays
+   * - Row
+     - {s[1], word}
+   * - Bits
+     - 160 of 195
+
+Band extraction delivers stream pair p (streams 2p and 2p + 1 on the two
+lanes) in phase p of a round of four clocks, and rounds are at least four
+clocks apart. A stream's word operation uses its third in the clock after the
+sample (the read, or the write of the first repetition) and two clocks later
+(the write of the sum). Streams s and s + 2 are in phases p and p + 1, so
+their accesses fall in the clocks {p, p + 2} and {p + 1, p + 3} of a round
+and never meet, within a round or across the next one. The transform reads
+one stream a clock from the thirds of the occasion in its job queue, and the
+ring's bank map in the CP window arithmetic keeps those thirds apart from
+the thirds being summed. The thirds are shared by all streams, so that
+argument covers the stream sharing the array. A change of transform size
+between occasions changes only which thirds an occasion spans. A reset
+clears the word pipelines and the reader, so no access of the old occasion
+follows it.
+
+The twelve arrays take 60 macros. ``ipr_cpw_stream`` loses its three banks
+and drives a bank request per third (enable, write, word, data) and takes the
+read data. ``ipr_cp_window`` places the shared ``ipr_ram_sp`` arrays
+(DEPTH 2,048, WIDTH 160, ``SHAPE`` 2048x39) and picks the read data of the
+stream it reads. The bound checker gains a check that the two streams of an
+array never access it in one clock. The ports of ``ipr_cp_window`` do not
+change.
+
+Spectrum store
+--------------
+
+The store keeps its 64 banks of 844 x 36 bits and its bank map
+(:doc:`units/corr`). Every bank becomes one ``fakeram7_2048x39`` through
+``SHAPE``, which gives 64 macros instead of 512. The banks cannot share
+macros. The correlator reads a stream of one half while extraction writes
+another stream of the same half or any stream of the other half, so every
+pair of banks with the same sub-bank can be accessed in one clock. The depth
+of 844 words is set by L = 839 with four frequency occasions (211 words
+each).
+
+The 2,048-word macro is 41% full here and the store's macro area grows from
+179,773 um2 to 216,767 um2. Four ``fakeram_256x64`` a bank would keep the
+present area with 256 macros. The count is preferred.
+
+Profile buffer
+--------------
+
+Both arrays of ``ipr_prof_buf`` become ``ipr_ram_pair`` with DEPTH 2,048 and
+WIDTH 128, that is 1,024 rows of 256 bits on eight ``fakeram_256x128`` (four
+deep, two wide) each.
+
+* Running sums. The combiner reads word w of a profile and writes its sum
+  back a few clocks later, one word a clock in both directions, in runs of
+  M/4 words from a block base that is a multiple of 64. The runs start at
+  even addresses and have even length for every M. A word is read again on
+  the next stream's pass, M/4 clocks or more after its read.
+* Final profiles. The combiner writes the last stream's sums in the same
+  runs, and the detector reads runs of M/4 words from ``pf_base``, also a
+  multiple of 64, one a clock. A read of a word still in the write buffer
+  is forwarded, so a profile can be read as soon as it is announced.
+
+``READ_LAT`` is 2 in both. The combiner gives the running-sum address one
+stage earlier (from its ``c0`` stage) so that the sums keep their present
+timing. The detector port keeps its two-clock latency because the wrapper
+takes ``pb_rd_addr`` directly and drops the address register of
+``ipr_prof_buf``. The unit's ports do not change. The two arrays take 16
+macros instead of 64.
+
+Transform delay lines
+---------------------
+
+Every delay-feedback line of 32 words or more becomes an ``ipr_ram_line`` of
+H/2 rows of 304 bits, three ``fakeram_256x128`` wide and one deep for every
+H up to 512 (two deep for H = 1,024). The stage writes position a and reads
+position a + 1 at every advance. In the new line an advance at an even
+position reads and an advance at an odd position writes, so the port sees at
+most one access a clock whatever the pattern of advances. The row fetched at
+position e holds the words e + 2 and e + 3, which are needed at the advances
+e + 1 and e + 2. Word e + 3 was last written at position e + 3 of the previous
+lap, H - 3 advances before the fetch, and this lap writes that row only at
+position e + 3, after both uses. The core restarts the position at 0 only
+with an empty pipeline, which is also when a job of another size enters and
+after a reset, so a row pairs the words of one lap. The output register is
+loaded at each advance from the macro output in the clock after a fetch and
+from the row register otherwise, so the line keeps its latency.
+
+The forward core has six lines (H = 1,024 to 32) and takes 21 macros. The
+inverse core has four (H = 256 to 32) and takes 12. The small lines fill a
+quarter or less of their macros' depth, which is the main area cost of the
+new organization. ``ipr_fft_sdf_stage`` replaces its ``ipr_ram_dp`` with
+``ipr_ram_line``. No port changes.
+
+Context table
+-------------
+
+The header copies hold the whole 371-bit header for each of five readers.
+Each reader uses a few fields only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Reader (port)
+     - Fields
+     - Bits
+   * - ``ipr_band_extract`` (0)
+     - ``ARM_T``, ``NCO``, ``DEC``, ``FFT_LOG2``, ``NREP``, ``SMASK``
+     - 82
+   * - ``ipr_cp_window`` (1)
+     - ``FFT_LOG2``, ``NREP``, ``SMASK``
+     - 16
+   * - ``ipr_sc_extract`` (2)
+     - ``BIN0`` to ``BIN7``, ``FDM_LOG2``, ``LCODE``, ``SMASK``
+     - 116
+   * - ``ipr_correlator`` (3)
+     - ``BIN0`` to ``BIN7``, ``FDM_LOG2``, ``FFT_LOG2``, ``IFFT_LOG2``,
+       ``LCODE``, ``NROOT``, ``SMASK``
+     - 131
+   * - ``ipr_detector`` (4)
+     - ``DEC``, ``FFT_LOG2``, ``LCODE``, ``NPRE``, ``NROOT``, plus alpha
+       and beta from the arm-time registers
+     - 22
+
+No reader uses the other fields (``SCS``, ``WIDE``, ``LONG``, ``SFN``,
+``SUBFRAME``, ``NSLOT``, ``LSYM``, ``NT``, ``COOKIE``, ``DINDEX``,
+``SEQ_T``, ``LAST_T``, ``BOUND``, ``KEPT``). Every reader gets its own read
+port that carries only its fields. The union of the fields is 208 bits, and
+16 contexts of it are 3,328 bits, so the table keeps one register array of
+the union with a registered read multiplexer per port. Copies per reader
+would hold 5,872 bits for the same multiplexers. The read keeps its latency
+of one clock after ``rd_tag``, and a write in the clock of a read returns
+the old header, as now. The 30 header macros go, and the write data fans out
+to 16 rows of registers instead of 30 macros.
+
+``rd_hdr`` of ``ipr_ctx_table`` becomes five narrow ports, one per reader,
+and each reader takes its fields from its own port. The header format and
+the admission side do not change.
+
+The root and preamble tables become ``ipr_ram_pair``. Admission writes a
+context's entries in slot order from slot 0 and flushes at the end of the
+table, and a context is read only after it is armed, long after its writes.
+
+* Root table, 512 rows of 32 bits on two ``fakeram7_256x32``. Root
+  generation reads one entry at random at most every second clock
+  (``req_ready`` is low in the clock after a request). ``READ_LAT`` is 2, one
+  more than now, so the inverse starts one clock later.
+* Preamble table, 512 rows of 128 bits on two ``fakeram_256x128``. The
+  preparation walk reads one entry a clock from any entry, so ``READ_LAT``
+  is 3, two more than now.
+
+Report buffer
+-------------
+
+The even and odd banks become one ``ipr_ram_pair`` of 512 beats of 128 bits
+(256 rows of 256 bits on two ``fakeram_256x128``). The writer keeps the
+result of an even preamble and writes the beat with the odd one, one beat
+every second clock at most. For an odd NPRE the writer completes the last
+beat with a zero odd entry, and a row left half full is written with
+``wr_flush``. Record generation reads the beats of a
+slot in order, one a clock, from a slot base that is a multiple of 32.
+``READ_LAT`` is 2, one more than now. The writer and the reader work on
+different slots. The ports do not change.
+
+Descriptor buffer
+-----------------
+
+The 128 x 128 buffer stays on two ``fakeregfile_128x64``. It is a true
+one-write-one-read queue at one beat a clock on both sides, and
+``ipr_desc_fetch`` is the one unit with these macros that routes clean. The
+one-port version needs two ``fakeram_256x128`` at a quarter of their depth,
+the same count at five times the area.
+
+Detector
+--------
+
+The detector keeps its stores in RAM already. Its flip-flop arrays hold
+about 25 kbit: the boundary bitmaps (12,288 bits), the best peaks
+(2 x 3,904 bits in registers by the 4,096-bit rule), the record registers of
+``ipr_detector`` (2,040 bits) and small rings and heads. The rest of its
+68,211 registers in synthesis are pipeline stages of the scan, window and
+divider paths. None of the flip-flop arrays moves to RAM.
+
+* The boundary bitmaps are cleared a set at a time in one clock and read as
+  nine 64-bit groups a clock (start and end for four lanes, one lookup).
+  Split by quarter, each set and kind is 512 bits, under the register limit.
+* The best peaks are two arrays of 3,904 bits.
+
+The detector's RAMs are remapped by set and parity, so that each stage
+reaches only its own bank.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 36 20
+
+   * - Store
+     - Banks
+     - Why one access a bank
+     - Macros
+   * - Owner maps
+     - 4 quarters x 3 sets, 512 x 8
+     - Preparation writes the set it prepares, the lanes read the set being
+       scanned, which is never the same set.
+     - 12 ``fakeram_512x8``
+   * - Window list
+     - 3 sets, 256 x 81
+     - Preparation writes its set, the window phase reads its own.
+     - 3 ``fakeram_256x128``
+   * - Piece banks
+     - 4 quarters x 2 parities, 256 x 108
+     - The lane writes the parity being scanned, the window phase reads the
+       other.
+     - 8 ``fakeram_256x128``
+   * - Peak store
+     - 2 parities, 256 x 80
+     - Peaks of the parity being scanned in, the mask reads the other.
+     - 2 ``fakeram_256x128``
+   * - Result store
+     - 2 parities, 64 x 64
+     - The result pass writes one frequency occasion, emission reads the
+       previous one. The detect flag joins the ``written_reg`` bitmaps, so
+       each bank is 4,096 bits and is held in registers.
+     - none
+   * - End maps
+     - 3 sets, 256 x 64 with byte enables
+     - Preparation reads and writes the same set at random bins in one
+       clock, so this is a true two-port array. Eight bins a word with byte
+       enables replace the 64-bit words that hold one 8-bit owner each.
+     - 6 ``fakeregfile_128x64``
+
+The sets rotate through preparation, scan and window phase, and the
+parities alternate between scan and window phase. A reset returns every set
+and parity pointer to its start with the stages idle, and a change of
+profile size changes only the addresses inside a set. The bank arrays are
+placed in ``ipr_det_marks``, ``ipr_det_scan``, ``ipr_det_peak`` and
+``ipr_det_emit`` with the set or parity as the bank select instead of the top
+address bit. The unit checkers gain one assertion a bank that no bank sees a
+read and a write in one clock. The detector's ports do not change. Its
+macros drop from 170 to 31.
+
+Band extraction
+---------------
+
+The 37,888 bits of filter partial sums (16 rows of NACC x 32 bits in each of
+``d3``, ``hbs`` and ``hb``, NACC = 30, 10 and 34) stay in registers. Each
+input reads the four rows of its stream pair, adds NACC products to every
+accumulator, shifts the row and writes it back in the same clock. A row is
+1,088 bits wide and four rows deep per lane and component. A one-port RAM
+would need a read and a write of 4,352 bits a clock, and a macro of that
+shape would be all pins and almost no depth.
+
+Totals
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 14 14 18 16
+
+   * - Array
+     - Bits
+     - Macros now
+     - Macros new
+     - New shape
+     - New area (um2)
+   * - Input ring
+     - 3,932,160
+     - 480
+     - 60
+     - ``2048x39``
+     - 203,219
+   * - Spectrum store
+     - 1,944,576
+     - 512
+     - 64
+     - ``2048x39``
+     - 216,767
+   * - Profile buffer
+     - 524,288
+     - 64
+     - 16
+     - ``256x128``
+     - 22,472
+   * - Forward delay lines
+     - 306,432
+     - 51
+     - 21
+     - ``256x128``
+     - 29,494
+   * - Inverse delay lines
+     - 72,960
+     - 15
+     - 12
+     - ``256x128``
+     - 16,854
+   * - Context headers
+     - 29,680 (3,328 new)
+     - 30
+     - 0
+     - registers
+     - 0
+   * - Root table
+     - 16,384
+     - 8
+     - 2
+     - ``256x32``
+     - 702
+   * - Preamble table
+     - 65,536
+     - 8
+     - 2
+     - ``256x128``
+     - 2,809
+   * - Report buffer
+     - 65,536
+     - 8
+     - 2
+     - ``256x128``
+     - 2,809
+   * - Descriptor buffer
+     - 16,384
+     - 2
+     - 2
+     - ``fakeregfile_128x64``
+     - 562
+   * - Detector
+     - 468,096
+     - 170
+     - 31
+     - see `Detector`_
+     - 22,050
+   * - Total
+     - 7,442,032
+     - 1,348
+     - 212
+     -
+     - 517,737
+
+The macro outline is 446,344 um2 now and 517,737 um2 in the new
+organization, 16% more. The growth comes from the spectrum store and the
+short delay lines, whose macros are only partly filled. The result store
+adds 8,320 flip-flops and the context headers drop to 3,328.
+
+Latency
+-------
+
+The ring, the spectrum store, the delay lines and the detector banks keep
+their read latency. The changes that add clocks are listed below against
+the constants of :doc:`timing`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Read
+     - Added clocks
+     - Constant
+   * - Running sums
+     - 0
+     - ``T_CL`` unchanged, the address is given one stage earlier.
+   * - Final profiles (``pb_rd``)
+     - 0
+     - Detector ``C`` unchanged.
+   * - Root table
+     - 1 a root
+     - ``C`` unchanged if root generation still runs ahead of the
+       correlator, which the correlator and latency tests must confirm.
+   * - Preamble table
+     - 2 a walk
+     - ``T_DL`` (128 + 3·W_L) must absorb 2 clocks for every preparation
+       walk in its fixed part of 128 clocks.
+   * - Report buffer
+     - 1 a record
+     - ``T_REC`` grows from 48 to 49.
+
+The latency bound in :doc:`timing` is checked by ``top_latency_short`` and
+``top_latency_long``, which must be rerun on the new RTL.
