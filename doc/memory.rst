@@ -314,13 +314,16 @@ sample (the read, or the write of the first repetition) and two clocks later
 (the write of the sum). Streams s and s + 2 are in phases p and p + 1, so
 their accesses fall in the clocks {p, p + 2} and {p + 1, p + 3} of a round
 and never meet, within a round or across the next one. The transform reads
-one stream a clock from the thirds of the occasion in its job queue, and the
-ring's bank map in the CP window arithmetic keeps those thirds apart from
-the thirds being summed. The thirds are shared by all streams, so that
-argument covers the stream sharing the array. A change of transform size
-between occasions changes only which thirds an occasion spans. A reset
-clears the word pipelines and the reader, so no access of the old occasion
-follows it.
+one stream a clock. The ring layout of the CP window arithmetic shows that a
+transform read and a word operation never use one third in the same clock.
+Occasions share a third only when both have 8192 points, and the reads of
+the shared third end more than 2,000 clocks before the new occasion writes
+it. That argument is made for a third, whatever the stream, so it also
+covers the stream that shares the array, and it keeps its condition that the
+transform takes the jobs without stalls. A change of transform size between
+occasions changes only which thirds an occasion spans. A reset clears the
+word pipelines and the reader, and the first third returns to 0, so no
+access of the old occasion follows it.
 
 The twelve arrays take 60 macros. ``ipr_cpw_stream`` loses its three banks
 and drives a bank request per third (enable, write, word, data) and takes the
@@ -520,9 +523,10 @@ reaches only its own bank.
      - 2 ``fakeram_256x128``
    * - Result store
      - 2 parities, 64 x 64
-     - The result pass writes one frequency occasion, emission reads the
-       previous one. The detect flag joins the ``written_reg`` bitmaps, so
-       each bank is 4,096 bits and is held in registers.
+     - Results go to the frequency occasion being sent and the next one,
+       so a bank can see a write and a read in one clock. The detect flag
+       joins the ``written_reg`` bitmaps, so each bank is 4,096 bits and is
+       held in registers, which take both.
      - none
    * - End maps
      - 3 sets, 256 x 64 with byte enables
