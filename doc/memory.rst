@@ -268,6 +268,11 @@ second one, ``ipr_ram_line``, holds a delay-feedback line on a one-port array.
    * - ``ipr_ram_dp`` with ``BYTES``
      - Byte write enables, mapped onto ``wmask_in`` of ``fakeregfile_128x64``.
 
+The wrappers without ``IPR_MACROS`` keep the same rows, phase, write buffer
+and latency, so that simulation of the RTL sees the timing of the macros.
+``fakeram_256x128`` and ``fakeram_512x8`` join the macro list and the memory
+models of the layout configuration.
+
 ``ipr_ram_pair`` preconditions, which the unit checkers assert:
 
 * At most one read and one write are requested a clock.
@@ -555,6 +560,30 @@ accumulator, shifts the row and writes it back in the same clock. A row is
 1,088 bits wide and four rows deep per lane and component. A one-port RAM
 would need a read and a write of 4,352 bits a clock, and a macro of that
 shape would be all pins and almost no depth.
+
+Checks
+------
+
+The new organization is checked by assertions in the bound checkers, in the
+same way as the present bank maps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Checker of
+     - Assertion
+   * - ``ipr_ram_pair`` users
+     - The preconditions above, and no read and write on one row in one
+       clock of the macro.
+   * - ``ipr_cp_window``
+     - The two streams of a shared ring array never access it in one clock.
+   * - ``ipr_fft_sdf_stage``
+     - The position advances by one at every advance, or restarts at 0 with
+       an empty pipeline.
+   * - ``ipr_detector``
+     - No owner map, list, piece or peak bank sees a read and a write in one
+       clock.
 
 Totals
 ------
