@@ -9,11 +9,10 @@ read and one write port) wrapper, and with ``IPR_MACROS`` defined the
 wrappers tile every array over 4,096 bits with macros of the ASAP7 platform.
 Arrays of 4,096 bits or less are registers.
 
-This chapter gives every array with its accesses and its present tiling, and
-the organization that replaces it. The new organization places 212 macros
-instead of 1,348, almost all of them one-port macros with sparse pins. The
-counts are taken from the tiling rules of the wrappers, not from a synthesis
-run.
+The organization given here replaces the present tiling. It places 212
+macros instead of 1,348, almost all of them one-port macros with sparse pins.
+The counts are taken from the tiling rules of the wrappers, not from a
+synthesis run.
 
 Macros
 ------
@@ -223,10 +222,12 @@ and the accesses it sees in the worst clock.
      - 8 ``fakeregfile_128x64``
 
 The sum is 1,348 macros with 446,344 um2 of outline. The netlist of
-``make synth`` in :doc:`units/pnr` holds 1,331 macros. The difference of 17
-has not been traced. A likely cause is header tiles whose read data no reader
-uses, which synthesis removes at the top but not in the unit alone, where all
-46 tiles of ``ipr_ctx_table`` remain.
+``make synth`` in :doc:`units/pnr` holds 1,331 macros. The difference is the
+17 header tiles whose data no reader uses, which synthesis removes at the
+top: five of the CP window's copy, five of the detector's, three of band
+extraction's and two each of the copies of extraction and the correlator.
+In ``ipr_ctx_table`` synthesized alone every read bit is a port, so all 46
+tiles remain.
 
 Wrapper changes
 ---------------
@@ -574,8 +575,8 @@ same way as the present bank maps.
    * - Checker of
      - Assertion
    * - ``ipr_ram_pair`` users
-     - The preconditions above, and no read and write on one row in one
-       clock of the macro.
+     - The preconditions above, and that no completed row waits while the
+       next row completes.
    * - ``ipr_cp_window``
      - The two streams of a shared ring array never access it in one clock.
    * - ``ipr_fft_sdf_stage``
@@ -630,7 +631,7 @@ Totals
      - 16,854
    * - Context headers
      - 29,680 (3,328 new)
-     - 30
+     - 30 (13 at the top)
      - 0
      - registers
      - 0
@@ -666,7 +667,7 @@ Totals
      - 22,050
    * - Total
      - 7,442,032
-     - 1,348
+     - 1,348 (1,331 at the top)
      - 212
      -
      - 517,737
