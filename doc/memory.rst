@@ -398,9 +398,9 @@ loaded at each advance from the macro output in the clock after a fetch and
 from the row register otherwise, so the line keeps its latency.
 
 The forward core has six lines (H = 1,024 to 32) and takes 21 macros. The
-inverse core has four (H = 256 to 32) and takes 12. The small lines fill a
-quarter or less of their macros' depth, which is the main area cost of the
-new organization. ``ipr_fft_sdf_stage`` replaces its ``ipr_ram_dp`` with
+inverse core has four (H = 256 to 32) and takes 12. Lines of 256 words and
+less fill half or less of their macros' depth, so the lines take about
+28,000 um2 more than on the present register files. ``ipr_fft_sdf_stage`` replaces its ``ipr_ram_dp`` with
 ``ipr_ram_line``. No port changes.
 
 Context table
@@ -673,9 +673,11 @@ Totals
      - 517,737
 
 The macro outline is 446,344 um2 now and 517,737 um2 in the new
-organization, 16% more. The growth comes from the spectrum store and the
-short delay lines, whose macros are only partly filled. The result store
-adds 8,320 flip-flops and the context headers drop to 3,328.
+organization, 16% more. The growth comes from macros that are only partly
+filled: the spectrum store (36,994 um2 more), the ring (34,681 um2 more, 160
+of 195 bits used) and the delay lines (28,370 um2 more). The detector saves
+25,702 um2. The result store (8,320 bits) and the context headers (3,328
+bits) move into flip-flops.
 
 Latency
 -------
