@@ -289,7 +289,7 @@ in one clock. A write row that completes on an even clock waits one clock in
 the buffer. A second row can complete no earlier than two clocks later, so
 one waiting row and one filling row are enough. A reset clears the phase,
 the row register and the write buffer. A half-written row is dropped, which
-loses only data of the occasion that the reset abandons.
+loses only data that the reset abandons with its occasion or descriptor.
 
 Input ring
 ----------
