@@ -85,7 +85,7 @@ RTL change is built on them. Area is the LEF outline.
      - 0.192
      - Not used
    * - ``fakeram7_64x25``, ``fakeram7_64x28``, ``fakeram_32x46``
-     - up to 14.63 x 11.20
+     - 6.08 x 11.20 to 14.63 x 6.00
      - 68 to 88
      - 0.048 to 0.096
      - Avoided
