@@ -490,7 +490,7 @@ The detector keeps its stores in RAM already. Its flip-flop arrays hold
 about 25 kbit: the boundary bitmaps (12,288 bits), the best peaks
 (2 x 3,904 bits in registers by the 4,096-bit rule), the record registers of
 ``ipr_detector`` (2,040 bits) and small rings and heads. The rest of its
-68,211 registers in synthesis are pipeline stages of the scan, window and
+68,211 registers in synthesis (``make synth-units``) are pipeline stages of the scan, window and
 divider paths. None of the flip-flop arrays moves to RAM.
 
 * The boundary bitmaps are cleared a set at a time in one clock and read as
