@@ -246,8 +246,11 @@ second one, ``ipr_ram_line``, holds a delay-feedback line on a one-port array.
      - Function
    * - ``ipr_ram_sp``
      - ``SHAPE`` selects ``fakeram7_2048x39``, ``fakeram_256x128``,
-       ``fakeram7_256x32`` or ``fakeram_512x8``. Tiling and the registers
-       under 4,096 bits are unchanged.
+       ``fakeram7_256x32`` or ``fakeram_512x8``. Tiling is unchanged. An
+       array of 4,096 bits or less stays in registers unless ``SHAPE`` is
+       given, which places the named macro at any size. Only the owner maps
+       of the detector use this (12 arrays of exactly 4,096 bits, where 12
+       small macros replace 49,152 flip-flops).
    * - ``ipr_ram_pair``
      - Ports of ``ipr_ram_dp``, plus ``wr_flush``. The array is DEPTH/2 rows
        of 2·WIDTH bits. A clock phase, reset to 0 and toggled every clock,
@@ -257,9 +260,11 @@ second one, ``ipr_ram_line``, holds a delay-feedback line on a one-port array.
        from the register. A write of an even address waits in a one-row
        write buffer for its odd partner and the full row is written on the
        next odd clock. ``wr_flush`` writes a half row with the other half
-       zero. Reads of a word held in the write buffer are forwarded from it.
-       ``READ_LAT`` is 2 when read runs start at even addresses and 3 for
-       runs that start anywhere.
+       zero. Reads of a word held in the write buffer are forwarded from it,
+       and a write into the held row, in the buffer or to the array, updates
+       the row register, so a read never returns a word that a later write
+       has replaced. ``READ_LAT`` is 2 when read runs start at even
+       addresses and 3 for runs that start anywhere.
    * - ``ipr_ram_line``
      - A delay line of H words on H/2 rows of two words, driven by the
        stage's ``advance`` and position. An advance at an even position
@@ -279,8 +284,12 @@ models of the layout configuration.
 * At most one read and one write are requested a clock.
 * Writes come in runs of consecutive addresses that start at an even
   address. A run of odd length ends with ``wr_flush``.
-* Reads are runs of consecutive addresses at one a clock, or single reads at
-  most one every second clock.
+* Reads are runs of ascending addresses from an even address, at most one
+  a clock, with gaps of any length allowed between them, or single reads at
+  most one every second clock. The inverse transform stalls in mid-job and
+  record generation stalls on write back-pressure, so both users issue runs
+  with gaps. A reader that counts room for its read data (the record FIFO of
+  the report writer) counts two reads in flight.
 
 A run of reads at one a clock needs one row every second clock, and a run of
 writes at one a clock fills one row every second clock. The even clocks serve
@@ -441,8 +450,11 @@ port that carries only its fields. The union of the fields is 208 bits, and
 16 contexts of it are 3,328 bits, so the table keeps one register array of
 the union with a registered read multiplexer per port. Copies per reader
 would hold 5,872 bits for the same multiplexers. The read keeps its latency
-of one clock after ``rd_tag``, and a write in the clock of a read returns
-the old header, as now. The 30 header macros go, and the write data fans out
+of one clock after ``rd_tag``. A write in the clock of a read of the same
+context returns the new header (write first), and a slip mark whose context
+is allocated in its read clock or the clock before is dropped. Before, port 0
+returned the old header in that clock, so a slip of the old occasion matched
+its old window and marked the new occasion of the same tag bad. The 30 header macros go, and the write data fans out
 to 16 rows of registers instead of 30 macros.
 
 ``rd_hdr`` of ``ipr_ctx_table`` becomes five narrow ports, one per reader,
@@ -459,7 +471,10 @@ table, and a context is read only after it is armed, long after its writes.
   more than now, so the inverse starts one clock later.
 * Preamble table, 512 rows of 128 bits on two ``fakeram_256x128``. The
   preparation walk reads one entry a clock from any entry, so ``READ_LAT``
-  is 3, two more than now.
+  is 3, two more than now. The walk comes before the pass of its profile,
+  so the two clocks are budgeted against the profile interval (one walk per
+  pass of M/4 + 4 clocks, whose walk must finish within the pass), not
+  against ``T_DL``.
 
 Report buffer
 -------------
@@ -481,7 +496,9 @@ The 128 x 128 buffer stays on two ``fakeregfile_128x64``. It is a true
 one-write-one-read queue at one beat a clock on both sides, and
 ``ipr_desc_fetch`` is the one unit with these macros that routes clean. The
 one-port version needs two ``fakeram_256x128`` at a quarter of their depth,
-the same count at five times the area.
+the same count at five times the area (2,809 against 562 um2). It is the one
+exception to the rule of one-port macros made for area alone, and it is
+kept because the unit already routes clean with these two macros.
 
 Detector
 --------
@@ -539,6 +556,9 @@ reaches only its own bank.
      - Preparation reads and writes the same set at random bins in one
        clock, so this is a true two-port array. Eight bins a word with byte
        enables replace the 64-bit words that hold one 8-bit owner each.
+       These macros have 0.144 um pins, so a layout trial of the detector
+       decides them. If it does not route clean, the end maps need a
+       one-port organization.
      - 6 ``fakeregfile_128x64``
 
 The sets rotate through preparation, scan and window phase, and the
@@ -705,8 +725,8 @@ the constants of :doc:`timing`.
        correlator, which the correlator and latency tests must confirm.
    * - Preamble table
      - 2 a walk
-     - ``T_DL`` (128 + 3·W_L) must absorb 2 clocks for every preparation
-       walk in its fixed part of 128 clocks.
+     - Profile interval: the walk of a profile must still finish within
+       the M/4 + 4 clocks of the pass before it. ``T_DL`` is unchanged.
    * - Report buffer
      - 1 a record
      - ``T_REC`` grows from 48 to 49.
