@@ -45,6 +45,8 @@ rtl/ipr_fifo.v
 rtl/ipr_ing_stream.v
 rtl/ipr_prof_buf.v
 rtl/ipr_ram_dp.v
+rtl/ipr_ram_line.v
+rtl/ipr_ram_pair.v
 rtl/ipr_ram_sp.v
 rtl/ipr_report_writer.v
 rtl/ipr_rg_inv.v

@@ -1,16 +1,34 @@
 module ipr_ram_dp #(
     parameter DEPTH = 64,
     parameter WIDTH = 64,
-    parameter AW    = $clog2(DEPTH)
+    parameter BYTES = 0,
+    parameter AW    = $clog2(DEPTH),
+    parameter EN_W  = BYTES ? WIDTH / 8 : 1
 ) (
     input  wire             clk,
-    input  wire             wr_en,
+    // one enable a byte with BYTES set
+    input  wire [ EN_W-1:0] wr_en,
     input  wire [   AW-1:0] wr_addr,
     input  wire [WIDTH-1:0] wr_data,
     input  wire             rd_en,
     input  wire [   AW-1:0] rd_addr,
     output wire [WIDTH-1:0] rd_data
 );
+
+  // bit write mask
+  wire             wr_any = |wr_en;
+  wire [WIDTH-1:0] wr_mask;
+  genvar b;
+
+  generate
+    for (b = 0; b < WIDTH; b = b + 1) begin : g_mask
+      if (BYTES) begin : g_byte
+        assign wr_mask[b] = wr_en[b/8];
+      end else begin : g_word
+        assign wr_mask[b] = 1'b1;
+      end
+    end
+  endgenerate
 
 `ifdef IPR_MACROS
   // fakeregfile tiles for arrays over 4,096 bits, flops below
@@ -29,8 +47,8 @@ module ipr_ram_dp #(
       reg [WIDTH-1:0] rd_data_reg;
 
       always @(posedge clk) begin
-        if (wr_en) begin
-          mem[wr_addr] <= wr_data;
+        if (wr_any) begin
+          mem[wr_addr] <= (mem[wr_addr] & ~wr_mask) | (wr_data & wr_mask);
         end
       end
 
@@ -43,6 +61,7 @@ module ipr_ram_dp #(
       assign rd_data = rd_data_reg;
     end else begin : g_macro
       wire [NWT*MW-1:0] wide_wdata = {{(NWT * MW - WIDTH) {1'b0}}, wr_data};
+      wire [NWT*MW-1:0] wide_wmask = {{(NWT * MW - WIDTH) {1'b0}}, wr_mask};
       // padded to a power of two of tiles so that no select passes the end
       wire [(1<<TSEL_W)*NWT*MW-1:0] tile_rdata;
       wire [TSEL_W-1:0] wsel;
@@ -69,10 +88,10 @@ module ipr_ram_dp #(
           if (MD == 128) begin : g_128
             fakeregfile_128x64 u_macro (
                 .wclk     (clk),
-                .wen_in   (wr_en && (wsel == d)),
+                .wen_in   (wr_any && (wsel == d)),
                 .waddr_in (wr_addr[MA-1:0]),
                 .wdata_in (wide_wdata[w*MW+:MW]),
-                .wmask_in ({MW{1'b1}}),
+                .wmask_in (wide_wmask[w*MW+:MW]),
                 .rclk     (clk),
                 .ren_in   (rd_en && (rsel == d)),
                 .raddr_in (rd_addr[MA-1:0]),
@@ -81,10 +100,10 @@ module ipr_ram_dp #(
           end else begin : g_64
             fakeregfile_64x64 u_macro (
                 .wclk     (clk),
-                .wen_in   (wr_en && (wsel == d)),
+                .wen_in   (wr_any && (wsel == d)),
                 .waddr_in (wr_addr[MA-1:0]),
                 .wdata_in (wide_wdata[w*MW+:MW]),
-                .wmask_in ({MW{1'b1}}),
+                .wmask_in (wide_wmask[w*MW+:MW]),
                 .rclk     (clk),
                 .ren_in   (rd_en && (rsel == d)),
                 .raddr_in (rd_addr[MA-1:0]),
@@ -107,8 +126,8 @@ module ipr_ram_dp #(
   reg [WIDTH-1:0] rd_data_reg;
 
   always @(posedge clk) begin
-    if (wr_en) begin
-      mem[wr_addr] <= wr_data;
+    if (wr_any) begin
+      mem[wr_addr] <= (mem[wr_addr] & ~wr_mask) | (wr_data & wr_mask);
     end
   end
 

@@ -13,7 +13,7 @@ export CORNER        = WC
 export CORNERS       = WC BC
 
 # macros
-MACRO_NAMES          = fakeram7_256x32 fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64
+MACRO_NAMES          = fakeram7_256x32 fakeram7_2048x39 fakeram_256x128 fakeram_512x8 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

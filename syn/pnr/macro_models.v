@@ -46,6 +46,50 @@ module fakeram7_2048x39 (
 
 endmodule
 
+module fakeram_256x128 (
+    input  wire         clk,
+    input  wire         ce_in,
+    input  wire         we_in,
+    input  wire [  7:0] addr_in,
+    input  wire [127:0] wd_in,
+    output reg  [127:0] rd_out
+);
+
+  reg [127:0] mem[0:255];
+
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+      end
+      rd_out <= mem[addr_in];
+    end
+  end
+
+endmodule
+
+module fakeram_512x8 (
+    input  wire       clk,
+    input  wire       ce_in,
+    input  wire       we_in,
+    input  wire [8:0] addr_in,
+    input  wire [7:0] wd_in,
+    output reg  [7:0] rd_out
+);
+
+  reg [7:0] mem[0:511];
+
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+      end
+      rd_out <= mem[addr_in];
+    end
+  end
+
+endmodule
+
 module fakeregfile_64x64 (
     input  wire        wclk,
     input  wire        wen_in,

@@ -1,0 +1,83 @@
+module ipr_ram_line_chk #(
+    parameter int LOG2H = 5,
+    parameter int WIDTH = 152
+) (
+    input logic clk,
+    input logic advance,
+    input logic [LOG2H-1:0] position,
+    input logic [WIDTH-1:0] wr_data,
+    input logic [WIDTH-1:0] rd_data
+);
+
+  localparam int H = 1 << LOG2H;
+
+  int failures = 0;
+
+  logic started = 1'b0;
+  logic [LOG2H-1:0] last_position;
+
+  always @(posedge clk) begin
+    if (advance) begin
+      started <= 1'b1;
+      last_position <= position;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  position_steps :
+  assert property (advance && started |-> position == last_position + 1'b1 || position == '0)
+  else begin
+    failures++;
+    $error("position_steps: %0d after %0d", position, last_position);
+  end
+
+  // scoreboard
+  // Words written since the last restart are known. Word a + 1 must be on
+  // rd_data after the advance of position a.
+  logic [WIDTH-1:0] shadow[H];
+  bit known[H];
+  logic exp_valid = 1'b0;
+  logic exp_known;
+  logic [WIDTH-1:0] exp_word;
+  logic [LOG2H-1:0] exp_position;
+
+  initial for (int i = 0; i < H; i++) known[i] = 0;
+
+  always @(posedge clk) begin
+    if (exp_valid && exp_known) begin
+      line_returns_word :
+      assert (rd_data === exp_word)
+      else begin
+        failures++;
+        $error("line_returns_word: position %0d read %h, expected %h", exp_position, rd_data,
+               exp_word);
+      end
+    end
+
+    if (advance) begin
+      if (started && position == '0 && last_position != LOG2H'(H - 1)) begin
+        for (int i = 0; i < H; i++) known[i] = 0;
+      end
+      exp_valid = 1'b1;
+      exp_position = position + 1'b1;
+      exp_known = known[exp_position];
+      exp_word = shadow[exp_position];
+      shadow[position] = wr_data;
+      known[position] = 1;
+    end
+  end
+
+endmodule
+
+bind ipr_ram_line ipr_ram_line_chk #(
+    .LOG2H(LOG2H),
+    .WIDTH(WIDTH)
+) u_ram_line_chk (
+    .clk(clk),
+    .advance(advance),
+    .position(position),
+    .wr_data(wr_data),
+    .rd_data(rd_data)
+);

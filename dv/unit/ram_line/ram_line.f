@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/ipr_ram_sp.v
+rtl/ipr_ram_line.v
+dv/checkers/ipr_ram_line_chk.sv
+dv/unit/ram_line/tb_ram_line.sv

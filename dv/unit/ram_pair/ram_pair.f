@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/ipr_ram_sp.v
+rtl/ipr_ram_pair.v
+dv/checkers/ipr_ram_pair_chk.sv
+dv/unit/ram_pair/tb_ram_pair.sv

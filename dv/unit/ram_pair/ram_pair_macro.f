@@ -1,0 +1,7 @@
++incdir+rtl
++define+IPR_MACROS
+syn/pnr/macro_models.v
+rtl/ipr_ram_sp.v
+rtl/ipr_ram_pair.v
+dv/checkers/ipr_ram_pair_chk.sv
+dv/unit/ram_pair/tb_ram_pair.sv

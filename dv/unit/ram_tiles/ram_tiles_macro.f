@@ -1,0 +1,6 @@
++incdir+rtl
++define+IPR_MACROS
+syn/pnr/macro_models.v
+rtl/ipr_ram_sp.v
+rtl/ipr_ram_dp.v
+dv/unit/ram_tiles/tb_ram_tiles.sv
