@@ -21,6 +21,8 @@ SYNTH_LIBS       ?= $(addprefix $(SYNTH_PLATFORM)/, \
 SYNTH_MACRO_LIBS ?= $(addprefix $(SYNTH_PLATFORM)/, \
                       fakeram7_256x32.lib \
                       fakeram7_2048x39.lib \
+                      fakeram_256x128.lib \
+                      fakeram_512x8.lib \
                       fakeregfile_64x64.lib \
                       fakeregfile_128x64.lib)
 SYNTH_DONT_USE   ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
