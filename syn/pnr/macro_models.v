@@ -47,10 +47,10 @@ module fakeram7_2048x39 (
 endmodule
 
 module fakeram_256x128 (
-    input  wire        clk,
-    input  wire        ce_in,
-    input  wire        we_in,
-    input  wire [ 7:0] addr_in,
+    input  wire         clk,
+    input  wire         ce_in,
+    input  wire         we_in,
+    input  wire [  7:0] addr_in,
     input  wire [127:0] wd_in,
     output reg  [127:0] rd_out
 );
@@ -69,12 +69,12 @@ module fakeram_256x128 (
 endmodule
 
 module fakeram_512x8 (
-    input  wire        clk,
-    input  wire        ce_in,
-    input  wire        we_in,
-    input  wire [ 8:0] addr_in,
-    input  wire [ 7:0] wd_in,
-    output reg  [ 7:0] rd_out
+    input  wire       clk,
+    input  wire       ce_in,
+    input  wire       we_in,
+    input  wire [8:0] addr_in,
+    input  wire [7:0] wd_in,
+    output reg  [7:0] rd_out
 );
 
   reg [7:0] mem[0:511];
