@@ -43,7 +43,8 @@ module ipr_spec_store #(
           // a write wins over a read; the checker flags the collision
           ipr_ram_sp #(
               .DEPTH(DEPTH),
-              .WIDTH(DATA_W)
+              .WIDTH(DATA_W),
+              .SHAPE("2048x39")
           ) u_ram (
               .clk  (clk),
               .en   (bank_we || bank_re),

@@ -1,0 +1,10 @@
++incdir+rtl
++define+IPR_MACROS
+syn/pnr/macro_models.v
+rtl/ipr_ram_sp.v
+rtl/ipr_sc_extract.v
+rtl/ipr_spec_store.v
+dv/unit/corr/corr_tb_pkg.sv
+dv/checkers/ipr_corr_store_chk.sv
+dv/checkers/ipr_corr_extract_chk.sv
+dv/unit/sc_extract/tb_sc_extract.sv
