@@ -57,22 +57,15 @@ module ipr_fft_sdf_stage #(
   // delay line of H words
   generate
     if (H >= RAM_MIN) begin : g_ram
-      wire [LOG2H-1:0] wr_addr = in_tag[LOG2H-1:0];
-      wire [LOG2H-1:0] rd_addr = in_tag[LOG2H-1:0] + 1'b1;
-
-      // The read is issued one position ahead, so the word written H
-      // positions earlier is on rd_data when its partner arrives.
-      ipr_ram_dp #(
-          .DEPTH(H),
+      ipr_ram_line #(
+          .LOG2H(LOG2H),
           .WIDTH(LINE_W)
       ) u_line (
-          .clk    (clk),
-          .wr_en  (advance),
-          .wr_addr(wr_addr),
-          .wr_data(line_in),
-          .rd_en  (advance),
-          .rd_addr(rd_addr),
-          .rd_data(delayed)
+          .clk     (clk),
+          .advance (advance),
+          .position(in_tag[LOG2H-1:0]),
+          .wr_data (line_in),
+          .rd_data (delayed)
       );
     end else begin : g_regs
       reg [LINE_W-1:0] line_reg[0:H-1];

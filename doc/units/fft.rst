@@ -98,9 +98,12 @@ Memories
 ~~~~~~~~
 
 A delay line of H words holds all four lanes, 8 x 19 = 152 bits a word. Lines
-of 32 words and more are one-read-one-write RAMs (``ipr_ram_dp``), written at
-the position modulo H and read one position ahead, so the read and the write
-of a cycle never share an address. Shorter lines are shift registers.
+of 32 words and more are ``ipr_ram_line`` arrays of H/2 rows of two words on
+one-port ``fakeram_256x128`` macros (:doc:`../memory`). An advance at an even
+position fetches the row two positions ahead, and an advance at an odd
+position writes the row of its own word and the word before, so the port
+sees one access a clock. The output keeps its one-clock latency. Shorter
+lines are shift registers.
 
 .. list-table::
    :header-rows: 1
@@ -110,7 +113,7 @@ of a cycle never share an address. Shorter lines are shift registers.
      - Storage
      - Bits per stage
    * - 1024, 512, 256, 128, 64, 32
-     - ``ipr_ram_dp``, H x 152
+     - ``ipr_ram_line``, H/2 x 304
      - 155,648 to 4,864
    * - 16, 8, 4, 2, 1
      - registers

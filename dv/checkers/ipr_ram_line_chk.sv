@@ -13,12 +13,17 @@ module ipr_ram_line_chk #(
 
   int failures = 0;
 
+  // The stage's position pipeline is not reset, so positions are checked
+  // from the fourth step in a row on.
   logic started = 1'b0;
+  int steps = 0;
   logic [LOG2H-1:0] last_position;
+  wire steps_on = advance === 1'b1 && position == last_position + 1'b1;
 
   always @(posedge clk) begin
-    if (advance) begin
-      started <= 1'b1;
+    if (advance === 1'b1) begin
+      steps <= steps_on ? steps + 1 : 0;
+      if (steps >= 4) started <= 1'b1;
       last_position <= position;
     end
   end
@@ -34,8 +39,8 @@ module ipr_ram_line_chk #(
   end
 
   // scoreboard
-  // Words written since the last restart are known. Word a + 1 must be on
-  // rd_data after the advance of position a.
+  // Words written since the last restart are known, and word a + 1 must be
+  // on rd_data after the advance of position a.
   logic [WIDTH-1:0] shadow[H];
   bit known[H];
   logic exp_valid = 1'b0;
@@ -56,8 +61,9 @@ module ipr_ram_line_chk #(
       end
     end
 
-    if (advance) begin
-      if (started && position == '0 && last_position != LOG2H'(H - 1)) begin
+    if (advance === 1'b1) begin
+      // a restart or a jump leaves no word known
+      if (!steps_on) begin
         for (int i = 0; i < H; i++) known[i] = 0;
       end
       exp_valid = 1'b1;

@@ -14,11 +14,13 @@ rtl/ipr_fft_twiddle_octant.v
 rtl/ipr_fft_twiddle.v
 rtl/ipr_fft_cmul.v
 rtl/ipr_fft_half_add.v
+rtl/ipr_ram_line.v
 rtl/ipr_fft_sdf_stage.v
 rtl/ipr_fft_radix4.v
 rtl/ipr_fft_core.v
 dv/unit/corr_path/tb_corr_path.sv
 dv/checkers/ipr_ctrl_fifo_chk.sv
+dv/checkers/ipr_ram_line_chk.sv
 dv/checkers/ipr_corr_store_chk.sv
 dv/checkers/ipr_corr_store_bind.sv
 dv/checkers/ipr_corr_extract_chk.sv
