@@ -9,8 +9,8 @@ read and one write port) wrapper, and with ``IPR_MACROS`` defined the
 wrappers tile every array over 4,096 bits with macros of the ASAP7 platform.
 Arrays of 4,096 bits or less are registers.
 
-The organization given here replaces the present tiling. It places 212
-macros instead of 1,348, almost all of them one-port macros with sparse pins.
+The organization given here replaces the present tiling. It places 236
+macros instead of 1,348, most of them one-port macros with sparse pins.
 The counts are taken from the tiling rules of the wrappers, not from a
 synthesis run.
 
@@ -272,24 +272,75 @@ second one, ``ipr_ram_line``, holds a delay-feedback line on a one-port array.
        writes the row of its own word and the word of the previous advance.
        The output keeps the one-clock latency of the present line.
    * - ``ipr_ram_dp`` with ``BYTES``
-     - Byte write enables, mapped onto ``wmask_in`` of ``fakeregfile_128x64``.
+     - ``wr_en`` widens to one enable a byte (WIDTH/8 bits), mapped onto
+       ``wmask_in`` of ``fakeregfile_128x64``. A write takes place when any
+       enable is asserted. Without ``BYTES`` the port stays one bit wide.
 
 The wrappers without ``IPR_MACROS`` keep the same rows, phase, write buffer
 and latency, so that simulation of the RTL sees the timing of the macros.
 ``fakeram_256x128`` and ``fakeram_512x8`` join the macro list and the memory
-models of the layout configuration.
+models of the layout configuration. With macros the read data of
+``ipr_ram_sp`` is valid in the clock after the read only, because a macro
+write also changes its output. The flip-flop model holds it, so users must
+not rely on the hold.
 
-``ipr_ram_pair`` preconditions, which the unit checkers assert:
+``ipr_ram_pair`` has the ports of ``ipr_ram_dp`` and two more.
 
-* At most one read and one write are requested a clock.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Port
+     - Width
+     - Function
+   * - ``rst_n``
+     - 1
+     - Synchronous reset of the phase, the write buffer, the row register
+       and the reads in flight.
+   * - ``wr_flush``
+     - 1
+     - Closes a half row. Asserted alone, in a clock without ``wr_en``, after
+       the last even write of a run, it writes that word with a zero odd
+       half. Without a half row open it has no effect.
+   * - ``rd_data``
+     - WIDTH
+     - Word of the read issued ``READ_LAT`` clocks before, held until the
+       next read returns.
+
+A completed row waits in the buffer and is written on the first odd clock
+after the clock it completes in. Fetches are queued (two entries) and issued
+on even clocks. A read takes its word from the row register in its request
+clock when its row is held, and otherwise in the clock after its fetch.
+When a row is fetched, the halves that wait in the write buffer or are
+written in the fetch clock are taken from the buffer, and only the others
+from the array output.
+
+``ipr_ram_pair`` access rules, which the bound checker
+(``dv/checkers/ipr_ram_pair_chk.sv``) asserts:
+
+* At most one read and one write are requested a clock, and ``wr_flush`` is
+  never asserted with ``wr_en``.
 * Writes come in runs of consecutive addresses that start at an even
-  address. A run of odd length ends with ``wr_flush``.
-* Reads are runs of ascending addresses from an even address, at most one
-  a clock, with gaps of any length allowed between them, or single reads at
-  most one every second clock. The inverse transform stalls in mid-job and
-  record generation stalls on write back-pressure, so both users issue runs
-  with gaps. A reader that counts room for its read data (the record FIFO of
-  the report writer) counts two reads in flight.
+  address, with gaps allowed. An even write finds no half row open, so a
+  run of odd length ends with ``wr_flush``.
+* Reads in consecutive clocks are at consecutive addresses.
+* With ``READ_LAT`` 2, a read of an odd address that does not follow the
+  read of the address below has a free clock before and after it. Runs
+  from even addresses, with gaps, and single reads at most one every second
+  clock meet this rule.
+* With ``READ_LAT`` 3, a read that does not follow the read of the address
+  below comes three clocks or more after the last read, so runs may start
+  at any address.
+* A word is neither written nor zeroed by a flush from its read request
+  until its data returns.
+
+The inverse transform stalls in mid-job and record generation stalls on
+write back-pressure, so both users issue runs with gaps. A reader that
+counts room for its read data (the record FIFO of the report writer) counts
+``READ_LAT`` reads in flight. The checker also asserts that no completed row
+waits while the next row completes, that the fetch queue never overflows,
+that every read finds its row by its data clock, and that every read returns
+the last value written to its address or the zero half of a flush.
 
 A run of reads at one a clock needs one row every second clock, and a run of
 writes at one a clock fills one row every second clock. The even clocks serve
@@ -297,8 +348,22 @@ the reads and the odd clocks the writes, so the port never sees two accesses
 in one clock. A write row that completes on an even clock waits one clock in
 the buffer. A second row can complete no earlier than two clocks later, so
 one waiting row and one filling row are enough. A reset clears the phase,
-the row register and the write buffer. A half-written row is dropped, which
-loses only data that the reset abandons with its occasion or descriptor.
+the row register and the write buffer. A half-written row and a row
+completed in the two clocks before the reset are dropped, which loses only
+data that the reset abandons with its occasion or descriptor.
+
+``ipr_ram_line`` takes ``advance``, ``position`` (LOG2H bits), ``wr_data`` and
+gives ``rd_data``, which after the advance of position a holds word a + 1 as
+written H advances before. Its bound checker (``ipr_ram_line_chk.sv``)
+asserts that the position steps by one or restarts at 0 and compares every
+word written since the last restart with a shadow array. The position
+pipeline of the transform stage is not reset, so the step check starts after
+four steps in a row. A jump of the position, which only the unreset pipeline
+produces, can leave the word below an odd target position wrong for one lap.
+
+The wrappers are tested by the unit tests of ``dv/lists/ram.list`` with
+directed and random traffic against array models, with and without the
+macro models.
 
 Input ring
 ----------
@@ -367,26 +432,30 @@ present area with 256 macros. The count is preferred.
 Profile buffer
 --------------
 
-Both arrays of ``ipr_prof_buf`` become ``ipr_ram_pair`` with DEPTH 2,048 and
-WIDTH 128, that is 1,024 rows of 256 bits on eight ``fakeram_256x128`` (four
-deep, two wide) each.
+The inverse transform gives the combiner the M/4 quarter columns of a job in
+bit-reversed order, one a clock, and every pass of a profile uses the same
+order. The detector reads a final profile in natural order.
 
-* Running sums. The combiner reads word w of a profile and writes its sum
-  back a few clocks later, one word a clock in both directions, in runs of
-  M/4 words from a block base that is a multiple of 64. The runs start at
-  even addresses and have even length for every M. A word is read again on
-  the next stream's pass, M/4 clocks or more after its read.
-* Final profiles. The combiner writes the last stream's sums in the same
-  runs, and the detector reads runs of M/4 words from ``pf_base``, also a
-  multiple of 64, one a clock. A read of a word still in the write buffer
-  is forwarded, so a profile can be read as soon as it is announced.
+* Running sums. The array is an ``ipr_ram_pair`` with DEPTH 2,048, WIDTH 128
+  and ``READ_LAT`` 2, that is 1,024 rows of 256 bits on eight
+  ``fakeram_256x128`` (four deep, two wide). The combiner stores the sum of
+  a column at its beat number within the job instead of its column, so
+  every pass reads and writes the slot in an ascending run of M/4 words
+  from a base that is a multiple of 64. A word is read again on the next
+  stream's pass, M/4 clocks or more after its read, and its update is
+  written six clocks after its read.
+* Final profiles. The array keeps ``ipr_ram_dp`` on 32
+  ``fakeregfile_128x64``. It is written in column order, which is
+  bit-reversed, and read in natural order, so the two words of a row would
+  arrive M/8 clocks apart on the write side. A one-port array would need
+  one row access a clock for the reads and one every second clock for the
+  writes.
 
-``READ_LAT`` is 2 in both. The combiner gives the running-sum address one
-stage earlier (from its ``c0`` stage) so that the sums keep their present
-timing. The detector port keeps its two-clock latency because the wrapper
-takes ``pb_rd_addr`` directly and drops the address register of
-``ipr_prof_buf``. The unit's ports do not change. The two arrays take 16
-macros instead of 64.
+The combiner gives the running-sum address from its ``c0`` stage, two
+clocks ahead of its use, so the sums keep their timing and ``T_CL`` does not
+change. The detector port is unchanged. The unit's ports do not change. The
+two arrays take 40 macros instead of 64. The final profiles would fit a
+one-port array if the detector read a profile in the order it is written.
 
 Transform delay lines
 ---------------------
@@ -634,9 +703,9 @@ Totals
    * - Profile buffer
      - 524,288
      - 64
-     - 16
-     - ``256x128``
-     - 22,472
+     - 40
+     - ``256x128``, ``fakeregfile_128x64``
+     - 20,224
    * - Forward delay lines
      - 306,432
      - 51
@@ -688,12 +757,12 @@ Totals
    * - Total
      - 7,442,032
      - 1,348 (1,331 at the top)
-     - 212
+     - 236
      -
-     - 517,737
+     - 515,489
 
-The macro outline is 446,344 um2 now and 517,737 um2 in the new
-organization, 16% more. The growth comes from macros that are only partly
+The macro outline is 446,344 um2 now and 515,489 um2 in the new
+organization, 15% more. The growth comes from macros that are only partly
 filled: the spectrum store (36,994 um2 more), the ring (34,681 um2 more, 160
 of 195 bits used) and the delay lines (28,370 um2 more). The detector saves
 25,702 um2. The result store (8,320 bits) and the context headers (3,328

@@ -29,8 +29,8 @@ module ipr_combiner #(
     input wire                  ix_pf_last,
 
     // running sums
-    output reg             acc_rd_en,
-    output reg  [  AW-1:0] acc_rd_addr,
+    output wire            acc_rd_en,
+    output wire [  AW-1:0] acc_rd_addr,
     input  wire [4*PW-1:0] acc_rd_data,
     output reg             acc_wr_en,
     output reg  [  AW-1:0] acc_wr_addr,
@@ -114,9 +114,24 @@ module ipr_combiner #(
   localparam C_ROOT = C_FO + 3;
   localparam C_PF_LAST = C_ROOT + 6;
   localparam C_JOB_FIRST = C_PF_LAST + 1;
-  localparam C_W = C_JOB_FIRST + 1;
+  localparam C_SUM_ADDR = C_JOB_FIRST + 1;
+  localparam C_W = C_SUM_ADDR + AW;
+
+  // Running sums are kept in beat order, so that every pass reads and writes
+  // them in ascending runs of rows of two words.
+  reg  [AW-1:0] beat_reg;
+  wire [AW-1:0] beat = ix_first ? {AW{1'b0}} : beat_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_reg <= {AW{1'b0}};
+    end else if (ix_valid) begin
+      beat_reg <= beat + 1'b1;
+    end
+  end
 
   wire [C_W-1:0] c0 = {
+    slot_base + beat,
     ix_first,
     ix_pf_last,
     ix_root,
@@ -132,6 +147,10 @@ module ipr_combiner #(
     clamp_shift(beat_dp),
     clamp_shift(beat_dacc)
   };
+
+  // running sums are read from c0, two clocks ahead of their use in c2
+  assign acc_rd_en   = ix_valid && !ix_first_stream;
+  assign acc_rd_addr = c0[C_SUM_ADDR+:AW];
 
   reg c1_valid_reg;
   reg [C_W-1:0] c1_reg;
@@ -159,21 +178,18 @@ module ipr_combiner #(
       c3_valid_reg <= 1'b0;
       c4_valid_reg <= 1'b0;
       c5_valid_reg <= 1'b0;
-      acc_rd_en    <= 1'b0;
     end else begin
       c1_valid_reg <= ix_valid;
       c2_valid_reg <= c1_valid_reg;
       c3_valid_reg <= c2_valid_reg;
       c4_valid_reg <= c3_valid_reg;
       c5_valid_reg <= c4_valid_reg;
-      acc_rd_en    <= ix_valid && !ix_first_stream;
     end
   end
 
   always @(posedge clk) begin
     c1_reg      <= c0;
     c1_data_reg <= ix_data;
-    acc_rd_addr <= c0[C_ADDR+:AW];
     c2_reg      <= c1_reg;
     c3_reg      <= c2_reg;
     c4_reg      <= c3_reg;
@@ -238,7 +254,7 @@ module ipr_combiner #(
 
   always @(posedge clk) begin
     c6_reg      <= c5_reg;
-    acc_wr_addr <= c5_reg[C_ADDR+:AW];
+    acc_wr_addr <= c5_reg[C_SUM_ADDR+:AW];
     acc_wr_data <= sum_word;
     fin_wr_addr <= c5_reg[C_ADDR+:AW];
     fin_wr_data <= sum_word;

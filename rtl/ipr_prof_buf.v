@@ -7,7 +7,7 @@ module ipr_prof_buf #(
     input wire clk,
     input wire rst_n,
 
-    // running sums
+    // running sums, two-cycle read latency
     input  wire            acc_rd_en,
     input  wire [  AW-1:0] acc_rd_addr,
     output wire [4*PW-1:0] acc_rd_data,
@@ -38,20 +38,27 @@ module ipr_prof_buf #(
   localparam DEPTH = 1 << AW;
   localparam NRSV = 32;
 
-  ipr_ram_dp #(
-      .DEPTH(DEPTH),
-      .WIDTH(4 * PW)
+  // The running sums are rows of two words on one-port macros. The combiner
+  // reads and writes them in beat order, in runs from even addresses.
+  ipr_ram_pair #(
+      .DEPTH   (DEPTH),
+      .WIDTH   (4 * PW),
+      .READ_LAT(2),
+      .SHAPE   ("256x128")
   ) u_acc (
-      .clk    (clk),
-      .wr_en  (acc_wr_en),
-      .wr_addr(acc_wr_addr),
-      .wr_data(acc_wr_data),
-      .rd_en  (acc_rd_en),
-      .rd_addr(acc_rd_addr),
-      .rd_data(acc_rd_data)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_en   (acc_wr_en),
+      .wr_addr (acc_wr_addr),
+      .wr_data (acc_wr_data),
+      .wr_flush(1'b0),
+      .rd_en   (acc_rd_en),
+      .rd_addr (acc_rd_addr),
+      .rd_data (acc_rd_data)
   );
 
-  // detector port
+  // The final profiles are written in the transform's bit-reversed column
+  // order and read in natural order, so they keep a two-port array.
   reg          pb_rd_en_reg;
   reg [AW-1:0] pb_rd_addr_reg;
 

@@ -89,7 +89,8 @@ sub-banks of 844 words. Element n of frequency occasion f sits at bin
 
 f' is f, or f mod F/2 for a two-half occasion. A word thus holds four
 consecutive bins of one aligned group (``4a`` to ``4a + 3``), each in its own
-sub-bank.
+sub-bank. Every sub-bank is one ``fakeram7_2048x39`` macro, 64 in all
+(:doc:`../memory`).
 
 .. list-table:: Words per stream
    :header-rows: 1
@@ -229,7 +230,9 @@ Profile buffer
 
 The buffer has two arrays of 2,048 words, each word four u32 bins. A profile
 of slot p occupies words ``p·M/4`` to ``p·M/4 + M/4 - 1`` in both. Bin
-``q·M/4 + k'`` of the transform output is lane q of word ``p·M/4 + k'``.
+``q·M/4 + k'`` of the transform output is lane q of word ``p·M/4 + k'`` of
+the final profiles, and of word ``p·M/4 + j`` of the running sums, where j
+is the beat of column k' within the job.
 
 .. list-table::
    :header-rows: 1
@@ -245,12 +248,16 @@ of slot p occupies words ``p·M/4`` to ``p·M/4 + M/4 - 1`` in both. Bin
      - Combiner, last stream
      - Detector (``pb_rd_*``, addresses below 2,048)
 
-Each array is a one-read, one-write RAM, so the read-modify-write of the
-combiner (one read and one write a cycle on the running sums, one write on
-the final profiles) and the detector's reads never share a port. Because the
-final pass writes into its own array, a group may accumulate while the
-detector still reads the profiles of the previous group, which is what the
-alternating halves of a single array would otherwise provide.
+The running sums are an ``ipr_ram_pair`` of rows of two words on one-port
+macros, with a read latency of two cycles. The combiner keeps the sum of a
+column at its beat number within the job, so the transform's bit-reversed
+column order becomes an ascending run of M/4 words for both the read and
+the write, and the reads and writes alternate on the port. The final
+profiles are a one-read, one-write RAM, written in column order and read by
+the detector in natural order. Because the final pass writes into its own
+array, a group may accumulate while the detector still reads the profiles
+of the previous group, which is what the alternating halves of a single
+array would otherwise provide.
 
 The final array is claimed in blocks of 64 words. The correlator issues a
 last-stream job only when every block of its slot is free, and claims them in
@@ -258,7 +265,8 @@ the same cycle. A claim is released by the ``pf_done`` of its profile, in
 order. ``pf_base`` is ``p·M/4``.
 
 The combiner re-reads a running sum one job after writing it (at least 64
-cycles), while the write lands five cycles after the read slot.
+cycles), while the write lands six cycles after the read, which is issued
+from ``c0``.
 
 Combiner
 --------

@@ -4,7 +4,6 @@ module ipr_corr_combiner_chk #(
 ) (
     input logic          clk,
     input logic          rst_n,
-    input logic          c1_valid_reg,
     input logic          acc_rd_en,
     input logic [AW-1:0] acc_rd_addr,
     input logic          ix_valid,
@@ -39,23 +38,23 @@ module ipr_corr_combiner_chk #(
   assert property (ix_valid |-> ix_first == !in_job);
 
   // a running sum is read only after the update of the same word has been
-  // written, which takes five cycles from the read slot
-  logic [AW-1:0] history_addr [5];
-  logic          history_valid[5];
+  // written, which takes six cycles from the read in c0
+  logic [AW-1:0] history_addr [6];
+  logic          history_valid[6];
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (history_valid[i]) history_valid[i] <= 1'b0;
     end else begin
       if (acc_rd_en) begin
-        for (int i = 0; i < 5; i++) begin
+        for (int i = 0; i < 6; i++) begin
           a_rmw_hazard :
           assert (!(history_valid[i] && history_addr[i] == acc_rd_addr))
           else $error("running sum %0d read while its update is in flight", acc_rd_addr);
         end
       end
-      history_valid[0] <= c1_valid_reg;
+      history_valid[0] <= ix_valid;
       history_addr[0]  <= acc_rd_addr;
-      for (int i = 1; i < 5; i++) begin
+      for (int i = 1; i < 6; i++) begin
         history_valid[i] <= history_valid[i-1];
         history_addr[i]  <= history_addr[i-1];
       end
@@ -70,7 +69,6 @@ bind ipr_combiner ipr_corr_combiner_chk #(
 ) u_corr_combiner_chk (
     .clk           (clk),
     .rst_n         (rst_n),
-    .c1_valid_reg  (c1_valid_reg),
     .acc_rd_en     (acc_rd_en),
     .acc_rd_addr   (acc_rd_addr),
     .ix_valid      (ix_valid),

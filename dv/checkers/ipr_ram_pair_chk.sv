@@ -43,27 +43,32 @@ module ipr_ram_pair_chk #(
     end
   end
 
-  // last reads, for the run rules
+  // row changes of the reads, for the read rules
   logic prev_valid;
-  logic [AW-1:0] prev_addr;
-  logic read_1;
-  logic read_2;
-  logic single_odd;
-  wire continues = prev_valid && rd_addr == prev_addr + 1'b1;
+  logic [AW-2:0] prev_row;
+  logic change_1;
+  logic tight;
+  int since_change;
+  wire row_change = rd_en && !(prev_valid && rd_addr[AW-1:1] == prev_row);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       prev_valid <= 1'b0;
-      read_1 <= 1'b0;
-      read_2 <= 1'b0;
-      single_odd <= 1'b0;
+      change_1 <= 1'b0;
+      tight <= 1'b0;
+      since_change <= 3;
     end else begin
-      read_1 <= rd_en;
-      read_2 <= read_1;
-      single_odd <= rd_en && rd_addr[0] && !continues;
+      change_1 <= row_change;
       if (rd_en) begin
         prev_valid <= 1'b1;
-        prev_addr  <= rd_addr;
+        prev_row   <= rd_addr[AW-1:1];
+      end
+      if (row_change) begin
+        since_change <= 1;
+        if (since_change >= 3) tight <= 1'b0;
+        if (since_change == 1) tight <= 1'b1;
+      end else if (since_change < 3) begin
+        since_change <= since_change + 1;
       end
     end
   end
@@ -112,28 +117,22 @@ module ipr_ram_pair_chk #(
     $error("read_on_time");
   end
 
-  consecutive_reads :
-  assert property (rd_en && read_1 |-> continues)
-  else begin
-    failures++;
-    $error("consecutive_reads");
-  end
-
-  // with two clocks an odd word read on its own leaves a free clock either
-  // side, and with three a run follows the last read by three clocks
+  // With two clocks, reads that change row are never in consecutive clocks.
+  // With three, such a pair needs a pause of three clocks between row
+  // changes since the last pair.
   if (READ_LAT == 2) begin : g_short
-    odd_read_gap :
-    assert property (single_odd |-> !rd_en)
+    row_change_gap :
+    assert property (row_change |-> !change_1)
     else begin
       failures++;
-      $error("odd_read_gap");
+      $error("row_change_gap");
     end
   end else begin : g_long
-    run_start_gap :
-    assert property (rd_en && !continues |-> !read_1 && !read_2)
+    row_change_pairs :
+    assert property (row_change && change_1 |-> !tight)
     else begin
       failures++;
-      $error("run_start_gap");
+      $error("row_change_pairs");
     end
   end
 

@@ -7,6 +7,7 @@ rtl/ipr_spec_store.v
 rtl/ipr_corr_cmul.v
 rtl/ipr_correlator.v
 rtl/ipr_combiner.v
+rtl/ipr_ram_pair.v
 rtl/ipr_prof_buf.v
 rtl/ipr_corr_path.v
 dv/unit/corr/corr_tb_pkg.sv
@@ -19,3 +20,4 @@ dv/checkers/ipr_corr_extract_chk.sv
 dv/checkers/ipr_corr_correlator_chk.sv
 dv/checkers/ipr_corr_combiner_chk.sv
 dv/checkers/ipr_corr_profile_chk.sv
+dv/checkers/ipr_ram_pair_chk.sv

@@ -65,6 +65,7 @@ module tb_ram_pair #(
   // reads of the last clocks, for the run rules
   bit read_1 = 0;
   bit read_2 = 0;
+  bit change_1 = 0;
   bit gap_next = 0;
   int last_read = -1;
   int last_read_row = -1;
@@ -84,6 +85,7 @@ module tb_ram_pair #(
     for (int i = 0; i <= READ_LAT; i++) fl_valid[i] = 0;
     read_1 = 0;
     read_2 = 0;
+    change_1 = 0;
     gap_next = 0;
     last_read = -1;
     last_read_row = -1;
@@ -121,6 +123,7 @@ module tb_ram_pair #(
     end
     fl_valid[0] = 0;
 
+    change_1 = rd_en && last_read_row != int'(rd_addr) / 2;
     if (rd_en) begin
       fl_valid[1] = 1;
       fl_addr[1] = rd_addr;
@@ -290,7 +293,7 @@ module tb_ram_pair #(
       r_left--;
     end else if (r_left > 0 && read_1) begin
       // a gap in the run
-    end else if (r_left == 0 && !read_1 && !gap_next && (READ_LAT == 2 || !read_2) &&
+    end else if (r_left == 0 && !gap_next && (READ_LAT == 2 ? !(read_1 && change_1) : !read_1 && !read_2) &&
                  ($urandom % 100) < read_pct / 2) begin
       int pick = $urandom % 100;
       re = 1;
