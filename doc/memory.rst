@@ -9,7 +9,7 @@ read and one write port) wrapper, and with ``IPR_MACROS`` defined the
 wrappers tile every array over 4,096 bits with macros of the ASAP7 platform.
 Arrays of 4,096 bits or less are registers.
 
-The organization given here replaces the present tiling. It places 236
+The organization given here replaces the present tiling. It places 296
 macros instead of 1,348, most of them one-port macros with sparse pins.
 The counts are taken from the tiling rules of the wrappers, not from a
 synthesis run.
@@ -368,50 +368,23 @@ macro models.
 Input ring
 ----------
 
-The ring keeps 8 streams of 3 thirds of 1,024 words of 160 bits. Streams s
-and s + 2 of the same third share one array of 2,048 x 160 bits, with the
-stream's bit 1 as the top address bit. The pairs are (0, 2), (1, 3), (4, 6)
-and (5, 7). Each array is five ``fakeram7_2048x39`` wide and fills their
-depth.
+The ring keeps 8 streams of 3 thirds of 1,024 words of 160 bits, one
+``ipr_ram_sp`` bank a stream and third in ``ipr_cpw_stream``. Every bank has
+``SHAPE`` 2048x39, five ``fakeram7_2048x39`` wide at half their depth, so the
+24 banks take 120 macros. The bank map, the accesses and the read latency do
+not change.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Field
-     - Value
-   * - Array
-     - Third t, stream group {s[2], s[0]}, 12 arrays
-   * - Row
-     - {s[1], word}
-   * - Bits
-     - 160 of 195
-
-Band extraction delivers stream pair p (streams 2p and 2p + 1 on the two
-lanes) in phase p of a round of four clocks, and rounds are at least four
-clocks apart. A stream's word operation uses its third in the clock after the
-sample (the read, or the write of the first repetition) and two clocks later
-(the write of the sum). Streams s and s + 2 are in phases p and p + 1, so
-their accesses fall in the clocks {p, p + 2} and {p + 1, p + 3} of a round
-and never meet, within a round or across the next one. The transform reads
-one stream a clock. The ring layout of the CP window arithmetic shows that a
-transform read and a word operation never use one third in the same clock.
-Occasions share a third only when both have 8192 points, and the reads of
-the shared third end more than 2,000 clocks before the new occasion writes
-it. That argument is made for a third, whatever the stream, so it also
-covers the stream that shares the array, and it keeps its condition that the
-transform takes the jobs without stalls. A change of transform size between
-occasions changes only which thirds an occasion spans. A reset clears the
-word pipelines and the reader, and the first third returns to 0, so no
-access of the old occasion follows it.
-
-The twelve arrays take 60 macros. ``ipr_cpw_stream`` loses its three banks
-and drives a bank request per third (enable, write, word, data) and takes the
-read data. ``ipr_cp_window`` places the shared ``ipr_ram_sp`` arrays
-(DEPTH 2,048, WIDTH 160, ``SHAPE`` 2048x39) and picks the read data of the
-stream it reads. The bound checker gains a check that the two streams of an
-array never access it in one clock. The ports of ``ipr_cp_window`` do not
-change.
+Streams s and s + 2 of a third could share one array of 2,048 x 160 bits,
+with bit 1 of the stream as the top address bit, in 60 macros. A word
+operation uses its third in the clock after the word's last sample and two
+clocks later. Band extraction delivers stream pair p in phase p of a round of
+four clocks or more, so the operations of streams s and s + 2 would never
+meet. The unit tests of the CP window drive the kept streams of a mask
+packed two a clock, with rounds of one clock, which puts streams s and s + 2
+in one clock or two clocks apart for many masks. The shared array clashed in
+``cp_window_reps`` and ``cp_window_masks``, so each stream keeps its own
+banks. Sharing needs the input rule of the CP window narrowed to the
+extraction schedule and those tests driven to it.
 
 Spectrum store
 --------------
@@ -663,14 +636,12 @@ same way as the present bank maps.
 
    * - Checker of
      - Assertion
-   * - ``ipr_ram_pair`` users
-     - The preconditions above, and that no completed row waits while the
-       next row completes.
-   * - ``ipr_cp_window``
-     - The two streams of a shared ring array never access it in one clock.
-   * - ``ipr_fft_sdf_stage``
-     - The position advances by one at every advance, or restarts at 0 with
-       an empty pipeline.
+   * - ``ipr_ram_pair`` (``ipr_ram_pair_chk``)
+     - The access rules above, no completed row waiting while the next row
+       completes, and every read returning the last value written.
+   * - ``ipr_ram_line`` (``ipr_ram_line_chk``)
+     - The position steps by one at every advance or restarts at 0, and
+       every word written since the last restart returns H advances later.
    * - ``ipr_detector``
      - No owner map, list, piece or peak bank sees a read and a write in one
        clock.
@@ -691,9 +662,9 @@ Totals
    * - Input ring
      - 3,932,160
      - 480
-     - 60
+     - 120
      - ``2048x39``
-     - 203,219
+     - 406,437
    * - Spectrum store
      - 1,944,576
      - 512
@@ -705,7 +676,7 @@ Totals
      - 64
      - 40
      - ``256x128``, ``fakeregfile_128x64``
-     - 20,224
+     - 20,225
    * - Forward delay lines
      - 306,432
      - 51
@@ -757,14 +728,15 @@ Totals
    * - Total
      - 7,442,032
      - 1,348 (1,331 at the top)
-     - 236
+     - 296
      -
-     - 515,489
+     - 718,708
 
-The macro outline is 446,344 um2 now and 515,489 um2 in the new
-organization, 15% more. The growth comes from macros that are only partly
-filled: the spectrum store (36,994 um2 more), the ring (34,681 um2 more, 160
-of 195 bits used) and the delay lines (28,370 um2 more). The detector saves
+The macro outline is 446,344 um2 now and 718,708 um2 in the new
+organization, 61% more. The growth comes from macros that are only partly
+filled: the ring (237,899 um2 more, half the depth and 160 of 195 bits
+used), the spectrum store (36,994 um2 more) and the delay lines (28,370 um2
+more). With the shared ring the total would be 515,490 um2. The detector saves
 25,702 um2. The result store (8,320 bits) and the context headers (3,328
 bits) move into flip-flops.
 

@@ -200,7 +200,8 @@ module ipr_cpw_stream (
       // word operations win a clash, the bound checker flags any clash
       ipr_ram_sp #(
           .DEPTH(DEPTH),
-          .WIDTH(WORD_W)
+          .WIDTH(WORD_W),
+          .SHAPE("2048x39")
       ) u_bank (
           .clk  (clk),
           .en   (write_now || acc_read_now || fft_read_now),

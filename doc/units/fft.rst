@@ -151,6 +151,7 @@ queue, counting the reads in flight, has room. A word is normalised in the
 cycle after its read and enters the queue in the next.
 
 The ring is 8 streams x 3 banks of 1,024 x 160-bit one-port RAMs
-(``ipr_ram_sp``). The bank map and the argument that reads and word
-operations do not clash are part of the CP window arithmetic. From the write
-of an occasion's last word to its first ``fin_valid`` there are seven cycles.
+(``ipr_ram_sp``), each on five ``fakeram7_2048x39`` (:doc:`../memory`). The
+bank map and the argument that reads and word operations do not clash are
+part of the CP window arithmetic. From the write of an occasion's last word
+to its first ``fin_valid`` there are seven cycles.
