@@ -67,7 +67,17 @@ module ipr_ram_dp #(
       wire [TSEL_W-1:0] wsel;
       wire [TSEL_W-1:0] rsel;
       reg [TSEL_W-1:0] rsel_reg;
+      wire [MA-1:0] tile_waddr;
+      wire [MA-1:0] tile_raddr;
       genvar d, w;
+
+      if (AW < MA) begin : g_narrow
+        assign tile_waddr = {{(MA - AW) {1'b0}}, wr_addr};
+        assign tile_raddr = {{(MA - AW) {1'b0}}, rd_addr};
+      end else begin : g_full
+        assign tile_waddr = wr_addr[MA-1:0];
+        assign tile_raddr = rd_addr[MA-1:0];
+      end
 
       if (NDT > 1) begin : g_sel
         assign wsel = wr_addr[AW-1:MA];
@@ -89,24 +99,24 @@ module ipr_ram_dp #(
             fakeregfile_128x64 u_macro (
                 .wclk     (clk),
                 .wen_in   (wr_any && (wsel == d)),
-                .waddr_in (wr_addr[MA-1:0]),
+                .waddr_in (tile_waddr),
                 .wdata_in (wide_wdata[w*MW+:MW]),
                 .wmask_in (wide_wmask[w*MW+:MW]),
                 .rclk     (clk),
                 .ren_in   (rd_en && (rsel == d)),
-                .raddr_in (rd_addr[MA-1:0]),
+                .raddr_in (tile_raddr),
                 .rdata_out(tile_rdata[(d*NWT+w)*MW+:MW])
             );
           end else begin : g_64
             fakeregfile_64x64 u_macro (
                 .wclk     (clk),
                 .wen_in   (wr_any && (wsel == d)),
-                .waddr_in (wr_addr[MA-1:0]),
+                .waddr_in (tile_waddr),
                 .wdata_in (wide_wdata[w*MW+:MW]),
                 .wmask_in (wide_wmask[w*MW+:MW]),
                 .rclk     (clk),
                 .ren_in   (rd_en && (rsel == d)),
-                .raddr_in (rd_addr[MA-1:0]),
+                .raddr_in (tile_raddr),
                 .rdata_out(tile_rdata[(d*NWT+w)*MW+:MW])
             );
           end

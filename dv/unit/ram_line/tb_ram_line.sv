@@ -1,6 +1,3 @@
-// Advances with random gaps and restarts against a plain array model. After
-// the advance of position a the line must show word a + 1 as written H
-// advances before, for every word written since the last restart.
 module tb_ram_line #(
     parameter int LOG2H = 5,
     parameter int WIDTH = 152,
@@ -47,7 +44,7 @@ module tb_ram_line #(
     return w;
   endfunction
 
-  // the clock that ends now: compare, then apply the driven advance
+  // compare the clock that ends, then apply its advance
   task automatic step();
     @(posedge clk);
     cycle++;

@@ -1,6 +1,3 @@
-// Directed and random traffic for ipr_ram_pair against a plain array model.
-// Every read request that finds a known word in the model is compared
-// READ_LAT clocks later.
 module tb_ram_pair #(
     parameter int READ_LAT = 2,
     parameter int DEPTH = 64,
@@ -46,7 +43,7 @@ module tb_ram_pair #(
   int open_row = -1;
   int done_rows[$];
 
-  // reads in flight, index 0 is the clock being driven
+  // reads in flight by age
   bit fl_valid[READ_LAT+1];
   bit fl_known[READ_LAT+1];
   logic [WIDTH-1:0] fl_word[READ_LAT+1];
@@ -92,7 +89,7 @@ module tb_ram_pair #(
     held_guess = -1;
   endtask
 
-  // the clock that ends now: compare, then apply the driven requests
+  // compare the clock that ends, then apply its requests
   task automatic step();
     @(posedge clk);
     cycle++;

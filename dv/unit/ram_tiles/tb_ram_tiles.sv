@@ -1,5 +1,3 @@
-// Random reads and writes of ipr_ram_sp in every shape and of ipr_ram_dp with
-// byte enables, against plain array models.
 module tb_ram_sp_case #(
     parameter int DEPTH = 512,
     parameter int WIDTH = 8,
@@ -159,7 +157,7 @@ module tb_ram_dp_case #(
 endmodule
 
 module tb_ram_tiles;
-  localparam int N = 7;
+  localparam int N = 8;
 
   logic clk = 0;
   int errors[N];
@@ -175,6 +173,7 @@ module tb_ram_tiles;
   tb_ram_sp_case #(.DEPTH(64), .WIDTH(16)) u_auto (clk, errors[4], compared[4], done[4]);
   tb_ram_dp_case #(.DEPTH(256), .WIDTH(64)) u_dp_macro (clk, errors[5], compared[5], done[5]);
   tb_ram_dp_case #(.DEPTH(32), .WIDTH(64)) u_dp_flops (clk, errors[6], compared[6], done[6]);
+  tb_ram_dp_case #(.DEPTH(16), .WIDTH(320)) u_dp_shallow (clk, errors[7], compared[7], done[7]);
 
 `ifdef IPR_MACROS
   // the named shapes must place their macros, the small default array flops
@@ -187,6 +186,7 @@ module tb_ram_tiles;
       $display("%h", u_256x32.dut.g_macro.g_depth[1].g_width[1].g_256x32.u_macro.mem[0]);
       $display("%h", u_auto.dut.g_flops.mem[0]);
       $display("%h", u_dp_macro.dut.g_macro.g_depth[1].g_width[0].g_128.u_macro.mem[0]);
+      $display("%h", u_dp_shallow.dut.g_macro.g_depth[0].g_width[4].g_64.u_macro.mem[0]);
     end
   end
 `endif
@@ -195,7 +195,7 @@ module tb_ram_tiles;
   bit all_compared = 1;
 
   initial begin
-    wait (done[0] && done[1] && done[2] && done[3] && done[4] && done[5] && done[6]);
+    wait (done[0] && done[1] && done[2] && done[3] && done[4] && done[5] && done[6] && done[7]);
     for (int i = 0; i < N; i++) begin
       total_errors += errors[i];
       if (compared[i] < 500) all_compared = 0;
