@@ -11,8 +11,37 @@ Arrays of 4,096 bits or less are registers.
 
 The organization given here replaces the present tiling. It places 296
 macros instead of 1,348, most of them one-port macros with sparse pins.
-The counts are taken from the tiling rules of the wrappers, not from a
-synthesis run.
+The counts are taken from the tiling rules of the wrappers. For the units
+built so far, ``make synth-units`` places the same numbers of macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Unit
+     - Macros
+     - Slack (ps)
+     - Cells
+   * - ``ipr_cp_window``
+     - 120
+     - 2
+     - 35,151
+   * - ``ipr_spec_store``
+     - 64
+     - 813
+     - 2,676
+   * - ``ipr_prof_buf``
+     - 40
+     - 251
+     - 9,293
+   * - ``ipr_fft``
+     - 21
+     - 26
+     - 193,856
+   * - ``ipr_corr_path``
+     - 116
+     - 58
+     - 223,868
 
 Macros
 ------
@@ -93,7 +122,7 @@ RTL change is built on them. Area is the LEF outline.
      - 8.36 x 33.60
      - 281
      - 0.144
-     - Detector end maps only
+     - Final profiles, descriptor buffer, detector end maps
    * - ``fakeregfile_64x64``, ``fakeregfile_32x46``
      - 8.36 x 28.00, 6.08 x 16.80
      - 234, 102
