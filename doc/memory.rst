@@ -352,14 +352,16 @@ from the array output.
 * Writes come in runs of consecutive addresses that start at an even
   address, with gaps allowed. An even write finds no half row open, so a
   run of odd length ends with ``wr_flush``.
-* Reads in consecutive clocks are at consecutive addresses.
-* With ``READ_LAT`` 2, a read of an odd address that does not follow the
-  read of the address below has a free clock before and after it. Runs
-  from even addresses, with gaps, and single reads at most one every second
-  clock meet this rule.
-* With ``READ_LAT`` 3, a read that does not follow the read of the address
-  below comes three clocks or more after the last read, so runs may start
-  at any address.
+* A read changes row when its row differs from that of the read before it.
+  With ``READ_LAT`` 2, reads that change row are never in consecutive
+  clocks. Runs of ascending addresses from even addresses at one a clock,
+  with gaps, meet this rule, as do runs of even length with no gap between
+  them and single reads at most one every second clock.
+* With ``READ_LAT`` 3, two reads in consecutive clocks may both change row
+  only if a pause of three clocks or more between row changes has come
+  since the last such pair. A run from any address at one a clock meets
+  this rule when the last row change before it is three clocks or more
+  back.
 * A word is neither written nor zeroed by a flush from its read request
   until its data returns.
 
