@@ -1,6 +1,3 @@
-// Directed and random traffic for ipr_ram_pair against a plain array model.
-// Every read request that finds a known word in the model is compared
-// READ_LAT clocks later.
 module tb_ram_pair #(
     parameter int READ_LAT = 2,
     parameter int DEPTH = 64,
@@ -46,7 +43,7 @@ module tb_ram_pair #(
   int open_row = -1;
   int done_rows[$];
 
-  // reads in flight, index 0 is the clock being driven
+  // reads in flight by age
   bit fl_valid[READ_LAT+1];
   bit fl_known[READ_LAT+1];
   logic [WIDTH-1:0] fl_word[READ_LAT+1];
@@ -65,6 +62,7 @@ module tb_ram_pair #(
   // reads of the last clocks, for the run rules
   bit read_1 = 0;
   bit read_2 = 0;
+  bit change_1 = 0;
   bit gap_next = 0;
   int last_read = -1;
   int last_read_row = -1;
@@ -84,13 +82,14 @@ module tb_ram_pair #(
     for (int i = 0; i <= READ_LAT; i++) fl_valid[i] = 0;
     read_1 = 0;
     read_2 = 0;
+    change_1 = 0;
     gap_next = 0;
     last_read = -1;
     last_read_row = -1;
     held_guess = -1;
   endtask
 
-  // the clock that ends now: compare, then apply the driven requests
+  // compare the clock that ends, then apply its requests
   task automatic step();
     @(posedge clk);
     cycle++;
@@ -121,6 +120,7 @@ module tb_ram_pair #(
     end
     fl_valid[0] = 0;
 
+    change_1 = rd_en && last_read_row != int'(rd_addr) / 2;
     if (rd_en) begin
       fl_valid[1] = 1;
       fl_addr[1] = rd_addr;
@@ -290,7 +290,7 @@ module tb_ram_pair #(
       r_left--;
     end else if (r_left > 0 && read_1) begin
       // a gap in the run
-    end else if (r_left == 0 && !read_1 && !gap_next && (READ_LAT == 2 || !read_2) &&
+    end else if (r_left == 0 && !gap_next && (READ_LAT == 2 ? !(read_1 && change_1) : !read_1 && !read_2) &&
                  ($urandom % 100) < read_pct / 2) begin
       int pick = $urandom % 100;
       re = 1;
