@@ -120,7 +120,8 @@ $PNR_REF_CMD --top "$unit" "${lib_args[@]}" -D IPR_MACROS -f "$file_list" \
   fail "reference"
 reset_line=""
 reset=$(flow_value EQUIVALENCE_RESET)
-[ -n "$reset" ] && reset_line="reset: {$reset}"
+[ -n "$reset" ] && reset_line="reset: {$reset}
+reset_cycles: $(flow_value EQUIVALENCE_RESET_CYCLES)"
 cp "$results/6_final.v" "$eq_dir/in/net.v"
 cat > "$eq_dir/job.yaml" <<EOF
 input_paths:
