@@ -15,6 +15,7 @@ module ipr_det_peak (
     output wire                   collected,
     input  wire                   start,
     input  wire                   parity,
+    input  wire [            7:0] count,
     input  wire [            1:0] lcode,
     input  wire [            3:0] log2n,
     input  wire [           39:0] beta_level,
@@ -44,9 +45,9 @@ module ipr_det_peak (
   integer slot;
   integer depth;
 
-  // collector: masking set and stored peaks of each profile, by parity
+  // collector: masking set of each profile by parity, and every window's token
   reg fresh_reg;
-  reg [7:0] stored_reg[0:1];
+  reg [7:0] written_reg;
   reg [2:0] top_count_reg[0:1];
   reg [PW-1:0] top_power_reg[0:1][0:NSET-1];
   reg [10:0] top_bin_reg[0:1][0:NSET-1];
@@ -55,7 +56,7 @@ module ipr_det_peak (
   reg [NSET-1:0] beats;
 
   wire keep = peak_valid && peak_found;
-  wire [7:0] keep_index = fresh_reg ? 8'd0 : stored_reg[peak_parity];
+  wire [7:0] token_index = fresh_reg ? 8'd0 : written_reg;
   wire [2:0] keep_top = fresh_reg ? 3'd0 : top_count_reg[peak_parity];
 
   always @(*) begin
@@ -70,15 +71,14 @@ module ipr_det_peak (
     if (!rst_n) begin
       fresh_reg        <= 1'b1;
       collected_reg    <= 1'b0;
-      stored_reg[0]    <= 8'd0;
-      stored_reg[1]    <= 8'd0;
+      written_reg      <= 8'd0;
       top_count_reg[0] <= 3'd0;
       top_count_reg[1] <= 3'd0;
     end else begin
       collected_reg <= peak_valid && peak_last;
       if (peak_valid) begin
         fresh_reg <= peak_last;
-        stored_reg[peak_parity] <= keep_index + {7'd0, keep};
+        written_reg <= token_index + 8'd1;
         top_count_reg[peak_parity] <= keep_top + {2'd0, keep && keep_top != NSET};
       end
     end
@@ -100,8 +100,12 @@ module ipr_det_peak (
     end
   end
 
-  // found peaks wait here for the mask, the threshold is applied on the way out
-  wire [REC_W-1:0] stored;
+  // The tokens of all windows wait here for the mask, found or not, and the
+  // mask reads every one of them. The mask then takes one cycle a window
+  // whatever the data, and the threshold is applied on the way out.
+  wire [REC_W:0] stored_word;
+  wire [REC_W-1:0] stored = stored_word[REC_W-1:0];
+  wire stored_found = stored_word[REC_W];
   reg running_reg;
   reg [7:0] read_reg;
   reg [7:0] total_reg;
@@ -141,7 +145,7 @@ module ipr_det_peak (
 
   always @(posedge clk) begin
     if (take) begin
-      total_reg  <= stored_reg[parity];
+      total_reg  <= count;
       parity_reg <= parity;
       lcode_reg  <= lcode;
       log2n_reg  <= log2n;
@@ -160,22 +164,22 @@ module ipr_det_peak (
 
   ipr_ram_dp #(
       .DEPTH(512),
-      .WIDTH(REC_W)
+      .WIDTH(REC_W + 1)
   ) u_peaks (
       .clk    (clk),
-      .wr_en  (keep),
-      .wr_addr({peak_parity, keep_index}),
-      .wr_data({peak_power, peak_bin, peak_finder, peak_holder, peak_t256}),
+      .wr_en  (peak_valid),
+      .wr_addr({peak_parity, token_index}),
+      .wr_data({peak_found, peak_power, peak_bin, peak_finder, peak_holder, peak_t256}),
       .rd_en  (mask_issue),
       .rd_addr({parity_reg, read_reg}),
-      .rd_data(stored)
+      .rd_data(stored_word)
   );
 
   wire [PW-1:0] m_power = stored[REC_W-1-:PW];
   wire [10:0] m_bin = stored[REC_W-PW-1-:11];
   wire [7:0] m_finder = stored[REC_W-PW-12-:8];
   wire [4:0] token_issue = {parity_reg, issue_last, total_reg == 8'd0, 1'b0, mask_issue};
-  wire m_found = {8'd0, m_power} > beta_reg;
+  wire m_found = stored_found && ({8'd0, m_power} > beta_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -313,7 +317,7 @@ module ipr_det_peak (
   reg w_had_reg;
   wire w_parity = token_reg[8][T_PARITY];
   wire [PW-1:0] w_power_read = best_data[w_parity][BEST_W-1-:PW];
-  wire [7:0] w_finder_read = best_data[w_parity][20+:8];
+  wire [7:0] w_finder_read = best_data[w_parity][21+:8];
 
   always @(posedge clk) begin
     w_valid_reg <= k_valid_reg && rst_n;

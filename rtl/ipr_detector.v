@@ -399,7 +399,9 @@ module ipr_detector (
       .last_powers      (last_powers)
   );
 
-  // profile noise floor by the iterative divider, then the beta level
+  // Profile noise floor by the iterative divider, then the beta level. The
+  // divider runs even when no bin is below the alpha level and its quotient is
+  // then replaced by the mean, so the level is ready at the same cycle.
   reg [2:0] noise_index_reg;
   reg [3:0] level_step_reg;
   reg [31:0] noise_reg;
@@ -408,15 +410,14 @@ module ipr_detector (
   wire div_busy;
   wire div_done;
   wire [31:0] div_quotient;
-  wire noise_empty = scan_done && (noise_count == 12'd0);
-  wire noise_ready = noise_empty || div_done;
+  reg noise_empty_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       level_step_reg <= 4'd0;
       noise_seq_reg  <= {SEQ_W{1'b0}};
     end else begin
-      level_step_reg <= {level_step_reg[2:0], noise_ready};
+      level_step_reg <= {level_step_reg[2:0], div_done};
       if (level_step_reg[3]) begin
         noise_seq_reg <= noise_seq_reg + 1'b1;
       end
@@ -426,9 +427,10 @@ module ipr_detector (
   always @(posedge clk) begin
     if (scan_done) begin
       noise_index_reg <= scan_index;
+      noise_empty_reg <= (noise_count == 12'd0);
     end
-    if (noise_ready) begin
-      noise_reg <= noise_empty ? rec_mean[scan_index] : div_quotient;
+    if (div_done) begin
+      noise_reg <= noise_empty_reg ? rec_mean[noise_index_reg] : div_quotient;
     end
     beta_low_reg  <= rec_beta[noise_index_reg] * noise_reg[15:0];
     beta_high_reg <= rec_beta[noise_index_reg] * noise_reg[31:16];
@@ -444,7 +446,7 @@ module ipr_detector (
   ) u_div (
       .clk        (clk),
       .rst_n      (rst_n),
-      .start      (scan_done && !noise_empty),
+      .start      (scan_done),
       .numerator  (noise_sum),
       .denominator(noise_count),
       .busy       (div_busy),
@@ -572,6 +574,7 @@ module ipr_detector (
       .collected     (collected),
       .start         (mask_start),
       .parity        (mask_seq_reg[0]),
+      .count         (rec_win_count[mask_index]),
       .lcode         (rec_lcode[mask_index]),
       .log2n         (rec_log2n[mask_index]),
       .beta_level    (rec_beta_level[mask_index]),

@@ -14,7 +14,7 @@ bind ipr_detector ipr_det_stage_chk u_stage_chk (
     .best_mask_parity  (u_peak.k_parity),
     .best_result_rd    (best_rd_en),
     .best_result_parity(best_rd_parity),
-    .peak_keep         (u_peak.keep),
+    .peak_store        (u_peak.peak_valid),
     .peak_parity       (peak_parity),
     .mask_running      (u_peak.running_reg),
     .mask_parity       (u_peak.parity_reg),

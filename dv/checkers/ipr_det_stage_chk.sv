@@ -13,7 +13,7 @@ module ipr_det_stage_chk (
     input logic       best_mask_parity,
     input logic       best_result_rd,
     input logic       best_result_parity,
-    input logic       peak_keep,
+    input logic       peak_store,
     input logic       peak_parity,
     input logic       mask_running,
     input logic       mask_parity,
@@ -41,9 +41,9 @@ module ipr_det_stage_chk (
       best_mask_rd && best_result_rd |-> best_mask_parity != best_result_parity)
     else $error("best store read by the mask and the result pass in one cycle");
 
-  // a profile's peaks are stored only once the mask of the profile two back has read its own
+  // a profile's window tokens are stored only once the mask of the profile two back has read its own
   a_peak_store: assert property (@(posedge clk) disable iff (!rst_n)
-      peak_keep && mask_running |-> peak_parity != mask_parity)
+      peak_store && mask_running |-> peak_parity != mask_parity)
     else $error("peak stored into the parity that the mask is reading");
 
   // results go to the buffer of the occasion being sent or of the next one

@@ -167,13 +167,21 @@ enum {
     SC_RATE = SC_COUNT, /* SC_RATE + lcode: back-to-back profiles, run by the rate test */
     SC_GRID = SC_RATE + 4, /* FDM 8, 4 roots, 16 preambles a root, run by the back-to-back test */
     SC_LAST_ROOT,          /* 64 preambles on the last of 4 roots, run by the latency test */
-    SC_ALL
+    SC_TIMING,             /* SC_TIMING + 3 d + k: descriptor d with data kind k, run by the timing test */
+    SC_ALL = SC_TIMING + 3 * 4
 };
+
+/* descriptors of the timing test and the kinds of data run on each */
+#define TIMING_DESCRIPTORS 4
+enum { KIND_NOISE, KIND_PEAKS, KIND_FULL, KINDS };
 
 int tb_scenario_count(void) { return SC_COUNT; }
 int tb_rate_first(void) { return SC_RATE; }
 int tb_grid(void) { return SC_GRID; }
 int tb_last_root(void) { return SC_LAST_ROOT; }
+int tb_timing_first(void) { return SC_TIMING; }
+int tb_timing_count(void) { return TIMING_DESCRIPTORS; }
+int tb_timing_kinds(void) { return KINDS; }
 
 static const char *names[SC_ALL] = {
     "shift 0", "shift 13", "shift 26", "shift 39", "shift 52", "shift 65", "shift 78",
@@ -183,12 +191,110 @@ static const char *names[SC_ALL] = {
     "overlapping windows", "fine delays at 1.25 kHz", "peaks in windows of one preamble", "rate L 139", "rate L 571", "rate L 839",
     "rate L 1151", "FDM 8 of 4 roots", "64 preambles on the last root"};
 
-const char *tb_scenario_name(int s) { return names[s]; }
+static const char *timing_names[TIMING_DESCRIPTORS] = {
+    "L 139, 192 windows on the last root", "L 139, FDM 8 of 4 roots", "L 839, 8 roots",
+    "L 1151, 192 windows on the last root"};
+static const char *kind_names[KINDS] = {"noise only", "many peaks", "full scale"};
+
+const char *tb_scenario_name(int s)
+{
+    static char text[96];
+    if (s < SC_TIMING)
+        return names[s];
+    snprintf(text, sizeof text, "%s, %s", timing_names[(s - SC_TIMING) / KINDS],
+             kind_names[(s - SC_TIMING) % KINDS]);
+    return text;
+}
+
+/* descriptor d of the timing test: the preamble table and the mode, no profiles yet */
+static void timing_descriptor(int d)
+{
+    switch (d) {
+    case 0:
+        /* every window on the last root: 64 preambles with two alias windows each */
+        setup(0, 11, 2, 2, 4);
+        for (int v = 0; v < 64; v++)
+            add_pre(3, 2 * v, 2, 2, 46, 93);
+        occ.alpha = 0x100;
+        occ.beta = 0x200;
+        break;
+    case 1:
+        setup(0, 11, 2, 8, 4);
+        for (int r = 0; r < 4; r++)
+            for (int v = 0; v < 16; v++)
+                add_pre(r, 8 * v, 8, v % 4 == 3 ? 1 : 0, 69, 0);
+        break;
+    case 2:
+        setup(2, 13, 12, 1, 8);
+        for (int r = 0; r < 8; r++)
+            for (int v = 0; v < 8; v++)
+                add_pre(r, 104 * v, 104, r == 7 && v < 2 ? 2 : 0, 280, 560);
+        occ.alpha = 0x100;
+        break;
+    default:
+        setup(3, 12, 2, 1, 2);
+        for (int v = 0; v < 64; v++)
+            add_pre(1, 17 * v, 17, 2, 383, 767);
+        break;
+    }
+}
+
+/* the sources of every window of a root: delays that straddle the window
+   edges, an echo of each, and a path in every alias window */
+static int window_sources(int root, source_t *src, double scale)
+{
+    int n = 0;
+    for (int p = 0; p < occ.npre; p++) {
+        if (occ.root[p] != root)
+            continue;
+        int width = occ.pre[p].ncs ? occ.pre[p].ncs : occ.len;
+        double edge = (double)occ.pre[p].cv - width + 0.6 - uniform();
+        src[n].shift = edge;
+        src[n++].power = scale * (1.0 + uniform());
+        src[n].shift = edge - 1.3;
+        src[n++].power = 0.5 * scale;
+        for (int a = 0; a < occ.pre[p].nalias; a++) {
+            src[n].shift = occ.pre[p].cv + occ.pre[p].alias[a] - width * uniform();
+            src[n++].power = scale * (0.5 + uniform());
+        }
+    }
+    return n;
+}
+
+/* one kind of data on the profiles of the current descriptor */
+static void timing_data(int kind)
+{
+    static source_t src[4 * DET_MAX_PRE];
+    int size = 1 << occ.log2m;
+    for (int f = 0; f < occ.nfo; f++) {
+        for (int r = 0; r < occ.nroot; r++) {
+            int exp = (f + r) % 3 - 1;
+            if (kind == KIND_NOISE) {
+                set_profile(f, r, exp, NULL, 0, 1.0e6);
+            } else if (kind == KIND_PEAKS) {
+                set_profile(f, r, exp, src, window_sources(r, src, 1.0e9), 1.0e5);
+            } else if ((f + r) % 2 == 0) {
+                /* clipped flat: no bin below the alpha level of 1.0 */
+                occ.exp[f][r] = exp;
+                occ.sum[f][r] = 0;
+                for (int b = 0; b < size; b++) {
+                    occ.bins[f][r][b] = 0xffffffffu;
+                    occ.sum[f][r] += occ.bins[f][r][b];
+                }
+            } else {
+                set_profile(f, r, exp, src, window_sources(r, src, 1.0e11), 1.0e6);
+            }
+        }
+    }
+}
 
 void tb_build(int s, int seed)
 {
     rng_state = 12345u + 7919u * (uint32_t)seed + 104729u * (uint32_t)s;
-    if (s < 10) {
+    if (s >= SC_TIMING) {
+        timing_descriptor((s - SC_TIMING) / KINDS);
+        timing_data((s - SC_TIMING) % KINDS);
+    } else if (s < 10) {
         setup(0, 11, 2, 1, 1);
         standard_set(0, 10, 13);
         source_t src = {13.0 * s, 1.0e9};

@@ -4,13 +4,17 @@ module tb_det_rtl #(
     parameter bit RATE = 1'b0,
     parameter bit BACK = 1'b0,
     parameter bit WORST = 1'b0,
-    parameter bit SWEEP = 1'b0
+    parameter bit SWEEP = 1'b0,
+    parameter bit TIMING = 1'b0
 );
 
   import "DPI-C" function int tb_scenario_count();
   import "DPI-C" function int tb_rate_first();
   import "DPI-C" function int tb_grid();
   import "DPI-C" function int tb_last_root();
+  import "DPI-C" function int tb_timing_first();
+  import "DPI-C" function int tb_timing_count();
+  import "DPI-C" function int tb_timing_kinds();
   import "DPI-C" function string tb_scenario_name(input int s);
   import "DPI-C" function void tb_build(input int s, input int seed);
   import "DPI-C" function int tb_lcode();
@@ -246,6 +250,8 @@ module tb_det_rtl #(
   int presented = 0;
   int pass_target = 0;
   int widest_stall = 0;
+  // profiles of more than M/4 windows hold the correlator, which the timing test allows
+  bit check_stall = 1'b1;
 
   // accepted profiles, with the cycle of the accepting edge
   always @(posedge clk) begin
@@ -309,7 +315,7 @@ module tb_det_rtl #(
           present(tags[k], f, r);
           stall = accepts[accepts.size()-1] - due;
           if (stall > widest_stall) widest_stall = stall;
-          if (stall > STALL_LIMIT)
+          if (check_stall && stall > STALL_LIMIT)
             fail($sformatf("tag %0d fo %0d root %0d: correlator held %0d cycles by pf_ready", tags[k],
                            f, r, stall));
           due = (stall > 0 ? accepts[accepts.size()-1] : due) + job;
@@ -410,6 +416,95 @@ module tb_det_rtl #(
     if (tag_queue.size() != 0) fail($sformatf("%0d occasions never finished", tag_queue.size()));
   endtask
 
+  // cycles of every accept and every result strobe, counted from the start of a run
+  typedef enum int {
+    EV_ACCEPT,
+    EV_RESULT,
+    EV_LINE,
+    EV_DONE
+  } event_kind_t;
+  typedef struct {
+    event_kind_t kind;
+    int cycle;
+  } event_t;
+  bit recording = 1'b0;
+  int origin = 0;
+  event_t events[$];
+  int detections = 0;
+
+  always @(posedge clk) begin
+    if (recording && rst_n) begin
+      if (pf_valid && pf_ready) events.push_back('{EV_ACCEPT, cycles - origin});
+      if (dr_valid) events.push_back('{EV_RESULT, cycles - origin});
+      if (dr_valid && dr_detect) detections++;
+      if (dr_fo_valid) events.push_back('{EV_LINE, cycles - origin});
+      if (dr_occ_done) events.push_back('{EV_DONE, cycles - origin});
+    end
+  end
+
+  // one occasion on the correlator's grid, from reset
+  task automatic run_timing(int s, int tag);
+    int occ_start;
+    tb_build(s, 1);
+    load_context(tag);
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    accepts.delete();
+    tag_queue.delete();
+    occ_profiles.delete();
+    occ_pass_end.delete();
+    events.delete();
+    detections = 0;
+    pass_target = 0;
+    presented = 0;
+    slot = 0;
+    occ_start = occ_count;
+    origin = cycles;
+    recording = 1'b1;
+    expecting = 1'b1;
+    drive_grid('{tag});
+    @(negedge clk iff occ_count != occ_start);
+    repeat (2) @(negedge clk);
+    expecting = 1'b0;
+    recording = 1'b0;
+  endtask
+
+  // every kind of data must give the accepts and the result strobes of the first, cycle for cycle
+  task automatic check_timing();
+    event_t reference[$];
+    int done_cycle;
+    for (int d = 0; d < tb_timing_count(); d++) begin
+      for (int k = 0; k < tb_timing_kinds(); k++) begin
+        int s = tb_timing_first() + d * tb_timing_kinds() + k;
+        run_timing(s, d + 4);
+        done_cycle = events.size() > 0 ? events[events.size()-1].cycle : -1;
+        $display("%s: %0d detections, %0d events, occasion done at cycle %0d, %0d cycles after the last pass (T_DL = %0d)",
+                 tb_scenario_name(s), detections, events.size(), done_cycle, occ_latency, t_dl());
+        if (occ_latency > t_dl())
+          fail($sformatf("%s: occasion done %0d cycles after its last pass, above T_DL = %0d",
+                         tb_scenario_name(s), occ_latency, t_dl()));
+        occ_latency = 0;
+        if (k == 0) begin
+          reference = events;
+          continue;
+        end
+        if (events.size() != reference.size())
+          fail($sformatf("%s: %0d events, %0d with the first kind of data", tb_scenario_name(s),
+                         events.size(), reference.size()));
+        for (int e = 0; e < events.size() && e < reference.size(); e++) begin
+          if (events[e] != reference[e]) begin
+            fail($sformatf("%s: event %0d is %s at cycle %0d, %s at cycle %0d with the first kind of data",
+                           tb_scenario_name(s), e, events[e].kind.name(), events[e].cycle,
+                           reference[e].kind.name(), reference[e].cycle));
+            break;
+          end
+        end
+      end
+    end
+  endtask
+
   // mean and largest interval between accepts once the first profiles have passed
   task automatic check_rate();
     int size = 1 << tb_log2m();
@@ -435,7 +530,11 @@ module tb_det_rtl #(
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
-    if (BACK) begin
+    if (TIMING) begin
+      check_stall = 1'b0;
+      check_timing();
+      $display("timing runs done, %0d comparisons, %0d errors", compared, errors);
+    end else if (BACK) begin
       run_grid();
     end else if (WORST) begin
       run(tb_last_root(), 9, 1'b0);

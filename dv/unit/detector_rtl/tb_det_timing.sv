@@ -1,0 +1,5 @@
+module tb_det_timing;
+
+  tb_det_rtl #(.TIMING(1'b1)) bench ();
+
+endmodule
