@@ -27,8 +27,10 @@ rtl/ipr_det_marks.v
 rtl/ipr_det_mask_rom.v
 rtl/ipr_det_peak.v
 rtl/ipr_det_prep.v
+rtl/ipr_det_records.v
 rtl/ipr_det_result.v
 rtl/ipr_det_scan.v
+rtl/ipr_det_sequencer.v
 rtl/ipr_det_window.v
 rtl/ipr_detector.v
 rtl/ipr_div_iter.v

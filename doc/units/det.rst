@@ -107,9 +107,13 @@ profile in flight.
    * - Module
      - Function
    * - ``ipr_detector``
-     - Profile handshake, context read, the profile records, the stage
-       sequencing, α and β levels and the profile noise floor through
-       ``ipr_div_iter``.
+     - The unit's top, which connects the modules below.
+   * - ``ipr_det_sequencer``
+     - Profile handshake, sequence numbers of every stage and the start
+       conditions of the stages.
+   * - ``ipr_det_records``
+     - Context read, the profile records, α and β levels and the profile
+       noise floor through ``ipr_div_iter``.
    * - ``ipr_det_prep``
      - Walks the preamble table from the occasion's running pointer, one
        entry a clock, and turns every window into its first bin, end bin,
@@ -128,7 +132,7 @@ profile in flight.
        interpolation through ``ipr_div_pipe`` (nine quotient bits) and the
        bias table, and the move to the next window.
    * - ``ipr_det_peak``
-     - Masking sets and peak stores of two profiles, the threshold, the
+     - Masking sets and window tokens of two profiles, the threshold, the
        leakage mask and the strongest kept peak of each preamble.
    * - ``ipr_det_result``
      - Reads the strongest peak of each preamble of a profile and converts
@@ -165,15 +169,18 @@ two profiles share.
      - The profile is prepared, the previous pass has ended its reads one
        cycle before, and the window stage has released the profile two back.
    * - Noise
-     - noise_p = floor(N_s / N_c) and β·noise_p, then the occasion's Σ.
+     - noise_p = floor(N_s / N_c) and β·noise_p, then the occasion's Σ. The
+       divider runs for every profile, and its quotient is replaced by A
+       when N_c = 0.
      - The end of the pass.
    * - Windows
      - One window a clock, 31 cycles from the list read to the peak.
      - The pass has ended and the mask of the profile two back is done.
    * - Mask
-     - Reads the stored peaks back one a clock, applies the threshold and
-       the leakage mask, keeps the strongest peak of each preamble.
-     - All peaks of the profile are stored, β·noise_p is known and the
+     - Reads the token of every window back one a clock, applies the
+       threshold and the leakage mask to the local maxima and keeps the
+       strongest peak of each preamble.
+     - All tokens of the profile are stored, β·noise_p is known and the
        result stage has read the profile two back.
    * - Result
      - One preamble a clock into the result store of the frequency occasion.
@@ -202,11 +209,12 @@ the previous piece ended at the end of its quarter and the next quarter does
 not start at a boundary. Four compare stages take at most four heads, and a
 head replaces the maximum only when it is strictly larger, which keeps the
 first maximum in window order. The window stage does not wait for the
-threshold. It stores every local maximum, and the masking set holds the four
-strongest of them. The mask stage drops the stored peaks with
-P_w ≤ T_β and masks the others against the members of the set. This gives
-the same decisions as a set of found peaks, because a member stronger than a
-found peak is itself found.
+threshold. It stores a token for every window, at the window's place in the
+list, with a flag that tells whether the window gave a local maximum, and the
+masking set holds the four strongest local maxima. The mask stage drops the
+tokens without a local maximum and those with P_w ≤ T_β, and masks the others
+against the members of the set. This gives the same decisions as a set of
+found peaks, because a member stronger than a found peak is itself found.
 
 A frequency occasion ends with the profile whose root slot is ``NROOT`` - 1,
 or with ``pf_last``. Its exponent E is known when that profile is accepted,
@@ -249,11 +257,78 @@ each:
 The mean is below M/4 + 2 because the first profiles are accepted before
 their passes start.
 
-The latency from the end of the last pass of an occasion to ``dr_occ_done``
-is the window stage, the mask and the result stage of the last profile in
-sequence, which grows by about three cycles for every window on the last
-root. It is 96 cycles with eight preambles on the last root, 105 with 16 and
-245 with 64, against the 128 cycles of ``T_DL``.
+Data-independent timing
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The number of cycles of every stage is set by the descriptor and the
+preamble table, never by the profile data:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Stage
+     - Cycles
+   * - Preparation
+     - One a table entry read and one a window.
+   * - Pass
+     - M/4 reads, and the end of the pass seven cycles after the last read.
+   * - Noise
+     - 44 cycles of the divider and four for the β level, also when no bin
+       is below T_α.
+   * - Windows
+     - max(W, 1) issue cycles for the W windows of the profile, and 31
+       cycles to the last token.
+   * - Mask
+     - max(W, 1) reads and nine cycles to the last decision, whatever the
+       number of local maxima, detections or masked peaks.
+   * - Result
+     - max(P, 1) reads for the P preambles of the profile's root slot, and
+       three cycles to the last result.
+
+The start of each stage depends only on the ends of earlier stages, so the
+cycle of every ``pf_ready``, ``pf_done``, ``dr_valid``, ``dr_fo_valid`` and
+``dr_occ_done`` is fixed by the descriptors, the preamble tables and the
+cycles at which the profiles are offered.
+
+When the stages of the earlier profiles have drained by the end of the
+last pass of an occasion, ``dr_occ_done`` comes
+
+    max(96, 2·W_L + P_L + 58)
+
+cycles after the last ``pf_done`` of the occasion. W_L is the number of
+windows of the last root (``W_L`` in :doc:`../timing`) and P_L the number
+of its preambles. The 96 cycles are the profile and occasion noise dividers
+in turn. Because P_L ≤ W_L, the latency stays below ``T_DL`` = 128 + 3·W_L.
+A last profile whose window stage must wait for the mask of the profile two
+back comes later by that wait.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 15 15 20
+
+   * - Case (``det_timing``, ``make unit T=det_timing``)
+     - W_L
+     - P_L
+     - Cycles after the last ``pf_done``
+   * - L = 139, FDM 8, 4 roots of 16 preambles, 4 alias windows
+     - 20
+     - 16
+     - 114
+   * - L = 839, 8 roots of 8 preambles, 2 with two alias windows
+     - 12
+     - 8
+     - 96
+   * - L = 1151, 64 preambles with two alias windows on the last root
+     - 192
+     - 64
+     - 506
+   * - L = 139, FDM 2, 64 preambles with two alias windows on the last root
+     - 192
+     - 64
+     - 508
+
+The last case waits two cycles for the mask of the profile two back.
 
 Pipeline timing
 ~~~~~~~~~~~~~~~
@@ -321,9 +396,9 @@ Storage
    * - Quarter heads and edges
      - 2 × 4 × 173 bits
      - Flip-flops, taken when the last piece of a pass closes.
-   * - Peak store
-     - 512 × 78
-     - Local maxima awaiting the mask, by parity.
+   * - Token store
+     - 512 × 79
+     - Window tokens awaiting the mask, by parity and window.
    * - Best peaks
      - 2 × 64 × 61
      - Strongest kept peak of each preamble, by parity.
@@ -365,6 +440,17 @@ than four cycles past its slot on the grid. ``det_latency`` runs 64
 preambles on the last of four roots and fails when ``dr_occ_done`` comes
 more than ``T_DL`` cycles after the last ``pf_done``.
 
+``det_timing`` runs the four descriptors of the table above, each from
+reset on the correlator's grid, with three kinds of profiles: noise only,
+a strong preamble in every window with an echo, delays that straddle the
+window ends and paths in every alias window, and full-scale profiles in
+which half of the profiles are clipped flat at 2^32 - 1 (no bin below T_α
+with α = 1.0) and the others hold clipped peaks. It compares every result
+with the reference and fails when the cycle of any accept, ``dr_valid``,
+``dr_fo_valid`` or ``dr_occ_done`` differs from the run with noise only,
+or when ``dr_occ_done`` comes more than ``T_DL`` cycles after the last
+``pf_done``.
+
 ``det_prep_walk`` drives the preamble walk alone with a table of two root
 slots whose last entry of slot 0 has no, one and then two alias windows. The
 walk of slot 0 must stop at the first entry of slot 1 with one window for
@@ -376,6 +462,6 @@ of the next slot.
 The checker ``ipr_det_stage_chk`` asserts that both dividers are free when
 they start, that the pass and the window stage never use the same piece
 bank parity, that the mask and the result stage never read the same best
-store, that no peak is stored into the parity being masked, that results go
+store, that no token is stored into the parity being masked, that results go
 only to the buffers of the frequency occasion being sent and the next one,
 and that a boundary set is reused only after its release.

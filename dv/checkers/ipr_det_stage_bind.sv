@@ -2,7 +2,7 @@ bind ipr_detector ipr_det_stage_chk u_stage_chk (
     .clk               (clk),
     .rst_n             (rst_n),
     .scan_done         (scan_done),
-    .div_busy          (div_busy),
+    .div_busy          (u_records.div_busy),
     .fo_div_start      (u_emit.division_start),
     .fo_div_busy       (u_emit.division_busy),
     .piece_wr          ({u_scan.g_lane[3].wr_en, u_scan.g_lane[2].wr_en, u_scan.g_lane[1].wr_en,
@@ -19,8 +19,8 @@ bind ipr_detector ipr_det_stage_chk u_stage_chk (
     .mask_running      (u_peak.running_reg),
     .mask_parity       (u_peak.parity_reg),
     .res_write         (res_valid && res_write),
-    .res_fo_seq        (rec_fo_seq[output_index]),
+    .res_fo_seq        (output_fo_seq),
     .emit_seq          (emit_seq),
     .prep_start        (prep_start),
-    .sets_held         (sets_held)
+    .sets_held         (u_sequencer.sets_held)
 );

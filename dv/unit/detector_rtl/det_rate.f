@@ -12,6 +12,8 @@ rtl/ipr_det_window.v
 rtl/ipr_det_peak.v
 rtl/ipr_det_result.v
 rtl/ipr_det_emit.v
+rtl/ipr_det_records.v
+rtl/ipr_det_sequencer.v
 rtl/ipr_detector.v
 dv/checkers/ipr_det_chk.sv
 dv/checkers/ipr_det_bind.sv
