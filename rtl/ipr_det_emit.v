@@ -51,7 +51,7 @@ module ipr_det_emit (
   localparam DW = `IPR_DELAY_W;
   localparam NPRE = 64;
   localparam NRING = 8;
-  localparam STORE_W = 1 + DW + PW + EW;
+  localparam STORE_W = DW + PW + EW;
 
   // frequency occasions in flight: the exponent is final once the last profile is accepted
   reg [NRING-1:0] open_reg;
@@ -65,6 +65,7 @@ module ipr_det_emit (
   reg [31:0] noise_reg[0:NRING-1];
   reg [6:0] bound_reg[0:NRING-1];
   reg [NPRE-1:0] written_reg[0:1];
+  reg [NPRE-1:0] detected_reg[0:1];
 
   reg [2:0] seq_reg;
   reg [6:0] ptr_reg;
@@ -141,6 +142,7 @@ module ipr_det_emit (
     end
     if (res_valid && res_write) begin
       bound_reg[res_seq] <= {1'b0, res_index} + 7'd1;
+      detected_reg[res_seq[0]][res_index] <= res_detect;
     end
     if (res_valid && res_last && res_end) begin
       bound_reg[res_seq] <= NPRE[6:0];
@@ -225,24 +227,33 @@ module ipr_det_emit (
       .quotient   (fo_quotient)
   );
 
-  // results of two frequency occasions, aligned to their exponent on the way out
-  wire [STORE_W-1:0] store_rd_data;
+  // Results of two frequency occasions, one bank each, aligned to their
+  // exponent on the way out. A bank can be written and read in one clock,
+  // and 4,096 bits a bank keep both in registers.
+  wire [STORE_W-1:0] store_rd_data[0:1];
+  reg store_bank_reg;
 
-  ipr_ram_dp #(
-      .DEPTH(2 * NPRE),
-      .WIDTH(STORE_W)
-  ) u_store (
-      .clk    (clk),
-      .wr_en  (res_valid && res_write),
-      .wr_addr({res_seq[0], res_index}),
-      .wr_data({res_detect, res_delay, res_power, res_exp}),
-      .rd_en  (emit_issue),
-      .rd_addr({seq_reg[0], ptr_reg[5:0]}),
-      .rd_data(store_rd_data)
-  );
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_store
+      ipr_ram_dp #(
+          .DEPTH(NPRE),
+          .WIDTH(STORE_W)
+      ) u_store (
+          .clk    (clk),
+          .wr_en  (res_valid && res_write && (res_seq[0] == bank)),
+          .wr_addr(res_index),
+          .wr_data({res_delay, res_power, res_exp}),
+          .rd_en  (emit_issue && (seq_reg[0] == bank)),
+          .rd_addr(ptr_reg[5:0]),
+          .rd_data(store_rd_data[bank])
+      );
+    end
+  endgenerate
 
   reg [5:0] o1_pre_reg;
   reg o1_written_reg;
+  reg o1_detected_reg;
   reg [EW-1:0] o1_fo_exp_reg;
   reg [TW-1:0] o1_tag_reg;
   reg [2:0] o1_fo_reg;
@@ -257,10 +268,11 @@ module ipr_det_emit (
   reg [31:0] line_noise_reg;
   reg [EW-1:0] line_exp_reg;
 
-  wire o1_detect = o1_written_reg && store_rd_data[STORE_W-1];
-  wire [DW-1:0] o1_delay = store_rd_data[PW+EW+:DW];
-  wire [PW-1:0] o1_power = store_rd_data[EW+:PW];
-  wire [EW-1:0] o1_exp = store_rd_data[EW-1:0];
+  wire [STORE_W-1:0] o1_word = store_rd_data[store_bank_reg];
+  wire o1_detect = o1_written_reg && o1_detected_reg;
+  wire [DW-1:0] o1_delay = o1_word[PW+EW+:DW];
+  wire [PW-1:0] o1_power = o1_word[EW+:PW];
+  wire [EW-1:0] o1_exp = o1_word[EW-1:0];
   wire [EW:0] o1_shift = {o1_fo_exp_reg[EW-1], o1_fo_exp_reg} - {o1_exp[EW-1], o1_exp};
 
   always @(posedge clk) begin
@@ -274,17 +286,19 @@ module ipr_det_emit (
   end
 
   always @(posedge clk) begin
-    o1_pre_reg     <= ptr_reg[5:0];
-    o1_written_reg <= written_reg[seq_reg[0]][ptr_reg[5:0]];
-    o1_fo_exp_reg  <= exp_reg[seq_reg];
-    o1_tag_reg     <= tag_reg[seq_reg];
-    o1_fo_reg      <= fo_reg[seq_reg];
-    o2_pre_reg     <= o1_pre_reg;
-    o2_detect_reg  <= o1_detect;
-    o2_delay_reg   <= o1_detect ? o1_delay : {DW{1'b0}};
-    o2_power_reg   <= (!o1_detect || o1_shift >= 9'd32) ? {PW{1'b0}} : o1_power >> o1_shift;
-    o2_tag_reg     <= o1_tag_reg;
-    o2_fo_reg      <= o1_fo_reg;
+    o1_pre_reg      <= ptr_reg[5:0];
+    o1_written_reg  <= written_reg[seq_reg[0]][ptr_reg[5:0]];
+    o1_detected_reg <= detected_reg[seq_reg[0]][ptr_reg[5:0]];
+    store_bank_reg  <= seq_reg[0];
+    o1_fo_exp_reg   <= exp_reg[seq_reg];
+    o1_tag_reg      <= tag_reg[seq_reg];
+    o1_fo_reg       <= fo_reg[seq_reg];
+    o2_pre_reg      <= o1_pre_reg;
+    o2_detect_reg   <= o1_detect;
+    o2_delay_reg    <= o1_detect ? o1_delay : {DW{1'b0}};
+    o2_power_reg    <= (!o1_detect || o1_shift >= 9'd32) ? {PW{1'b0}} : o1_power >> o1_shift;
+    o2_tag_reg      <= o1_tag_reg;
+    o2_fo_reg       <= o1_fo_reg;
     if (line_issue) begin
       line_tag_reg   <= tag_reg[seq_reg];
       line_fo_reg    <= fo_reg[seq_reg];

@@ -148,27 +148,45 @@ module ipr_det_marks #(
   wire [7:0] previous_owner = end_map_data[owner_set_reg];
   wire [7:0] owner = mark_first ? owner_id_reg : forward_reg ? forward_id_reg : previous_owner;
 
-  // window list in preparation order, with the owner of the first bin
-  ipr_ram_dp #(
-      .DEPTH(4 * 256),
-      .WIDTH(LIST_W)
-  ) u_list (
-      .clk(clk),
-      .wr_en(owner_valid_reg),
-      .wr_addr({owner_set_reg, owner_index_reg}),
-      .wr_data({
-        owner_id_reg,
-        owner,
-        owner_start_reg,
-        owner_end_reg,
-        owner_pos_reg,
-        owner_len_reg,
-        owner_wide_reg
-      }),
-      .rd_en(list_rd_en),
-      .rd_addr({list_rd_set, list_rd_index}),
-      .rd_data(list_rd_data)
-  );
+  // window list in preparation order, with the owner of the first bin, one
+  // bank a set because preparation and the window phase never share a set
+  wire [LIST_W-1:0] list_bank_data[0:NSET-1];
+  reg [1:0] list_bank_reg;
+
+  generate
+    for (index = 0; index < NSET; index = index + 1) begin : g_list
+      wire list_write = owner_valid_reg && (owner_set_reg == index);
+      wire list_read = list_rd_en && (list_rd_set == index);
+
+      ipr_ram_sp #(
+          .DEPTH(256),
+          .WIDTH(LIST_W)
+      ) u_list (
+          .clk(clk),
+          .en(list_write || list_read),
+          .we(list_write),
+          .addr(list_write ? owner_index_reg : list_rd_index),
+          .wdata({
+            owner_id_reg,
+            owner,
+            owner_start_reg,
+            owner_end_reg,
+            owner_pos_reg,
+            owner_len_reg,
+            owner_wide_reg
+          }),
+          .rdata(list_bank_data[index])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (list_rd_en) begin
+      list_bank_reg <= list_rd_set;
+    end
+  end
+
+  assign list_rd_data = list_bank_data[list_bank_reg];
 
   // target lookups of the window phase: owner and start bit at the end bin
   reg [GROUP-1:0] look_group_reg;

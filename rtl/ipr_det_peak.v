@@ -162,18 +162,37 @@ module ipr_det_peak (
     endcase
   end
 
-  ipr_ram_dp #(
-      .DEPTH(512),
-      .WIDTH(REC_W + 1)
-  ) u_peaks (
-      .clk    (clk),
-      .wr_en  (peak_valid),
-      .wr_addr({peak_parity, token_index}),
-      .wr_data({peak_found, peak_power, peak_bin, peak_finder, peak_holder, peak_t256}),
-      .rd_en  (mask_issue),
-      .rd_addr({parity_reg, read_reg}),
-      .rd_data(stored_word)
-  );
+  // one bank a parity, the window stage writes one while the mask reads the other
+  wire [REC_W:0] token_rd_data[0:1];
+  reg token_bank_reg;
+
+  always @(posedge clk) begin
+    if (mask_issue) begin
+      token_bank_reg <= parity_reg;
+    end
+  end
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_tokens
+      wire token_write = peak_valid && (peak_parity == bank);
+      wire token_read = mask_issue && (parity_reg == bank);
+
+      ipr_ram_sp #(
+          .DEPTH(256),
+          .WIDTH(REC_W + 1)
+      ) u_tokens (
+          .clk  (clk),
+          .en   (token_write || token_read),
+          .we   (token_write),
+          .addr (token_write ? token_index : read_reg),
+          .wdata({peak_found, peak_power, peak_bin, peak_finder, peak_holder, peak_t256}),
+          .rdata(token_rd_data[bank])
+      );
+    end
+  endgenerate
+
+  assign stored_word = token_rd_data[token_bank_reg];
 
   wire [PW-1:0] m_power = stored[REC_W-1-:PW];
   wire [10:0] m_bin = stored[REC_W-PW-1-:11];
@@ -368,7 +387,6 @@ module ipr_det_peak (
 
   // the result pass reads the other parity while a mask is running
   reg best_detect_reg;
-  genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_best
       wire mask_read = k_valid_reg && (k_parity == bank);

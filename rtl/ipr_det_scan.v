@@ -129,14 +129,15 @@ module ipr_det_scan #(
   end
 
   // lanes and their piece banks, two profiles deep
-  wire [PIECE_W-1:0] piece_bank_data[0:3];
+  wire [PIECE_W-1:0] piece_bank_data[0:7];
   wire [PIECE_W-1:0] lane_head[0:3];
   wire [3:0] lane_head_boundary;
   wire [PW-1:0] lane_first[0:3];
   wire [PW-1:0] lane_last[0:3];
-  reg [1:0] piece_quarter_reg;
+  reg [2:0] piece_bank_reg;
 
   genvar q;
+  genvar p;
   generate
     for (q = 0; q < 4; q = q + 1) begin : g_lane
       wire               wr_en;
@@ -165,29 +166,35 @@ module ipr_det_scan #(
           .last_power      (lane_last[q])
       );
 
-      // the last piece closes one cycle after the last bin, before the next pass reaches the lanes
-      ipr_ram_dp #(
-          .DEPTH(512),
-          .WIDTH(PIECE_W)
-      ) u_pieces (
-          .clk    (clk),
-          .wr_en  (wr_en),
-          .wr_addr({r2_parity_reg, wr_id}),
-          .wr_data(wr_data),
-          .rd_en  (piece_rd_en && (piece_rd_quarter == q)),
-          .rd_addr({piece_rd_parity, piece_rd_id}),
-          .rd_data(piece_bank_data[q])
-      );
+      // The last piece closes one cycle after the last bin, before the next
+      // pass reaches the lanes. One bank a parity, the lane writes the parity
+      // being scanned while the window stage reads the other.
+      for (p = 0; p < 2; p = p + 1) begin : g_parity
+        wire piece_write = wr_en && (r2_parity_reg == p);
+        wire piece_read = piece_rd_en && (piece_rd_quarter == q) && (piece_rd_parity == p);
+
+        ipr_ram_sp #(
+            .DEPTH(256),
+            .WIDTH(PIECE_W)
+        ) u_pieces (
+            .clk  (clk),
+            .en   (piece_write || piece_read),
+            .we   (piece_write),
+            .addr (piece_write ? wr_id : piece_rd_id),
+            .wdata(wr_data),
+            .rdata(piece_bank_data[2*q+p])
+        );
+      end
     end
   endgenerate
 
   always @(posedge clk) begin
     if (piece_rd_en) begin
-      piece_quarter_reg <= piece_rd_quarter;
+      piece_bank_reg <= {piece_rd_quarter, piece_rd_parity};
     end
   end
 
-  assign piece_rd_data = piece_bank_data[piece_quarter_reg];
+  assign piece_rd_data = piece_bank_data[piece_bank_reg];
 
   // quarter heads and edge powers, kept per profile parity for the window phase
   reg [1:0] snap_reg;

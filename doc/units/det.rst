@@ -370,41 +370,57 @@ following paths are split over two cycles:
 Storage
 ~~~~~~~
 
+The stores that a stage writes for one profile while another stage reads
+them for another profile are split into banks by boundary set or by profile
+parity, and each bank is a one-port array (``ipr_ram_sp``). The sequencing
+of the stages keeps the writer and the reader on different banks.
+
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 50
+   :widths: 24 22 16 38
 
    * - Store
      - Size
+     - Array
      - Use
    * - Boundary bitmaps
      - 3 × 2 × 2048 bits
-     - Flip-flops, a set cleared when its preparation starts.
+     - Flip-flops
+     - A set cleared when its preparation starts.
    * - Owner maps
      - 4 × 2048 × 8
+     - Two-port
      - Per quarter, with the set in the address, read by the lanes.
    * - End maps
      - 3 × 2048 × 8
+     - Two-port
      - Owner of every first bin, read for the owner of a shared first bin
        and for the target of a move.
    * - Window list
-     - 1024 × 77
-     - Window geometry and owner in preparation order, by set.
+     - 3 × 256 × 81
+     - One-port, a bank a set
+     - Window geometry and owner in preparation order.
    * - Piece banks
-     - 4 × 512 × 108
-     - Pieces by parity and owner ordinal.
+     - 8 × 256 × 108
+     - One-port, a bank a quarter and parity
+     - Pieces by owner ordinal.
    * - Quarter heads and edges
      - 2 × 4 × 173 bits
-     - Flip-flops, taken when the last piece of a pass closes.
+     - Flip-flops
+     - Taken when the last piece of a pass closes.
    * - Token store
-     - 512 × 79
-     - Window tokens awaiting the mask, by parity and window.
+     - 2 × 256 × 79
+     - One-port, a bank a parity
+     - Window tokens awaiting the mask, by window.
    * - Best peaks
      - 2 × 64 × 61
+     - Flip-flops
      - Strongest kept peak of each preamble, by parity.
    * - Result store
-     - 128 × 65
-     - Results of two frequency occasions with their profile exponent.
+     - 2 × 64 × 64
+     - Flip-flops, a bank a frequency occasion
+     - Results of two frequency occasions with their profile exponent. The
+       detect flags are kept beside the written flags.
 
 Verification
 ~~~~~~~~~~~~
@@ -464,4 +480,6 @@ they start, that the pass and the window stage never use the same piece
 bank parity, that the mask and the result stage never read the same best
 store, that no token is stored into the parity being masked, that results go
 only to the buffers of the frequency occasion being sent and the next one,
-and that a boundary set is reused only after its release.
+and that a boundary set is reused only after its release. The checker
+``ipr_det_bank_chk`` asserts that no bank of the window list, the piece
+banks or the token store is written and read in one clock.

@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/ipr_ram_dp.v
+rtl/ipr_ram_sp.v
 rtl/ipr_div_iter.v
 rtl/ipr_div_pipe.v
 rtl/ipr_det_bias_rom.v
@@ -21,5 +22,7 @@ dv/checkers/ipr_det_win_chk.sv
 dv/checkers/ipr_det_win_bind.sv
 dv/checkers/ipr_det_stage_chk.sv
 dv/checkers/ipr_det_stage_bind.sv
+dv/checkers/ipr_det_bank_chk.sv
+dv/checkers/ipr_det_bank_bind.sv
 dv/unit/detector_rtl/tb_det_rtl.sv
 dv/unit/detector_rtl/tb_det_rate.sv
