@@ -60,11 +60,16 @@ module ipr_det_marks #(
     end
   end
 
+  // set 3 does not exist and reads as set 2
   function automatic [GROUP-1:0] start_group;
     input [1:0] group_set;
     input [4:0] group;
     begin
-      start_group = start_bits_reg[group_set][{group, 6'd0}+:GROUP];
+      case (group_set)
+        2'd0: start_group = start_bits_reg[0][{group, 6'd0}+:GROUP];
+        2'd1: start_group = start_bits_reg[1][{group, 6'd0}+:GROUP];
+        default: start_group = start_bits_reg[2][{group, 6'd0}+:GROUP];
+      endcase
     end
   endfunction
 
@@ -72,7 +77,11 @@ module ipr_det_marks #(
     input [1:0] group_set;
     input [4:0] group;
     begin
-      end_group = end_bits_reg[group_set][{group, 6'd0}+:GROUP];
+      case (group_set)
+        2'd0: end_group = end_bits_reg[0][{group, 6'd0}+:GROUP];
+        2'd1: end_group = end_bits_reg[1][{group, 6'd0}+:GROUP];
+        default: end_group = end_bits_reg[2][{group, 6'd0}+:GROUP];
+      endcase
     end
   endfunction
 
@@ -122,7 +131,7 @@ module ipr_det_marks #(
   end
 
   // end maps: owner of every first bin, one map per set
-  wire [7:0] end_map_data [0:NSET-1];
+  wire [7:0] end_map_data [0:3];
   reg  [1:0] look_set_reg;
 
   genvar index;
@@ -145,12 +154,14 @@ module ipr_det_marks #(
     end
   endgenerate
 
+  assign end_map_data[3] = 8'd0;
+
   wire [7:0] previous_owner = end_map_data[owner_set_reg];
   wire [7:0] owner = mark_first ? owner_id_reg : forward_reg ? forward_id_reg : previous_owner;
 
   // window list in preparation order, with the owner of the first bin, one
   // bank a set because preparation and the window phase never share a set
-  wire [LIST_W-1:0] list_bank_data[0:NSET-1];
+  wire [LIST_W-1:0] list_bank_data[0:3];
   reg [1:0] list_bank_reg;
 
   generate
@@ -186,6 +197,7 @@ module ipr_det_marks #(
     end
   end
 
+  assign list_bank_data[3] = {LIST_W{1'b0}};
   assign list_rd_data = list_bank_data[list_bank_reg];
 
   // target lookups of the window phase: owner and start bit at the end bin
