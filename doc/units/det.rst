@@ -169,9 +169,7 @@ two profiles share.
      - The profile is prepared, the previous pass has ended its reads one
        cycle before, and the window stage has released the profile two back.
    * - Noise
-     - noise_p = floor(N_s / N_c) and β·noise_p, then the occasion's Σ. The
-       divider runs for every profile, and its quotient is replaced by A
-       when N_c = 0.
+     - noise_p = floor(N_s / N_c) and β·noise_p, then the occasion's Σ.
      - The end of the pass.
    * - Windows
      - One window a clock, 31 cycles from the list read to the peak.
@@ -274,8 +272,9 @@ preamble table, never by the profile data:
    * - Pass
      - M/4 reads, and the end of the pass seven cycles after the last read.
    * - Noise
-     - 44 cycles of the divider and four for the β level, also when no bin
-       is below T_α.
+     - 44 cycles of the divider and four for the β level. The divider also
+       runs when no bin is below T_α, and its quotient is then replaced by
+       A.
    * - Windows
      - max(W, 1) issue cycles for the W windows of the profile, and 31
        cycles to the last token.
