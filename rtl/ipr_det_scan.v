@@ -242,16 +242,16 @@ module ipr_det_scan #(
   reg n1_valid_reg;
   reg n1_first_reg;
   reg n1_last_reg;
-  reg [PW:0] n2_pair_reg[0:1];
+  // the sums are split at bit SPLIT so that no add is wider than 27 bits
+  localparam SPLIT = 17;
+  localparam HIGH_W = 43 - SPLIT;
+  reg [SPLIT:0] n2_low_reg[0:1];
+  reg [PW-SPLIT:0] n2_high_reg[0:1];
   reg [1:0] n2_count_reg[0:1];
   reg n2_valid_reg;
   reg n2_first_reg;
   reg n2_last_reg;
-
-  // the sums are split at bit SPLIT so that no add is wider than 27 bits
-  localparam SPLIT = 17;
-  localparam HIGH_W = 43 - SPLIT;
-  reg [SPLIT:0] n3_low_reg;
+  reg [SPLIT+1:0] n3_low_reg;
   reg [PW-SPLIT:0] n3_high_reg[0:1];
   reg [2:0] n3_count_reg;
   reg n3_valid_reg;
@@ -262,11 +262,11 @@ module ipr_det_scan #(
   reg n4_first_reg;
   reg n4_last_reg;
   reg [SPLIT-1:0] sum_low_reg;
-  reg [1:0] sum_carry_reg;
+  reg [2:0] sum_carry_reg;
   reg [HIGH_W-1:0] sum_high_reg;
   reg [11:0] count_reg;
   wire [SPLIT-1:0] low_base = n3_first_reg ? {SPLIT{1'b0}} : sum_low_reg;
-  wire [SPLIT+1:0] sum_low_next = {2'b00, low_base} + {1'b0, n3_low_reg};
+  wire [SPLIT+2:0] sum_low_next = {3'b000, low_base} + {1'b0, n3_low_reg};
   wire [HIGH_W-1:0] high_base = n4_first_reg ? {HIGH_W{1'b0}} : sum_high_reg;
 
   always @(posedge clk) begin
@@ -295,14 +295,17 @@ module ipr_det_scan #(
     n1_first_reg <= (r2_word_reg == 9'd0);
     n1_last_reg  <= r2_last_reg;
     for (lane = 0; lane < 2; lane = lane + 1) begin
-      n2_pair_reg[lane]  <= {1'b0, n1_power_reg[2*lane]} + {1'b0, n1_power_reg[2*lane+1]};
+      n2_low_reg[lane] <= {1'b0, n1_power_reg[2*lane][SPLIT-1:0]} +
+          {1'b0, n1_power_reg[2*lane+1][SPLIT-1:0]};
+      n2_high_reg[lane] <= {1'b0, n1_power_reg[2*lane][PW-1:SPLIT]} +
+          {1'b0, n1_power_reg[2*lane+1][PW-1:SPLIT]};
       n2_count_reg[lane] <= {1'b0, n1_below_reg[2*lane]} + {1'b0, n1_below_reg[2*lane+1]};
     end
     n2_first_reg <= n1_first_reg;
     n2_last_reg  <= n1_last_reg;
-    n3_low_reg   <= {1'b0, n2_pair_reg[0][SPLIT-1:0]} + {1'b0, n2_pair_reg[1][SPLIT-1:0]};
+    n3_low_reg   <= {1'b0, n2_low_reg[0]} + {1'b0, n2_low_reg[1]};
     for (lane = 0; lane < 2; lane = lane + 1) begin
-      n3_high_reg[lane] <= n2_pair_reg[lane][PW:SPLIT];
+      n3_high_reg[lane] <= n2_high_reg[lane];
       n4_high_reg[lane] <= n3_high_reg[lane];
     end
     n3_count_reg <= {1'b0, n2_count_reg[0]} + {1'b0, n2_count_reg[1]};
@@ -315,15 +318,15 @@ module ipr_det_scan #(
   // the low part carries into the high part one cycle later, and the first
   // word of a pass restarts both parts so that passes can follow closely
   always @(posedge clk) begin
-    sum_carry_reg <= 2'd0;
+    sum_carry_reg <= 3'd0;
     if (n4_valid_reg) begin
       sum_high_reg <= high_base + {{(HIGH_W - PW + SPLIT - 1) {1'b0}}, n4_high_reg[0]} +
           {{(HIGH_W - PW + SPLIT - 1) {1'b0}}, n4_high_reg[1]} +
-          {{(HIGH_W - 2) {1'b0}}, sum_carry_reg};
+          {{(HIGH_W - 3) {1'b0}}, sum_carry_reg};
     end
     if (n3_valid_reg) begin
       sum_low_reg   <= sum_low_next[SPLIT-1:0];
-      sum_carry_reg <= sum_low_next[SPLIT+1:SPLIT];
+      sum_carry_reg <= sum_low_next[SPLIT+2:SPLIT];
       count_reg     <= (n3_first_reg ? 12'd0 : count_reg) + {9'd0, n3_count_reg};
     end
   end

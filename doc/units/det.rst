@@ -361,8 +361,10 @@ following paths are split over two cycles:
    * - Result read
      - The best peak is registered before the delay is scaled by D.
    * - Noise sums
-     - The sum of the noise bins is kept in a 17-bit low part and a 26-bit
-       high part that takes the carry a cycle later. The occasion's Σ is
+     - The bins of a word are added in pairs and then in fours as a 17-bit
+       low part and a 15-bit high part, and the sum of the noise bins is kept
+       in a 17-bit low part and a 26-bit high part that takes the carry a
+       cycle later. The occasion's Σ is
        added in a 19-bit and a 19-bit half in consecutive cycles after the
        profile noise is known.
 
