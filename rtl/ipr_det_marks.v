@@ -130,7 +130,10 @@ module ipr_det_marks #(
     forward_id_reg  <= owner_id_reg;
   end
 
-  // end maps: owner of every first bin, one map per set
+  // End maps: owner of every first bin, one map per set. Preparation reads
+  // and writes its own set in one clock, so these are two-port arrays, with
+  // eight bins a word and a byte enable a bin.
+  localparam END_WORDS = NBIN / 8;
   wire [7:0] end_map_data [0:3];
   reg  [1:0] look_set_reg;
 
@@ -138,19 +141,33 @@ module ipr_det_marks #(
   generate
     for (index = 0; index < NSET; index = index + 1) begin : g_end_map
       wire prep_read = mark_valid && (mark_set == index);
+      wire end_read = prep_read || (look_en && look_set == index);
+      wire [10:0] end_bin = prep_read ? mark_start : look_end;
+      wire end_write = mark_first && (owner_set_reg == index);
+      wire [63:0] end_word;
+      reg [2:0] end_byte_reg;
 
       ipr_ram_dp #(
-          .DEPTH(NBIN),
-          .WIDTH(8)
+          .DEPTH(END_WORDS),
+          .WIDTH(64),
+          .BYTES(1)
       ) u_end_map (
           .clk    (clk),
-          .wr_en  (mark_first && (owner_set_reg == index)),
-          .wr_addr(owner_start_reg),
-          .wr_data(owner_id_reg),
-          .rd_en  (prep_read || (look_en && look_set == index)),
-          .rd_addr(prep_read ? mark_start : look_end),
-          .rd_data(end_map_data[index])
+          .wr_en  ({7'd0, end_write} << owner_start_reg[2:0]),
+          .wr_addr(owner_start_reg[10:3]),
+          .wr_data({8{owner_id_reg}}),
+          .rd_en  (end_read),
+          .rd_addr(end_bin[10:3]),
+          .rd_data(end_word)
       );
+
+      always @(posedge clk) begin
+        if (end_read) begin
+          end_byte_reg <= end_bin[2:0];
+        end
+      end
+
+      assign end_map_data[index] = end_word[8*end_byte_reg+:8];
     end
   endgenerate
 
@@ -171,7 +188,8 @@ module ipr_det_marks #(
 
       ipr_ram_sp #(
           .DEPTH(256),
-          .WIDTH(LIST_W)
+          .WIDTH(LIST_W),
+          .SHAPE("256x128")
       ) u_list (
           .clk(clk),
           .en(list_write || list_read),
@@ -252,21 +270,40 @@ module ipr_det_marks #(
     end
   end
 
-  // owner maps, one bank per quarter with the set in the address
+  // Owner maps, one bank a quarter and set. Preparation writes the set it
+  // prepares and the lanes read the set being scanned, never the same one.
+  wire [7:0] owner_bank_data[0:15];
+  reg  [1:0] r2_set_reg;
+
+  always @(posedge clk) begin
+    if (r1_valid_reg) begin
+      r2_set_reg <= r1_set_reg;
+    end
+  end
+
+  genvar quarter;
   generate
-    for (index = 0; index < 4; index = index + 1) begin : g_map
-      ipr_ram_dp #(
-          .DEPTH(4 * 512),
-          .WIDTH(8)
-      ) u_map (
-          .clk    (clk),
-          .wr_en  (mark_first && (mark_quarter == index)),
-          .wr_addr({owner_set_reg, mark_offset}),
-          .wr_data(owner_id_reg),
-          .rd_en  (r1_valid_reg),
-          .rd_addr({r1_set_reg, r1_word_reg}),
-          .rd_data(lane_owner[8*index+:8])
-      );
+    for (quarter = 0; quarter < 4; quarter = quarter + 1) begin : g_map
+      for (index = 0; index < NSET; index = index + 1) begin : g_set
+        wire map_write = mark_first && (mark_quarter == quarter) && (owner_set_reg == index);
+        wire map_read = r1_valid_reg && (r1_set_reg == index);
+
+        ipr_ram_sp #(
+            .DEPTH(512),
+            .WIDTH(8),
+            .SHAPE("512x8")
+        ) u_map (
+            .clk  (clk),
+            .en   (map_write || map_read),
+            .we   (map_write),
+            .addr (map_write ? mark_offset : r1_word_reg),
+            .wdata(owner_id_reg),
+            .rdata(owner_bank_data[4*quarter+index])
+        );
+      end
+
+      assign owner_bank_data[4*quarter+3] = 8'd0;
+      assign lane_owner[8*quarter+:8] = owner_bank_data[{quarter[1:0], r2_set_reg}];
     end
   endgenerate
 

@@ -180,7 +180,8 @@ module ipr_det_peak (
 
       ipr_ram_sp #(
           .DEPTH(256),
-          .WIDTH(REC_W + 1)
+          .WIDTH(REC_W + 1),
+          .SHAPE("256x128")
       ) u_tokens (
           .clk  (clk),
           .en   (token_write || token_read),

@@ -175,7 +175,8 @@ module ipr_det_scan #(
 
         ipr_ram_sp #(
             .DEPTH(256),
-            .WIDTH(PIECE_W)
+            .WIDTH(PIECE_W),
+            .SHAPE("256x128")
         ) u_pieces (
             .clk  (clk),
             .en   (piece_write || piece_read),

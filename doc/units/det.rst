@@ -373,8 +373,10 @@ Storage
 
 The stores that a stage writes for one profile while another stage reads
 them for another profile are split into banks by boundary set or by profile
-parity, and each bank is a one-port array (``ipr_ram_sp``). The sequencing
-of the stages keeps the writer and the reader on different banks.
+parity, and each bank is a one-port array (``ipr_ram_sp``) on one macro of
+the named shape. The sequencing of the stages keeps the writer and the
+reader on different banks. Only the end maps are two-port arrays, because
+preparation reads and writes the same set in one clock.
 
 .. list-table::
    :header-rows: 1
@@ -389,21 +391,21 @@ of the stages keeps the writer and the reader on different banks.
      - Flip-flops
      - A set cleared when its preparation starts.
    * - Owner maps
-     - 4 × 2048 × 8
-     - Two-port
-     - Per quarter, with the set in the address, read by the lanes.
+     - 12 × 512 × 8
+     - One-port, a bank a quarter and set, ``fakeram_512x8``
+     - Owner of every first bin of the quarter, read by the lanes.
    * - End maps
-     - 3 × 2048 × 8
-     - Two-port
-     - Owner of every first bin, read for the owner of a shared first bin
-       and for the target of a move.
+     - 3 × 256 × 64
+     - Two-port with a byte enable a bin, ``fakeregfile_128x64``
+     - Owner of every first bin, eight bins a word, read for the owner of a
+       shared first bin and for the target of a move.
    * - Window list
      - 3 × 256 × 81
-     - One-port, a bank a set
+     - One-port, a bank a set, ``fakeram_256x128``
      - Window geometry and owner in preparation order.
    * - Piece banks
      - 8 × 256 × 108
-     - One-port, a bank a quarter and parity
+     - One-port, a bank a quarter and parity, ``fakeram_256x128``
      - Pieces by owner ordinal.
    * - Quarter heads and edges
      - 2 × 4 × 173 bits
@@ -411,7 +413,7 @@ of the stages keeps the writer and the reader on different banks.
      - Taken when the last piece of a pass closes.
    * - Token store
      - 2 × 256 × 79
-     - One-port, a bank a parity
+     - One-port, a bank a parity, ``fakeram_256x128``
      - Window tokens awaiting the mask, by window.
    * - Best peaks
      - 2 × 64 × 61
@@ -482,5 +484,7 @@ bank parity, that the mask and the result stage never read the same best
 store, that no token is stored into the parity being masked, that results go
 only to the buffers of the frequency occasion being sent and the next one,
 and that a boundary set is reused only after its release. The checker
-``ipr_det_bank_chk`` asserts that no bank of the window list, the piece
-banks or the token store is written and read in one clock.
+``ipr_det_bank_chk`` asserts that no bank of the owner maps, the window
+list, the piece banks or the token store is written and read in one clock.
+``det_rtl_macro`` and ``det_timing_macro`` run ``det_rtl`` and
+``det_timing`` on the simulation models of the macros.

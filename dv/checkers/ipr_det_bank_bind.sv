@@ -42,3 +42,38 @@ bind ipr_det_peak ipr_det_bank_chk #(
     .write({g_tokens[1].token_write, g_tokens[0].token_write}),
     .read ({g_tokens[1].token_read, g_tokens[0].token_read})
 );
+
+bind ipr_det_marks ipr_det_bank_chk #(
+    .BANKS(12)
+) u_map_bank_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .write({
+      g_map[3].g_set[2].map_write,
+      g_map[3].g_set[1].map_write,
+      g_map[3].g_set[0].map_write,
+      g_map[2].g_set[2].map_write,
+      g_map[2].g_set[1].map_write,
+      g_map[2].g_set[0].map_write,
+      g_map[1].g_set[2].map_write,
+      g_map[1].g_set[1].map_write,
+      g_map[1].g_set[0].map_write,
+      g_map[0].g_set[2].map_write,
+      g_map[0].g_set[1].map_write,
+      g_map[0].g_set[0].map_write
+    }),
+    .read ({
+      g_map[3].g_set[2].map_read,
+      g_map[3].g_set[1].map_read,
+      g_map[3].g_set[0].map_read,
+      g_map[2].g_set[2].map_read,
+      g_map[2].g_set[1].map_read,
+      g_map[2].g_set[0].map_read,
+      g_map[1].g_set[2].map_read,
+      g_map[1].g_set[1].map_read,
+      g_map[1].g_set[0].map_read,
+      g_map[0].g_set[2].map_read,
+      g_map[0].g_set[1].map_read,
+      g_map[0].g_set[0].map_read
+    })
+);
