@@ -457,6 +457,7 @@ module tb_det_rtl #(
     occ_pass_end.delete();
     events.delete();
     detections = 0;
+    widest_stall = 0;
     pass_target = 0;
     presented = 0;
     slot = 0;
@@ -480,8 +481,9 @@ module tb_det_rtl #(
         int s = tb_timing_first() + d * tb_timing_kinds() + k;
         run_timing(s, d + 4);
         done_cycle = events.size() > 0 ? events[events.size()-1].cycle : -1;
-        $display("%s: %0d detections, %0d events, occasion done at cycle %0d, %0d cycles after the last pass (T_DL = %0d)",
-                 tb_scenario_name(s), detections, events.size(), done_cycle, occ_latency, t_dl());
+        $display("%s: %0d detections, %0d events, correlator held up to %0d cycles, occasion done at cycle %0d, %0d cycles after the last pass (T_DL = %0d)",
+                 tb_scenario_name(s), detections, events.size(), widest_stall, done_cycle,
+                 occ_latency, t_dl());
         if (occ_latency > t_dl())
           fail($sformatf("%s: occasion done %0d cycles after its last pass, above T_DL = %0d",
                          tb_scenario_name(s), occ_latency, t_dl()));
