@@ -230,7 +230,11 @@ Rate and latency
 In steady state a pass starts every M/4 + 2 cycles, so a profile is accepted
 every M/4 + 2 cycles, as long as a profile has at most M/4 windows
 (preamble windows and alias windows together). A profile with more windows
-holds the preparation and the window stage for one cycle per window.
+holds the preparation and the window stage for one cycle per window, and
+profiles of W windows each are then accepted every W + 4 cycles (196 cycles
+with 192 windows at L = 139, measured by ``det_timing``). The latency bound
+of :doc:`../timing` takes one profile every M/4 + 4 cycles, so it does not
+hold for such descriptors.
 ``det_rate`` measures the mean interval between accepted profiles after the
 first two, on two frequency occasions of eight roots with eight preambles
 each:
@@ -326,8 +330,14 @@ back comes later by that wait.
      - 192
      - 64
      - 508
+   * - L = 139, FDM 8, one root of 64 preambles with two alias windows
+     - 192
+     - 64
+     - 611
 
-The last case waits two cycles for the mask of the profile two back.
+The fourth case waits two cycles for the mask of the profile two back. In
+the last case every profile has 192 windows, more than M/4, so the stages of
+the earlier profiles have not drained at the end of the last pass.
 
 Pipeline timing
 ~~~~~~~~~~~~~~~
@@ -459,7 +469,7 @@ than four cycles past its slot on the grid. ``det_latency`` runs 64
 preambles on the last of four roots and fails when ``dr_occ_done`` comes
 more than ``T_DL`` cycles after the last ``pf_done``.
 
-``det_timing`` runs the four descriptors of the table above, each from
+``det_timing`` runs the five descriptors of the table above, each from
 reset on the correlator's grid, with three kinds of profiles: noise only,
 a strong preamble in every window with an echo, delays that straddle the
 window ends and paths in every alias window, and full-scale profiles in

@@ -168,11 +168,11 @@ enum {
     SC_GRID = SC_RATE + 4, /* FDM 8, 4 roots, 16 preambles a root, run by the back-to-back test */
     SC_LAST_ROOT,          /* 64 preambles on the last of 4 roots, run by the latency test */
     SC_TIMING,             /* SC_TIMING + 3 d + k: descriptor d with data kind k, run by the timing test */
-    SC_ALL = SC_TIMING + 3 * 4
+    SC_ALL = SC_TIMING + 3 * 5
 };
 
 /* descriptors of the timing test and the kinds of data run on each */
-#define TIMING_DESCRIPTORS 4
+#define TIMING_DESCRIPTORS 5
 enum { KIND_NOISE, KIND_PEAKS, KIND_FULL, KINDS };
 
 int tb_scenario_count(void) { return SC_COUNT; }
@@ -193,7 +193,7 @@ static const char *names[SC_ALL] = {
 
 static const char *timing_names[TIMING_DESCRIPTORS] = {
     "L 139, 192 windows on the last root", "L 139, FDM 8 of 4 roots", "L 839, 8 roots",
-    "L 1151, 192 windows on the last root"};
+    "L 1151, 192 windows on the last root", "L 139, FDM 8 of 1 root, 192 windows a profile"};
 static const char *kind_names[KINDS] = {"noise only", "many peaks", "full scale"};
 
 const char *tb_scenario_name(int s)
@@ -231,10 +231,18 @@ static void timing_descriptor(int d)
                 add_pre(r, 104 * v, 104, r == 7 && v < 2 ? 2 : 0, 280, 560);
         occ.alpha = 0x100;
         break;
-    default:
+    case 3:
         setup(3, 12, 2, 1, 2);
         for (int v = 0; v < 64; v++)
             add_pre(1, 17 * v, 17, 2, 383, 767);
+        break;
+    default:
+        /* more windows than M/4 on every profile */
+        setup(0, 11, 2, 8, 1);
+        for (int v = 0; v < 64; v++)
+            add_pre(0, 2 * v, 2, 2, 46, 93);
+        occ.alpha = 0x100;
+        occ.beta = 0x200;
         break;
     }
 }

@@ -476,14 +476,17 @@ module tb_det_rtl #(
   task automatic check_timing();
     event_t reference[$];
     int done_cycle;
+    real interval;
     for (int d = 0; d < tb_timing_count(); d++) begin
       for (int k = 0; k < tb_timing_kinds(); k++) begin
         int s = tb_timing_first() + d * tb_timing_kinds() + k;
         run_timing(s, d + 4);
         done_cycle = events.size() > 0 ? events[events.size()-1].cycle : -1;
-        $display("%s: %0d detections, %0d events, correlator held up to %0d cycles, occasion done at cycle %0d, %0d cycles after the last pass (T_DL = %0d)",
-                 tb_scenario_name(s), detections, events.size(), widest_stall, done_cycle,
-                 occ_latency, t_dl());
+        interval = accepts.size() > SETTLE + 1 ?
+            real'(accepts[accepts.size()-1] - accepts[SETTLE]) / (accepts.size() - 1 - SETTLE) : 0.0;
+        $display("%s: %0d detections, %0d events, %0.1f cycles a profile after the first two, correlator held up to %0d cycles, occasion done at cycle %0d, %0d cycles after the last pass (T_DL = %0d)",
+                 tb_scenario_name(s), detections, events.size(), interval, widest_stall,
+                 done_cycle, occ_latency, t_dl());
         if (occ_latency > t_dl())
           fail($sformatf("%s: occasion done %0d cycles after its last pass, above T_DL = %0d",
                          tb_scenario_name(s), occ_latency, t_dl()));
