@@ -1,6 +1,8 @@
 `include "ipr_defs.vh"
 
-module ipr_det_prep (
+module ipr_det_prep #(
+    parameter PT_LAT = 1
+) (
     input  wire                  clk,
     input  wire                  rst_n,
     input  wire                  start,
@@ -57,15 +59,31 @@ module ipr_det_prep (
   reg [7:0] stop_windows_reg;
   reg stop_reg;
 
-  // table entries in flight: one read a clock into a two-entry queue
-  reg inflight_reg;
-  reg [6:0] inflight_ptr_reg;
-  reg [1:0] queue_count_reg;
-  reg [`IPR_PT_W-1:0] queue_entry_reg[0:1];
-  reg [6:0] queue_ptr_reg[0:1];
+  // Table entries in flight: one read a clock into a queue that holds every
+  // read of the table's latency and the head. A read is placed in the queue
+  // only in the cycle it returns, because the pointer moves on while the head
+  // waits for its alias windows.
+  localparam QDEPTH = PT_LAT + 1;
+  localparam QCOUNT_W = $clog2(QDEPTH + 1);
+  reg [PT_LAT-1:0] flight_reg;
+  reg [6:0] flight_ptr_reg[0:PT_LAT-1];
+  reg [QCOUNT_W-1:0] queue_count_reg;
+  reg [`IPR_PT_W-1:0] queue_entry_reg[0:QDEPTH-1];
+  reg [6:0] queue_ptr_reg[0:QDEPTH-1];
+  reg [QCOUNT_W-1:0] flights;
+  integer slot;
 
+  always @(*) begin
+    flights = {QCOUNT_W{1'b0}};
+    for (slot = 0; slot < PT_LAT; slot = slot + 1) begin
+      flights = flights + {{(QCOUNT_W - 1) {1'b0}}, flight_reg[slot]};
+    end
+  end
+
+  wire arrive = flight_reg[PT_LAT-1];
+  wire [6:0] arrive_ptr = flight_ptr_reg[PT_LAT-1];
   wire [`IPR_PT_W-1:0] entry_reg = queue_entry_reg[0];
-  wire head_valid = walking_reg && (queue_count_reg != 2'd0);
+  wire head_valid = walking_reg && (queue_count_reg != {QCOUNT_W{1'b0}});
   wire [5:0] head_root = entry_reg[`IPR_PT_ROOT];
   wire [10:0] entry_cv = entry_reg[`IPR_PT_CV];
   wire [10:0] entry_ncs = entry_reg[`IPR_PT_NCS];
@@ -74,13 +92,14 @@ module ipr_det_prep (
   wire head_skip = head_valid && (head_root < root_reg);
   wire emit = head_valid && (head_root == root_reg);
   wire head_stop = head_valid && (head_root > root_reg);
-  wire table_end = walking_reg && (queue_count_reg == 2'd0) && !inflight_reg &&
-      (ptr_reg >= npre_reg);
+  wire table_end = walking_reg && (queue_count_reg == {QCOUNT_W{1'b0}}) &&
+      (flight_reg == {PT_LAT{1'b0}}) && (ptr_reg >= npre_reg);
   wire stopping = head_stop || table_end;
   wire pop = head_skip || (emit && kind_reg == last_kind);
-  wire [1:0] queue_after_pop = queue_count_reg - {1'b0, pop};
-  wire issue = walking_reg && !stopping && (ptr_reg < npre_reg) &&
-      ({1'b0, queue_after_pop} + {2'b00, inflight_reg} < 3'd2);
+  wire [QCOUNT_W-1:0] queue_after_pop = queue_count_reg - {{(QCOUNT_W - 1) {1'b0}}, pop};
+  wire [QCOUNT_W:0] queue_held = {1'b0, queue_after_pop} + {1'b0, flights};
+  wire issue = walking_reg && !stopping && (ptr_reg < npre_reg) && (queue_held < QDEPTH);
+  wire [PT_LAT:0] flight_next = {flight_reg, issue};
   wire pipe_empty = (busy_reg == {DEPTH{1'b0}});
 
   // per-length constants
@@ -115,8 +134,8 @@ module ipr_det_prep (
       index_reg       <= 6'd0;
       kind_reg        <= 2'd0;
       count_reg       <= 8'd0;
-      inflight_reg    <= 1'b0;
-      queue_count_reg <= 2'd0;
+      flight_reg      <= {PT_LAT{1'b0}};
+      queue_count_reg <= {QCOUNT_W{1'b0}};
       busy_reg        <= {DEPTH{1'b0}};
       stop_reg        <= 1'b0;
       stop_pipe_reg   <= {DONE_DELAY{1'b0}};
@@ -124,22 +143,26 @@ module ipr_det_prep (
       busy_reg      <= {busy_reg[DEPTH-2:0], emit};
       stop_reg      <= stopping;
       stop_pipe_reg <= {stop_pipe_reg[DONE_DELAY-2:0], stopping};
-      inflight_reg  <= issue;
+      if (stopping) begin
+        flight_reg <= {PT_LAT{1'b0}};
+      end else begin
+        flight_reg <= flight_next[PT_LAT-1:0];
+      end
       if (start && !walking_reg) begin
         walking_reg     <= 1'b1;
         ptr_reg         <= pre_first;
         index_reg       <= 6'd0;
         kind_reg        <= 2'd0;
         count_reg       <= 8'd0;
-        queue_count_reg <= 2'd0;
+        queue_count_reg <= {QCOUNT_W{1'b0}};
       end else if (stopping) begin
         walking_reg     <= 1'b0;
-        queue_count_reg <= 2'd0;
+        queue_count_reg <= {QCOUNT_W{1'b0}};
       end else begin
         if (issue) begin
           ptr_reg <= ptr_reg + 7'd1;
         end
-        queue_count_reg <= queue_after_pop + {1'b0, inflight_reg};
+        queue_count_reg <= queue_after_pop + {{(QCOUNT_W - 1) {1'b0}}, arrive};
         if (emit) begin
           count_reg <= count_reg + 8'd1;
           kind_reg  <= (kind_reg == last_kind) ? 2'd0 : kind_reg + 2'd1;
@@ -151,23 +174,19 @@ module ipr_det_prep (
     end
   end
 
-  // queue data, the head moves up when it is popped
-  // an entry is loaded only in the cycle its read returns, because the
-  // pointer of the read moves on while the head waits for its alias windows
+  // queue data, the entries move up when the head is popped
   always @(posedge clk) begin
-    inflight_ptr_reg <= ptr_reg;
-    if (pop) begin
-      queue_entry_reg[0] <= (queue_count_reg == 2'd2) ? queue_entry_reg[1] : pt_rd_data;
-      queue_ptr_reg[0]   <= (queue_count_reg == 2'd2) ? queue_ptr_reg[1] : inflight_ptr_reg;
-      queue_entry_reg[1] <= pt_rd_data;
-      queue_ptr_reg[1]   <= inflight_ptr_reg;
-    end else if (inflight_reg) begin
-      if (queue_count_reg == 2'd0) begin
-        queue_entry_reg[0] <= pt_rd_data;
-        queue_ptr_reg[0]   <= inflight_ptr_reg;
-      end else begin
-        queue_entry_reg[1] <= pt_rd_data;
-        queue_ptr_reg[1]   <= inflight_ptr_reg;
+    flight_ptr_reg[0] <= ptr_reg;
+    for (slot = 1; slot < PT_LAT; slot = slot + 1) begin
+      flight_ptr_reg[slot] <= flight_ptr_reg[slot-1];
+    end
+    for (slot = 0; slot < QDEPTH; slot = slot + 1) begin
+      if (arrive && (slot[QCOUNT_W-1:0] == queue_after_pop)) begin
+        queue_entry_reg[slot] <= pt_rd_data;
+        queue_ptr_reg[slot]   <= arrive_ptr;
+      end else if (pop && (slot < QDEPTH - 1)) begin
+        queue_entry_reg[slot] <= queue_entry_reg[slot+1];
+        queue_ptr_reg[slot]   <= queue_ptr_reg[slot+1];
       end
     end
   end
@@ -384,7 +403,7 @@ module ipr_det_prep (
   assign win_len    = g8_len_reg;
   assign win_wide   = g8_wide_reg;
 
-  wire unused_ok = &{1'b0, entry_reg, lag_first[12:11], end_wrapped[12:11], lag_sum[24],
+  wire unused_ok = &{1'b0, entry_reg, flight_next[PT_LAT], lag_first[12:11], end_wrapped[12:11], lag_sum[24],
                      lag_sum[2:0], end_sum[24], end_sum[2:0], g5_lag_low_reg[11:0],
                      g5_end_low_reg[11:0], npre_reg[6]};
 

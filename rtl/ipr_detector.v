@@ -1,6 +1,8 @@
 `include "ipr_defs.vh"
 
-module ipr_detector (
+module ipr_detector #(
+    parameter PT_LAT = 1
+) (
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire                     pf_valid,
@@ -267,7 +269,9 @@ module ipr_detector (
   wire [20:0] win_pos;
   wire [20:0] win_len;
   wire win_wide;
-  ipr_det_prep u_prep (
+  ipr_det_prep #(
+      .PT_LAT(PT_LAT)
+  ) u_prep (
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (prep_start),

@@ -189,7 +189,10 @@ The preparation reads the preambles whose root slot equals the profile's,
 from the pointer where the previous profile of the frequency occasion
 stopped. The table must be sorted by root slot. An entry of a lower root
 slot is skipped, and the walk stops at the first entry of a higher one or at
-``NPRE``. Each window marks its first bin and, for N < L, its end bin in two
+``NPRE``. The parameter ``PT_LAT`` of ``ipr_detector`` (1 by default) gives
+the read latency of the preamble table. The walk keeps ``PT_LAT`` + 1
+entries between its reads and its head, so it reads one entry a clock for
+any latency, and reads still in flight when a walk stops are dropped. Each window marks its first bin and, for N < L, its end bin in two
 bitmaps of 2048 bits. The lowest ordinal with a given first bin is written
 into the owner maps at that bin, and each window's entry in the list holds
 the owner of its first bin.
@@ -479,6 +482,10 @@ with the reference and fails when the cycle of any accept, ``dr_valid``,
 ``dr_fo_valid`` or ``dr_occ_done`` differs from the run with noise only,
 or when ``dr_occ_done`` comes more than ``T_DL`` cycles after the last
 ``pf_done``.
+
+``det_rtl_pt3``, ``det_rate_pt3`` and ``det_b2b_pt3`` repeat ``det_rtl``,
+``det_rate`` and ``det_b2b`` with a preamble table read of three cycles
+(``PT_LAT`` = 3), and ``det_prep_walk_lat3`` repeats ``det_prep_walk``.
 
 ``det_prep_walk`` drives the preamble walk alone with a table of two root
 slots whose last entry of slot 0 has no, one and then two alias windows. The

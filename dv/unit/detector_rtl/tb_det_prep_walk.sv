@@ -1,5 +1,7 @@
 `include "ipr_defs.vh"
-module tb_det_prep_walk;
+module tb_det_prep_walk #(
+    parameter int PT_LAT = 1
+);
   logic clk = 0;
   logic rst_n = 0;
   always #1 clk = ~clk;
@@ -17,10 +19,18 @@ module tb_det_prep_walk;
   wire [10:0] win_start, win_end;
   wire [20:0] win_pos, win_len;
 
+  // table read of PT_LAT cycles
   logic [63:0] table_mem[0:63];
-  always @(posedge clk) if (pt_rd_en) pt_rd_data <= table_mem[pt_rd_addr[5:0]];
+  logic [63:0] table_line[PT_LAT];
+  always @(posedge clk) begin
+    if (pt_rd_en) table_line[0] <= table_mem[pt_rd_addr[5:0]];
+    for (int k = 1; k < PT_LAT; k++) table_line[k] <= table_line[k-1];
+  end
+  assign pt_rd_data = table_line[PT_LAT-1];
 
-  ipr_det_prep dut (
+  ipr_det_prep #(
+      .PT_LAT(PT_LAT)
+  ) dut (
       .clk(clk),
       .rst_n(rst_n),
       .start(start),

@@ -5,7 +5,8 @@ module tb_det_rtl #(
     parameter bit BACK = 1'b0,
     parameter bit WORST = 1'b0,
     parameter bit SWEEP = 1'b0,
-    parameter bit TIMING = 1'b0
+    parameter bit TIMING = 1'b0,
+    parameter int PT_LAT = 1
 );
 
   import "DPI-C" function int tb_scenario_count();
@@ -95,7 +96,9 @@ module tb_det_rtl #(
   logic                          dr_occ_done;
   logic [`IPR_TAG_W-1:0]         dr_occ_tag;
 
-  ipr_detector dut (
+  ipr_detector #(
+      .PT_LAT(PT_LAT)
+  ) dut (
       .clk        (clk),
       .rst_n      (rst_n),
       .pf_valid   (pf_valid),
@@ -142,15 +145,18 @@ module tb_det_rtl #(
     pb_rd_data <= pb_stage;
   end
 
-  // context and preamble table stubs, one-cycle read
+  // context stub with a one-cycle read, preamble table stub with a read of PT_LAT cycles
   logic [`IPR_CX_W-1:0] ctx_hdr[16];
   logic [`IPR_AX_W-1:0] ctx_ax[16];
   logic [`IPR_PT_W-1:0] pre_table[1024];
+  logic [`IPR_PT_W-1:0] pt_line[PT_LAT];
   always @(posedge clk) begin
     ctx_rd_hdr <= ctx_hdr[ctx_rd_tag];
     ctx_rd_ax  <= ctx_ax[ctx_rd_tag];
-    if (pt_rd_en) pt_rd_data <= pre_table[pt_rd_addr];
+    if (pt_rd_en) pt_line[0] <= pre_table[pt_rd_addr];
+    for (int k = 1; k < PT_LAT; k++) pt_line[k] <= pt_line[k-1];
   end
+  assign pt_rd_data = pt_line[PT_LAT-1];
 
   int errors = 0;
   int compared = 0;

@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/ipr_ram_dp.v
+rtl/ipr_det_prep.v
+dv/unit/detector_rtl/tb_det_prep_walk.sv
+dv/unit/detector_rtl/tb_det_prep_walk_lat3.sv

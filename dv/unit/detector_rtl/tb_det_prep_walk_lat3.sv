@@ -1,0 +1,5 @@
+module tb_det_prep_walk_lat3;
+
+  tb_det_prep_walk #(.PT_LAT(3)) bench ();
+
+endmodule
