@@ -388,8 +388,8 @@ The stores that a stage writes for one profile while another stage reads
 them for another profile are split into banks by boundary set or by profile
 parity, and each bank is a one-port array (``ipr_ram_sp``) on one macro of
 the named shape. The sequencing of the stages keeps the writer and the
-reader on different banks. Only the end maps are two-port arrays, because
-preparation reads and writes the same set in one clock.
+reader on different banks. The end maps are the only two-port arrays on
+macros, because preparation reads and writes the same set in one clock.
 
 .. list-table::
    :header-rows: 1
