@@ -227,9 +227,9 @@ module ipr_det_emit (
       .quotient   (fo_quotient)
   );
 
-  // Results of two frequency occasions, one bank each, aligned to their
+  // results of two frequency occasions, one bank each, aligned to their
   // exponent on the way out. A bank can be written and read in one clock,
-  // and 4,096 bits a bank keep both in registers.
+  // and at 4,096 bits a bank it stays in registers, which allow both.
   wire [STORE_W-1:0] store_rd_data[0:1];
   reg store_bank_reg;
 

@@ -130,7 +130,7 @@ module ipr_det_marks #(
     forward_id_reg  <= owner_id_reg;
   end
 
-  // End maps: owner of every first bin, one map per set. Preparation reads
+  // end maps: owner of every first bin, one map per set. Preparation reads
   // and writes its own set in one clock, so these are two-port arrays, with
   // eight bins a word and a byte enable a bin.
   localparam END_WORDS = NBIN / 8;
@@ -270,7 +270,7 @@ module ipr_det_marks #(
     end
   end
 
-  // Owner maps, one bank a quarter and set. Preparation writes the set it
+  // owner maps, one bank a quarter and set. Preparation writes the set it
   // prepares and the lanes read the set being scanned, never the same one.
   wire [7:0] owner_bank_data[0:15];
   reg  [1:0] r2_set_reg;

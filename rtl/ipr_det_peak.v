@@ -100,7 +100,7 @@ module ipr_det_peak (
     end
   end
 
-  // The tokens of all windows wait here for the mask, found or not, and the
+  // the tokens of all windows wait here for the mask, found or not, and the
   // mask reads every one of them. The mask then takes one cycle a window
   // whatever the data, and the threshold is applied on the way out.
   wire [REC_W:0] stored_word;

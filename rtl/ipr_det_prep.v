@@ -59,7 +59,7 @@ module ipr_det_prep #(
   reg [7:0] stop_windows_reg;
   reg stop_reg;
 
-  // Table entries in flight: one read a clock into a queue that holds every
+  // table entries in flight: one read a clock into a queue that holds every
   // read of the table's latency and the head. A read is placed in the queue
   // only in the cycle it returns, because the pointer moves on while the head
   // waits for its alias windows.

@@ -200,7 +200,7 @@ module ipr_det_records (
     end
   end
 
-  // Profile noise floor by the iterative divider, then the beta level. The
+  // profile noise floor by the iterative divider, then the beta level. The
   // divider runs even when no bin is below the alpha level and its quotient is
   // then replaced by the mean, so the level is ready at the same cycle.
   reg [2:0] noise_index_reg;

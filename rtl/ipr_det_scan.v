@@ -166,7 +166,7 @@ module ipr_det_scan #(
           .last_power      (lane_last[q])
       );
 
-      // The last piece closes one cycle after the last bin, before the next
+      // the last piece closes one cycle after the last bin, before the next
       // pass reaches the lanes. One bank a parity, the lane writes the parity
       // being scanned while the window stage reads the other.
       for (p = 0; p < 2; p = p + 1) begin : g_parity
