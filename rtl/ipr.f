@@ -14,6 +14,8 @@ rtl/ipr_bx_slip.v
 rtl/ipr_combiner.v
 rtl/ipr_corr_cmul.v
 rtl/ipr_corr_path.v
+rtl/ipr_corr_seq.v
+rtl/ipr_corr_read.v
 rtl/ipr_correlator.v
 rtl/ipr_cp_window.v
 rtl/ipr_cpw_stream.v

@@ -15,9 +15,6 @@ module ipr_corr_correlator_chk #(
     input logic          core_in_valid,
     input logic          core_in_ready,
     input logic [   8:0] feed_beat_reg,
-    input logic          prod_push,
-    input logic          prod_pop,
-    input logic [   4:0] credit_reg,
     input logic          rsv_valid,
     input logic [  31:0] rsv_mask,
     input logic [  31:0] pb_busy
@@ -35,10 +32,6 @@ module ipr_corr_correlator_chk #(
   // transform input is offered until taken
   a_core_hold :
   assert property (core_in_valid && !core_in_ready |=> core_in_valid && $stable(feed_beat_reg));
-
-  // product queue never overflows
-  a_credit :
-  assert property (credit_reg <= 5'd16);
 
   // a profile's final storage is free when it is claimed
   a_reserve_free :
@@ -83,3 +76,21 @@ bind ipr_correlator ipr_corr_correlator_chk #(
     .TW(TW),
     .DW(DW)
 ) u_corr_correlator_chk (.*);
+
+module ipr_corr_read_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [4:0] credit_reg
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // product queue never overflows
+  a_credit :
+  assert property (credit_reg <= 5'd16);
+
+endmodule
+
+bind ipr_corr_read ipr_corr_read_chk u_corr_read_chk (.*);

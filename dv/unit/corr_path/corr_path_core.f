@@ -5,6 +5,8 @@ rtl/ipr_ram_dp.v
 rtl/ipr_sc_extract.v
 rtl/ipr_spec_store.v
 rtl/ipr_corr_cmul.v
+rtl/ipr_corr_seq.v
+rtl/ipr_corr_read.v
 rtl/ipr_correlator.v
 rtl/ipr_combiner.v
 rtl/ipr_prof_buf.v

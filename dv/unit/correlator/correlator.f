@@ -4,6 +4,8 @@ rtl/ipr_ram_sp.v
 rtl/ipr_sc_extract.v
 rtl/ipr_spec_store.v
 rtl/ipr_corr_cmul.v
+rtl/ipr_corr_seq.v
+rtl/ipr_corr_read.v
 rtl/ipr_correlator.v
 dv/unit/corr/corr_tb_pkg.sv
 dv/unit/corr/ipr_fft_core_stub.sv

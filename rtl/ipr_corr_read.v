@@ -1,0 +1,333 @@
+`include "ipr_defs.vh"
+
+module ipr_corr_read #(
+    parameter DW      = `IPR_FFT_OUT_W,
+    parameter ADDR_W  = 10,
+    parameter SHIFT_W = 5
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // issued profiles
+    input  wire                  pr_valid,
+    output wire                  pr_ready,
+    input  wire                  pr_occ_last,
+    input  wire                  pr_double,
+    input  wire                  pr_half,
+    input  wire [    ADDR_W-1:0] pr_base,
+    input  wire [`IPR_BIN_W-1:0] pr_bin,
+    input  wire [           1:0] pr_offset,
+    input  wire [   SHIFT_W-1:0] pr_shift,
+    input  wire [           2:0] pr_stream,
+    input  wire [          10:0] pr_seq_len,
+    input  wire [           8:0] pr_words,
+    input  wire [           3:0] pr_log2n,
+
+    // room for the profile's transform job
+    input wire job_ready,
+
+    // spectrum half released
+    output reg rel_valid,
+    output reg rel_half,
+    output reg rel_double,
+
+    // spectrum store reads, two-cycle latency
+    output reg               st_rd_en,
+    output reg               st_rd_half,
+    output reg  [       2:0] st_rd_stream,
+    output reg  [ADDR_W-1:0] st_rd_addr,
+    input  wire [4*2*DW-1:0] st_rd_data,
+
+    // root beats
+    input  wire                     rg_valid,
+    output wire                     rg_ready,
+    input  wire [8*`IPR_ROOT_W-1:0] rg_data,
+
+    // products
+    output wire            prod_valid,
+    input  wire            prod_pop,
+    output wire [8*DW-1:0] prod_head
+);
+
+  localparam BW = `IPR_BIN_W;
+  localparam RW = `IPR_ROOT_W;
+  localparam PROD_DEPTH = 16;
+  localparam RG_DEPTH = 8;
+
+  // queue levels that the credit rule makes redundant
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     3:0] root_beat_count;
+  wire [     4:0] product_count;
+  wire            product_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // root beats
+  wire [8*RW-1:0] rg_head;
+  wire            rg_head_valid;
+  wire            rg_pop;
+
+  ipr_fifo #(
+      .WIDTH(8 * RW),
+      .DEPTH(RG_DEPTH)
+  ) u_root_beats (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rg_valid),
+      .in_ready (rg_ready),
+      .in_data  (rg_data),
+      .out_valid(rg_head_valid),
+      .out_ready(rg_pop),
+      .out_data (rg_head),
+      .count    (root_beat_count)
+  );
+
+  // read engine
+  reg                rd_active_reg;
+  reg  [        8:0] rd_group_reg;
+  reg  [     BW-1:0] rd_bin_reg;
+  reg  [        4:0] credit_reg;
+  reg  [        3:0] rd_log2n_reg;
+  reg  [        8:0] rd_words_reg;
+  reg  [ ADDR_W-1:0] rd_base_reg;
+  reg                rd_half_reg;
+  reg                rd_double_reg;
+  reg                rd_occ_last_reg;
+  reg  [        2:0] rd_stream_reg;
+  reg  [       10:0] rd_seq_len_reg;
+  reg  [SHIFT_W-1:0] rd_shift_reg;
+  reg  [        1:0] rd_offset_reg;
+
+  wire [     BW-1:0] rd_mask = ({{(BW - 1) {1'b0}}, 1'b1} << rd_log2n_reg) - 1'b1;
+  wire               rd_producing = (rd_group_reg != 9'd0);
+  wire               rd_credit_ok = (credit_reg != PROD_DEPTH[4:0]);
+  wire               rd_go = rd_active_reg && (!rd_producing || (rg_head_valid && rd_credit_ok));
+  wire               rd_done = rd_go && (rd_group_reg == rd_words_reg - 9'd1);
+  wire               rd_start = pr_valid && job_ready && (!rd_active_reg || rd_done);
+
+  assign pr_ready = rd_start;
+  assign rg_pop   = rd_go && rd_producing;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_active_reg <= 1'b0;
+      credit_reg    <= 5'd0;
+    end else begin
+      if (rd_start) begin
+        rd_active_reg <= 1'b1;
+      end else if (rd_done) begin
+        rd_active_reg <= 1'b0;
+      end
+      if (rg_pop && !prod_pop) begin
+        credit_reg <= credit_reg + 5'd1;
+      end else if (!rg_pop && prod_pop) begin
+        credit_reg <= credit_reg - 5'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_start) begin
+      rd_log2n_reg    <= pr_log2n;
+      rd_words_reg    <= pr_words;
+      rd_base_reg     <= pr_base;
+      rd_half_reg     <= pr_half;
+      rd_double_reg   <= pr_double;
+      rd_occ_last_reg <= pr_occ_last;
+      rd_stream_reg   <= pr_stream;
+      rd_seq_len_reg  <= pr_seq_len;
+      rd_shift_reg    <= pr_shift;
+      rd_offset_reg   <= pr_offset;
+      rd_group_reg    <= 9'd0;
+      rd_bin_reg      <= pr_bin;
+    end else if (rd_go) begin
+      rd_group_reg <= rd_group_reg + 9'd1;
+      rd_bin_reg   <= (rd_bin_reg + {{(BW - 3) {1'b0}}, 3'd4}) & rd_mask;
+    end
+  end
+
+
+  // read pipeline, data returns in a3
+  localparam A_QUARTER = 0;
+  localparam A_OFFSET = A_QUARTER + 2;
+  localparam A_SHIFT = A_OFFSET + 2;
+  localparam A_INDEX = A_SHIFT + SHIFT_W;
+  localparam A_SEQ_LEN = A_INDEX + 11;
+  localparam A_HALF = A_SEQ_LEN + 11;
+  localparam A_DOUBLE = A_HALF + 1;
+  localparam A_ROOT = A_DOUBLE + 1;
+  localparam A_W = A_ROOT + 8 * RW;
+
+  reg a1_valid_reg;
+  reg a1_produce_reg;
+  reg a1_release_reg;
+  reg [A_W-1:0] a1_reg;
+  reg a2_valid_reg;
+  reg a2_produce_reg;
+  reg a2_release_reg;
+  reg [A_W-1:0] a2_reg;
+  reg a3_valid_reg;
+  reg a3_produce_reg;
+  reg a3_release_reg;
+  reg [A_W-1:0] a3_reg;
+
+
+  reg [1:0] rd_quarter;
+  always @(*) begin
+    case (rd_log2n_reg)
+      4'd11:   rd_quarter = rd_bin_reg[10:9];
+      4'd12:   rd_quarter = rd_bin_reg[11:10];
+      default: rd_quarter = rd_bin_reg[12:11];
+    endcase
+  end
+
+  wire [A_W-1:0] a0 = {
+    rg_head,
+    rd_double_reg,
+    rd_half_reg,
+    rd_seq_len_reg,
+    rd_group_reg - 9'd1,
+    2'b00,
+    rd_shift_reg,
+    rd_offset_reg,
+    rd_quarter
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      st_rd_en       <= 1'b0;
+      a1_valid_reg   <= 1'b0;
+      a1_produce_reg <= 1'b0;
+      a1_release_reg <= 1'b0;
+      a2_valid_reg   <= 1'b0;
+      a2_produce_reg <= 1'b0;
+      a2_release_reg <= 1'b0;
+      a3_valid_reg   <= 1'b0;
+      a3_produce_reg <= 1'b0;
+      a3_release_reg <= 1'b0;
+    end else begin
+      st_rd_en       <= rd_go;
+      a1_valid_reg   <= rd_go;
+      a1_produce_reg <= rd_go && rd_producing;
+      a1_release_reg <= rd_done && rd_occ_last_reg;
+      a2_valid_reg   <= a1_valid_reg;
+      a2_produce_reg <= a1_produce_reg;
+      a2_release_reg <= a1_release_reg;
+      a3_valid_reg   <= a2_valid_reg;
+      a3_produce_reg <= a2_produce_reg;
+      a3_release_reg <= a2_release_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    st_rd_half   <= rd_half_reg;
+    st_rd_stream <= rd_stream_reg;
+    st_rd_addr   <= rd_base_reg + {{(ADDR_W - 9) {1'b0}}, rd_group_reg};
+    a1_reg       <= a0;
+    a2_reg       <= a1_reg;
+    a3_reg       <= a2_reg;
+  end
+
+  // the half is free once its last read has left the banks
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rel_valid <= 1'b0;
+    end else begin
+      rel_valid <= a3_release_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    rel_half   <= a3_reg[A_HALF];
+    rel_double <= a3_reg[A_DOUBLE];
+  end
+
+  // undo the sub-bank rotation, then realign to element groups
+  wire    [       1:0] a3_quarter = a3_reg[A_QUARTER+:2];
+  wire    [       1:0] a3_offset = a3_reg[A_OFFSET+:2];
+  wire    [      10:0] a3_index = a3_reg[A_INDEX+:11];
+  wire    [      10:0] a3_seq_len = a3_reg[A_SEQ_LEN+:11];
+  reg     [4*2*DW-1:0] group_data;
+  reg     [4*2*DW-1:0] prev_data_reg;
+  reg     [4*2*DW-1:0] elements;
+  reg     [       2:0] pos;
+  reg     [       1:0] bank;
+  integer              j;
+  always @(*) begin
+    for (j = 0; j < 4; j = j + 1) begin
+      bank = j[1:0] + a3_quarter;
+      group_data[j*2*DW+:2*DW] = st_rd_data[bank*2*DW+:2*DW];
+    end
+    for (j = 0; j < 4; j = j + 1) begin
+      pos = {1'b0, a3_offset} + j[2:0];
+      if ((a3_index + j[10:0]) >= a3_seq_len) begin
+        elements[j*2*DW+:2*DW] = {2 * DW{1'b0}};
+      end else if (pos[2]) begin
+        elements[j*2*DW+:2*DW] = group_data[pos[1:0]*2*DW+:2*DW];
+      end else begin
+        elements[j*2*DW+:2*DW] = prev_data_reg[pos[1:0]*2*DW+:2*DW];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (a3_valid_reg) begin
+      prev_data_reg <= group_data;
+    end
+  end
+
+  // p3: realigned elements
+  reg               p3_valid_reg;
+  reg [ 4*2*DW-1:0] p3_elements_reg;
+  reg [SHIFT_W-1:0] p3_shift_reg;
+  reg [   8*RW-1:0] p3_root_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      p3_valid_reg <= 1'b0;
+    end else begin
+      p3_valid_reg <= a3_produce_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    p3_elements_reg <= elements;
+    p3_shift_reg    <= a3_reg[A_SHIFT+:SHIFT_W];
+    p3_root_reg     <= a3_reg[A_ROOT+:8*RW];
+  end
+
+  // normalisation and conjugate multiply
+  wire            prod_push;
+  wire [8*DW-1:0] prod_points;
+
+  ipr_corr_cmul #(
+      .DW     (DW),
+      .RW     (RW),
+      .SHIFT_W(SHIFT_W)
+  ) u_cmul (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (p3_valid_reg),
+      .in_elements(p3_elements_reg),
+      .in_shift   (p3_shift_reg),
+      .in_root    (p3_root_reg),
+      .out_valid  (prod_push),
+      .out_points (prod_points)
+  );
+
+  // products waiting for the transform
+  ipr_fifo #(
+      .WIDTH(8 * DW),
+      .DEPTH(PROD_DEPTH)
+  ) u_products (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (prod_push),
+      .in_ready (product_ready),
+      .in_data  (prod_points),
+      .out_valid(prod_valid),
+      .out_ready(prod_pop),
+      .out_data (prod_head),
+      .count    (product_count)
+  );
+
+endmodule
