@@ -30,14 +30,16 @@ module ipr_adm_bound (
   localparam STAGES = 16;
   localparam CW = 34;
   localparam DW = 24;
-  localparam [CW-1:0] FE_SHORT = 34'd768;
-  localparam [CW-1:0] FE_LONG = 34'd4608;
+  localparam [CW-1:0] FE_SHORT = 34'd192;
+  localparam [CW-1:0] FE_LONG = 34'd1152;
   localparam [DW-1:0] FFT_GAP = 24'd16;
-  localparam [DW-1:0] FFT_LATENCY = 24'd128;
-  localparam [DW-1:0] CORR_GAP = 24'd4;
-  localparam [DW-1:0] CORR_LATENCY = 24'd128;
+  localparam [DW-1:0] FFT_LATENCY = 24'd72;
+  localparam [DW-1:0] CORR_START = 24'd112;
+  localparam [DW-1:0] CORR_LATENCY = 24'd72;
+  localparam [DW-1:0] DET_GAP = 24'd4;
+  localparam [DW-1:0] DET_START = 24'd32;
   localparam LW = 10;
-  localparam [LW-1:0] DET_BASE = 10'd128;
+  localparam [LW-1:0] DET_BASE = 10'd104;
   localparam TAIL_STAGES = 8;
   localparam [DW-1:0] PEND_MAX = {DW{1'b1}};
   localparam [3:0] FFT_LOG2_MAX = 4'd13;
@@ -101,8 +103,10 @@ module ipr_adm_bound (
   reg [CW-1:0] fft_ready_reg;
   reg [DW-1:0] fft_job_reg;
   reg [DW-1:0] fft_lat_reg;
+  reg [DW-1:0] corr_lead_reg;
   reg [DW-1:0] stream_work_reg;
-  reg [DW-1:0] corr_tail_reg;
+  reg [DW-1:0] det_gaps_reg;
+  reg [DW-1:0] det_tail_reg;
   reg [DW-1:0] rec_work_reg;
   reg [3:0] streams_reg;
 
@@ -121,9 +125,10 @@ module ipr_adm_bound (
     fft_ready_reg <= (fft_log2 == fft_size_reg) ? fft_free_reg : fft_drain_reg;
     fft_job_reg <= quarter_n + FFT_GAP;
     fft_lat_reg <= quarter_n + FFT_LATENCY;
-    stream_work_reg <= (root_count << (ifft_log2 - 4'd2 + {2'd0, fdm_log2})) +
-        (root_count << (4'd2 + {2'd0, fdm_log2}));
-    corr_tail_reg <= (quarter_m << 1) + CORR_LATENCY + CORR_GAP;
+    corr_lead_reg <= quarter_n + FFT_LATENCY + CORR_START;
+    stream_work_reg <= root_count << (ifft_log2 - 4'd2 + {2'd0, fdm_log2});
+    det_gaps_reg <= root_count << (4'd2 + {2'd0, fdm_log2});
+    det_tail_reg <= (quarter_m << 1) + quarter_m + CORR_LATENCY + DET_START - DET_GAP;
     rec_work_reg <= (fo_count << 5) + (fo_count << 4);
     streams_reg <= stream_count;
   end
@@ -134,13 +139,17 @@ module ipr_adm_bound (
   reg [DW-1:0] fft_all_reg;
   reg [DW-1:0] step_reg;
   reg [DW-1:0] first_spectrum_reg;
+  reg [DW-1:0] det_work_reg;
+  reg [DW-1:0] corr_tail_reg;
 
   always @(posedge clk) begin
     fft_start_reg <= later(ring_reg, fft_ready_reg);
     corr_all_reg <= stream_work_reg * {20'd0, streams_reg};
     fft_all_reg <= fft_job_reg * {20'd0, streams_reg};
     step_reg <= (stream_work_reg > fft_job_reg) ? stream_work_reg : fft_job_reg;
-    first_spectrum_reg <= fft_lat_reg + fft_job_reg + stream_work_reg;
+    first_spectrum_reg <= corr_lead_reg + fft_job_reg + stream_work_reg;
+    det_work_reg <= stream_work_reg + det_gaps_reg;
+    corr_tail_reg <= det_tail_reg + det_gaps_reg;
   end
 
   // stage 3
@@ -167,7 +176,7 @@ module ipr_adm_bound (
     fft_drained_reg <= fft_next_reg + {{(CW - DW) {1'b0}}, fft_lat_reg};
   end
 
-  // stage 6 and 7: detector scan end and latency
+  // stage 6 and 7: detector pass end and latency
   reg [CW-1:0] profile_end_reg;
   reg [CW-1:0] det_busy_reg;
   reg [CW-1:0] scan_end_reg;
@@ -175,7 +184,7 @@ module ipr_adm_bound (
 
   always @(posedge clk) begin
     profile_end_reg <= corr_end_reg + {{(CW - DW) {1'b0}}, corr_tail_reg};
-    det_busy_reg <= det_free_reg + {{(CW - DW) {1'b0}}, stream_work_reg};
+    det_busy_reg <= det_free_reg + {{(CW - DW) {1'b0}}, det_work_reg};
     scan_end_reg <= later(profile_end_reg, det_busy_reg);
     det_latency_reg <= DET_BASE + {last_windows, 1'b0} + {1'b0, last_windows};
   end

@@ -6,7 +6,7 @@ module ipr_adm_sched_chk (
     input logic [ 3:0] fft_size
 );
 
-  localparam logic [33:0] DRAIN_MAX = 34'd2176;
+  localparam logic [33:0] DRAIN_MAX = 34'd2120;
 
   wire [33:0] drain_lead = fft_drain - fft_free;
 

@@ -108,13 +108,18 @@ static void spec_clear(spec_sched *s)
 
 static long long spec_bound(spec_sched *s, const spec_occ *o, long long e, int fabric, int commit)
 {
-    long long t_fe = o->dec <= 2 ? 768 : 4608;
+    long long t_fe = o->dec <= 2 ? 192 : 1152;
     long long job = o->fft_n / 4 + 16;
-    long long t_fl = o->fft_n / 4 + 128;
-    long long corr = o->ifft_n / 4 + 4;
-    long long t_cl = o->ifft_n / 4 + 128;
-    long long t_dl = 128 + 3LL * o->last_windows;
-    long long work = (long long)o->nfo * o->nroot * corr;
+    long long t_fl = o->fft_n / 4 + 72;
+    long long t_cs = 112;
+    long long corr = o->ifft_n / 4;
+    long long t_cl = o->ifft_n / 4 + 72;
+    long long det = o->ifft_n / 4 + 4;
+    long long t_ds = o->ifft_n / 2 + 32;
+    long long t_dl = 104 + 3LL * o->last_windows;
+    long long profiles = (long long)o->nfo * o->nroot;
+    long long work = profiles * corr;
+    long long s_end;
     long long a = max_ll(e + t_fe, s->fft_free);
     long long c_end;
     long long d_end;
@@ -122,14 +127,16 @@ static long long spec_bound(spec_sched *s, const spec_occ *o, long long e, int f
 
     /* a job of another size waits until the previous one has left the core */
     if (s->fft_prev != 0 && s->fft_prev != o->fft_n)
-        a = max_ll(e + t_fe, s->fft_free + s->fft_prev / 4 + 128);
+        a = max_ll(e + t_fe, s->fft_free + s->fft_prev / 4 + 72);
     c_end = max_ll(s->corr_free + o->streams * work,
-                   a + t_fl + job + work + (o->streams - 1) * max_ll(job, work));
-    d_end = max_ll(s->det_free + work, c_end + t_cl + corr) + t_dl;
+                   a + t_fl + t_cs + job + work + (o->streams - 1) * max_ll(job, work));
+    s_end = max_ll(s->det_free + profiles * det,
+                   c_end + t_cl + t_ds + (profiles - 1) * (det - corr));
+    d_end = s_end + t_dl;
     r_end = max_ll(max_ll(d_end, s->rec_free + s->rec_pend), e + s->rec_pend) +
             (long long)o->nfo * 48;
 
-    s->d_end_det = s->det_free + work > c_end + t_cl + corr;
+    s->d_end_det = s->det_free + profiles * det > c_end + t_cl + t_ds + (profiles - 1) * (det - corr);
     if (commit) {
         s->fft_free = a + o->streams * job;
         s->fft_prev = o->fft_n;
@@ -285,50 +292,50 @@ static void test_bound(void)
 
     /* helper against the worked numbers */
     spec_clear(&sched);
-    expect("spec short target", spec_bound(&sched, &short_target, 0, 4096, 0), 24260);
-    expect("spec long target", spec_bound(&sched, &long_target, 0, 4096, 0), 30428);
-    expect("spec 571 dec1", spec_bound(&sched, &cases[0], 0, 4096, 0), 41348);
-    expect("spec 1151 dec1", spec_bound(&sched, &cases[1], 0, 4096, 0), 76676);
-    expect("spec 571 dec2", spec_bound(&sched, &cases[2], 0, 4096, 0), 40324);
-    expect("spec 1151 dec2", spec_bound(&sched, &cases[3], 0, 4096, 0), 74628);
+    expect("spec short target", spec_bound(&sched, &short_target, 0, 4096, 0), 22852);
+    expect("spec long target", spec_bound(&sched, &long_target, 0, 4096, 0), 27116);
+    expect("spec 571 dec1", spec_bound(&sched, &cases[0], 0, 4096, 0), 40580);
+    expect("spec 1151 dec1", spec_bound(&sched, &cases[1], 0, 4096, 0), 76164);
+    expect("spec 571 dec2", spec_bound(&sched, &cases[2], 0, 4096, 0), 39556);
+    expect("spec 1151 dec2", spec_bound(&sched, &cases[3], 0, 4096, 0), 74116);
 
     ipr_model_reset();
     short_desc(d, IPR_FMT_A1, 3, 0, 0, 3, 0xff, 4);
     grid_table(d, 139, 4, 16);
     expect("short target windows", spec_last_windows(d), 16);
-    expect("short bound", ipr_model_bound(d), 24260);
+    expect("short bound", ipr_model_bound(d), 22852);
     rc = ipr_model_admit(d, 0, 9, 0, 1, &seq, &last, &arm, &bound);
     expect("short accept", rc, IPR_ACCEPT);
-    expect("short admit bound", bound, 24260);
+    expect("short admit bound", bound, 22852);
 
     ipr_model_reset();
     ipr_desc_build(d, IPR_FMT_0, 0, 2, 0, 0, 0xff, 0);
     ipr_desc_set_time(d, 10, 1, 0, 0, 0, -1);
     grid_table(d, 839, 8, 8);
     expect("long target windows", spec_last_windows(d), 8);
-    expect("long bound", ipr_model_bound(d), 30428);
+    expect("long bound", ipr_model_bound(d), 27116);
 
     ipr_model_reset();
     short_desc(d, IPR_FMT_A1, 3, 1, 0, 2, 0xff, 4);
     grid_table(d, 571, 4, 16);
-    expect("571 dec2 bound", ipr_model_bound(d), 40324);
+    expect("571 dec2 bound", ipr_model_bound(d), 39556);
     expect("571 dec2 region first", ipr_model_admit(d, 0, 9, 0, 1, &seq, &last, &arm, &bound),
            IPR_REASON_REGION);
     short_desc(d, IPR_FMT_A1, 3, 1, 1, 2, 0xff, 4);
     grid_table(d, 571, 4, 16);
     ipr_model_reset();
-    expect("571 dec1 bound", ipr_model_bound(d), 41348);
+    expect("571 dec1 bound", ipr_model_bound(d), 40580);
     expect("571 dec1 budget", ipr_model_admit(d, 0, 9, 0, 1, &seq, &last, &arm, &bound),
            IPR_REASON_BUDGET);
-    expect("571 dec1 admit bound", bound, 41348);
+    expect("571 dec1 admit bound", bound, 40580);
     short_desc(d, IPR_FMT_A1, 2, 3, 0, 2, 0xff, 4);
     grid_table(d, 1151, 4, 16);
-    expect("1151 dec2 bound", ipr_model_bound(d), 74628);
+    expect("1151 dec2 bound", ipr_model_bound(d), 74116);
     short_desc(d, IPR_FMT_A1, 2, 3, 1, 2, 0xff, 4);
     grid_table(d, 1151, 4, 16);
-    expect("1151 dec1 bound", ipr_model_bound(d), 76676);
+    expect("1151 dec1 bound", ipr_model_bound(d), 76164);
 
-    /* size change: the drain of the previous transform sets A */
+    /* size change: at the order spacing the drain lies before E1 + T_FE, a closer E1 meets it */
     {
         static const spec_occ long_first = {12, 8192, 1024, 8, 1, 1, 1};
         static const spec_occ short_next = {2, 2048, 256, 8, 1, 1, 1};
@@ -337,12 +344,13 @@ static void test_bound(void)
 
         spec_clear(&sched);
         spec_bound(&sched, &long_first, 0, 4096, 1);
-        expect("size change first transform free", sched.fft_free, 21120);
-        expect("size change first correlator free", sched.corr_free, 23556);
+        expect("size change first transform free", sched.fft_free, 17664);
+        expect("size change first correlator free", sched.corr_free, 20152);
         kept = sched;
-        expect("spec size change", spec_bound(&sched, &short_next, 21504, 4096, 0), 11259);
+        expect("spec size change", spec_bound(&sched, &short_next, 21504, 4096, 0), 9723);
+        expect("spec size change drain", spec_bound(&sched, &short_next, 18000, 4096, 0), 11315);
         kept.fft_prev = 2048;
-        expect("spec same size", spec_bound(&kept, &short_next, 21504, 4096, 0), 10235);
+        expect("spec same size", spec_bound(&kept, &short_next, 18000, 4096, 0), 9723);
 
         ipr_model_reset();
         ipr_desc_build(d, IPR_FMT_0, 0, 2, 0, 0, 0xff, 1);
@@ -354,7 +362,7 @@ static void test_bound(void)
         ipr_desc_set_time(e, 10, 1, 0, 26, 0, -1);
         expect("size change next", admit_at_arm(e, last + 1025, ipr_time(9, 0), NULL, &bound),
                IPR_ACCEPT);
-        expect("size change next bound", bound, 11259);
+        expect("size change next bound", bound, 9723);
     }
 }
 

@@ -112,19 +112,24 @@ int64_t adm_ref_get(int what) { return (what >= 0 && what < 16) ? out[what] : 0;
 static int64_t bound_of(int64_t e, const struct mode *m, int streams, int fo, int roots,
                         int last_windows, int fabric, int64_t *nf, int64_t *nc, int64_t *nd,
                         int64_t *nr) {
-  int64_t fe = (m->dec <= 2) ? 768 : 4608;
+  int64_t fe = (m->dec <= 2) ? 192 : 1152;
   int64_t j = m->nfft / 4 + 16;
-  int64_t tfl = m->nfft / 4 + 128;
-  int64_t c = m->nifft / 4 + 4;
-  int64_t tcl = m->nifft / 4 + 128;
-  int64_t w = (int64_t)fo * roots * c;
+  int64_t tfl = m->nfft / 4 + 72;
+  int64_t tcs = 112;
+  int64_t c = m->nifft / 4;
+  int64_t tcl = m->nifft / 4 + 72;
+  int64_t cd = m->nifft / 4 + 4;
+  int64_t tds = m->nifft / 2 + 32;
+  int64_t p = (int64_t)fo * roots;
+  int64_t w = p * c;
   int64_t ready = fft_free;
-  if (fft_prev != 0 && fft_prev != m->nfft) ready = fft_free + fft_prev / 4 + 128;
+  if (fft_prev != 0 && fft_prev != m->nfft) ready = fft_free + fft_prev / 4 + 72;
   int64_t a = max64(e + fe, ready);
   drain_set = ready > fft_free && ready > e + fe;
-  int64_t c_end = max64(corr_free + streams * w, a + tfl + j + w + (streams - 1) * max64(j, w));
-  int64_t t_dl = 128 + 3 * (int64_t)last_windows;
-  int64_t d_end = max64(det_free + w, c_end + tcl + c) + t_dl;
+  int64_t c_end =
+      max64(corr_free + streams * w, a + tfl + tcs + j + w + (streams - 1) * max64(j, w));
+  int64_t t_dl = 104 + 3 * (int64_t)last_windows;
+  int64_t d_end = max64(det_free + p * cd, c_end + tcl + tds + (p - 1) * (cd - c)) + t_dl;
   int64_t r_end = max64(max64(d_end, rec_free + rec_pend), e + rec_pend) + fo * 48;
   *nf = a + streams * j;
   *nc = c_end;
@@ -316,9 +321,10 @@ int adm_ref_selftest(void) {
   struct {
     int scs, lcode, wide, streams, fo, roots, last_windows, bound;
   } cases[] = {
-      {3, 0, 0, 8, 8, 4, 16, 24260}, {0, 2, 0, 8, 1, 8, 8, 30428},
-      {3, 1, 0, 8, 4, 4, 16, 40324}, {3, 1, 1, 8, 4, 4, 16, 41348},
-      {2, 3, 0, 8, 4, 4, 16, 74628}, {2, 3, 1, 8, 4, 4, 16, 76676},
+      {3, 0, 0, 8, 8, 4, 16, 22852}, {0, 2, 0, 8, 1, 8, 8, 27116},
+      {3, 1, 0, 8, 4, 4, 16, 39556}, {3, 1, 1, 8, 4, 4, 16, 40580},
+      {2, 3, 0, 8, 4, 4, 16, 74116}, {2, 3, 1, 8, 4, 4, 16, 76164},
+      {2, 0, 0, 8, 8, 4, 16, 23876},
   };
   for (unsigned k = 0; k < sizeof cases / sizeof cases[0]; k++) {
     adm_ref_reset();
@@ -330,11 +336,12 @@ int adm_ref_selftest(void) {
       bad++;
     }
   }
-  /* size change: format 0 with one root, then L 139 at 30 kHz 21,504 clocks later */
+  /* size change: format 0 with one root, then L 139 at 30 kHz 21,504 clocks
+     later, where the drain has passed, and 18,000 clocks later, where it has not */
   adm_ref_reset();
   m = decode_mode(0, 2, 0);
   bound_of(1000000, &m, 8, 1, 1, 1, 4096, &a, &b, &c, &d);
-  if (a != 1000000 + 21120 || b != 1000000 + 23556) {
+  if (a != 1000000 + 17664 || b != 1000000 + 20152) {
     printf("adm_ref: size change schedule %lld %lld\n", (long long)(a - 1000000),
            (long long)(b - 1000000));
     bad++;
@@ -346,8 +353,13 @@ int adm_ref_selftest(void) {
   fft_prev = m.nfft;
   m = decode_mode(3, 0, 0);
   int64_t v = bound_of(1000000 + 21504, &m, 8, 1, 1, 1, 4096, &a, &b, &c, &d);
-  if (v != 11259) {
-    printf("adm_ref: size change bound %lld, expected 11259\n", (long long)v);
+  if (v != 9723) {
+    printf("adm_ref: size change bound %lld, expected 9723\n", (long long)v);
+    bad++;
+  }
+  v = bound_of(1000000 + 18000, &m, 8, 1, 1, 1, 4096, &a, &b, &c, &d);
+  if (v != 11315) {
+    printf("adm_ref: size change bound with drain %lld, expected 11315\n", (long long)v);
     bad++;
   }
   if (sym_start(14, 1) != 61440) bad++;

@@ -277,6 +277,7 @@ module tb_admission;
   logic fired = 1'b0;
   logic [3:0] arm_tag_q;
   int reason_of[MAXD];
+  bit drain_of[MAXD];
   longint windows_of[MAXD];
   longint bound_seen[MAXD];
   longint last_of[MAXD];
@@ -380,6 +381,7 @@ module tb_admission;
       last_of[d] = adm_ref_get(G_LAST);
       arm_of[d] = adm_ref_get(G_ARM);
       end_of[d] = adm_ref_get(G_ORDER_END);
+      drain_of[d] = (adm_ref_get(G_DRAIN) != 0);
       if (reason == 0 && adm_ref_get(G_DRAIN) != 0) drain_seen++;
       check("accept flag", tok_data[`IPR_TK_ACCEPT], reason == 0);
       check("token lsym", tok_data[`IPR_TK_LSYM], adm_ref_get(G_LSYM));
@@ -723,6 +725,7 @@ module tb_admission;
   int empty_index;
   int single_index;
   int jump_index;
+  int drain_index;
   int armed_index;
   int order_index[2];
   int size_index[4][2];
@@ -921,7 +924,7 @@ module tb_admission;
     worked_index[0] = n_built;
     build_last_root(x, 16, 0);
     wait_idle();
-    limit_short = 24259;
+    limit_short = 22851;
     place(x, 40000, 4);
     worked_index[1] = n_built;
     build_last_root(x, 16, 0);
@@ -935,7 +938,7 @@ module tb_admission;
     worked_index[2] = n_built;
     build_last_root(x, 8, 0);
     wait_idle();
-    limit_long = 30427;
+    limit_long = 27115;
     place(x, 40000, 4);
     worked_index[3] = n_built;
     build_last_root(x, 8, 0);
@@ -951,7 +954,7 @@ module tb_admission;
       worked_index[4+2*k] = n_built;
       build_last_root(x, 16, 0);
       wait_idle();
-      limit_short = (k == 0) ? 41348 : 76676;
+      limit_short = (k == 0) ? 40580 : 76164;
       place(x, 40000, 4);
       worked_index[5+2*k] = n_built;
       build_last_root(x, 16, 0);
@@ -959,17 +962,17 @@ module tb_admission;
       limit_short = 24576;
     end
     check("short target accepted", reason_of[worked_index[0]], 0);
-    check("short target bound", bound_seen[worked_index[0]], 24260);
+    check("short target bound", bound_seen[worked_index[0]], 22852);
     check("short target one below its bound", reason_of[worked_index[1]], 5);
     check("format 0 target accepted", reason_of[worked_index[2]], 0);
-    check("format 0 target bound", bound_seen[worked_index[2]], 30428);
+    check("format 0 target bound", bound_seen[worked_index[2]], 27116);
     check("format 0 target one below its bound", reason_of[worked_index[3]], 5);
     check("L 571 FDM 4 over budget", reason_of[worked_index[4]], 5);
     check("L 571 FDM 4 on its bound", reason_of[worked_index[5]], 0);
-    check("L 571 FDM 4 bound", bound_seen[worked_index[5]], 41348);
+    check("L 571 FDM 4 bound", bound_seen[worked_index[5]], 40580);
     check("L 1151 FDM 4 over budget", reason_of[worked_index[6]], 5);
     check("L 1151 FDM 4 on its bound", reason_of[worked_index[7]], 0);
-    check("L 1151 FDM 4 bound", bound_seen[worked_index[7]], 76676);
+    check("L 1151 FDM 4 bound", bound_seen[worked_index[7]], 76164);
 
     // 1, 16 and 64 preambles on the last root with 0 to 2 alias windows,
     // each three clocks a window away from the short target
@@ -1002,17 +1005,17 @@ module tb_admission;
         int bound;
         d = last_index[n][nalias];
         windows = ((n == 0) ? 1 : (n == 1) ? 16 : 64) * (1 + nalias);
-        bound = 24260 + 3 * (windows - 16);
+        bound = 22852 + 3 * (windows - 16);
         check($sformatf("W_L of descriptor %0d", d), windows_of[d], windows);
         check($sformatf("W_L %0d verdict", windows), reason_of[d], bound > 24576 ? 5 : 0);
         if (bound <= 24576) check($sformatf("W_L %0d bound", windows), bound_seen[d], bound);
       end
     end
     check("W_L without last-root preambles", windows_of[empty_index], 0);
-    check("bound without last-root preambles", bound_seen[empty_index], 24260 - 3 * 16);
+    check("bound without last-root preambles", bound_seen[empty_index], 22852 - 3 * 16);
     check("W_L of a single root", windows_of[single_index], 128);
     check("single root accepted", reason_of[single_index], 0);
-    check("single root bound", bound_seen[single_index], 11540);
+    check("single root bound", bound_seen[single_index], 10916);
 
     // size change right after an 8,192-point occasion, alone, after a rejected
     // descriptor, across a time jump and across a reset
@@ -1068,9 +1071,9 @@ module tb_admission;
       check($sformatf("size change %0d first accepted", variant), reason_of[d0], 0);
       check($sformatf("size change %0d second accepted", variant), reason_of[d1], 0);
       check($sformatf("size change %0d spacing", variant), last_of[d1] - last_of[d0], 5376);
-      // a reset empties the schedule, so A falls back from E + 1,792 to E + 768
-      check($sformatf("size change %0d bound", variant), bound_seen[d1],
-            variant == 3 ? 11259 - 1024 : 11259);
+      // at this spacing the drain of the long occasion ends before E + T_FE,
+      // so a reset that empties the schedule leaves the bound as it is
+      check($sformatf("size change %0d bound", variant), bound_seen[d1], 9723);
     end
     tok_ready_pct = 80;
     arm_ready_pct = 80;
@@ -1089,7 +1092,7 @@ module tb_admission;
     tok_ready_pct = 100;
     wait_idle();
     check("accepted after a jump in the decision", reason_of[jump_index], 0);
-    check("bound after a jump in the decision", bound_seen[jump_index], 24260 + 3 * 48);
+    check("bound after a jump in the decision", bound_seen[jump_index], 22852 + 3 * 48);
     tok_ready_pct = 80;
     arm_ready_pct = 80;
 
@@ -1109,6 +1112,31 @@ module tb_admission;
     wait_idle();
     check("same count accepted after the jump", reason_of[n_built-1], 0);
     plan_pos += 4 * SUBFRAME;
+
+    // the same with a long occasion and then a short one: the short one starts
+    // long before the cancelled occasion's transform drains, which sets A
+    limit_short = 1000000;
+    x = base_desc(0, 2, 0, 1, 4 * 3168);
+    x.smask = 8'hff;
+    place(x, 40000, 0);
+    build(x);
+    wait_idle();
+    @(posedge clk);
+    time_jump(3 * FRAME + 7 * SUBFRAME);
+    repeat (4) @(posedge clk);
+    plan_pos += 3 * FRAME + 7 * SUBFRAME;
+    x = base_desc(3, 0, 0, 1, 2480);
+    x.smask = 8'hff;
+    x.sfn = int'((plan_pos / FRAME) % 1024);
+    x.subframe = int'((plan_pos % FRAME) / SUBFRAME);
+    drain_index = n_built;
+    build(x);
+    wait_idle();
+    check("short occasion after a cancelled long one accepted", reason_of[drain_index], 0);
+    check("short occasion after a cancelled long one waits for the drain",
+          drain_of[drain_index], 1);
+    plan_pos += 4 * SUBFRAME;
+    limit_short = 24576;
 
     // time jump while a long occasion is armed and a later one is not: the
     // reference becomes the end of the armed one, not of the cancelled one

@@ -530,9 +530,31 @@ module corr_path_bench #(
     end
   end
 
+  // T_CL: last input beat of a last-stream job to the announcement of its profile
+  localparam int T_CL_BASE = 72;
+  longint last_stream_end[$];
+  int cl_worst;
+  bit announce_held;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_stream_end.delete();
+      announce_held = 1'b0;
+    end else begin
+      if (dut.u_correlator.u_ifft.in_valid && dut.u_correlator.u_ifft.in_ready
+          && dut.u_correlator.u_ifft.in_last && dut.u_correlator.u_ifft.in_meta[1])
+        last_stream_end.push_back(cycles);
+      if (pf_valid && !announce_held && last_stream_end.size() > 0) begin
+        automatic int excess = int'(cycles - last_stream_end.pop_front()) - (1 << pf_log2n) / 4;
+        if (excess > cl_worst) cl_worst = excess;
+      end
+      announce_held = pf_valid && !pf_ready;
+    end
+  end
+
   initial begin
     int total;
     cycles = 0;
+    cl_worst = 0;
     profiles_checked = 0;
     if (SCENARIO == 1) begin
       rg_stall = 0;
@@ -578,8 +600,9 @@ module corr_path_bench #(
       span = last_end - first_start + 1;
       $display("transform span %0d clocks for %0d jobs of 64 beats", span,
                jobs_seen);
-      check(span <= jobs_seen * (64 + 4), $sformatf(
-            "per-profile overhead above 4 clocks (span %0d)", span));
+      check(span <= jobs_seen * 64, $sformatf("gap between transform jobs (span %0d)", span));
+      $display("T_CL up to M/4 + %0d clocks, limit M/4 + %0d", cl_worst, T_CL_BASE);
+      check(cl_worst <= T_CL_BASE, $sformatf("T_CL of M/4 + %0d clocks", cl_worst));
     end
     $display("%0d checks, %0d errors, %0d profiles", checks, errors, profiles_checked);
     if (errors == 0 && checks > 0 && profiles_checked == total) $display("TEST PASSED");

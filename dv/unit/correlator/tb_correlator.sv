@@ -541,8 +541,7 @@ module correlator_bench #(
       span = last_end - first_start + 1;
       $display("transform span %0d clocks for %0d jobs of 64 beats", span,
                jobs_seen);
-      check(span <= jobs_seen * (64 + 4), $sformatf(
-            "per-profile overhead above 4 clocks (span %0d)", span));
+      check(span <= jobs_seen * 64, $sformatf("gap between transform jobs (span %0d)", span));
     end
     $display("%0d checks, %0d errors, %0d profiles", checks, errors, profiles_checked);
     if (errors == 0 && checks > 0 && profiles_checked == total) $display("TEST PASSED");
