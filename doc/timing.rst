@@ -29,62 +29,88 @@ Pipeline constants
 ------------------
 
 The constants below are limits that the units must meet. Each one is the
-time a unit may take at most, and each holds a margin over the plain cost of
-the work that is noted in the table. ``N`` is the forward transform size and
-``M`` the inverse transform size of the mode (the FFT and IFFT columns of the
-mode table).
+measured worst case of its unit plus the margin given in the table. ``N`` is
+the forward transform size and ``M`` the inverse transform size of the mode
+(the FFT and IFFT columns of the mode table). The figures marked top level
+were taken over the top-level tests of ``make test`` by the stage checker
+``ipr_corr_stage_chk``, which prints them as ``MEASURE`` lines.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 18 68
+   :widths: 12 16 52 20
 
    * - Name
      - Value (clocks)
      - Meaning
+     - Measured, margin
    * - ``T_FE``
-     - 768 for decimation 1 and 2, 4,608 for decimation 3 and 12
-     - Front end: from E to the cycle in which the last kept sample of the
-       last stream has been summed into the input ring. The plain cost is
-       the 64-clock consumption delay plus the filter support (128 or 1,024
-       samples, 4 clocks each), which leaves 192 or 448 clocks for the
-       mixer, filter and ring pipelines.
+     - 192 for decimation 1 and 2, 1,152 for decimation 3 and 12
+     - Front end: from E to the first input beat of the occasion's first
+       forward job, when the transform core is free. It covers the filter
+       support, the window and the input ring.
+     - 36, 164, 204 and 1,068 for decimation 1, 2, 3 and 12 (top level).
+       Margin 28 and 84.
    * - ``J``
      - N/4 + 16
      - Forward transform job: the transform input is busy for N/4 beats and
        at most 16 clocks of gap per job.
+     - N/4, no gap (top level).
    * - ``T_FL``
-     - N/4 + 128
+     - N/4 + 72
      - Forward transform latency: from the last input beat of a job to the
        last output beat of the same job. The core takes a job of another
        size only after the previous job has left it, so T_FL of the previous
        size also bounds the time from the last input beat of a job to the
-       first input beat of a job of another size. The plain cost of both is
-       N/4 + 64.
+       first input beat of a job of another size.
+     - N/4 + 64 (``fft_core_*`` and top level). Margin 8.
+   * - ``T_CS``
+     - 112
+     - Correlator start: from the last output beat of a stream's forward
+       job to the first input beat of the correlator's first inverse job on
+       that spectrum, when the correlator waits for it. It covers the
+       announcement, the header read, the first root inversion and the read
+       and multiply pipeline.
+     - 83, 93 and 98 for M = 256, 1,024 and 2,048 (top level). Margin 14.
    * - ``C``
-     - M/4 + 4
-     - Correlator job, one per stream, frequency occasion and root: M/4
-       beats of the inverse transform and at most 4 clocks of overhead.
+     - M/4
+     - Correlator job, one per stream, frequency occasion and root. The
+       jobs of an occasion enter the inverse transform back to back.
+     - M/4 (``correlator_latency``, ``corr_path_core_latency`` and top
+       level).
    * - ``T_CL``
-     - M/4 + 128
-     - Inverse transform and combiner latency: from the last input beat of a
-       correlator job to the last word of its profile in the profile buffer.
-   * - ``C`` (detector)
+     - M/4 + 72
+     - Inverse transform and combiner latency: from the last input beat of
+       a correlator job on the last stream to the announcement of its final
+       profile (``pf_valid``).
+     - M/4 + 65 (``corr_path_core_latency`` and top level). Margin 7.
+   * - ``C_D``
      - M/4 + 4
-     - Detector scan of one profile: one pass over the M/4 profile words and
-       at most 4 clocks of overhead. The scan rate equals the correlator
-       job rate, so the detector keeps pace with the profiles.
+     - Detector pass interval: the time from the end of one pass to the end
+       of the next while the detector has profiles waiting. It holds for
+       profiles with at most M/4 windows.
+     - M/4 + 2 (``det_rate`` and top level). Margin 2.
+   * - ``T_DS``
+     - M/2 + 32
+     - Detector start: from the announcement of a profile to the end of its
+       pass (``pf_done``) when the detector is idle. The preparation grows by
+       about one clock for every window of the profile, which is at most
+       M/4.
+     - M/4 + 95 with 76 windows and M = 1,024, M/4 + 36 with 13 windows and
+       M = 256 (top level). Margin 13 at M/4 windows.
    * - ``T_DL``
-     - 128 + 3·W_L
-     - Detector latency: from the end of the scan of the last profile to
+     - 104 + 3·W_L
+     - Detector latency: from the end of the pass of the last profile to
        ``dr_occ_done``. The window decisions, the leakage mask and the result
        pass of the last profile take about three clocks for each of its
-       windows, one after the other, and overlap the scan of the following
-       profile otherwise.
+       windows.
+     - 96 with W_L of 1 to 8, 99 with 13, 105 with 16 and 245 with 64
+       (``det_rtl``, ``det_latency`` and top level). Margin 8 or more.
    * - ``T_REC``
      - 48
      - Report writer time for one record: 34 beats and the writer's own
        overhead, up to the B response of a fabric without latency or back
        pressure.
+     -
 
 Descriptor quantities
 ---------------------
@@ -101,8 +127,10 @@ Descriptor quantities
      - Number of frequency occasions, 2^``FDM_LOG2``.
    * - ``R``
      - ``NROOT``.
+   * - ``P``
+     - Profiles of one stream, F·R.
    * - ``W``
-     - Correlator work for one stream, F·R·C.
+     - Correlator work for one stream, P·C.
    * - ``W_L``
      - Windows of the last root: the number of preambles p below ``NPRE``
        whose root slot is ``NROOT`` - 1, each counted 1 + ``NALIAS`` times.
@@ -118,24 +146,32 @@ an occasion is computed as follows:
 
     A = max(E + T_FE, fft_free + T_FL(N_prev)) if N differs from N_prev
 
-    C_end = max(corr_free + S·W, A + T_FL + J + W + (S - 1)·max(J, W))
+    C_end = max(corr_free + S·W, A + T_FL + T_CS + J + W + (S - 1)·max(J, W))
 
-    D_end = max(det_free + W, C_end + T_CL + C) + T_DL
+    S_end = max(det_free + P·C_D, C_end + T_CL + T_DS + (P - 1)·(C_D - C))
+
+    D_end = S_end + T_DL
 
     R_end = max(D_end, rec_free + rec_pend, E + rec_pend) + F·T_REC
 
     BOUND = R_end - E + FABRIC_ALLOW
 
-T_FL(N_prev) is N_prev/4 + 128, and J, T_FL, C and T_CL without an argument
-belong to the occasion's own sizes. The forward transform takes the S
-streams of the occasion one job after the other from A on, so the spectrum of
-the k-th stream (k = 0 to S - 1) is complete at A + (k + 1)·J + T_FL. The
-correlator works on the k-th stream only after that spectrum is complete and
-after its work on the previous stream (or the previous occasion), so its end
-is the maximum over the chain. The closed form of ``C_end`` is that maximum.
+T_FL(N_prev) is N_prev/4 + 72, and J, T_FL, C, T_CL, C_D and T_DS without
+an argument belong to the occasion's own sizes. The forward transform takes
+the S streams of the occasion one job after the other from A on, so the
+spectrum of the k-th stream (k = 0 to S - 1) is complete at
+A + (k + 1)·J + T_FL. The correlator starts on the k-th stream T_CS after
+that spectrum is complete, or right after its work on the previous stream
+(or the previous occasion) when that ends later, because it issues the next
+profiles while the current ones are still in flight. Its end is the maximum
+over the chain, and the closed form of ``C_end`` is that maximum.
+
 Profiles become final one correlator job apart during the pass over the last
-stream, and the detector scans them at the same rate, so it ends one scan
-after the last profile unless it is still busy with earlier work. The records
+stream, the last one T_CL after ``C_end``. The detector ends a pass T_DS
+after the announcement when it is idle and C_D after its previous pass
+otherwise. C_D is at least C, so the last pass ends at most
+(P - 1)·(C_D - C) later than the pace of the correlator would allow, or
+P·C_D after the detector became free, which gives ``S_end``. The records
 follow the detector, the previous accepted occasion's records and the error
 records of the descriptors rejected since then.
 
@@ -168,7 +204,7 @@ a descriptor.
      - Update
    * - Accept
      - ``fft_free`` = A + S·J, ``N_prev`` = N, ``corr_free`` = C_end,
-       ``det_free`` = D_end - T_DL, ``rec_free`` = R_end, ``rec_pend`` = 0.
+       ``det_free`` = S_end, ``rec_free`` = R_end, ``rec_pend`` = 0.
    * - Reject
      - ``rec_pend`` = ``rec_pend`` + F·T_REC. The error records of a
        rejected descriptor are written in token order, so they delay the
@@ -200,12 +236,16 @@ Worked numbers
 --------------
 
 The short and long targets start from an empty schedule with the default
-fabric allowance of 4,096 clocks, so A = E + T_FE.
+fabric allowance of 4,096 clocks, so A = E + T_FE. The bound depends on the
+format only through the decimation and the two transform sizes, so every
+short format with L_RA = 139 at one subcarrier spacing (A1 to C2) has the
+same bound. The two spacings differ in N.
 
-Short target: L_RA = 139 at 30 kHz (decimation 2, N = 2048, M = 256), FDM 8,
-8 streams, 4 roots with 16 preambles each. J = 528, T_FL = 640, C = 68,
-W = 2,176 (the 256 inverse transforms take 16,384 clocks of the correlator),
-W_L = 16, T_DL = 176.
+Short target at 30 kHz: L_RA = 139 (decimation 2, N = 2048, M = 256), FDM 8,
+8 streams, 4 roots with 16 preambles each. J = 528, T_FL = 584,
+T_CS = 112, C = 64, P = 32, W = 2,048 (the 256 inverse transforms take
+16,384 clocks of the correlator), T_CL = 136, C_D = 68, T_DS = 160,
+W_L = 16, T_DL = 152.
 
 .. list-table::
    :header-rows: 1
@@ -214,19 +254,44 @@ W_L = 16, T_DL = 176.
    * - Term
      - Value (clocks after E)
    * - A
-     - 768
+     - 192
    * - C_end
-     - 768 + 640 + 528 + 2,176 + 7·2,176 = 19,344
+     - 192 + 584 + 112 + 528 + 2,048 + 7·2,048 = 17,800
+   * - S_end
+     - 17,800 + 136 + 160 + 31·4 = 18,220
    * - D_end
-     - 19,344 + 192 + 68 + 176 = 19,780
+     - 18,220 + 152 = 18,372
    * - R_end
-     - 19,780 + 8·48 = 20,164
+     - 18,372 + 8·48 = 18,756
    * - BOUND
-     - 24,260, below ``LIMIT_SHORT`` = 24,576, accepted
+     - 22,852, which is 1,724 below ``LIMIT_SHORT`` = 24,576, accepted
+
+Short target at 15 kHz: the same occasion with N = 4096 (decimation 2,
+M = 256). J = 1,040 and T_FL = 1,096, the other values as above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Term
+     - Value (clocks after E)
+   * - A
+     - 192
+   * - C_end
+     - 192 + 1,096 + 112 + 1,040 + 2,048 + 7·2,048 = 18,824
+   * - S_end
+     - 18,824 + 136 + 160 + 31·4 = 19,244
+   * - D_end
+     - 19,244 + 152 = 19,396
+   * - R_end
+     - 19,396 + 8·48 = 19,780
+   * - BOUND
+     - 23,876, which is 700 below ``LIMIT_SHORT``, accepted
 
 Long target: format 0 (1.25 kHz, decimation 12, N = 8192, M = 1024), FDM 1,
-8 streams, 8 roots with 8 preambles each. J = 2,064, T_FL = 2,176, C = 260,
-W = 2,080, W_L = 8, T_DL = 152.
+8 streams, 8 roots with 8 preambles each. J = 2,064, T_FL = 2,120,
+T_CS = 112, C = 256, P = 8, W = 2,048, T_CL = 328, C_D = 260, T_DS = 544,
+W_L = 8, T_DL = 128.
 
 .. list-table::
    :header-rows: 1
@@ -235,24 +300,30 @@ W = 2,080, W_L = 8, T_DL = 152.
    * - Term
      - Value (clocks after E)
    * - A
-     - 4,608
+     - 1,152
    * - C_end
-     - 4,608 + 2,176 + 2,064 + 2,080 + 7·2,080 = 25,488
+     - 1,152 + 2,120 + 112 + 2,064 + 2,048 + 7·2,064 = 21,944
+   * - S_end
+     - 21,944 + 328 + 544 + 7·4 = 22,844
    * - D_end
-     - 25,488 + 384 + 260 + 152 = 26,284
+     - 22,844 + 128 = 22,972
    * - R_end
-     - 26,284 + 48 = 26,332
+     - 22,972 + 48 = 23,020
    * - BOUND
-     - 30,428, below ``LIMIT_LONG`` = 73,728, accepted
+     - 27,116, below ``LIMIT_LONG`` = 73,728, accepted
 
 Size change: the first occasion is format 0 as in the long target but with
-one root and one preamble (W = 260, W_L = 1). It starts from an empty
-schedule at E0 and leaves ``fft_free`` = E0 + 21,120 and ``corr_free`` =
-E0 + 23,556. It is followed at E1 = E0 + 21,504, the earliest that ``ORDER``
-allows with one repetition of NU = 4,096, by an occasion with L_RA = 139 at
-30 kHz (decimation 2, N = 2048, M = 256), FDM 1, 8 streams and one root with
-one preamble (J = 528, T_FL = 640, C = 68, W = 68, W_L = 1). The drain term
-E0 + 21,120 + 2,176 = E1 + 1,792 sets A.
+one root and one preamble (W = 256, W_L = 1). It starts from an empty
+schedule at E0 and leaves ``fft_free`` = E0 + 17,664 and ``corr_free`` =
+E0 + 20,152, so the core has drained at E0 + 19,784. An occasion with
+L_RA = 139 at 30 kHz (decimation 2, N = 2048, M = 256), FDM 1, 8 streams
+and one root with one preamble (J = 528, T_FL = 584, C = 64, W = 64,
+W_L = 1, T_DL = 107) follows at E1 = E0 + 21,504, the earliest that
+``ORDER`` allows with one repetition of NU = 4,096. The drain lies before
+E1 + T_FE, so A = 192 and the bound is 9,723, as without the size change.
+The drain term sets A only when E1 comes earlier, which ``ORDER`` permits
+only after a time jump has cancelled the first occasion. At E1 = E0 + 18,000
+the drain is E1 + 1,784:
 
 .. list-table::
    :header-rows: 1
@@ -261,20 +332,22 @@ E0 + 21,120 + 2,176 = E1 + 1,792 sets A.
    * - Term
      - Value (clocks after E1)
    * - A
-     - 1,792, against 768 without the size change
+     - 1,784, against 192 without the size change
    * - C_end
-     - 1,792 + 640 + 528 + 68 + 7·528 = 6,724
+     - 1,784 + 584 + 112 + 528 + 64 + 7·528 = 6,768
+   * - S_end
+     - 6,768 + 136 + 160 = 7,064
    * - D_end
-     - 6,724 + 192 + 68 + 131 = 7,115
+     - 7,064 + 107 = 7,171
    * - R_end
-     - 7,115 + 48 = 7,163
+     - 7,171 + 48 = 7,219
    * - BOUND
-     - 11,259
+     - 11,315, against 9,723 without the size change
 
 Under the default limits the following cases with 8 streams and 4 roots of
-16 preambles are
-rejected with ``BUDGET``. At decimation 2 the same cases occupy more bins than
-the region allows and are rejected with ``REGION`` first.
+16 preambles are rejected with ``BUDGET``. At decimation 2 the same cases
+occupy more bins than the region allows and are rejected with ``REGION``
+first.
 
 .. list-table::
    :header-rows: 1
@@ -285,12 +358,12 @@ the region allows and are rejected with ``REGION`` first.
      - BOUND
      - Limit
    * - L_RA = 571, 30 kHz, FDM 4, decimation 1
-     - 4,160
-     - 41,348
+     - 4,096
+     - 40,580
      - 24,576
    * - L_RA = 1151, 15 kHz, FDM 4, decimation 1
-     - 8,256
-     - 76,676
+     - 8,192
+     - 76,164
      - 24,576
 
-Without the region check the decimation 2 variants give 40,324 and 74,628.
+Without the region check the decimation 2 variants give 39,556 and 74,116.

@@ -111,7 +111,7 @@ module ipr_adm_bound (
   reg [3:0] streams_reg;
 
   wire [DW-1:0] quarter_n = {{(DW - 1) {1'b0}}, 1'b1} << (fft_log2 - 4'd2);
-  wire [DW-1:0] quarter_m = {{(DW - 1) {1'b0}}, 1'b1} << (ifft_log2 - 4'd2);
+  wire [DW-1:0] three_quarter_m = {{(DW - 2) {1'b0}}, 2'b11} << (ifft_log2 - 4'd2);
   wire [DW-1:0] root_count = {{(DW - 7) {1'b0}}, nroot};
   wire [DW-1:0] fo_count = {{(DW - 1) {1'b0}}, 1'b1} << fdm_log2;
   wire [3:0] stream_count = {3'd0, smask[0]} + {3'd0, smask[1]} + {3'd0, smask[2]} +
@@ -128,7 +128,7 @@ module ipr_adm_bound (
     corr_lead_reg <= quarter_n + FFT_LATENCY + CORR_START;
     stream_work_reg <= root_count << (ifft_log2 - 4'd2 + {2'd0, fdm_log2});
     det_gaps_reg <= root_count << (4'd2 + {2'd0, fdm_log2});
-    det_tail_reg <= (quarter_m << 1) + quarter_m + CORR_LATENCY + DET_START - DET_GAP;
+    det_tail_reg <= three_quarter_m + (CORR_LATENCY + DET_START - DET_GAP);
     rec_work_reg <= (fo_count << 5) + (fo_count << 4);
     streams_reg <= stream_count;
   end

@@ -112,7 +112,7 @@ Bound and schedule
 Times are kept in clocks modulo 2^34 on the scale of :doc:`../timing`, and a
 later-of-two operation compares by the sign of the difference.
 
-The detector latency T_DL = 128 + 3·W_L depends on the preamble table, which
+The detector latency T_DL = 104 + 3·W_L depends on the preamble table, which
 arrives after the header. Admission counts W_L while the entries pass the
 check stage: a used preamble entry whose root slot equals ``NROOT`` - 1 adds
 1 + ``NALIAS``. The count is cleared at every push, so it is zero while a
@@ -171,8 +171,8 @@ The schedule registers are listed below.
      - End of its correlator work.
    * - ``det_free_reg``
      - 34
-     - End of its detector scan, which is D_end minus the occasion's own
-       T_DL.
+     - End of its last detector pass (S_end), which is D_end minus the
+       occasion's own T_DL.
    * - ``rec_free_reg``
      - 34
      - End of its records.
@@ -271,7 +271,7 @@ descriptor handshake, one token per descriptor, tokens and arm entries, and
 the context write. The checker ``ipr_adm_windows_chk`` covers the window
 count, which is zero while idle, stays unchanged once final and has been
 final for eight cycles at every push. The checker ``ipr_adm_sched_chk``
-covers the drain time, which lies 0 to 2,176 clocks after ``fft_free_reg``,
+covers the drain time, which lies 0 to 2,120 clocks after ``fft_free_reg``,
 and the stored size. The checker ``ipr_adm_order_chk`` covers the queue of
 ends (no overflow, no read while empty, never ``arm_fire`` with
 ``cancel_valid`` or ``tm_jump``) and keeps every valid reference less than
@@ -284,22 +284,26 @@ l = 0, every ``INVALID`` and ``REGION`` variant, late and unlocked cases, an
 with an occasion that turns late meanwhile, and a time jump. A random mix with
 back pressure and a negative timing offset follows. A size change right
 after an 8,192-point occasion is sent alone, after a rejected descriptor,
-across a time jump and across a reset.
+across a time jump and across a reset. At that spacing the drain has passed
+before E + T_FE, and every variant must carry the bound 9,723. A long
+occasion that a time jump cancels before it arms is then followed by a short
+occasion at the same count, which must be accepted with its transform start
+set by the drain of the cancelled occasion.
 
 The worked numbers of :doc:`../timing` are checked as directed cases with
 token and arm queues always ready, so the push follows the table as early
-as possible. The short target (24,260) and the long target (30,428) are sent
+as possible. The short target (22,852) and the long target (27,116) are sent
 with the default limits and with a limit one below their bound, which must
-give ``BUDGET``. The two decimation 1 cases (41,348 and 76,676) are sent with
+give ``BUDGET``. The two decimation 1 cases (40,580 and 76,164) are sent with
 the default limits, which must give ``BUDGET``, and with a limit equal to
 their bound. Every accepted case must carry its worked value in ``BOUND``.
 The short target is then sent with 1, 16 and 64 preambles on
 the last root and 0, 1 and 2 alias windows each, while the other roots keep
 random alias windows. Every case must have W_L in the reference equal to
-the built count and a bound of 24,260 + 3·(W_L - 16), which rejects the
-cases with 64 preambles and at least one alias window. Further cases have
-no preamble on the last root (bound 24,212), a single root with 64
-preambles of one alias window each (W_L = 128, bound 11,540) and a time
+the built count and a bound of 22,852 + 3·(W_L - 16), which accepts every
+case up to W_L = 192. Further cases have no preamble on the last root
+(bound 22,804), a single root with 64 preambles of one alias window each
+(W_L = 128, bound 10,916) and a time
 jump while a descriptor with W_L = 64 waits for the token queue.
 
 The overlap cases then place the frequency occasions in a row in shuffled

@@ -30,9 +30,14 @@ Units
        and announces each complete stream.
    * - ``ipr_spec_store``
      - 64 one-port banks of 844 words of 36 bits (I and Q of one bin).
+   * - ``ipr_corr_seq``
+     - Occasion entries, loop nest, root requests and the read queue of
+       issued profiles.
+   * - ``ipr_corr_read``
+     - Root beats, store reads and realignment, product queue.
    * - ``ipr_correlator``
-     - Loop nest, root requests, store reads and realignment, inverse
-       transform jobs.
+     - Job queue, transform feeder and the inverse ``ipr_fft_core``, with
+       the two units above.
    * - ``ipr_corr_cmul``
      - Normalisation and conjugate multiply, four elements a cycle.
    * - ``ipr_combiner``
@@ -221,8 +226,22 @@ margin of 28, 112, 45 and 223 cycles for L = 139, 571, 839 and 1151. Root
 requests run ahead and the product queue holds 16 beats, so the first product
 of the next profile is ready before the feeder needs it as long as the root
 generator answers within that margin less the nine cycles of the read
-pipeline. Profiles then follow with no idle cycle at the core input. Between
-occasions the sequencer spends three cycles reading the header.
+pipeline. Profiles then follow with no idle cycle at the core input, and the
+jobs of an occasion take M/4 clocks each (C in :doc:`../timing`). Between
+occasions the sequencer spends three cycles reading the header, which the
+read and job queues hide.
+
+Every count in the correlator and the combiner comes from the descriptor:
+the words read from ``W_L``, the root beats from the length code, the beats
+of a job from M and the pipeline depths are fixed. No stage waits on a data
+value, so the time of every job depends only on the descriptor, the order of
+the occasions and the hand-shakes with the root generator, the forward
+transform and the detector. The inverse transform core holds its pipeline
+only while a job is open and its input pauses. The product queue fills
+ahead of each job, so the feeder does not pause inside a job, and no pause
+was seen in the unit or top-level tests. The time from the announcement of
+the first spectrum of an occasion to its first transform beat, with an idle
+correlator, is part of T_CS in :doc:`../timing`.
 
 Profile buffer
 --------------
@@ -314,7 +333,8 @@ instead, and the model then takes the core's own reference
        1151, FDM 1 to 8, both two-half cases and the bin at -N/2.
    * - ``correlator_latency``
      - L = 139, FDM 8, eight streams, four roots: 256 jobs must take at most
-       68 clocks each at the core input (measured: 64).
+       64 clocks each at the core input, with no gap (measured: 16,384
+       clocks).
    * - ``correlator_slow_detector``
      - Back-to-back occasions of every size while the final storage is held
        300 cycles per profile.
@@ -331,8 +351,10 @@ instead, and the model then takes the core's own reference
        scenario.
    * - ``corr_path_core_basic``, ``_latency``, ``_sizes``
      - The whole path with the real inverse transform core, bit-exact at
-       the detector's port. The latency case measures 16,384 clocks for its
-       256 jobs.
+       the detector's port. The latency case requires its 256 jobs to run
+       back to back (measured: 16,384 clocks) and every final profile to be
+       announced within T_CL = M/4 + 72 clocks of the last input beat of its
+       job (measured: M/4 + 65).
 
 The bound checkers (``dv/checkers/ipr_corr_*.sv``) assert that no store bank
 is read and written in one cycle, that the four kept lanes of a beat use four
@@ -342,6 +364,11 @@ overflow, that final storage is claimed only when free and written only when
 claimed, that the detector reads only claimed blocks, that rg_last falls on
 the last beat, and that no running sum is read while its update is in
 flight.
+
+At the top level the checker ``ipr_corr_stage_chk`` holds every stage of the
+path to its constant of :doc:`../timing` (T_FE, T_FL, T_CS, T_CL, T_DS and
+T_DL, each where its start condition is met) and prints the worst case of
+each as a ``MEASURE`` line.
 
 The core scales every job by 1/(2M) and requires ``in_exp`` at or below 113.
 The extraction shift keeps the products near full scale, so ``in_exp`` stays

@@ -1,0 +1,274 @@
+module ipr_corr_stage_chk #(
+    parameter int TW = 4
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input logic [  31:0] tm_count,
+    // accepted occasions
+    input logic          adm_push,
+    input logic [TW-1:0] adm_tag,
+    input logic [  31:0] adm_last,
+    input logic [   1:0] adm_dec,
+    input logic [   3:0] adm_fft_log2,
+    input logic [   3:0] adm_ifft_log2,
+    input logic [   8:0] adm_windows,
+    // forward transform
+    input logic          fin_valid,
+    input logic          fin_ready,
+    input logic          fin_last,
+    input logic [TW-1:0] fin_tag,
+    input logic          fout_valid,
+    input logic          fout_last,
+    input logic [TW-1:0] fout_tag,
+    // inverse transform input
+    input logic          core_valid,
+    input logic          core_ready,
+    input logic          core_last,
+    input logic [TW-1:0] core_tag,
+    input logic          core_last_stream,
+    // profiles and detector
+    input logic          pf_valid,
+    input logic          pf_ready,
+    input logic [TW-1:0] pf_tag,
+    input logic [   3:0] pf_log2n,
+    input logic          pf_last,
+    input logic          pf_done,
+    input logic          dr_occ_done,
+    input logic [TW-1:0] dr_occ_tag
+);
+
+  // stage limits of the latency bound
+  localparam int T_FE_SHORT = 192;
+  localparam int T_FE_LONG = 1152;
+  localparam int T_FL_BASE = 72;
+  localparam int T_CS = 112;
+  localparam int T_CL_BASE = 72;
+  localparam int C_D_BASE = 4;
+  localparam int T_DS_BASE = 32;
+  localparam int T_DL_BASE = 104;
+  localparam int T_DL_WINDOW = 3;
+  localparam int NONE = -1000000;
+
+  // the nominal cycle of sample c is 4c
+  longint now;
+  logic [31:0] count_q;
+  always @(posedge clk) begin
+    if (tm_count != count_q) now = 4 * longint'(tm_count);
+    else now = now + 1;
+    count_q = tm_count;
+  end
+
+  longint origin[1<<TW];
+  int dec_of[1<<TW];
+  int quarter_n[1<<TW];
+  int windows_of[1<<TW];
+  bit started[1<<TW];
+  longint first_spectrum[1<<TW];
+  bit corr_seen[1<<TW];
+  longint last_done[1<<TW];
+
+  longint fin_end_q[$];
+  int fin_quarter_q[$];
+  longint fin_prev_end;
+  int fin_prev_quarter;
+  longint core_prev_end;
+  longint last_stream_end_q[$];
+  longint announce_q[$];
+  int announce_quarter_q[$];
+  int announce_tag_q[$];
+  bit announce_last_q[$];
+  bit announce_held;
+  longint done_prev;
+
+  // worst excess over the plain cost of each stage
+  int worst_fe[4];
+  int worst_fl;
+  int worst_cs;
+  int worst_cl;
+  int worst_ds;
+  int worst_pass;
+  int worst_dl;
+  int checked;
+
+  initial begin
+    foreach (worst_fe[i]) worst_fe[i] = NONE;
+    worst_fl = NONE;
+    worst_cs = NONE;
+    worst_cl = NONE;
+    worst_ds = NONE;
+    worst_pass = NONE;
+    worst_dl = NONE;
+    checked = 0;
+    fin_prev_end = 0;
+    fin_prev_quarter = 0;
+    core_prev_end = 0;
+    done_prev = 0;
+  end
+
+  task automatic fail(string what);
+    $error("stage limit: %s", what);
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fin_end_q.delete();
+      fin_quarter_q.delete();
+      last_stream_end_q.delete();
+      announce_q.delete();
+      announce_quarter_q.delete();
+      announce_tag_q.delete();
+      announce_last_q.delete();
+      announce_held = 1'b0;
+      foreach (started[t]) started[t] = 1'b0;
+    end else begin
+      // occasion origin E
+      if (adm_push) begin
+        origin[adm_tag] = 4 * longint'(adm_last);
+        dec_of[adm_tag] = adm_dec;
+        quarter_n[adm_tag] = (1 << adm_fft_log2) / 4;
+        windows_of[adm_tag] = adm_windows;
+        started[adm_tag] = 1'b0;
+        corr_seen[adm_tag] = 1'b0;
+        first_spectrum[adm_tag] = -1;
+      end
+
+      // T_FE when the core input was idle and no drain was pending
+      if (fin_valid && fin_ready) begin
+        if (!started[fin_tag]) begin
+          automatic int span = int'(now - origin[fin_tag]);
+          automatic int limit = dec_of[fin_tag] <= 1 ? T_FE_SHORT : T_FE_LONG;
+          started[fin_tag] = 1'b1;
+          if (now - fin_prev_end > 2 && (quarter_n[fin_tag] == fin_prev_quarter ||
+              now - fin_prev_end > fin_prev_quarter + T_FL_BASE)) begin
+            checked++;
+            if (span > worst_fe[dec_of[fin_tag]]) worst_fe[dec_of[fin_tag]] = span;
+            if (span > limit)
+              fail($sformatf("T_FE %0d of tag %0d above %0d", span, fin_tag, limit));
+          end
+        end
+        if (fin_last) begin
+          fin_end_q.push_back(now);
+          fin_quarter_q.push_back(quarter_n[fin_tag]);
+          fin_prev_end = now;
+          fin_prev_quarter = quarter_n[fin_tag];
+        end
+      end
+
+      // T_FL
+      if (fout_valid && fout_last && fin_end_q.size() > 0) begin
+        automatic int excess = int'(now - fin_end_q.pop_front()) - fin_quarter_q.pop_front();
+        checked++;
+        if (first_spectrum[fout_tag] < 0) first_spectrum[fout_tag] = now;
+        if (excess > worst_fl) worst_fl = excess;
+        if (excess > T_FL_BASE) fail($sformatf("T_FL of N/4 + %0d", excess));
+      end
+
+      // T_CS when the correlator waited for the first spectrum
+      if (core_valid && core_ready) begin
+        if (!corr_seen[core_tag]) begin
+          corr_seen[core_tag] = 1'b1;
+          if (first_spectrum[core_tag] >= 0 && core_prev_end < first_spectrum[core_tag]) begin
+            automatic int span = int'(now - first_spectrum[core_tag]);
+            checked++;
+            if (span > worst_cs) worst_cs = span;
+            if (span > T_CS) fail($sformatf("T_CS %0d of tag %0d", span, core_tag));
+          end
+        end
+        core_prev_end = now;
+        if (core_last && core_last_stream) last_stream_end_q.push_back(now);
+      end
+
+      // T_CL, to the first cycle of the announcement
+      if (pf_valid && !announce_held && last_stream_end_q.size() > 0) begin
+        automatic int excess = int'(now - last_stream_end_q.pop_front()) - (1 << pf_log2n) / 4;
+        checked++;
+        if (excess > worst_cl) worst_cl = excess;
+        if (excess > T_CL_BASE) fail($sformatf("T_CL of M/4 + %0d", excess));
+        announce_q.push_back(now);
+        announce_quarter_q.push_back((1 << pf_log2n) / 4);
+        announce_tag_q.push_back(pf_tag);
+        announce_last_q.push_back(pf_last);
+      end
+      announce_held = pf_valid && !pf_ready;
+
+      // T_DS from an idle detector, C_D from a busy one
+      if (pf_done && announce_q.size() > 0) begin
+        automatic longint announced = announce_q.pop_front();
+        automatic int quarter = announce_quarter_q.pop_front();
+        automatic int tag = announce_tag_q.pop_front();
+        automatic bit last = announce_last_q.pop_front();
+        checked++;
+        if (now - done_prev > quarter + C_D_BASE) begin
+          automatic int excess = int'(now - announced) - 2 * quarter;
+          if (excess > worst_ds) worst_ds = excess;
+          if (excess > T_DS_BASE) fail($sformatf("T_DS of M/2 + %0d", excess));
+        end else if (int'(now - done_prev) - quarter > worst_pass) begin
+          worst_pass = int'(now - done_prev) - quarter;
+        end
+        done_prev = now;
+        if (last) last_done[tag] = now;
+      end
+
+      // T_DL
+      if (dr_occ_done) begin
+        automatic int span = int'(now - last_done[dr_occ_tag]);
+        automatic int limit = T_DL_BASE + T_DL_WINDOW * windows_of[dr_occ_tag];
+        checked++;
+        if (span - T_DL_WINDOW * windows_of[dr_occ_tag] > worst_dl)
+          worst_dl = span - T_DL_WINDOW * windows_of[dr_occ_tag];
+        if (span > limit) fail($sformatf("T_DL %0d of tag %0d above %0d", span, dr_occ_tag, limit));
+      end
+    end
+  end
+
+  function automatic string seen(int value);
+    return value == NONE ? "none" : $sformatf("%0d", value);
+  endfunction
+
+  final begin
+    if (checked > 0) begin
+      $display("MEASURE stage_t_fe %s %s %s %s clocks by decimation 1, 2, 3 and 12", seen(
+               worst_fe[0]), seen(worst_fe[1]), seen(worst_fe[2]), seen(worst_fe[3]));
+      $display("MEASURE stage_t_fl N/4 + %s clocks", seen(worst_fl));
+      $display("MEASURE stage_t_cs %s clocks", seen(worst_cs));
+      $display("MEASURE stage_t_cl M/4 + %s clocks", seen(worst_cl));
+      $display("MEASURE stage_t_ds M/2 + %s clocks", seen(worst_ds));
+      $display("MEASURE stage_pass M/4 + %s clocks", seen(worst_pass));
+      $display("MEASURE stage_t_dl %s + 3 W_L clocks", seen(worst_dl));
+    end
+  end
+
+endmodule
+
+bind ipr_top ipr_corr_stage_chk u_corr_stage_chk (
+    .clk             (clk),
+    .rst_n           (core_rst_n),
+    .tm_count        (tm_count),
+    .adm_push        (u_admission.arm_valid && u_admission.arm_ready),
+    .adm_tag         (u_admission.arm_tag),
+    .adm_last        (u_admission.occ_last),
+    .adm_dec         (u_admission.dec),
+    .adm_fft_log2    (u_admission.fft_log2),
+    .adm_ifft_log2   (u_admission.ifft_log2),
+    .adm_windows     (u_admission.last_windows_reg),
+    .fin_valid       (fin_valid),
+    .fin_ready       (fin_ready),
+    .fin_last        (fin_last),
+    .fin_tag         (fin_tag),
+    .fout_valid      (fout_valid),
+    .fout_last       (fout_last),
+    .fout_tag        (fout_tag),
+    .core_valid      (u_corr_path.u_correlator.u_ifft.in_valid),
+    .core_ready      (u_corr_path.u_correlator.u_ifft.in_ready),
+    .core_last       (u_corr_path.u_correlator.u_ifft.in_last),
+    .core_tag        (u_corr_path.u_correlator.u_ifft.in_meta[20:17]),
+    .core_last_stream(u_corr_path.u_correlator.u_ifft.in_meta[1]),
+    .pf_valid        (pf_valid),
+    .pf_ready        (pf_ready),
+    .pf_tag          (pf_tag),
+    .pf_log2n        (pf_log2n),
+    .pf_last         (pf_last),
+    .pf_done         (pf_done),
+    .dr_occ_done     (dr_occ_done),
+    .dr_occ_tag      (dr_occ_tag)
+);
