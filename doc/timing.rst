@@ -33,7 +33,8 @@ measured worst case of its unit plus the margin given in the table. ``N`` is
 the forward transform size and ``M`` the inverse transform size of the mode
 (the FFT and IFFT columns of the mode table). The figures marked top level
 were taken over the top-level tests of ``make test`` by the stage checker
-``ipr_corr_stage_chk``, which prints them as ``MEASURE`` lines.
+``ipr_corr_stage_chk``, which prints them as ``MEASURE`` lines and fails a
+test when T_FE, T_FL, T_CS or T_CL exceeds its limit.
 
 .. list-table::
    :header-rows: 1
@@ -49,7 +50,7 @@ were taken over the top-level tests of ``make test`` by the stage checker
        forward job, when the transform core is free. It covers the filter
        support, the window and the input ring.
      - 36, 164, 204 and 1,068 for decimation 1, 2, 3 and 12 (top level).
-       Margin 28 and 84.
+       Margin 28 over decimation 2 and 84 over decimation 12.
    * - ``J``
      - N/4 + 16
      - Forward transform job: the transform input is busy for N/4 beats and
@@ -86,17 +87,17 @@ were taken over the top-level tests of ``make test`` by the stage checker
    * - ``C_D``
      - M/4 + 4
      - Detector pass interval: the time from the end of one pass to the end
-       of the next while the detector has profiles waiting. It holds for
-       profiles with at most M/4 windows.
-     - M/4 + 2 (``det_rate`` and top level). Margin 2.
+       of the next while the detector has profiles waiting.
+     - M/4 + 2 (``det_rate`` and top level). Margin 2. Profiles with 64
+       windows at M = 256 take M/4 + 16 (``top_hard_reset``), above the
+       limit.
    * - ``T_DS``
      - M/2 + 32
      - Detector start: from the announcement of a profile to the end of its
        pass (``pf_done``) when the detector is idle. The preparation grows by
        about one clock for every window of the profile, which is at most
        M/4.
-     - M/4 + 95 with 76 windows and M = 1,024, M/4 + 36 with 13 windows and
-       M = 256 (top level). Margin 13 at M/4 windows.
+     - M/2 + 19 with 64 windows and M = 256 (top level). Margin 13.
    * - ``T_DL``
      - 104 + 3·W_L
      - Detector latency: from the end of the pass of the last profile to
@@ -174,6 +175,12 @@ otherwise. C_D is at least C, so the last pass ends at most
 P·C_D after the detector became free, which gives ``S_end``. The records
 follow the detector, the previous accepted occasion's records and the error
 records of the descriptors rejected since then.
+
+The detector keeps C_D only while the preparation of the next profile, about
+16 clocks and one for each window, fits in the pass of the current one. That
+holds up to about M/4 - 16 windows a profile. With more windows the pass
+interval grows by a clock a window and the bound is not guaranteed, which
+admission does not check.
 
 When the transform size changes, the first job also waits until the last job
 of the previous occasion has left the core, which is at most N_prev/4 + 64

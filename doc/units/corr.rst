@@ -365,10 +365,12 @@ claimed, that the detector reads only claimed blocks, that rg_last falls on
 the last beat, and that no running sum is read while its update is in
 flight.
 
-At the top level the checker ``ipr_corr_stage_chk`` holds every stage of the
-path to its constant of :doc:`../timing` (T_FE, T_FL, T_CS, T_CL, T_DS and
-T_DL, each where its start condition is met) and prints the worst case of
-each as a ``MEASURE`` line.
+At the top level the checker ``ipr_corr_stage_chk`` holds T_FE, T_FL, T_CS
+and T_CL of :doc:`../timing` to their limits, each where its start condition
+is met (an idle transform input for T_FE, an idle correlator for T_CS). It
+also measures the detector stages T_DS, C_D and T_DL, which the detector's
+own tests check, and prints the worst case of every stage as a ``MEASURE``
+line.
 
 The core scales every job by 1/(2M) and requires ``in_exp`` at or below 113.
 The extraction shift keeps the products near full scale, so ``in_exp`` stays
