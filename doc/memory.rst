@@ -1,0 +1,807 @@
+Memory organization
+===================
+
+The block holds about 7.4 Mbit in RAM wrappers. Two stores carry most of it,
+the input ring of the CP window (3.9 Mbit) and the spectrum store (1.9 Mbit).
+The profile buffer, the transform delay lines and the detector hold most of
+the rest. Every RAM is an ``ipr_ram_sp`` (one port) or ``ipr_ram_dp`` (one
+read and one write port) wrapper, and with ``IPR_MACROS`` defined the
+wrappers tile every array over 4,096 bits with macros of the ASAP7 platform.
+Arrays of 4,096 bits or less are registers.
+
+The organization given here replaces the present tiling. It places 296
+macros instead of 1,348, most of them one-port macros with sparse pins.
+The counts are taken from the tiling rules of the wrappers. For the units
+built so far, ``make synth-units`` places the same numbers of macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Unit
+     - Macros
+     - Slack (ps)
+     - Cells
+   * - ``ipr_cp_window``
+     - 120
+     - 2
+     - 35,151
+   * - ``ipr_spec_store``
+     - 64
+     - 813
+     - 2,676
+   * - ``ipr_prof_buf``
+     - 40
+     - 251
+     - 9,293
+   * - ``ipr_fft``
+     - 21
+     - 26
+     - 193,856
+   * - ``ipr_corr_path``
+     - 116
+     - 58
+     - 223,868
+
+Macros
+------
+
+The platform's macros have all their signal pins on one long edge. The
+router faults of the units with ``fakeregfile`` macros sit in front of pins
+that are 0.144 um apart (:doc:`units/pnr`). The table gives the closest pin
+spacing of every shape, measured on the LEF views. Shapes with pins 0.288 um
+apart or more are used. The 0.288 um shapes have not yet been laid out, so a
+layout of one ``fakeram_256x128`` in a small block must route clean before the
+RTL change is built on them. Area is the LEF outline.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 14 14 28
+
+   * - Macro
+     - Outline (um)
+     - Area (um2)
+     - Pin spacing (um)
+     - Use
+   * - ``fakeram7_2048x39``
+     - 20.33 x 166.60
+     - 3,387
+     - 1.776
+     - Input ring, spectrum store
+   * - ``fakeram_256x128``
+     - 16.72 x 84.00
+     - 1,404
+     - 0.288
+     - Profile buffer, delay lines, tables, detector
+   * - ``fakeram_256x64``
+     - 16.72 x 42.00
+     - 702
+     - 0.288
+     - Not used
+   * - ``fakeram7_256x32``
+     - 8.36 x 42.00
+     - 351
+     - 0.528
+     - Root table
+   * - ``fakeram7_256x34``
+     - 8.93 x 42.00
+     - 375
+     - 0.528
+     - Not used
+   * - ``fakeram_512x8``
+     - 4.18 x 42.00
+     - 176
+     - 1.488
+     - Detector owner maps
+   * - ``fakeram7_256x256``
+     - 33.25 x 84.00
+     - 2,793
+     - 0.144
+     - Avoided
+   * - ``fakeram7_64x256``
+     - 33.25 x 46.80
+     - 1,556
+     - 0.048
+     - Avoided
+   * - ``fakeram7_128x64``
+     - 16.72 x 21.60
+     - 361
+     - 0.144
+     - Avoided
+   * - ``fakeram7_64x21``, ``fakeram_64x20``, ``fakeram_64x22``
+     - about 5.5 x 11.2
+     - 60 to 66
+     - 0.192
+     - Not used
+   * - ``fakeram7_64x25``, ``fakeram7_64x28``, ``fakeram_32x46``
+     - 6.08 x 11.20 to 14.63 x 6.00
+     - 68 to 88
+     - 0.048 to 0.096
+     - Avoided
+   * - ``fakeregfile_128x64``
+     - 8.36 x 33.60
+     - 281
+     - 0.144
+     - Final profiles, descriptor buffer, detector end maps
+   * - ``fakeregfile_64x64``, ``fakeregfile_32x46``
+     - 8.36 x 28.00, 6.08 x 16.80
+     - 234, 102
+     - 0.096
+     - Not used
+
+Every one-port macro has ``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in``
+and ``rd_out`` and no write mask. Only the ``fakeregfile`` macros have a
+separate read port and a bit write mask (``wmask_in``). The clock to output
+delay of the macros is 218 ps in their Liberty views, so every organization
+below keeps a registered read of one clock at the macro.
+
+Present tiling
+--------------
+
+``ipr_ram_sp`` tiles arrays of up to 1,024 words with ``fakeram7_256x32`` and
+deeper arrays with ``fakeram7_2048x39``. ``ipr_ram_dp`` tiles arrays of up to
+64 words with ``fakeregfile_64x64`` and deeper arrays with
+``fakeregfile_128x64``. Each wrapper places ceil(depth / macro depth) x
+ceil(width / macro width) macros. The table lists every array over 4,096 bits
+and the accesses it sees in the worst clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 10 34 20
+
+   * - Array (unit, instance)
+     - Depth x width
+     - Bits
+     - Accesses a clock
+     - Present macros
+   * - Input ring (``ipr_cpw_stream``, ``u_bank``), 24 banks
+     - 1,024 x 160
+     - 3,932,160
+     - Word operations (read, add, write two clocks later) at one word per
+       4 samples of a stream, transform reads at one word a clock of one
+       stream. One access per bank.
+     - 480 ``256x32``
+   * - Spectrum store (``ipr_spec_store``, ``u_ram``), 64 banks
+     - 844 x 36
+     - 1,944,576
+     - Extraction writes four bins a clock (one per sub-bank), the
+       correlator reads four bins a clock. One access per bank.
+     - 512 ``256x32``
+   * - Running sums (``ipr_prof_buf``, ``u_acc``)
+     - 2,048 x 128
+     - 262,144
+     - Combiner read-modify-write, one read and one write a clock, both
+       streaming.
+     - 32 ``fakeregfile_128x64``
+   * - Final profiles (``ipr_prof_buf``, ``u_final``)
+     - 2,048 x 128
+     - 262,144
+     - Combiner writes one word a clock, detector reads one word a clock,
+       both streaming and on different profiles.
+     - 32 ``fakeregfile_128x64``
+   * - Forward delay lines (``ipr_fft_sdf_stage``, ``u_line``), H = 1,024 to 32
+     - H x 152
+     - 306,432
+     - One read and one write a clock, circular.
+     - 45 ``fakeregfile_128x64``, 6 ``fakeregfile_64x64``
+   * - Inverse delay lines (``ipr_correlator``), H = 256 to 32
+     - H x 152
+     - 72,960
+     - One read and one write a clock, circular.
+     - 9 ``fakeregfile_128x64``, 6 ``fakeregfile_64x64``
+   * - Context headers (``ipr_ctx_table``, ``u_hdr``), 5 copies
+     - 16 x 371
+     - 29,680
+     - One write a descriptor, one random read a clock per copy.
+     - 30 ``fakeregfile_64x64``
+   * - Root table (``ipr_ctx_table``, ``u_root``)
+     - 1,024 x 16
+     - 16,384
+     - Admission writes one entry a clock in slot order, root generation
+       reads at most one every second clock at random.
+     - 8 ``fakeregfile_128x64``
+   * - Preamble table (``ipr_ctx_table``, ``u_pre``)
+     - 1,024 x 64
+     - 65,536
+     - Admission writes one entry a clock in slot order, the detector
+       preparation walks one entry a clock.
+     - 8 ``fakeregfile_128x64``
+   * - Report buffer (``ipr_report_writer``, ``u_buf_even``, ``u_buf_odd``)
+     - 2 x 512 x 64
+     - 65,536
+     - One result a clock in preamble order, one 128-bit beat a clock out.
+     - 8 ``fakeregfile_128x64``
+   * - Descriptor buffer (``ipr_desc_fetch``, ``u_ram``)
+     - 128 x 128
+     - 16,384
+     - One beat a clock in, one beat a clock out.
+     - 2 ``fakeregfile_128x64``
+   * - Result store (``ipr_det_emit``, ``u_store``)
+     - 128 x 65
+     - 8,320
+     - One result a clock in, one a clock out, on different frequency
+       occasions.
+     - 2 ``fakeregfile_128x64``
+   * - End maps (``ipr_det_marks``, ``u_end_map``), 3 sets
+     - 2,048 x 8
+     - 49,152
+     - Preparation reads and writes the set it prepares at random bins, the
+       window lookups read another set.
+     - 48 ``fakeregfile_128x64``
+   * - Window list (``ipr_det_marks``, ``u_list``)
+     - 1,024 x 81
+     - 82,944
+     - Preparation writes one set, the window phase reads another.
+     - 16 ``fakeregfile_128x64``
+   * - Owner maps (``ipr_det_marks``, ``u_map``), 4 quarters
+     - 2,048 x 8
+     - 65,536
+     - Preparation writes one set, the lanes read another, one word per
+       quarter a clock.
+     - 64 ``fakeregfile_128x64``
+   * - Piece banks (``ipr_det_scan``, ``u_pieces``), 4 quarters
+     - 512 x 108
+     - 221,184
+     - The lane writes one parity, the window phase reads the other.
+     - 32 ``fakeregfile_128x64``
+   * - Peak store (``ipr_det_peak``, ``u_peaks``)
+     - 512 x 80
+     - 40,960
+     - Peaks of one parity in, the mask reads the other parity.
+     - 8 ``fakeregfile_128x64``
+
+The sum is 1,348 macros with 446,344 um2 of outline. The netlist of
+``make synth`` in :doc:`units/pnr` holds 1,331 macros. The difference is the
+17 header tiles whose data no reader uses, which synthesis removes at the
+top: five of the CP window's copy, five of the detector's, three of band
+extraction's and two each of the copies of extraction and the correlator.
+In ``ipr_ctx_table`` synthesized alone every read bit is a port, so all 46
+tiles remain.
+
+Wrapper changes
+---------------
+
+The one-port wrappers take a ``SHAPE`` parameter that names the macro, with
+the present rule as its default. A new wrapper, ``ipr_ram_pair``, gives a
+one-read-one-write interface on a one-port array of rows of two words. A
+second one, ``ipr_ram_line``, holds a delay-feedback line on a one-port array.
+``ipr_ram_dp`` gains a byte write enable for the end maps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Wrapper
+     - Function
+   * - ``ipr_ram_sp``
+     - ``SHAPE`` selects ``fakeram7_2048x39``, ``fakeram_256x128``,
+       ``fakeram7_256x32`` or ``fakeram_512x8``. Tiling is unchanged. An
+       array of 4,096 bits or less stays in registers unless ``SHAPE`` is
+       given, which places the named macro at any size. Only the owner maps
+       of the detector use this (12 arrays of exactly 4,096 bits, where 12
+       small macros replace 49,152 flip-flops).
+   * - ``ipr_ram_pair``
+     - Ports of ``ipr_ram_dp``, plus ``wr_flush``. The array is DEPTH/2 rows
+       of 2·WIDTH bits. A clock phase, reset to 0 and toggled every clock,
+       gives reads the even clocks and writes the odd clocks. A read fetches
+       the row of its word into a row register on the first even clock at or
+       after the request, and a read whose row is already held is served
+       from the register. A write of an even address waits in a one-row
+       write buffer for its odd partner and the full row is written on the
+       next odd clock. ``wr_flush`` writes a half row with the other half
+       zero. Reads of a word held in the write buffer are forwarded from it,
+       and a write into the held row, in the buffer or to the array, updates
+       the row register, so a read never returns a word that a later write
+       has replaced. ``READ_LAT`` is 2 when read runs start at even
+       addresses and 3 for runs that start anywhere.
+   * - ``ipr_ram_line``
+     - A delay line of H words on H/2 rows of two words, driven by the
+       stage's ``advance`` and position. An advance at an even position
+       fetches the row two positions ahead. An advance at an odd position
+       writes the row of its own word and the word of the previous advance.
+       The output keeps the one-clock latency of the present line.
+   * - ``ipr_ram_dp`` with ``BYTES``
+     - ``wr_en`` widens to one enable a byte (WIDTH/8 bits), mapped onto
+       ``wmask_in`` of ``fakeregfile_128x64``. A write takes place when any
+       enable is asserted. Without ``BYTES`` the port stays one bit wide.
+
+The wrappers without ``IPR_MACROS`` keep the same rows, phase, write buffer
+and latency, so that simulation of the RTL sees the timing of the macros.
+``fakeram_256x128`` and ``fakeram_512x8`` join the macro list and the memory
+models of the layout configuration. With macros the read data of
+``ipr_ram_sp`` is valid in the clock after the read only, because a macro
+write also changes its output. The flip-flop model holds it, so users must
+not rely on the hold.
+
+``ipr_ram_pair`` has the ports of ``ipr_ram_dp`` and two more.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Port
+     - Width
+     - Function
+   * - ``rst_n``
+     - 1
+     - Synchronous reset of the phase, the write buffer, the row register
+       and the reads in flight.
+   * - ``wr_flush``
+     - 1
+     - Closes a half row. Asserted alone, in a clock without ``wr_en``, after
+       the last even write of a run, it writes that word with a zero odd
+       half. Without a half row open it has no effect.
+   * - ``rd_data``
+     - WIDTH
+     - Word of the read issued ``READ_LAT`` clocks before, held until the
+       next read returns.
+
+A completed row waits in the buffer and is written on the first odd clock
+after the clock it completes in. Fetches are queued (two entries) and issued
+on even clocks. A read takes its word from the row register in its request
+clock when its row is held, and otherwise in the clock after its fetch.
+When a row is fetched, the halves that wait in the write buffer or are
+written in the fetch clock are taken from the buffer, and only the others
+from the array output.
+
+``ipr_ram_pair`` access rules, which the bound checker
+(``dv/checkers/ipr_ram_pair_chk.sv``) asserts:
+
+* At most one read and one write are requested a clock, and ``wr_flush`` is
+  never asserted with ``wr_en``.
+* Writes come in runs of consecutive addresses that start at an even
+  address, with gaps allowed. An even write finds no half row open, so a
+  run of odd length ends with ``wr_flush``.
+* A read changes row when its row differs from that of the read before it.
+  With ``READ_LAT`` 2, reads that change row are never in consecutive
+  clocks. Runs of ascending addresses from even addresses at one a clock,
+  with gaps, meet this rule, as do runs of even length with no gap between
+  them and single reads at most one every second clock.
+* With ``READ_LAT`` 3, two reads in consecutive clocks may both change row
+  only if a pause of three clocks or more between row changes has come
+  since the last such pair. A run from any address at one a clock meets
+  this rule when the last row change before it is three clocks or more
+  back.
+* A word is neither written nor zeroed by a flush from its read request
+  until its data returns.
+
+The inverse transform stalls in mid-job and record generation stalls on
+write back-pressure, so both users issue runs with gaps. A reader that
+counts room for its read data (the record FIFO of the report writer) counts
+``READ_LAT`` reads in flight. The checker also asserts that no completed row
+waits while the next row completes, that the fetch queue never overflows,
+that every read finds its row by its data clock, and that every read returns
+the last value written to its address or the zero half of a flush.
+
+A run of reads at one a clock needs one row every second clock, and a run of
+writes at one a clock fills one row every second clock. The even clocks serve
+the reads and the odd clocks the writes, so the port never sees two accesses
+in one clock. A write row that completes on an even clock waits one clock in
+the buffer. A second row can complete no earlier than two clocks later, so
+one waiting row and one filling row are enough. A reset clears the phase,
+the row register and the write buffer. A half-written row and a row
+completed in the two clocks before the reset are dropped, which loses only
+data that the reset abandons with its occasion or descriptor.
+
+``ipr_ram_line`` takes ``advance``, ``position`` (LOG2H bits), ``wr_data`` and
+gives ``rd_data``, which after the advance of position a holds word a + 1 as
+written H advances before. Its bound checker (``ipr_ram_line_chk.sv``)
+asserts that the position steps by one or restarts at 0 and compares every
+word written since the last restart with a shadow array. The position
+pipeline of the transform stage is not reset, so the step check starts after
+four steps in a row. A jump of the position, which only the unreset pipeline
+produces, can leave the word below an odd target position wrong for one lap.
+
+The wrappers are tested by the unit tests of ``dv/lists/ram.list`` with
+directed and random traffic against array models, with and without the
+macro models.
+
+Input ring
+----------
+
+The ring keeps 8 streams of 3 thirds of 1,024 words of 160 bits, one
+``ipr_ram_sp`` bank a stream and third in ``ipr_cpw_stream``. Every bank has
+``SHAPE`` 2048x39, five ``fakeram7_2048x39`` wide at half their depth, so the
+24 banks take 120 macros. The bank map, the accesses and the read latency do
+not change.
+
+Streams s and s + 2 of a third could share one array of 2,048 x 160 bits,
+with bit 1 of the stream as the top address bit, in 60 macros. A word
+operation uses its third in the clock after the word's last sample and two
+clocks later. Band extraction delivers stream pair p in phase p of a round of
+four clocks or more, so the operations of streams s and s + 2 would never
+meet. The unit tests of the CP window drive the kept streams of a mask
+packed two a clock, with rounds of one clock, which puts streams s and s + 2
+in one clock or two clocks apart for many masks. The shared array clashed in
+``cp_window_reps`` and ``cp_window_masks``, so each stream keeps its own
+banks. Sharing needs the input rule of the CP window narrowed to the
+extraction schedule and those tests driven to it.
+
+Spectrum store
+--------------
+
+The store keeps its 64 banks of 844 x 36 bits and its bank map
+(:doc:`units/corr`). Every bank becomes one ``fakeram7_2048x39`` through
+``SHAPE``, which gives 64 macros instead of 512. The banks cannot share
+macros. The correlator reads a stream of one half while extraction writes
+another stream of the same half or any stream of the other half, so every
+pair of banks with the same sub-bank can be accessed in one clock. The depth
+of 844 words is set by L = 839 with four frequency occasions (211 words
+each).
+
+The 2,048-word macro is 41% full here and the store's macro area grows from
+179,773 um2 to 216,767 um2. Four ``fakeram_256x64`` a bank would keep the
+present area with 256 macros. The count is preferred.
+
+Profile buffer
+--------------
+
+The inverse transform gives the combiner the M/4 quarter columns of a job in
+bit-reversed order, one a clock, and every pass of a profile uses the same
+order. The detector reads a final profile in natural order.
+
+* Running sums. The array is an ``ipr_ram_pair`` with DEPTH 2,048, WIDTH 128
+  and ``READ_LAT`` 2, that is 1,024 rows of 256 bits on eight
+  ``fakeram_256x128`` (four deep, two wide). The combiner stores the sum of
+  a column at its beat number within the job instead of its column, so
+  every pass reads and writes the slot in an ascending run of M/4 words
+  from a base that is a multiple of 64. A word is read again on the next
+  stream's pass, M/4 clocks or more after its read, and its update is
+  written six clocks after its read.
+* Final profiles. The array keeps ``ipr_ram_dp`` on 32
+  ``fakeregfile_128x64``. It is written in column order, which is
+  bit-reversed, and read in natural order, so the two words of a row would
+  arrive M/8 clocks apart on the write side. A one-port array would need
+  one row access a clock for the reads and one every second clock for the
+  writes.
+
+The combiner gives the running-sum address from its ``c0`` stage, two
+clocks ahead of its use, so the sums keep their timing and ``T_CL`` does not
+change. The detector port is unchanged. The unit's ports do not change. The
+two arrays take 40 macros instead of 64. The final profiles would fit a
+one-port array if the detector read a profile in the order it is written.
+
+Transform delay lines
+---------------------
+
+Every delay-feedback line of 32 words or more becomes an ``ipr_ram_line`` of
+H/2 rows of 304 bits, three ``fakeram_256x128`` wide and one deep for every
+H up to 512 (two deep for H = 1,024). The stage writes position a and reads
+position a + 1 at every advance. In the new line an advance at an even
+position reads and an advance at an odd position writes, so the port sees at
+most one access a clock whatever the pattern of advances. The row fetched at
+position e holds the words e + 2 and e + 3, which are needed at the advances
+e + 1 and e + 2. Word e + 3 was last written at position e + 3 of the previous
+lap, H - 3 advances before the fetch, and this lap writes that row only at
+position e + 3, after both uses. The core restarts the position at 0 only
+with an empty pipeline, which is also when a job of another size enters and
+after a reset, so a row pairs the words of one lap. The output register is
+loaded at each advance from the macro output in the clock after a fetch and
+from the row register otherwise, so the line keeps its latency.
+
+The forward core has six lines (H = 1,024 to 32) and takes 21 macros. The
+inverse core has four (H = 256 to 32) and takes 12. Lines of 256 words and
+less fill half or less of their macros' depth, so the lines take about
+28,000 um2 more than on the present register files. ``ipr_fft_sdf_stage`` replaces its ``ipr_ram_dp`` with
+``ipr_ram_line``. No port changes.
+
+Context table
+-------------
+
+The header copies hold the whole 371-bit header for each of five readers.
+Each reader uses a few fields only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Reader (port)
+     - Fields
+     - Bits
+   * - ``ipr_band_extract`` (0)
+     - ``ARM_T``, ``NCO``, ``DEC``, ``FFT_LOG2``, ``NREP``, ``SMASK``
+     - 82
+   * - ``ipr_cp_window`` (1)
+     - ``FFT_LOG2``, ``NREP``, ``SMASK``
+     - 16
+   * - ``ipr_sc_extract`` (2)
+     - ``BIN0`` to ``BIN7``, ``FDM_LOG2``, ``LCODE``, ``SMASK``
+     - 116
+   * - ``ipr_correlator`` (3)
+     - ``BIN0`` to ``BIN7``, ``FDM_LOG2``, ``FFT_LOG2``, ``IFFT_LOG2``,
+       ``LCODE``, ``NROOT``, ``SMASK``
+     - 131
+   * - ``ipr_detector`` (4)
+     - ``DEC``, ``FFT_LOG2``, ``LCODE``, ``NPRE``, ``NROOT``, plus alpha
+       and beta from the arm-time registers
+     - 22
+
+No reader uses the other fields (``SCS``, ``WIDE``, ``LONG``, ``SFN``,
+``SUBFRAME``, ``NSLOT``, ``LSYM``, ``NT``, ``COOKIE``, ``DINDEX``,
+``SEQ_T``, ``LAST_T``, ``BOUND``, ``KEPT``). Every reader gets its own read
+port that carries only its fields. The union of the fields is 208 bits, and
+16 contexts of it are 3,328 bits, so the table keeps one register array of
+the union with a registered read multiplexer per port. Copies per reader
+would hold 5,872 bits for the same multiplexers. The read keeps its latency
+of one clock after ``rd_tag``. A write in the clock of a read of the same
+context returns the new header (write first), and a slip mark whose context
+is allocated in its read clock or the clock before is dropped. Before, port 0
+returned the old header in that clock, so a slip of the old occasion matched
+its old window and marked the new occasion of the same tag bad. The 30 header macros go, and the write data fans out
+to 16 rows of registers instead of 30 macros.
+
+``rd_hdr`` of ``ipr_ctx_table`` becomes five narrow ports, one per reader,
+and each reader takes its fields from its own port. The header format and
+the admission side do not change.
+
+The root and preamble tables become ``ipr_ram_pair``. Admission writes a
+context's entries in slot order from slot 0 and flushes at the end of the
+table, and a context is read only after it is armed, long after its writes.
+
+* Root table, 512 rows of 32 bits on two ``fakeram7_256x32``. Root
+  generation reads one entry at random at most every second clock
+  (``req_ready`` is low in the clock after a request). ``READ_LAT`` is 2, one
+  more than now, so the inverse starts one clock later.
+* Preamble table, 512 rows of 128 bits on two ``fakeram_256x128``. The
+  preparation walk reads one entry a clock from any entry, so ``READ_LAT``
+  is 3, two more than now. The walk comes before the pass of its profile,
+  so the two clocks are budgeted against the profile interval (one walk per
+  pass of M/4 + 4 clocks, whose walk must finish within the pass), not
+  against ``T_DL``.
+
+Report buffer
+-------------
+
+The even and odd banks become one ``ipr_ram_pair`` of 512 beats of 128 bits
+(256 rows of 256 bits on two ``fakeram_256x128``). The writer keeps the
+result of an even preamble and writes the beat with the odd one, one beat
+every second clock at most. For an odd NPRE the writer completes the last
+beat with a zero odd entry, and a row left half full is written with
+``wr_flush``. Record generation reads the beats of a
+slot in order, one a clock, from a slot base that is a multiple of 32.
+``READ_LAT`` is 2, one more than now. The writer and the reader work on
+different slots. The ports do not change.
+
+Descriptor buffer
+-----------------
+
+The 128 x 128 buffer stays on two ``fakeregfile_128x64``. It is a true
+one-write-one-read queue at one beat a clock on both sides, and
+``ipr_desc_fetch`` is the one unit with these macros that routes clean. The
+one-port version needs two ``fakeram_256x128`` at a quarter of their depth,
+the same count at five times the area (2,809 against 562 um2). It is the one
+exception to the rule of one-port macros made for area alone, and it is
+kept because the unit already routes clean with these two macros.
+
+Detector
+--------
+
+The detector keeps its stores in RAM already. Its flip-flop arrays hold
+about 25 kbit: the boundary bitmaps (12,288 bits), the best peaks
+(2 x 3,904 bits in registers by the 4,096-bit rule), the record registers of
+``ipr_detector`` (2,040 bits) and small rings and heads. The rest of its
+68,211 registers in synthesis (``make synth-units``) are pipeline stages of the scan, window and
+divider paths. None of the flip-flop arrays moves to RAM.
+
+* The boundary bitmaps are cleared a set at a time in one clock and read as
+  nine 64-bit groups a clock (start and end for four lanes, one lookup).
+  Split by quarter, each set and kind is 512 bits, under the register limit.
+* The best peaks are two arrays of 3,904 bits.
+
+The detector's RAMs are remapped by set and parity, so that each stage
+reaches only its own bank.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 36 20
+
+   * - Store
+     - Banks
+     - Why one access a bank
+     - Macros
+   * - Owner maps
+     - 4 quarters x 3 sets, 512 x 8
+     - Preparation writes the set it prepares, the lanes read the set being
+       scanned, which is never the same set.
+     - 12 ``fakeram_512x8``
+   * - Window list
+     - 3 sets, 256 x 81
+     - Preparation writes its set, the window phase reads its own.
+     - 3 ``fakeram_256x128``
+   * - Piece banks
+     - 4 quarters x 2 parities, 256 x 108
+     - The lane writes the parity being scanned, the window phase reads the
+       other.
+     - 8 ``fakeram_256x128``
+   * - Peak store
+     - 2 parities, 256 x 80
+     - Peaks of the parity being scanned in, the mask reads the other.
+     - 2 ``fakeram_256x128``
+   * - Result store
+     - 2 parities, 64 x 64
+     - Results go to the frequency occasion being sent and the next one,
+       so a bank can see a write and a read in one clock. The detect flag
+       joins the ``written_reg`` bitmaps, so each bank is 4,096 bits and is
+       held in registers, which take both.
+     - none
+   * - End maps
+     - 3 sets, 256 x 64 with byte enables
+     - Preparation reads and writes the same set at random bins in one
+       clock, so this is a true two-port array. Eight bins a word with byte
+       enables replace the 64-bit words that hold one 8-bit owner each.
+       These macros have 0.144 um pins, so a layout trial of the detector
+       decides them. If it does not route clean, the end maps need a
+       one-port organization.
+     - 6 ``fakeregfile_128x64``
+
+The sets rotate through preparation, scan and window phase, and the
+parities alternate between scan and window phase. A reset returns every set
+and parity pointer to its start with the stages idle, and a change of
+profile size changes only the addresses inside a set. The bank arrays are
+placed in ``ipr_det_marks``, ``ipr_det_scan``, ``ipr_det_peak`` and
+``ipr_det_emit`` with the set or parity as the bank select instead of the top
+address bit. The unit checkers gain one assertion a bank that no bank sees a
+read and a write in one clock. The detector's ports do not change. Its
+macros drop from 170 to 31.
+
+Band extraction
+---------------
+
+The 37,888 bits of filter partial sums (16 rows of NACC x 32 bits in each of
+``d3``, ``hbs`` and ``hb``, NACC = 30, 10 and 34) stay in registers. Each
+input reads the four rows of its stream pair, adds NACC products to every
+accumulator, shifts the row and writes it back in the same clock. A row is
+1,088 bits wide and four rows deep per lane and component. A one-port RAM
+would need a read and a write of 4,352 bits a clock, and a macro of that
+shape would be all pins and almost no depth.
+
+Checks
+------
+
+The new organization is checked by assertions in the bound checkers, in the
+same way as the present bank maps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Checker of
+     - Assertion
+   * - ``ipr_ram_pair`` (``ipr_ram_pair_chk``)
+     - The access rules above, no completed row waiting while the next row
+       completes, and every read returning the last value written.
+   * - ``ipr_ram_line`` (``ipr_ram_line_chk``)
+     - The position steps by one at every advance or restarts at 0, and
+       every word written since the last restart returns H advances later.
+   * - ``ipr_detector``
+     - No owner map, list, piece or peak bank sees a read and a write in one
+       clock.
+
+Totals
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 14 14 18 16
+
+   * - Array
+     - Bits
+     - Macros now
+     - Macros new
+     - New shape
+     - New area (um2)
+   * - Input ring
+     - 3,932,160
+     - 480
+     - 120
+     - ``2048x39``
+     - 406,437
+   * - Spectrum store
+     - 1,944,576
+     - 512
+     - 64
+     - ``2048x39``
+     - 216,767
+   * - Profile buffer
+     - 524,288
+     - 64
+     - 40
+     - ``256x128``, ``fakeregfile_128x64``
+     - 20,225
+   * - Forward delay lines
+     - 306,432
+     - 51
+     - 21
+     - ``256x128``
+     - 29,494
+   * - Inverse delay lines
+     - 72,960
+     - 15
+     - 12
+     - ``256x128``
+     - 16,854
+   * - Context headers
+     - 29,680 (3,328 new)
+     - 30 (13 at the top)
+     - 0
+     - registers
+     - 0
+   * - Root table
+     - 16,384
+     - 8
+     - 2
+     - ``256x32``
+     - 702
+   * - Preamble table
+     - 65,536
+     - 8
+     - 2
+     - ``256x128``
+     - 2,809
+   * - Report buffer
+     - 65,536
+     - 8
+     - 2
+     - ``256x128``
+     - 2,809
+   * - Descriptor buffer
+     - 16,384
+     - 2
+     - 2
+     - ``fakeregfile_128x64``
+     - 562
+   * - Detector
+     - 468,096
+     - 170
+     - 31
+     - see `Detector`_
+     - 22,050
+   * - Total
+     - 7,442,032
+     - 1,348 (1,331 at the top)
+     - 296
+     -
+     - 718,708
+
+The macro outline is 446,344 um2 now and 718,708 um2 in the new
+organization, 61% more. The growth comes from macros that are only partly
+filled: the ring (237,899 um2 more, half the depth and 160 of 195 bits
+used), the spectrum store (36,994 um2 more) and the delay lines (28,370 um2
+more). With the shared ring the total would be 515,490 um2. The detector saves
+25,702 um2. The result store (8,320 bits) and the context headers (3,328
+bits) move into flip-flops.
+
+Latency
+-------
+
+The ring, the spectrum store, the delay lines and the detector banks keep
+their read latency. The changes that add clocks are listed below against
+the constants of :doc:`timing`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Read
+     - Added clocks
+     - Constant
+   * - Running sums
+     - 0
+     - ``T_CL`` unchanged, the address is given one stage earlier.
+   * - Final profiles (``pb_rd``)
+     - 0
+     - Detector ``C`` unchanged.
+   * - Root table
+     - 1 a root
+     - ``C`` unchanged if root generation still runs ahead of the
+       correlator, which the correlator and latency tests must confirm.
+   * - Preamble table
+     - 2 a walk
+     - Profile interval: the walk of a profile must still finish within
+       the M/4 + 4 clocks of the pass before it. ``T_DL`` is unchanged.
+   * - Report buffer
+     - 1 a record
+     - ``T_REC`` grows from 48 to 49.
+
+The latency bound in :doc:`timing` is checked by ``top_latency_short`` and
+``top_latency_long``, which must be rerun on the new RTL.
