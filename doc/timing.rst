@@ -88,8 +88,9 @@ test when T_FE, T_FL, T_CS or T_CL exceeds its limit.
      - M/4 + 4
      - Detector pass interval: the time from the end of one pass to the end
        of the next while the detector has profiles waiting.
-     - M/4 + 2 (``det_rate`` and top level). Margin 2. Profiles with 64
-       windows at M = 256 take M/4 + 16 (``top_hard_reset``), above the
+     - M/4 + 2 (``det_rate`` and top level). Margin 2. Profiles with many
+       windows take more, up to M/4 + 16 with 64 windows at M = 256
+       (``top_hard_reset``) and M/4 + 61 in ``top_random_modes_4``, above the
        limit.
    * - ``T_DS``
      - M/2 + 32
