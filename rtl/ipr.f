@@ -51,6 +51,9 @@ rtl/ipr_rg_inv.v
 rtl/ipr_rg_modmul.v
 rtl/ipr_rg_table.v
 rtl/ipr_root_gen.v
+rtl/ipr_rw_issue.v
+rtl/ipr_rw_queue.v
+rtl/ipr_rw_store.v
 rtl/ipr_sc_extract.v
 rtl/ipr_slot_timer.v
 rtl/ipr_spec_store.v

@@ -10,22 +10,13 @@ module ipr_ctrl_writer_chk (
     input logic         m_axi_wlast,
     input logic         m_axi_bvalid,
     input logic         m_axi_bready,
-    input logic         tok_valid,
-    input logic         tok_ready,
     input logic         soft_stop,
     input logic [  1:0] out_count_reg,
-    input logic [  4:0] credit_reg,
-    input logic [  3:0] free_head_reg,
-    input logic [  3:0] free_tail_reg,
-    input logic         r_open,
-    input logic         slot_push,
     input logic         beat_valid_reg,
+    input logic         w_in_ready,
     input logic         launch,
-    input logic         prep_valid_reg,
-    input logic         gen_active_reg,
-    input logic [  5:0] tok_wr_reg,
-    input logic [  5:0] tok_rd_reg,
-    input logic         rel_valid
+    input logic         prep_valid,
+    input logic         gen_active_reg
 );
 
   default clocking cb @(posedge clk);
@@ -48,27 +39,11 @@ module ipr_ctrl_writer_chk (
   a_two_bursts :
   assert property (out_count_reg <= 2);
   a_launch_stop :
-  assert property (launch |-> !soft_stop && !gen_active_reg && prep_valid_reg);
+  assert property (launch |-> !soft_stop && !gen_active_reg && prep_valid);
 
-  // slot credit and the free list: a slot is only taken when one is free
-  int free_slots;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      free_slots <= 16;
-    end else begin
-      free_slots <= free_slots - r_open + slot_push;
-      a_credit : assert (credit_reg <= free_slots);
-      a_free_count : assert (free_slots >= 0 && free_slots <= 16);
-      a_pop_nonempty : assert (!r_open || free_slots > 0);
-      a_list_order : assert (4'(free_tail_reg - free_head_reg) == 4'(free_slots));
-    end
-  end
-
-  // token queue never overflows, w fifo has room by credit
-  a_tok_depth :
-  assert property (6'(tok_wr_reg - tok_rd_reg) <= 6'd32);
+  // w fifo has room by credit
   a_w_room :
-  assert property (beat_valid_reg |-> ipr_report_writer.u_wfifo.in_ready);
+  assert property (beat_valid_reg |-> w_in_ready);
 
   // 34 beats a record
   int beat;
@@ -83,4 +58,49 @@ module ipr_ctrl_writer_chk (
 
 endmodule
 
-bind ipr_report_writer ipr_ctrl_writer_chk u_ctrl_writer_chk (.*);
+module ipr_ctrl_writer_store_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [4:0] credit_reg,
+    input logic [3:0] free_head_reg,
+    input logic [3:0] free_tail_reg,
+    input logic       r_open,
+    input logic       slot_return
+);
+
+  // slot credit and the free list: a slot is only taken when one is free
+  int free_slots;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_slots <= 16;
+    end else begin
+      free_slots <= free_slots - r_open + slot_return;
+      a_credit : assert (credit_reg <= free_slots);
+      a_free_count : assert (free_slots >= 0 && free_slots <= 16);
+      a_pop_nonempty : assert (!r_open || free_slots > 0);
+      a_list_order : assert (4'(free_tail_reg - free_head_reg) == 4'(free_slots));
+    end
+  end
+
+endmodule
+
+module ipr_ctrl_writer_queue_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [5:0] tok_wr_reg,
+    input logic [5:0] tok_rd_reg
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // token queue never overflows
+  a_tok_depth :
+  assert property (6'(tok_wr_reg - tok_rd_reg) <= 6'd32);
+
+endmodule
+
+bind ipr_rw_issue ipr_ctrl_writer_chk u_ctrl_writer_chk (.*);
+bind ipr_rw_store ipr_ctrl_writer_store_chk u_ctrl_writer_store_chk (.*);
+bind ipr_rw_queue ipr_ctrl_writer_queue_chk u_ctrl_writer_queue_chk (.*);
