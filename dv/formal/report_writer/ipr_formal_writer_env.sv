@@ -3,6 +3,8 @@
 module ipr_formal_writer_env #(
     parameter bit PROGRESS = 1'b0,
     parameter bit CONTROL  = 1'b0,
+    parameter bit ORDER    = 1'b0,
+    parameter bit RELEASE  = 1'b0,
     parameter int BOUND    = 12
 ) (
     input logic                   clk,
@@ -157,6 +159,7 @@ module ipr_formal_writer_env #(
 
   // contexts: owned from an accepted token until released, done at most once
   logic [NC-1:0] owned_reg;
+  logic [NC-1:0] done_prev_reg;
   logic [1:0] tag_fdm_reg[NC];
 
   always @(*) begin
@@ -178,7 +181,9 @@ module ipr_formal_writer_env #(
       tok_count_reg <= 16'd0;
       owned_reg <= '0;
       ctx_done_reg <= '0;
+      done_prev_reg <= '0;
     end else begin
+      done_prev_reg <= ctx_done_reg;
       if (tok_push) tok_count_reg <= tok_count_reg + 16'd1;
       ctx_done_reg <= ctx_done_reg | done_pulse;
       if (rel_valid) begin
@@ -261,11 +266,13 @@ module ipr_formal_writer_env #(
 
   // safety properties
   always @(posedge clk) begin
-    if (live_reg) begin
-      if (!CONTROL) begin
+    if (started) begin
+      if (!CONTROL && !RELEASE) begin
         rw_record_order :
         assert (!header || (rec_index == exp_index_reg && rec_fo == exp_fo_reg && rec_fdm == exp_fdm));
         rw_record_known : assert (!header || exp_index_reg != tok_count_reg);
+      end
+      if (!CONTROL && !ORDER) begin
         rw_release_owned : assert (!rel_valid || owned_reg[rel_tag]);
       end
       rw_beats : assert (!w_take || (m_axi_wlast == (beat_reg == 6'(`IPR_REC_BEATS - 1))));
@@ -320,12 +327,12 @@ module ipr_formal_writer_env #(
   localparam logic [5:0] LAST_BEAT = 6'(`IPR_REC_BEATS - 1);
   localparam int WCHAIN = 5;
 
-  wire [2:0] w_count = dut.u_wfifo.count_reg;
-  wire w_stage = dut.beat_valid_reg;
+  wire [2:0] w_count = dut.u_issue.u_wfifo.count_reg;
+  wire w_stage = dut.u_issue.beat_valid_reg;
   wire [2:0] w_len = w_count + 3'(w_stage);
-  wire [7:0] w_fill = 8'(dut.u_wfifo.wr_ptr_reg - dut.u_wfifo.rd_ptr_reg);
+  wire [7:0] w_fill = 8'(dut.u_issue.u_wfifo.wr_ptr_reg - dut.u_issue.u_wfifo.rd_ptr_reg);
   wire [6:0] w_end = 7'(beat_reg) + 7'(w_len);
-  wire [6:0] gen_place = dut.gen_active_reg ? 7'(dut.gen_beat_reg) : 7'd0;
+  wire [6:0] gen_place = dut.u_issue.gen_active_reg ? 7'(dut.u_issue.gen_beat_reg) : 7'd0;
 
   logic w_last_bad;
   logic [2:0] w_lasts;
@@ -337,7 +344,7 @@ module ipr_formal_writer_env #(
     w_last_bad = 1'b0;
     w_lasts = 3'd0;
     for (int j = 0; j < WCHAIN; j++) begin
-      last = (3'(j) < w_count) ? dut.u_wfifo.mem[2'(dut.u_wfifo.rd_ptr_reg + j)][DW] : dut.beat_last_reg;
+      last = (3'(j) < w_count) ? dut.u_issue.u_wfifo.mem[2'(dut.u_issue.u_wfifo.rd_ptr_reg + j)][DW] : dut.u_issue.beat_last_reg;
       sum = 7'(beat_reg) + 7'(j);
       pos = 6'(sum % 7'(`IPR_REC_BEATS));
       if (3'(j) < w_len) begin
@@ -348,17 +355,197 @@ module ipr_formal_writer_env #(
   end
 
   always @(posedge clk) begin
-    if (live_reg && CONTROL) begin
-      hw_out_count : assert (8'(dut.out_count_reg) == aw_open + 8'(m_axi_awvalid));
-      hw_out_limit : assert (dut.out_count_reg <= 2'd2);
+    if (started && (CONTROL || ORDER || RELEASE)) begin
+      hw_out_count : assert (8'(dut.u_issue.out_count_reg) == aw_open + 8'(m_axi_awvalid));
+      hw_out_limit : assert (dut.u_issue.out_count_reg <= 2'd2);
       hw_w_open :
-      assert (8'(dut.out_count_reg) - w_open == 8'(dut.gen_active_reg) + 8'(w_lasts) &&
-              w_open <= 8'(dut.out_count_reg));
+      assert (8'(dut.u_issue.out_count_reg) - w_open == 8'(dut.u_issue.gen_active_reg) + 8'(w_lasts) &&
+              w_open <= 8'(dut.u_issue.out_count_reg));
       hw_w_fifo : assert (w_count <= 3'd4 && 2'(w_fill) == w_count[1:0] && w_len <= 3'd4);
       hw_w_places :
-      assert (beat_reg <= LAST_BEAT && (!dut.gen_active_reg || dut.gen_beat_reg <= LAST_BEAT) && !w_last_bad &&
+      assert (beat_reg <= LAST_BEAT && (!dut.u_issue.gen_active_reg || dut.u_issue.gen_beat_reg <= LAST_BEAT) && !w_last_bad &&
               (w_end % 7'(`IPR_REC_BEATS)) == (gen_place % 7'(`IPR_REC_BEATS)));
       hw_b_hold : assert (!b_hold_reg || (aw_open != 8'd0 && w_open != 8'd0));
+    end
+  end
+
+
+  // induction helpers for record order: every header still to reach the bus
+  // is followed from the write fifo back to the token queue, and the headers
+  // must form the sequence of records that starts at the next expected one
+  localparam int QD = 32;
+  localparam logic [1:0] H_IDLE = 2'd0;
+  localparam logic [1:0] H_RUN = 2'd2;
+
+  wire [5:0] q_wr = dut.u_queue.tok_wr_reg;
+  wire [5:0] q_rd = dut.u_queue.tok_rd_reg;
+  wire [5:0] q_len = q_wr - q_rd;
+  wire [15:0] q_base = tok_count_reg - 16'(q_len);
+  wire [1:0] h_state = dut.u_queue.head_state_reg;
+  wire [`IPR_TK_W-1:0] h_tok = dut.u_queue.head_tok_reg;
+  wire [2:0] h_fo = dut.u_queue.head_fo_reg;
+
+  function automatic [2:0] last_fo(input [15:0] index);
+    last_fo = (3'd1 << fdm_of(index)) - 3'd1;
+  endfunction
+
+  function automatic [18:0] next_record(input [18:0] record);
+    next_record = (record[2:0] == last_fo(record[18:3])) ? {record[18:3] + 16'd1, 3'd0} :
+        {record[18:3], record[2:0] + 3'd1};
+  endfunction
+
+  function automatic logic header_is(input [DW-1:0] data, input [18:0] record);
+    header_is = data[63:48] == record[18:3] && data[10:8] == record[2:0] && data[13:12] == fdm_of(record[18:3]);
+  endfunction
+
+  logic [18:0] chain_end;
+  logic chain_bad;
+  logic queue_bad;
+
+  always @(*) begin
+    logic [DW-1:0] data;
+    logic [6:0] sum;
+    logic [18:0] cur;
+    logic [5:0] pos;
+    logic [15:0] index;
+    logic [`IPR_TK_W-1:0] token;
+    cur = {exp_index_reg, exp_fo_reg};
+    chain_bad = 1'b0;
+    for (int j = 0; j < WCHAIN; j++) begin
+      data = (3'(j) < w_count) ? dut.u_issue.u_wfifo.mem[2'(dut.u_issue.u_wfifo.rd_ptr_reg + j)][DW-1:0] :
+          dut.u_issue.beat_hdr_reg;
+      sum = 7'(beat_reg) + 7'(j);
+      pos = 6'(sum % 7'(`IPR_REC_BEATS));
+      if (3'(j) < w_len && pos == 6'd0) begin
+        if (!header_is(data, cur)) chain_bad = 1'b1;
+        cur = next_record(cur);
+      end
+    end
+    if (dut.u_issue.gen_active_reg && dut.u_issue.gen_beat_reg == 6'd0) begin
+      if (!header_is(dut.u_issue.gen_hdr0_reg, cur)) chain_bad = 1'b1;
+      cur = next_record(cur);
+    end
+    if (dut.u_queue.prep_valid_reg) begin
+      if (!header_is(dut.u_queue.prep_hdr0_reg, cur)) chain_bad = 1'b1;
+      cur = next_record(cur);
+    end
+    chain_end = cur;
+
+    queue_bad = 1'b0;
+    for (int k = 0; k < QD; k++) begin
+      index = q_base + 16'(k);
+      token = dut.u_queue.tok_mem_reg[5'(q_rd + 6'(k))];
+      if (6'(k) < q_len && (token[`IPR_TK_DINDEX] != index || token[`IPR_TK_FDM_LOG2] != fdm_of(index))) begin
+        queue_bad = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (started && (ORDER || RELEASE)) begin
+      ho_head :
+      assert (h_state <= H_RUN && (h_state == H_IDLE ||
+                                   (q_len != 6'd0 && dut.u_queue.head_pos_reg == q_rd[4:0] &&
+                                    h_tok == dut.u_queue.tok_mem_reg[q_rd[4:0]])));
+    end
+    if (started && ORDER) begin
+      ho_expected : assert (exp_fo_reg <= last_fo(exp_index_reg));
+      ho_queue : assert (q_len <= 6'(QD) && !queue_bad);
+      ho_head_fo : assert (h_state != H_RUN || h_fo <= last_fo(q_base));
+      ho_beat_header :
+      assert (!w_stage || dut.u_issue.beat_header_reg == (6'((7'(beat_reg) + 7'(w_count)) % 7'(`IPR_REC_BEATS)) < 6'd2));
+      ho_chain : assert (!chain_bad);
+      ho_chain_end : assert (chain_end == {q_base, (h_state == H_RUN) ? h_fo : 3'd0});
+    end
+  end
+
+
+  // induction helpers for releases: a context is owned exactly while one of
+  // the following holds a release for it, and a drop mark excludes the rest
+  //   an accepted token in the queue that is not marked dropped
+  //   the head after it found the context done
+  //   the prepared last record of the token
+  //   an open burst of that record
+  //   the release register
+  //   the dropped flag of the tag
+  logic [5:0] hold_count[NC];
+  logic seq_bad;
+
+  always @(*) begin
+    logic [4:0] pos;
+    logic [`IPR_TK_W-1:0] token;
+    logic [QD-1:0] live;
+    logic [TW-1:0] tags[QD];
+    logic [4:0] places[QD];
+    logic [TW-1:0] burst_tag;
+    seq_bad = 1'b0;
+    for (int k = 0; k < QD; k++) begin
+      places[k] = 5'(q_rd + 6'(k));
+      token = dut.u_queue.tok_mem_reg[places[k]];
+      tags[k] = token[`IPR_TK_TAG];
+      live[k] = 6'(k) < q_len && !(k == 0 && h_state == H_RUN) && token[`IPR_TK_ACCEPT] &&
+          !dut.u_queue.drop_mark_reg[places[k]];
+      if (live[k] && dut.u_store.tag_seq_reg[tags[k]] != places[k]) seq_bad = 1'b1;
+    end
+    for (int t = 0; t < NC; t++) begin
+      hold_count[t] = 6'd0;
+      for (int k = 0; k < QD; k++) begin
+        if (live[k] && tags[k] == TW'(t)) hold_count[t] = hold_count[t] + 6'd1;
+      end
+      if (h_state == H_RUN && dut.u_queue.head_owned_reg && h_tok[`IPR_TK_TAG] == TW'(t)) begin
+        hold_count[t] = hold_count[t] + 6'd1;
+      end
+      if (dut.u_queue.prep_valid_reg && dut.u_queue.prep_release_reg && dut.u_queue.prep_tag_reg == TW'(t)) begin
+        hold_count[t] = hold_count[t] + 6'd1;
+      end
+      for (int i = 0; i < 2; i++) begin
+        burst_tag = dut.u_issue.burst_tag_reg[1'(dut.u_issue.burst_head_reg + 1'(i))];
+        if (2'(i) < dut.u_issue.out_count_reg && dut.u_issue.burst_release_reg[1'(dut.u_issue.burst_head_reg + 1'(i))] &&
+            burst_tag == TW'(t)) begin
+          hold_count[t] = hold_count[t] + 6'd1;
+        end
+      end
+      if (rel_valid && rel_tag == TW'(t)) hold_count[t] = hold_count[t] + 6'd1;
+    end
+  end
+
+  logic hold_bad;
+  logic done_bad;
+
+  always @(*) begin
+    logic releasing;
+    hold_bad = 1'b0;
+    done_bad = 1'b0;
+    for (int t = 0; t < NC; t++) begin
+      if (owned_reg[t] ? (dut.u_store.tag_dropped_reg[t] ? hold_count[t] != 6'd0 : hold_count[t] != 6'd1) :
+          (hold_count[t] != 6'd0 || dut.u_store.tag_dropped_reg[t])) begin
+        hold_bad = 1'b1;
+      end
+      releasing = (h_state == H_RUN && dut.u_queue.head_owned_reg && h_tok[`IPR_TK_TAG] == TW'(t)) ||
+          (dut.u_queue.prep_valid_reg && dut.u_queue.prep_release_reg && dut.u_queue.prep_tag_reg == TW'(t)) ||
+          (rel_valid && rel_tag == TW'(t));
+      for (int i = 0; i < 2; i++) begin
+        if (2'(i) < dut.u_issue.out_count_reg && dut.u_issue.burst_release_reg[1'(dut.u_issue.burst_head_reg + 1'(i))] &&
+            dut.u_issue.burst_tag_reg[1'(dut.u_issue.burst_head_reg + 1'(i))] == TW'(t)) begin
+          releasing = 1'b1;
+        end
+      end
+      if (releasing && !(ctx_done_reg[t] && done_prev_reg[t])) done_bad = 1'b1;
+    end
+  end
+
+  wire [TW-1:0] r_tag = dut.u_store.r_tag_reg;
+
+  always @(posedge clk) begin
+    if (started && RELEASE) begin
+      ho_queue_length : assert (q_len <= 6'(QD));
+      hr_done_view : assert (dut.u_store.done_reg == done_prev_reg);
+      hr_done_owned : assert ((ctx_done_reg & ~owned_reg) == '0);
+      hr_done_fall : assert ((done_prev_reg & ~ctx_done_reg & owned_reg) == '0);
+      hr_result : assert (!dut.u_store.r_valid_reg || (owned_reg[r_tag] && !done_prev_reg[r_tag]));
+      hr_hold : assert (!hold_bad);
+      hr_release_done : assert (!done_bad);
+      hr_seq : assert (!seq_bad);
     end
   end
 

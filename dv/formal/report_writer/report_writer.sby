@@ -1,5 +1,6 @@
 [tasks]
-safety
+order
+release
 progress
 full
 control
@@ -7,8 +8,10 @@ reach
 
 [options]
 vcd_sim on
-safety: mode bmc
-safety: depth 20
+order: mode prove
+order: depth 2
+release: mode prove
+release: depth 2
 progress: mode bmc
 progress: depth 20
 full: mode bmc
@@ -19,7 +22,8 @@ reach: mode cover
 reach: depth 45
 
 [engines]
-safety: smtbmc yices
+order: smtbmc yices
+release: smtbmc yices
 progress: smtbmc yices
 full: smtbmc bitwuzla
 control: smtbmc bitwuzla
@@ -27,11 +31,12 @@ reach: smtbmc bitwuzla
 
 [script]
 plugin -i slang
-safety: read_slang --single-unit -I. ipr_formal_short_record.vh ipr_fifo.v ipr_report_writer.v ipr_ram_dp_free.sv ipr_formal_writer_env.sv --top ipr_formal_writer_env
-progress: read_slang --single-unit -I. ipr_formal_short_record.vh ipr_fifo.v ipr_report_writer.v ipr_ram_dp_free.sv ipr_formal_writer_env.sv --top ipr_formal_writer_env -G PROGRESS=1
-full: read_slang --single-unit -I. ipr_fifo.v ipr_report_writer.v ipr_ram_dp_free.sv ipr_formal_writer_env.sv --top ipr_formal_writer_env
-control: read_slang --single-unit -I. ipr_fifo.v ipr_report_writer.v ipr_ram_dp_free.sv ipr_formal_writer_env.sv --top ipr_formal_writer_env -G CONTROL=1
-reach: read_slang --single-unit -I. ipr_fifo.v ipr_report_writer.v ipr_ram_dp_free.sv ipr_formal_writer_env.sv --top ipr_formal_writer_env -G CONTROL=1
+order: read_slang --single-unit -I. ipr_formal_short_record.vh ipr_fifo.v ipr_report_writer.v ipr_rw_queue.v ipr_rw_store.v ipr_rw_issue.v ipr_ram_dp_free.sv ipr_formal_writer_env.sv --top ipr_formal_writer_env -G ORDER=1
+release: read_slang --single-unit -I. ipr_formal_short_record.vh ipr_fifo.v ipr_report_writer.v ipr_rw_queue.v ipr_rw_store.v ipr_rw_issue.v ipr_ram_dp_free.sv ipr_formal_writer_env.sv --top ipr_formal_writer_env -G RELEASE=1
+progress: read_slang --single-unit -I. ipr_formal_short_record.vh ipr_fifo.v ipr_report_writer.v ipr_rw_queue.v ipr_rw_store.v ipr_rw_issue.v ipr_ram_dp_free.sv ipr_formal_writer_env.sv --top ipr_formal_writer_env -G PROGRESS=1
+full: read_slang --single-unit -I. ipr_fifo.v ipr_report_writer.v ipr_rw_queue.v ipr_rw_store.v ipr_rw_issue.v ipr_ram_dp_free.sv ipr_formal_writer_env.sv --top ipr_formal_writer_env
+control: read_slang --single-unit -I. ipr_fifo.v ipr_report_writer.v ipr_rw_queue.v ipr_rw_store.v ipr_rw_issue.v ipr_ram_dp_free.sv ipr_formal_writer_env.sv --top ipr_formal_writer_env -G CONTROL=1
+reach: read_slang --single-unit -I. ipr_fifo.v ipr_report_writer.v ipr_rw_queue.v ipr_rw_store.v ipr_rw_issue.v ipr_ram_dp_free.sv ipr_formal_writer_env.sv --top ipr_formal_writer_env -G CONTROL=1
 prep -top ipr_formal_writer_env
 memory_map
 opt -fast
@@ -41,5 +46,8 @@ ipr_formal_short_record.vh
 ../../../rtl/ipr_defs.vh
 ../../../rtl/ipr_fifo.v
 ../../../rtl/ipr_report_writer.v
+../../../rtl/ipr_rw_queue.v
+../../../rtl/ipr_rw_store.v
+../../../rtl/ipr_rw_issue.v
 ../common/ipr_ram_dp_free.sv
 ipr_formal_writer_env.sv

@@ -343,6 +343,8 @@ module tb_report_writer #(
       cfg_cons <= 0;
       done_m = '0;
       bad_m  = '0;
+      st_ctx_done <= '0;
+      st_ctx_bad <= '0;
       for (int k = 0; k < NC; k++) reason_m[k] = 0;
     end else begin
 
