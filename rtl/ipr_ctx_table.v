@@ -1,8 +1,6 @@
 `include "ipr_defs.vh"
 
-module ipr_ctx_table #(
-    parameter NRD = 5
-) (
+module ipr_ctx_table (
     input  wire                      clk,
     input  wire                      rst_n,
     output wire                      free_valid,
@@ -29,9 +27,17 @@ module ipr_ctx_table #(
     input  wire [    `IPR_TAG_W-1:0] done_tag,
     input  wire                      rel_valid,
     input  wire [    `IPR_TAG_W-1:0] rel_tag,
-    input  wire [NRD*`IPR_TAG_W-1:0] rd_tag,
-    output wire [ NRD*`IPR_CX_W-1:0] rd_hdr,
-    output wire [ NRD*`IPR_AX_W-1:0] rd_ax,
+    input  wire [    `IPR_TAG_W-1:0] band_rd_tag,
+    output wire [     `IPR_HB_W-1:0] band_rd_hdr,
+    input  wire [    `IPR_TAG_W-1:0] window_rd_tag,
+    output wire [     `IPR_HW_W-1:0] window_rd_hdr,
+    input  wire [    `IPR_TAG_W-1:0] extract_rd_tag,
+    output wire [     `IPR_HS_W-1:0] extract_rd_hdr,
+    input  wire [    `IPR_TAG_W-1:0] corr_rd_tag,
+    output wire [     `IPR_HC_W-1:0] corr_rd_hdr,
+    input  wire [    `IPR_TAG_W-1:0] det_rd_tag,
+    output wire [     `IPR_HD_W-1:0] det_rd_hdr,
+    output wire [     `IPR_AX_W-1:0] det_rd_ax,
     input  wire                      rt_rd_en,
     input  wire [               9:0] rt_rd_addr,
     output wire [              15:0] rt_rd_data,
@@ -45,7 +51,6 @@ module ipr_ctx_table #(
 
   localparam TW = `IPR_TAG_W;
   localparam NC = `IPR_NCTX;
-  localparam CXW = `IPR_CX_W;
   localparam AXW = `IPR_AX_W;
 
   integer i;
@@ -161,31 +166,98 @@ module ipr_ctx_table #(
     end
   end
 
-  // header copies, one per read port
-  generate
-    for (k = 0; k < NRD; k = k + 1) begin : g_port
-      reg [AXW-1:0] ax_out_reg;
+  // header fields that some reader takes, one register array
+  localparam K_LCODE = 0;
+  localparam K_FDM_LOG2 = 2;
+  localparam K_NREP = 4;
+  localparam K_SMASK = 8;
+  localparam K_NROOT = 16;
+  localparam K_NPRE = 23;
+  localparam K_DEC = 30;
+  localparam K_FFT_LOG2 = 32;
+  localparam K_IFFT_LOG2 = 36;
+  localparam K_NCO = 40;
+  localparam K_ARM_T = 72;
+  localparam K_BINS = 104;
+  localparam KW = 208;
 
-      ipr_ram_dp #(
-          .DEPTH(NC),
-          .WIDTH(CXW)
-      ) u_hdr (
-          .clk    (clk),
-          .wr_en  (wr),
-          .wr_addr(wr_tag),
-          .wr_data(wr_hdr),
-          .rd_en  (1'b1),
-          .rd_addr(rd_tag[k*TW+:TW]),
-          .rd_data(rd_hdr[k*CXW+:CXW])
-      );
+  reg [KW-1:0] kept_reg[0:NC-1];
 
-      always @(posedge clk) begin
-        ax_out_reg <= ax_reg[rd_tag[k*TW+:TW]];
-      end
+  wire [KW-1:0] wr_kept = {
+    wr_hdr[`IPR_CX_BINS],
+    wr_hdr[`IPR_CX_ARM_T],
+    wr_hdr[`IPR_CX_NCO],
+    wr_hdr[`IPR_CX_IFFT_LOG2],
+    wr_hdr[`IPR_CX_FFT_LOG2],
+    wr_hdr[`IPR_CX_DEC],
+    wr_hdr[`IPR_CX_NPRE],
+    wr_hdr[`IPR_CX_NROOT],
+    wr_hdr[`IPR_CX_SMASK],
+    wr_hdr[`IPR_CX_NREP],
+    wr_hdr[`IPR_CX_FDM_LOG2],
+    wr_hdr[`IPR_CX_LCODE]
+  };
 
-      assign rd_ax[k*AXW+:AXW] = ax_out_reg;
+  always @(posedge clk) begin
+    if (wr) begin
+      kept_reg[wr_tag] <= wr_kept;
     end
-  endgenerate
+  end
+
+  function [`IPR_HB_W-1:0] band_fields(input [KW-1:0] kept);
+    band_fields = {
+      kept[K_SMASK+:8], kept[K_NREP+:4], kept[K_FFT_LOG2+:4], kept[K_DEC+:2], kept[K_NCO+:32], kept[K_ARM_T+:32]
+    };
+  endfunction
+
+  function [`IPR_HW_W-1:0] window_fields(input [KW-1:0] kept);
+    window_fields = {kept[K_SMASK+:8], kept[K_NREP+:4], kept[K_FFT_LOG2+:4]};
+  endfunction
+
+  function [`IPR_HS_W-1:0] extract_fields(input [KW-1:0] kept);
+    extract_fields = {kept[K_SMASK+:8], kept[K_LCODE+:2], kept[K_FDM_LOG2+:2], kept[K_BINS+:104]};
+  endfunction
+
+  function [`IPR_HC_W-1:0] corr_fields(input [KW-1:0] kept);
+    corr_fields = {
+      kept[K_SMASK+:8],
+      kept[K_NROOT+:7],
+      kept[K_LCODE+:2],
+      kept[K_IFFT_LOG2+:4],
+      kept[K_FFT_LOG2+:4],
+      kept[K_FDM_LOG2+:2],
+      kept[K_BINS+:104]
+    };
+  endfunction
+
+  function [`IPR_HD_W-1:0] det_fields(input [KW-1:0] kept);
+    det_fields = {kept[K_NROOT+:7], kept[K_NPRE+:7], kept[K_LCODE+:2], kept[K_FFT_LOG2+:4], kept[K_DEC+:2]};
+  endfunction
+
+  reg [`IPR_HB_W-1:0] band_hdr_reg;
+  reg [`IPR_HW_W-1:0] window_hdr_reg;
+  reg [`IPR_HS_W-1:0] extract_hdr_reg;
+  reg [`IPR_HC_W-1:0] corr_hdr_reg;
+  reg [`IPR_HD_W-1:0] det_hdr_reg;
+  reg [AXW-1:0] det_ax_reg;
+
+  // A read of the context written in the same clock returns the new header,
+  // so a reader never sees the occasion that held the tag before.
+  always @(posedge clk) begin
+    band_hdr_reg <= band_fields((wr && wr_tag == band_rd_tag) ? wr_kept : kept_reg[band_rd_tag]);
+    window_hdr_reg <= window_fields((wr && wr_tag == window_rd_tag) ? wr_kept : kept_reg[window_rd_tag]);
+    extract_hdr_reg <= extract_fields((wr && wr_tag == extract_rd_tag) ? wr_kept : kept_reg[extract_rd_tag]);
+    corr_hdr_reg <= corr_fields((wr && wr_tag == corr_rd_tag) ? wr_kept : kept_reg[corr_rd_tag]);
+    det_hdr_reg <= det_fields((wr && wr_tag == det_rd_tag) ? wr_kept : kept_reg[det_rd_tag]);
+    det_ax_reg <= ax_reg[det_rd_tag];
+  end
+
+  assign band_rd_hdr = band_hdr_reg;
+  assign window_rd_hdr = window_hdr_reg;
+  assign extract_rd_hdr = extract_hdr_reg;
+  assign corr_rd_hdr = corr_hdr_reg;
+  assign det_rd_hdr = det_hdr_reg;
+  assign det_rd_ax = det_ax_reg;
 
   // root and preamble tables, address {tag, slot}
   ipr_ram_dp #(
@@ -214,7 +286,25 @@ module ipr_ctx_table #(
       .rd_data(pt_rd_data)
   );
 
-  // only alpha and beta are taken at the arm point
-  wire unused_ok = &{1'b0, shadow_act[`IPR_SH_W-1:`IPR_AX_W]};
+  // only alpha and beta are taken at the arm point, and no reader takes the
+  // rest of the header
+  wire unused_ok = &{
+    1'b0,
+    shadow_act[`IPR_SH_W-1:`IPR_AX_W],
+    wr_hdr[`IPR_CX_SCS],
+    wr_hdr[`IPR_CX_WIDE],
+    wr_hdr[`IPR_CX_LONG],
+    wr_hdr[`IPR_CX_SFN],
+    wr_hdr[`IPR_CX_SUBFRAME],
+    wr_hdr[`IPR_CX_NSLOT],
+    wr_hdr[`IPR_CX_LSYM],
+    wr_hdr[`IPR_CX_NT],
+    wr_hdr[`IPR_CX_COOKIE],
+    wr_hdr[`IPR_CX_DINDEX],
+    wr_hdr[`IPR_CX_SEQ_T],
+    wr_hdr[`IPR_CX_LAST_T],
+    wr_hdr[`IPR_CX_BOUND],
+    wr_hdr[`IPR_CX_KEPT]
+  };
 
 endmodule

@@ -134,7 +134,40 @@
 `define IPR_CX_BIN7          350:338
 `define IPR_CX_KEPT          370:351
 `define IPR_CX_W             371
+`define IPR_CX_BINS          350:247
 `define IPR_BIN_W            13
+
+// header fields of the context table read ports, one format a reader
+`define IPR_HB_ARM_T         31:0
+`define IPR_HB_NCO           63:32
+`define IPR_HB_DEC           65:64
+`define IPR_HB_FFT_LOG2      69:66
+`define IPR_HB_NREP          73:70
+`define IPR_HB_SMASK         81:74
+`define IPR_HB_W             82
+`define IPR_HW_FFT_LOG2      3:0
+`define IPR_HW_NREP          7:4
+`define IPR_HW_SMASK         15:8
+`define IPR_HW_W             16
+`define IPR_HS_BINS          103:0
+`define IPR_HS_FDM_LOG2      105:104
+`define IPR_HS_LCODE         107:106
+`define IPR_HS_SMASK         115:108
+`define IPR_HS_W             116
+`define IPR_HC_BINS          103:0
+`define IPR_HC_FDM_LOG2      105:104
+`define IPR_HC_FFT_LOG2      109:106
+`define IPR_HC_IFFT_LOG2     113:110
+`define IPR_HC_LCODE         115:114
+`define IPR_HC_NROOT         122:116
+`define IPR_HC_SMASK         130:123
+`define IPR_HC_W             131
+`define IPR_HD_DEC           1:0
+`define IPR_HD_FFT_LOG2      5:2
+`define IPR_HD_LCODE         7:6
+`define IPR_HD_NPRE          14:8
+`define IPR_HD_NROOT         21:15
+`define IPR_HD_W             22
 
 // occasion parameters copied at the arm point
 `define IPR_AX_ALPHA         15:0

@@ -96,8 +96,7 @@ module ipr_report_writer (
   // buffer reads, slot returns and releases
   wire buf_rd_en;
   wire [8:0] buf_rd_addr;
-  wire [63:0] buf_rd_even;
-  wire [63:0] buf_rd_odd;
+  wire [127:0] buf_rd_data;
   wire slot_return;
   wire [SW-1:0] return_slot;
   wire credit_return;
@@ -181,8 +180,7 @@ module ipr_report_writer (
       .look_exp     (look_exp),
       .buf_rd_en    (buf_rd_en),
       .buf_rd_addr  (buf_rd_addr),
-      .buf_rd_even  (buf_rd_even),
-      .buf_rd_odd   (buf_rd_odd),
+      .buf_rd_data  (buf_rd_data),
       .slot_return  (slot_return),
       .return_slot  (return_slot),
       .credit_return(credit_return),
@@ -225,8 +223,7 @@ module ipr_report_writer (
       .launch        (launch),
       .buf_rd_en     (buf_rd_en),
       .buf_rd_addr   (buf_rd_addr),
-      .buf_rd_even   (buf_rd_even),
-      .buf_rd_odd    (buf_rd_odd),
+      .buf_rd_data   (buf_rd_data),
       .slot_return   (slot_return),
       .return_slot   (return_slot),
       .credit_return (credit_return),

@@ -39,8 +39,7 @@ module ipr_rw_store #(
     output wire [   `IPR_EXP_W-1:0] look_exp,
     input  wire                     buf_rd_en,
     input  wire [              8:0] buf_rd_addr,
-    output wire [             63:0] buf_rd_even,
-    output wire [             63:0] buf_rd_odd,
+    output wire [            127:0] buf_rd_data,
     input  wire                     slot_return,
     input  wire [           SW-1:0] return_slot,
     input  wire                     credit_return,
@@ -251,52 +250,80 @@ module ipr_rw_store #(
   assign look_noise = slot_noise_reg[look_slot];
   assign look_exp = slot_exp_reg[look_slot];
 
-  // report buffer with even and odd preamble entries in their own banks, the
-  // write registered once more because the macro inputs are due early
-  reg buf_we_even_reg;
-  reg buf_we_odd_reg;
+  // report buffer, one beat of an even and an odd entry a word, two beats a
+  // row of the one-port array
+  reg pair_valid_reg;
+  reg [63:0] pair_entry_reg;
+  reg [8:0] pair_addr_reg;
+  reg buf_we_reg;
   reg [8:0] buf_wr_addr_reg;
-  reg [63:0] buf_wr_data_reg;
+  reg [127:0] buf_wr_data_reg;
+  reg fo_end_reg;
+  reg fo_flush_reg;
+  reg row_open_reg;
+  wire buf_flush = fo_flush_reg && row_open_reg;
+  wire pair_write = r_write && r_pre_reg[0];
+  wire pair_close = f_live && pair_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      buf_we_even_reg <= 1'b0;
-      buf_we_odd_reg  <= 1'b0;
+      pair_valid_reg <= 1'b0;
+      buf_we_reg <= 1'b0;
+      fo_end_reg <= 1'b0;
+      fo_flush_reg <= 1'b0;
+      row_open_reg <= 1'b0;
     end else begin
-      buf_we_even_reg <= r_write && !r_pre_reg[0];
-      buf_we_odd_reg  <= r_write && r_pre_reg[0];
+      if (r_write && !r_pre_reg[0]) begin
+        pair_valid_reg <= 1'b1;
+      end else if (pair_write || pair_close) begin
+        pair_valid_reg <= 1'b0;
+      end
+      buf_we_reg <= pair_write || pair_close;
+      fo_end_reg <= f_live;
+      fo_flush_reg <= fo_end_reg;
+
+      // a half row is written by the flush at the end of its occasion
+      if (buf_we_reg) begin
+        row_open_reg <= !buf_wr_addr_reg[0];
+      end else if (buf_flush) begin
+        row_open_reg <= 1'b0;
+      end
     end
   end
 
+  // An odd NPRE leaves the last even entry waiting, and the end of its
+  // frequency occasion writes it with a zero odd entry. The flush of a half
+  // row follows two clocks after the end, ahead of the first write of the
+  // next occasion, which needs its first two results.
   always @(posedge clk) begin
-    buf_wr_addr_reg <= buf_wr_addr;
-    buf_wr_data_reg <= r_entry;
+    if (r_write && !r_pre_reg[0]) begin
+      pair_entry_reg <= r_entry;
+      pair_addr_reg  <= buf_wr_addr;
+    end
+    if (pair_write) begin
+      buf_wr_addr_reg <= buf_wr_addr;
+      buf_wr_data_reg <= {r_entry, pair_entry_reg};
+    end else begin
+      buf_wr_addr_reg <= pair_addr_reg;
+      buf_wr_data_reg <= {64'd0, pair_entry_reg};
+    end
   end
 
-  ipr_ram_dp #(
-      .DEPTH(NSLOT * 32),
-      .WIDTH(64)
-  ) u_buf_even (
-      .clk    (clk),
-      .wr_en  (buf_we_even_reg),
-      .wr_addr(buf_wr_addr_reg),
-      .wr_data(buf_wr_data_reg),
-      .rd_en  (buf_rd_en),
-      .rd_addr(buf_rd_addr),
-      .rd_data(buf_rd_even)
-  );
-
-  ipr_ram_dp #(
-      .DEPTH(NSLOT * 32),
-      .WIDTH(64)
-  ) u_buf_odd (
-      .clk    (clk),
-      .wr_en  (buf_we_odd_reg),
-      .wr_addr(buf_wr_addr_reg),
-      .wr_data(buf_wr_data_reg),
-      .rd_en  (buf_rd_en),
-      .rd_addr(buf_rd_addr),
-      .rd_data(buf_rd_odd)
+  ipr_ram_pair #(
+      .DEPTH   (NSLOT * 32),
+      .WIDTH   (128),
+      .READ_LAT(2),
+      .SHAPE   ("256x128")
+  ) u_buf (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_en   (buf_we_reg),
+      .wr_addr (buf_wr_addr_reg),
+      .wr_data (buf_wr_data_reg),
+      .wr_flush(buf_flush),
+      .rd_en   (buf_rd_en),
+      .rd_addr (buf_rd_addr),
+      .rd_data (buf_rd_data)
   );
 
 endmodule

@@ -78,7 +78,6 @@ module ipr_top (
     output wire irq
 );
 
-  localparam NRD = 5;
   localparam TW = `IPR_TAG_W;
   localparam CXW = `IPR_CX_W;
   localparam AXW = `IPR_AX_W;
@@ -164,10 +163,18 @@ module ipr_top (
   wire [              TW-1:0] cancel_tag;
   wire [                 3:0] cancel_reason;
 
-  // context read ports
-  wire [          NRD*TW-1:0] ctx_rd_tag;
-  wire [         NRD*CXW-1:0] ctx_rd_hdr;
-  wire [         NRD*AXW-1:0] ctx_rd_ax;
+  // context read ports, each with the fields of its reader
+  wire [              TW-1:0] band_rd_tag;
+  wire [       `IPR_HB_W-1:0] band_rd_hdr;
+  wire [              TW-1:0] window_rd_tag;
+  wire [       `IPR_HW_W-1:0] window_rd_hdr;
+  wire [              TW-1:0] extract_rd_tag;
+  wire [       `IPR_HS_W-1:0] extract_rd_hdr;
+  wire [              TW-1:0] corr_rd_tag;
+  wire [       `IPR_HC_W-1:0] corr_rd_hdr;
+  wire [              TW-1:0] det_rd_tag;
+  wire [       `IPR_HD_W-1:0] det_rd_hdr;
+  wire [             AXW-1:0] det_rd_ax;
   wire                        bad_set;
   wire [              TW-1:0] bad_tag;
   wire [       `IPR_NCTX-1:0] st_ctx_done;
@@ -259,6 +266,69 @@ module ipr_top (
   wire [      `IPR_EXP_W-1:0] dr_exp;
   wire                        dr_occ_done;
   wire [              TW-1:0] dr_occ_tag;
+
+  // The readers index the header layout, so each port is placed back at its
+  // header positions and every field a reader does not take is zero.
+  function [CXW-1:0] band_header(input [`IPR_HB_W-1:0] fields);
+    begin
+      band_header = {CXW{1'b0}};
+      band_header[`IPR_CX_ARM_T] = fields[`IPR_HB_ARM_T];
+      band_header[`IPR_CX_NCO] = fields[`IPR_HB_NCO];
+      band_header[`IPR_CX_DEC] = fields[`IPR_HB_DEC];
+      band_header[`IPR_CX_FFT_LOG2] = fields[`IPR_HB_FFT_LOG2];
+      band_header[`IPR_CX_NREP] = fields[`IPR_HB_NREP];
+      band_header[`IPR_CX_SMASK] = fields[`IPR_HB_SMASK];
+    end
+  endfunction
+
+  function [CXW-1:0] window_header(input [`IPR_HW_W-1:0] fields);
+    begin
+      window_header = {CXW{1'b0}};
+      window_header[`IPR_CX_FFT_LOG2] = fields[`IPR_HW_FFT_LOG2];
+      window_header[`IPR_CX_NREP] = fields[`IPR_HW_NREP];
+      window_header[`IPR_CX_SMASK] = fields[`IPR_HW_SMASK];
+    end
+  endfunction
+
+  function [CXW-1:0] extract_header(input [`IPR_HS_W-1:0] fields);
+    begin
+      extract_header = {CXW{1'b0}};
+      extract_header[`IPR_CX_BINS] = fields[`IPR_HS_BINS];
+      extract_header[`IPR_CX_FDM_LOG2] = fields[`IPR_HS_FDM_LOG2];
+      extract_header[`IPR_CX_LCODE] = fields[`IPR_HS_LCODE];
+      extract_header[`IPR_CX_SMASK] = fields[`IPR_HS_SMASK];
+    end
+  endfunction
+
+  function [CXW-1:0] corr_header(input [`IPR_HC_W-1:0] fields);
+    begin
+      corr_header = {CXW{1'b0}};
+      corr_header[`IPR_CX_BINS] = fields[`IPR_HC_BINS];
+      corr_header[`IPR_CX_FDM_LOG2] = fields[`IPR_HC_FDM_LOG2];
+      corr_header[`IPR_CX_FFT_LOG2] = fields[`IPR_HC_FFT_LOG2];
+      corr_header[`IPR_CX_IFFT_LOG2] = fields[`IPR_HC_IFFT_LOG2];
+      corr_header[`IPR_CX_LCODE] = fields[`IPR_HC_LCODE];
+      corr_header[`IPR_CX_NROOT] = fields[`IPR_HC_NROOT];
+      corr_header[`IPR_CX_SMASK] = fields[`IPR_HC_SMASK];
+    end
+  endfunction
+
+  function [CXW-1:0] det_header(input [`IPR_HD_W-1:0] fields);
+    begin
+      det_header = {CXW{1'b0}};
+      det_header[`IPR_CX_DEC] = fields[`IPR_HD_DEC];
+      det_header[`IPR_CX_FFT_LOG2] = fields[`IPR_HD_FFT_LOG2];
+      det_header[`IPR_CX_LCODE] = fields[`IPR_HD_LCODE];
+      det_header[`IPR_CX_NPRE] = fields[`IPR_HD_NPRE];
+      det_header[`IPR_CX_NROOT] = fields[`IPR_HD_NROOT];
+    end
+  endfunction
+
+  wire [             CXW-1:0] band_hdr = band_header(band_rd_hdr);
+  wire [             CXW-1:0] window_hdr = window_header(window_rd_hdr);
+  wire [             CXW-1:0] extract_hdr = extract_header(extract_rd_hdr);
+  wire [             CXW-1:0] corr_hdr = corr_header(corr_rd_hdr);
+  wire [             CXW-1:0] det_hdr = det_header(det_rd_hdr);
 
   assign commit_idle = fetch_idle & adm_idle & ctx_all_free;
 
@@ -394,9 +464,7 @@ module ipr_top (
       .adm_idle      (adm_idle)
   );
 
-  ipr_ctx_table #(
-      .NRD(NRD)
-  ) u_ctx_table (
+  ipr_ctx_table u_ctx_table (
       .clk          (clk),
       .rst_n        (core_rst_n),
       .free_valid   (ctx_free_valid),
@@ -423,9 +491,17 @@ module ipr_top (
       .done_tag     (dr_occ_tag),
       .rel_valid    (rel_valid),
       .rel_tag      (rel_tag),
-      .rd_tag       (ctx_rd_tag),
-      .rd_hdr       (ctx_rd_hdr),
-      .rd_ax        (ctx_rd_ax),
+      .band_rd_tag   (band_rd_tag),
+      .band_rd_hdr   (band_rd_hdr),
+      .window_rd_tag (window_rd_tag),
+      .window_rd_hdr (window_rd_hdr),
+      .extract_rd_tag(extract_rd_tag),
+      .extract_rd_hdr(extract_rd_hdr),
+      .corr_rd_tag   (corr_rd_tag),
+      .corr_rd_hdr   (corr_rd_hdr),
+      .det_rd_tag    (det_rd_tag),
+      .det_rd_hdr    (det_rd_hdr),
+      .det_rd_ax     (det_rd_ax),
       .rt_rd_en     (rt_rd_en),
       .rt_rd_addr   (rt_rd_addr),
       .rt_rd_data   (rt_rd_data),
@@ -499,8 +575,8 @@ module ipr_top (
       .ing_slip  (ev_slip),
       .arm_fire  (arm_fire),
       .arm_tag   (arm_fire_tag),
-      .ctx_rd_tag(ctx_rd_tag[0*TW+:TW]),
-      .ctx_rd_hdr(ctx_rd_hdr[0*CXW+:CXW]),
+      .ctx_rd_tag(band_rd_tag),
+      .ctx_rd_hdr(band_hdr),
       .bad_set   (bad_set),
       .bad_tag   (bad_tag),
       .bx_valid  (bx_valid),
@@ -519,8 +595,8 @@ module ipr_top (
       .bx_data   (bx_data),
       .bx_index  (bx_index),
       .bx_tag    (bx_tag),
-      .ctx_rd_tag(ctx_rd_tag[1*TW+:TW]),
-      .ctx_rd_hdr(ctx_rd_hdr[1*CXW+:CXW]),
+      .ctx_rd_tag(window_rd_tag),
+      .ctx_rd_hdr(window_hdr),
       .fin_valid (fin_valid),
       .fin_ready (fin_ready),
       .fin_data  (fin_data),
@@ -567,10 +643,10 @@ module ipr_top (
       .fout_stream (fout_stream),
       .fout_log2n  (fout_log2n),
       .fout_exp    (fout_exp),
-      .sc_rd_tag   (ctx_rd_tag[2*TW+:TW]),
-      .sc_rd_hdr   (ctx_rd_hdr[2*CXW+:CXW]),
-      .cr_rd_tag   (ctx_rd_tag[3*TW+:TW]),
-      .cr_rd_hdr   (ctx_rd_hdr[3*CXW+:CXW]),
+      .sc_rd_tag   (extract_rd_tag),
+      .sc_rd_hdr   (extract_hdr),
+      .cr_rd_tag   (corr_rd_tag),
+      .cr_rd_hdr   (corr_hdr),
       .rg_req_valid(rg_req_valid),
       .rg_req_ready(rg_req_ready),
       .rg_req_tag  (rg_req_tag),
@@ -630,9 +706,9 @@ module ipr_top (
       .pb_rd_en   (pb_rd_en),
       .pb_rd_addr (pb_rd_addr),
       .pb_rd_data (pb_rd_data),
-      .ctx_rd_tag (ctx_rd_tag[4*TW+:TW]),
-      .ctx_rd_hdr (ctx_rd_hdr[4*CXW+:CXW]),
-      .ctx_rd_ax  (ctx_rd_ax[4*AXW+:AXW]),
+      .ctx_rd_tag (det_rd_tag),
+      .ctx_rd_hdr (det_hdr),
+      .ctx_rd_ax  (det_rd_ax),
       .pt_rd_en   (pt_rd_en),
       .pt_rd_addr (pt_rd_addr),
       .pt_rd_data (pt_rd_data),

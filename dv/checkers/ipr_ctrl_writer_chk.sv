@@ -12,7 +12,7 @@ module ipr_ctrl_writer_chk (
     input logic         m_axi_bready,
     input logic         soft_stop,
     input logic [  1:0] out_count_reg,
-    input logic         beat_valid_reg,
+    input logic         data_valid_reg,
     input logic         w_in_ready,
     input logic         launch,
     input logic         prep_valid,
@@ -43,7 +43,7 @@ module ipr_ctrl_writer_chk (
 
   // w fifo has room by credit
   a_w_room :
-  assert property (beat_valid_reg |-> w_in_ready);
+  assert property (data_valid_reg |-> w_in_ready);
 
   // 34 beats a record
   int beat;

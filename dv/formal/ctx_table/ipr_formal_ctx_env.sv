@@ -30,14 +30,16 @@ module ipr_formal_ctx_env (
   logic [    NC-1:0] st_done;
   logic [    NC-1:0] st_bad;
   logic [  NC*4-1:0] st_reason;
-  logic [`IPR_CX_W-1:0] rd_hdr;
-  logic [`IPR_AX_W-1:0] rd_ax;
+  logic [`IPR_HB_W-1:0] band_rd_hdr;
+  logic [`IPR_HW_W-1:0] window_rd_hdr;
+  logic [`IPR_HS_W-1:0] extract_rd_hdr;
+  logic [`IPR_HC_W-1:0] corr_rd_hdr;
+  logic [`IPR_HD_W-1:0] det_rd_hdr;
+  logic [`IPR_AX_W-1:0] det_rd_ax;
   logic [      15:0] rt_rd_data;
   logic [`IPR_PT_W-1:0] pt_rd_data;
 
-  ipr_ctx_table #(
-      .NRD(1)
-  ) dut (
+  ipr_ctx_table dut (
       .clk         (clk),
       .rst_n       (rst_n),
       .free_valid  (free_valid),
@@ -64,9 +66,17 @@ module ipr_formal_ctx_env (
       .done_tag    (done_tag),
       .rel_valid   (rel_valid),
       .rel_tag     (rel_tag),
-      .rd_tag      (rd_tag),
-      .rd_hdr      (rd_hdr),
-      .rd_ax       (rd_ax),
+      .band_rd_tag   (rd_tag),
+      .band_rd_hdr   (band_rd_hdr),
+      .window_rd_tag (rd_tag),
+      .window_rd_hdr (window_rd_hdr),
+      .extract_rd_tag(rd_tag),
+      .extract_rd_hdr(extract_rd_hdr),
+      .corr_rd_tag   (rd_tag),
+      .corr_rd_hdr   (corr_rd_hdr),
+      .det_rd_tag    (rd_tag),
+      .det_rd_hdr    (det_rd_hdr),
+      .det_rd_ax     (det_rd_ax),
       .rt_rd_en    (1'b0),
       .rt_rd_addr  (10'd0),
       .rt_rd_data  (rt_rd_data),

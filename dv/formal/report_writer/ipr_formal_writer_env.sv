@@ -325,31 +325,46 @@ module ipr_formal_writer_env #(
   // the beats between the generator and the bus are followed by their place
   // in the record
   localparam logic [5:0] LAST_BEAT = 6'(`IPR_REC_BEATS - 1);
-  localparam int WCHAIN = 5;
+  localparam int WCHAIN = 4;
 
   wire [2:0] w_count = dut.u_issue.u_wfifo.count_reg;
+  wire w_data = dut.u_issue.data_valid_reg;
   wire w_stage = dut.u_issue.beat_valid_reg;
-  wire [2:0] w_len = w_count + 3'(w_stage);
+  wire [2:0] w_len = w_count + 3'(w_data) + 3'(w_stage);
   wire [7:0] w_fill = 8'(dut.u_issue.u_wfifo.wr_ptr_reg - dut.u_issue.u_wfifo.rd_ptr_reg);
   wire [6:0] w_end = 7'(beat_reg) + 7'(w_len);
   wire [6:0] gen_place = dut.u_issue.gen_active_reg ? 7'(dut.u_issue.gen_beat_reg) : 7'd0;
+
+  // the j-th beat from the bus: w fifo entries, then the data stage, then
+  // the beat stage
+  function automatic [DW:0] chain_beat(input int j);
+    if (3'(j) < w_count) begin
+      chain_beat = dut.u_issue.u_wfifo.mem[2'(dut.u_issue.u_wfifo.rd_ptr_reg + j)];
+    end else if (3'(j) == w_count && w_data) begin
+      chain_beat = {dut.u_issue.data_last_reg, dut.u_issue.data_hdr_reg};
+    end else begin
+      chain_beat = {dut.u_issue.beat_last_reg, dut.u_issue.beat_hdr_reg};
+    end
+  endfunction
+
+  function automatic logic [5:0] place_of(input int j);
+    logic [6:0] sum;
+    sum = 7'(beat_reg) + 7'(j);
+    place_of = 6'(sum % 7'(`IPR_REC_BEATS));
+  endfunction
 
   logic w_last_bad;
   logic [2:0] w_lasts;
 
   always @(*) begin
-    logic last;
-    logic [6:0] sum;
-    logic [5:0] pos;
+    logic [DW:0] beat;
     w_last_bad = 1'b0;
     w_lasts = 3'd0;
     for (int j = 0; j < WCHAIN; j++) begin
-      last = (3'(j) < w_count) ? dut.u_issue.u_wfifo.mem[2'(dut.u_issue.u_wfifo.rd_ptr_reg + j)][DW] : dut.u_issue.beat_last_reg;
-      sum = 7'(beat_reg) + 7'(j);
-      pos = 6'(sum % 7'(`IPR_REC_BEATS));
+      beat = chain_beat(j);
       if (3'(j) < w_len) begin
-        if (last != (pos == LAST_BEAT)) w_last_bad = 1'b1;
-        if (last) w_lasts = w_lasts + 3'd1;
+        if (beat[DW] != (place_of(j) == LAST_BEAT)) w_last_bad = 1'b1;
+        if (beat[DW]) w_lasts = w_lasts + 3'd1;
       end
     end
   end
@@ -412,11 +427,8 @@ module ipr_formal_writer_env #(
     cur = {exp_index_reg, exp_fo_reg};
     chain_bad = 1'b0;
     for (int j = 0; j < WCHAIN; j++) begin
-      data = (3'(j) < w_count) ? dut.u_issue.u_wfifo.mem[2'(dut.u_issue.u_wfifo.rd_ptr_reg + j)][DW-1:0] :
-          dut.u_issue.beat_hdr_reg;
-      sum = 7'(beat_reg) + 7'(j);
-      pos = 6'(sum % 7'(`IPR_REC_BEATS));
-      if (3'(j) < w_len && pos == 6'd0) begin
+      data = DW'(chain_beat(j));
+      if (3'(j) < w_len && place_of(j) == 6'd0) begin
         if (!header_is(data, cur)) chain_bad = 1'b1;
         cur = next_record(cur);
       end
@@ -453,7 +465,8 @@ module ipr_formal_writer_env #(
       ho_queue : assert (q_len <= 6'(QD) && !queue_bad);
       ho_head_fo : assert (h_state != H_RUN || h_fo <= last_fo(q_base));
       ho_beat_header :
-      assert (!w_stage || dut.u_issue.beat_header_reg == (6'((7'(beat_reg) + 7'(w_count)) % 7'(`IPR_REC_BEATS)) < 6'd2));
+      assert ((!w_data || dut.u_issue.data_header_reg == (place_of(int'(w_count)) < 6'd2)) &&
+              (!w_stage || dut.u_issue.beat_header_reg == (place_of(int'(w_count) + int'(w_data)) < 6'd2)));
       ho_chain : assert (!chain_bad);
       ho_chain_end : assert (chain_end == {q_base, (h_state == H_RUN) ? h_fo : 3'd0});
     end

@@ -31,12 +31,12 @@ reach: smtbmc bitwuzla
 
 [script]
 plugin -i slang
-order: read_slang --single-unit -I. ipr_formal_short_record.vh ipr_fifo.v ipr_report_writer.v ipr_rw_queue.v ipr_rw_store.v ipr_rw_issue.v ipr_ram_dp_free.sv ipr_formal_writer_env.sv --top ipr_formal_writer_env -G ORDER=1
-release: read_slang --single-unit -I. ipr_formal_short_record.vh ipr_fifo.v ipr_report_writer.v ipr_rw_queue.v ipr_rw_store.v ipr_rw_issue.v ipr_ram_dp_free.sv ipr_formal_writer_env.sv --top ipr_formal_writer_env -G RELEASE=1
-progress: read_slang --single-unit -I. ipr_formal_short_record.vh ipr_fifo.v ipr_report_writer.v ipr_rw_queue.v ipr_rw_store.v ipr_rw_issue.v ipr_ram_dp_free.sv ipr_formal_writer_env.sv --top ipr_formal_writer_env -G PROGRESS=1
-full: read_slang --single-unit -I. ipr_fifo.v ipr_report_writer.v ipr_rw_queue.v ipr_rw_store.v ipr_rw_issue.v ipr_ram_dp_free.sv ipr_formal_writer_env.sv --top ipr_formal_writer_env
-control: read_slang --single-unit -I. ipr_fifo.v ipr_report_writer.v ipr_rw_queue.v ipr_rw_store.v ipr_rw_issue.v ipr_ram_dp_free.sv ipr_formal_writer_env.sv --top ipr_formal_writer_env -G CONTROL=1
-reach: read_slang --single-unit -I. ipr_fifo.v ipr_report_writer.v ipr_rw_queue.v ipr_rw_store.v ipr_rw_issue.v ipr_ram_dp_free.sv ipr_formal_writer_env.sv --top ipr_formal_writer_env -G CONTROL=1
+order: read_slang --single-unit -I. ipr_formal_short_record.vh ipr_fifo.v ipr_report_writer.v ipr_rw_queue.v ipr_rw_store.v ipr_rw_issue.v ipr_ram_pair_free.sv ipr_formal_writer_env.sv --top ipr_formal_writer_env -G ORDER=1
+release: read_slang --single-unit -I. ipr_formal_short_record.vh ipr_fifo.v ipr_report_writer.v ipr_rw_queue.v ipr_rw_store.v ipr_rw_issue.v ipr_ram_pair_free.sv ipr_formal_writer_env.sv --top ipr_formal_writer_env -G RELEASE=1
+progress: read_slang --single-unit -I. ipr_formal_short_record.vh ipr_fifo.v ipr_report_writer.v ipr_rw_queue.v ipr_rw_store.v ipr_rw_issue.v ipr_ram_pair_free.sv ipr_formal_writer_env.sv --top ipr_formal_writer_env -G PROGRESS=1
+full: read_slang --single-unit -I. ipr_fifo.v ipr_report_writer.v ipr_rw_queue.v ipr_rw_store.v ipr_rw_issue.v ipr_ram_pair_free.sv ipr_formal_writer_env.sv --top ipr_formal_writer_env
+control: read_slang --single-unit -I. ipr_fifo.v ipr_report_writer.v ipr_rw_queue.v ipr_rw_store.v ipr_rw_issue.v ipr_ram_pair_free.sv ipr_formal_writer_env.sv --top ipr_formal_writer_env -G CONTROL=1
+reach: read_slang --single-unit -I. ipr_fifo.v ipr_report_writer.v ipr_rw_queue.v ipr_rw_store.v ipr_rw_issue.v ipr_ram_pair_free.sv ipr_formal_writer_env.sv --top ipr_formal_writer_env -G CONTROL=1
 prep -top ipr_formal_writer_env
 memory_map
 opt -fast
@@ -49,5 +49,5 @@ ipr_formal_short_record.vh
 ../../../rtl/ipr_rw_queue.v
 ../../../rtl/ipr_rw_store.v
 ../../../rtl/ipr_rw_issue.v
-../common/ipr_ram_dp_free.sv
+../common/ipr_ram_pair_free.sv
 ipr_formal_writer_env.sv

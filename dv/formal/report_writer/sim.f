@@ -1,5 +1,7 @@
 +incdir+rtl
-rtl/ipr_ram_dp.v
+rtl/ipr_ram_sp.v
+rtl/ipr_ram_pair.v
+dv/checkers/ipr_ram_pair_chk.sv
 rtl/ipr_fifo.v
 dv/checkers/ipr_ctrl_fifo_chk.sv
 rtl/ipr_report_writer.v

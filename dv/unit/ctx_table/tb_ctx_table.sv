@@ -22,20 +22,22 @@ module tb_ctx_table;
   logic [63:0] pt_data;
   logic [3:0] cancel_reason;
   logic [`IPR_SH_W-1:0] shadow_act;
-  logic [NRD*TW-1:0] rd_tag;
+  logic [TW-1:0] rd_tag[NRD];
 
   wire free_valid, all_free;
   wire [TW-1:0] free_tag;
-  wire [NRD*CXW-1:0] rd_hdr;
-  wire [NRD*AXW-1:0] rd_ax;
+  wire [`IPR_HB_W-1:0] band_rd_hdr;
+  wire [`IPR_HW_W-1:0] window_rd_hdr;
+  wire [`IPR_HS_W-1:0] extract_rd_hdr;
+  wire [`IPR_HC_W-1:0] corr_rd_hdr;
+  wire [`IPR_HD_W-1:0] det_rd_hdr;
+  wire [AXW-1:0] det_rd_ax;
   wire [15:0] rt_rd_data;
   wire [63:0] pt_rd_data;
   wire [NC-1:0] st_done, st_bad;
   wire [NC*4-1:0] st_reason;
 
-  ipr_ctx_table #(
-      .NRD(NRD)
-  ) dut (
+  ipr_ctx_table dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .free_valid   (free_valid),
@@ -62,9 +64,17 @@ module tb_ctx_table;
       .done_tag     (done_tag),
       .rel_valid    (rel_valid),
       .rel_tag      (rel_tag),
-      .rd_tag       (rd_tag),
-      .rd_hdr       (rd_hdr),
-      .rd_ax        (rd_ax),
+      .band_rd_tag   (rd_tag[0]),
+      .band_rd_hdr   (band_rd_hdr),
+      .window_rd_tag (rd_tag[1]),
+      .window_rd_hdr (window_rd_hdr),
+      .extract_rd_tag(rd_tag[2]),
+      .extract_rd_hdr(extract_rd_hdr),
+      .corr_rd_tag   (rd_tag[3]),
+      .corr_rd_hdr   (corr_rd_hdr),
+      .det_rd_tag    (rd_tag[4]),
+      .det_rd_hdr    (det_rd_hdr),
+      .det_rd_ax     (det_rd_ax),
       .rt_rd_en     (rt_rd_en),
       .rt_rd_addr   (rt_rd_addr),
       .rt_rd_data   (rt_rd_data),
@@ -87,10 +97,31 @@ module tb_ctx_table;
   logic m_rt_known[1024];
   logic m_pt_known[1024];
 
+  // the fields of every read port, as listed for its reader
+  function automatic logic [CXW-1:0] port_fields(int p, logic [CXW-1:0] h);
+    case (p)
+      0: return CXW'({h[`IPR_CX_SMASK], h[`IPR_CX_NREP], h[`IPR_CX_FFT_LOG2], h[`IPR_CX_DEC], h[`IPR_CX_NCO],
+                      h[`IPR_CX_ARM_T]});
+      1: return CXW'({h[`IPR_CX_SMASK], h[`IPR_CX_NREP], h[`IPR_CX_FFT_LOG2]});
+      2: return CXW'({h[`IPR_CX_SMASK], h[`IPR_CX_LCODE], h[`IPR_CX_FDM_LOG2], h[`IPR_CX_BIN7], h[`IPR_CX_BIN6],
+                      h[`IPR_CX_BIN5], h[`IPR_CX_BIN4], h[`IPR_CX_BIN3], h[`IPR_CX_BIN2], h[`IPR_CX_BIN1],
+                      h[`IPR_CX_BIN0]});
+      3: return CXW'({h[`IPR_CX_SMASK], h[`IPR_CX_NROOT], h[`IPR_CX_LCODE], h[`IPR_CX_IFFT_LOG2],
+                      h[`IPR_CX_FFT_LOG2], h[`IPR_CX_FDM_LOG2], h[`IPR_CX_BIN7], h[`IPR_CX_BIN6], h[`IPR_CX_BIN5],
+                      h[`IPR_CX_BIN4], h[`IPR_CX_BIN3], h[`IPR_CX_BIN2], h[`IPR_CX_BIN1], h[`IPR_CX_BIN0]});
+      default: return CXW'({h[`IPR_CX_NROOT], h[`IPR_CX_NPRE], h[`IPR_CX_LCODE], h[`IPR_CX_FFT_LOG2],
+                            h[`IPR_CX_DEC]});
+    endcase
+  endfunction
+
+  wire [CXW-1:0] rd_hdr[NRD] = '{
+      CXW'(band_rd_hdr), CXW'(window_rd_hdr), CXW'(extract_rd_hdr), CXW'(corr_rd_hdr), CXW'(det_rd_hdr)
+  };
+
   // expected read results of the previous edge
   logic [CXW-1:0] e_hdr[NRD];
-  logic [AXW-1:0] e_ax[NRD];
-  logic e_hdr_ok[NRD], e_ax_ok[NRD];
+  logic [AXW-1:0] e_ax;
+  logic e_hdr_ok[NRD], e_ax_ok;
   logic [15:0] e_rt;
   logic [63:0] e_pt;
   logic e_rt_ok, e_pt_ok;
@@ -119,10 +150,8 @@ module tb_ctx_table;
     m_hdr_known = '0;
     m_ax_known = '0;
     for (int k = 0; k < NC; k++) m_reason[k] = 0;
-    for (int k = 0; k < NRD; k++) begin
-      e_hdr_ok[k] = 0;
-      e_ax_ok[k]  = 0;
-    end
+    for (int k = 0; k < NRD; k++) e_hdr_ok[k] = 0;
+    e_ax_ok = 0;
     e_rt_ok = 0;
     e_pt_ok = 0;
   endtask
@@ -176,7 +205,7 @@ module tb_ctx_table;
       pt_addr <= {t, 6'($urandom)};
       pt_data <= {$urandom, $urandom};
 
-      for (int p = 0; p < NRD; p++) rd_tag[p*TW+:TW] <= TW'($urandom);
+      for (int p = 0; p < NRD; p++) rd_tag[p] <= TW'($urandom);
       rt_rd_en   <= $urandom_range(0, 1);
       rt_rd_addr <= 10'($urandom);
       pt_rd_en   <= $urandom_range(0, 1);
@@ -214,21 +243,15 @@ module tb_ctx_table;
       for (int k = 0; k < NC; k++)
       check($sformatf("st_reason[%0d]", k), st_reason[4*k+:4], m_reason[k]);
       for (int p = 0; p < NRD; p++) begin
-        if (e_hdr_ok[p]) check($sformatf("rd_hdr[%0d]", p), rd_hdr[p*CXW+:CXW], e_hdr[p]);
-        if (e_ax_ok[p]) check($sformatf("rd_ax[%0d]", p), rd_ax[p*AXW+:AXW], e_ax[p]);
+        if (e_hdr_ok[p]) check($sformatf("rd_hdr[%0d]", p), rd_hdr[p], e_hdr[p]);
       end
+      if (e_ax_ok) check("det_rd_ax", det_rd_ax, e_ax);
       if (e_rt_ok) check("rt_rd_data", rt_rd_data, e_rt);
       if (e_pt_ok) check("pt_rd_data", pt_rd_data, e_pt);
 
-      // reads see the state before this edge
-      for (int p = 0; p < NRD; p++) begin
-        logic [TW-1:0] t;
-        t = rd_tag[p*TW+:TW];
-        e_hdr[p] = m_hdr[t];
-        e_hdr_ok[p] = m_hdr_known[t];
-        e_ax[p] = m_ax[t];
-        e_ax_ok[p] = m_ax_known[t];
-      end
+      // the arm-time copy is read before this edge
+      e_ax = m_ax[rd_tag[4]];
+      e_ax_ok = m_ax_known[rd_tag[4]];
       e_rt_ok = rt_rd_en && m_rt_known[rt_rd_addr];
       e_rt = m_rt[rt_rd_addr];
       e_pt_ok = pt_rd_en && m_pt_known[pt_rd_addr];
@@ -270,6 +293,12 @@ module tb_ctx_table;
         m_hdr_known[wr_tag] = 1;
       end
 
+      // headers are read after the allocation of this edge
+      for (int p = 0; p < NRD; p++) begin
+        e_hdr[p] = port_fields(p, m_hdr[rd_tag[p]]);
+        e_hdr_ok[p] = m_hdr_known[rd_tag[p]];
+      end
+
       drive_next();
     end
   end
@@ -305,7 +334,7 @@ module tb_ctx_table;
       wr = 1'b1;
       wr_tag = '0;
       wr_hdr = random_hdr();
-      rd_tag = '0;
+      for (int p = 0; p < NRD; p++) rd_tag[p] = '0;
     end
   end
 
