@@ -79,10 +79,12 @@ Context read ports
 ~~~~~~~~~~~~~~~~~~
 
 The context table has five read ports (band extraction, CP window,
-subcarrier extraction, correlator, detector). A tag presented in one cycle
-returns the header and the arm-time copy of α and β in the next. Reading a
-free context returns stale data. The ports carry no valid flag, so the units
-read only the tags they were handed.
+subcarrier extraction, correlator, detector), each carrying only the header
+fields of its reader (:doc:`units/ctrl`). A tag presented in one cycle
+returns those fields in the next, and the detector's port also returns the
+arm-time copy of α and β. A read of a context allocated in the same cycle
+returns the new header. Reading a free context returns stale data. The ports
+carry no valid flag, so the units read only the tags they were handed.
 
 Time base
 ~~~~~~~~~
@@ -215,12 +217,12 @@ map and why it is free of conflicts.
      - Combiner read-modify-write on the first, detector reads on the second,
        so they never share a port.
    * - Context tables
-     - Header copies, root table (1,024 x 16) and preamble table
-       (1,024 x 64) in one-read-one-write wrappers.
-     - Admission writes, one reader each.
+     - Header fields in registers, root table (1,024 x 16) and preamble
+       table (1,024 x 64) in one-read-one-write wrappers.
+     - Admission writes, a read port for each reader.
    * - Report buffer
-     - Two one-read-one-write banks of 512 x 64 bits, even and odd preamble
-       entries.
+     - One row-pair array of 512 beats of 128 bits, an even and an odd
+       preamble entry a beat.
      - Detector results in, record beats out (:doc:`units/ctrl`).
 
 The profile buffer differs from a two-halves layout on purpose: profiles are

@@ -147,25 +147,21 @@ module ipr_rw_issue #(
   reg [DW-1:0] beat_hdr_reg;
   reg beat_zero_even_reg;
   reg beat_zero_odd_reg;
-  reg data_valid_reg;
-  reg data_last_reg;
-  reg data_header_reg;
-  reg [DW-1:0] data_hdr_reg;
-  reg data_zero_even_reg;
-  reg data_zero_odd_reg;
 
-  // the buffer answers two clocks after a read, so two beats are in flight
-  // ahead of the w fifo
   wire [2:0] w_count;
-  wire [3:0] w_due = {1'b0, w_count} + {3'd0, beat_valid_reg} + {3'd0, data_valid_reg};
-  wire gen_fire = gen_active_reg && (w_due < OUT_DEPTH);
+  wire gen_fire = gen_active_reg && ({1'b0, w_count} + {3'd0, beat_valid_reg} < OUT_DEPTH);
   wire gen_end = gen_fire && (gen_beat_reg == LAST_BEAT);
   wire [4:0] gen_word = gen_beat_reg[4:0] - 5'd2;
   wire [6:0] gen_even = {1'b0, gen_word, 1'b0};
   wire [6:0] gen_odd = {1'b0, gen_word, 1'b1};
 
-  assign buf_rd_en = gen_fire && (gen_beat_reg >= 6'd2) && gen_use_buf_reg;
-  assign buf_rd_addr = {gen_slot_reg, gen_word};
+  // The buffer answers two clocks after a read and holds its data until the
+  // next read returns, so each read is issued one beat ahead and its data is
+  // there in the clock after its own beat is generated.
+  wire [4:0] next_word = gen_beat_reg[4:0] - 5'd1;
+
+  assign buf_rd_en = gen_fire && (gen_beat_reg >= 6'd1) && (gen_beat_reg < LAST_BEAT) && gen_use_buf_reg;
+  assign buf_rd_addr = {gen_slot_reg, next_word};
 
   // slot returns once the record has left the buffer
   assign slot_return = gen_end && gen_free_slot_reg;
@@ -177,10 +173,8 @@ module ipr_rw_issue #(
       gen_active_reg <= 1'b0;
       gen_beat_reg   <= 6'd0;
       beat_valid_reg <= 1'b0;
-      data_valid_reg <= 1'b0;
     end else begin
       beat_valid_reg <= gen_fire;
-      data_valid_reg <= beat_valid_reg;
       if (launch) begin
         gen_active_reg <= 1'b1;
         gen_beat_reg   <= 6'd0;
@@ -210,15 +204,10 @@ module ipr_rw_issue #(
       beat_zero_even_reg <= !gen_use_buf_reg || (gen_even >= gen_npre_reg);
       beat_zero_odd_reg <= !gen_use_buf_reg || (gen_odd >= gen_npre_reg);
     end
-    data_last_reg <= beat_last_reg;
-    data_header_reg <= beat_header_reg;
-    data_hdr_reg <= beat_hdr_reg;
-    data_zero_even_reg <= beat_zero_even_reg;
-    data_zero_odd_reg <= beat_zero_odd_reg;
   end
 
-  wire [DW-1:0] beat_data = data_header_reg ? data_hdr_reg :
-      {data_zero_odd_reg ? 64'd0 : buf_rd_data[127:64], data_zero_even_reg ? 64'd0 : buf_rd_data[63:0]};
+  wire [DW-1:0] beat_data = beat_header_reg ? beat_hdr_reg :
+      {beat_zero_odd_reg ? 64'd0 : buf_rd_data[127:64], beat_zero_even_reg ? 64'd0 : buf_rd_data[63:0]};
 
   // write beats
   wire w_valid;
@@ -231,9 +220,9 @@ module ipr_rw_issue #(
   ) u_wfifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (data_valid_reg),
+      .in_valid (beat_valid_reg),
       .in_ready (w_in_ready),
-      .in_data  ({data_last_reg, beat_data}),
+      .in_data  ({beat_last_reg, beat_data}),
       .out_valid(w_valid),
       .out_ready(m_axi_wready),
       .out_data (w_data),

@@ -25,8 +25,8 @@ Sizes
      - 4 beats
      - ``ipr_fifo``
    * - Context headers
-     - 16 x 371 bits, five copies
-     - ``ipr_ram_dp``, one per read port
+     - 16 x 208 bits
+     - Registers, one read port per reader
    * - Root table
      - 1024 x 16 bits
      - ``ipr_ram_dp``
@@ -37,8 +37,8 @@ Sizes
      - 32 tokens
      - registers
    * - Report buffer
-     - 16 record slots of 64 entries
-     - two ``ipr_ram_dp`` banks of 512 x 64 bits
+     - 16 record slots of 32 beats of 128 bits
+     - ``ipr_ram_pair``, 256 rows of two beats
    * - Record output FIFO
      - 4 beats
      - ``ipr_fifo``
@@ -117,13 +117,72 @@ When a cancel and a stream mark name the same context in one cycle, the
 cancel's reason is kept. Once a context is bad, later marks keep the first
 reason. Allocation and release clear the done, bad and reason state.
 
-Every read port has its own copy of the header RAM, written by each
-allocation. A write and a read of the same context in one cycle return the
-old header. α and β are copied from ``shadow_act`` by ``arm_fire`` into
-registers and read through a registered multiplexer on every port.
+The table keeps only the header fields that some reader takes, 208 of the
+371 bits, in one register array that every allocation writes. Each reader has
+a read port of its own that returns its fields one cycle after the tag. A
+read of the context that is allocated in the same cycle returns the new
+header. α and β are copied from ``shadow_act`` by ``arm_fire`` into registers
+and are read through the detector's port only, where an arm in the cycle of
+the read returns the old values. The field positions of every port are
+defined in ``rtl/ipr_defs.vh``, and the top places each port back at the
+header positions of its reader, with zero in every other field.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 50 12
+
+   * - Port
+     - Reader
+     - Fields
+     - Bits
+   * - ``band_rd``
+     - ``ipr_band_extract``
+     - ``ARM_T``, ``NCO``, ``DEC``, ``FFT_LOG2``, ``NREP``, ``SMASK``
+     - 82
+   * - ``window_rd``
+     - ``ipr_cp_window``
+     - ``FFT_LOG2``, ``NREP``, ``SMASK``
+     - 16
+   * - ``extract_rd``
+     - ``ipr_sc_extract``
+     - ``BIN0`` to ``BIN7``, ``FDM_LOG2``, ``LCODE``, ``SMASK``
+     - 116
+   * - ``corr_rd``
+     - ``ipr_correlator``
+     - ``BIN0`` to ``BIN7``, ``FDM_LOG2``, ``FFT_LOG2``, ``IFFT_LOG2``,
+       ``LCODE``, ``NROOT``, ``SMASK``
+     - 131
+   * - ``det_rd``
+     - ``ipr_detector``
+     - ``DEC``, ``FFT_LOG2``, ``LCODE``, ``NPRE``, ``NROOT``, and α and β on
+       ``det_rd_ax``
+     - 22 + 32
+
+A stream mark counts only on an armed context. Allocation clears the armed
+state and an occasion is armed long after its allocation, so a slip mark
+that band extraction raises from a header read in the cycle of an allocation
+or later is dropped.
 
 Report writer
 -------------
+
+The writer is built from three stages under ``ipr_report_writer``, which
+holds no logic of its own beyond the constant fields of the write address.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Function
+   * - ``ipr_rw_queue``
+     - Token queue with its drop marks, head token and record preparation.
+   * - ``ipr_rw_store``
+     - Registered detector results, occasion state by tag, slot credit and
+       free list, the report buffer and the context releases.
+   * - ``ipr_rw_issue``
+     - Record launch and ring check, burst and response tracking, beat
+       generator and write FIFO.
 
 Tokens enter a 32-entry queue. The head token is examined in order:
 
@@ -143,11 +202,21 @@ token reaches the head.
 Report buffer
 ~~~~~~~~~~~~~
 
-The buffer is organised as 16 record slots of 64 entries. Even entries are
-placed in one bank and odd entries in the other, so a result is written in
-one cycle and a beat of two entries is read in one cycle. The count of
-results, the count of detections, the noise and the exponent of a slot are
-kept in registers.
+The buffer is organised as 16 record slots of 32 beats, a beat holding the
+entries of an even preamble and the next odd one. It is one ``ipr_ram_pair``
+of 512 beats, two beats a row of the one-port array. The entry of an even
+preamble waits in a register and the beat is written with the odd entry, so
+at most one beat is written every second clock. The count of results, the
+count of detections, the noise and the exponent of a slot are kept in
+registers.
+
+The end of a frequency occasion (``dr_fo_valid``) writes a waiting even
+entry with a zero odd entry. Two clocks later it flushes a row that holds
+only its first beat, so the next frequency occasion starts a new row. Record
+generation reads the beats of a slot in order. The buffer answers two clocks
+after a read and holds the data until the next read returns, so each read is
+issued one beat ahead and a record keeps the timing of a buffer with a read
+latency of one clock.
 
 The first result of an occasion (frequency occasion 0, preamble 0) reserves
 ``2^FDM_LOG2`` slots against a credit counter. If the credit is too small the
@@ -161,9 +230,9 @@ dropped occasion's context is released as soon as it is done, and its tag can
 then be reused by a newer occasion whose token is queued behind the dropped
 one.
 
-The writer expects every frequency occasion to start with preamble 0, a
-frequency occasion's ``dr_fo_valid`` to follow its own results, and
-``dr_occ_done`` to follow the last ``dr_fo_valid``.
+The writer expects the results of a frequency occasion in preamble order from
+preamble 0, its ``dr_fo_valid`` after its own results and before the first
+result of the next, and ``dr_occ_done`` after the last ``dr_fo_valid``.
 
 Record timing
 ~~~~~~~~~~~~~

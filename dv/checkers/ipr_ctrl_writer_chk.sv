@@ -12,7 +12,7 @@ module ipr_ctrl_writer_chk (
     input logic         m_axi_bready,
     input logic         soft_stop,
     input logic [  1:0] out_count_reg,
-    input logic         data_valid_reg,
+    input logic         beat_valid_reg,
     input logic         w_in_ready,
     input logic         launch,
     input logic         prep_valid,
@@ -43,7 +43,7 @@ module ipr_ctrl_writer_chk (
 
   // w fifo has room by credit
   a_w_room :
-  assert property (data_valid_reg |-> w_in_ready);
+  assert property (beat_valid_reg |-> w_in_ready);
 
   // 34 beats a record
   int beat;
@@ -65,8 +65,23 @@ module ipr_ctrl_writer_store_chk (
     input logic [3:0] free_head_reg,
     input logic [3:0] free_tail_reg,
     input logic       r_open,
-    input logic       slot_return
+    input logic       slot_return,
+    input logic       r_valid_reg,
+    input logic       f_valid_reg,
+    input logic       pair_write,
+    input logic       pair_close
 );
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // the end of a frequency occasion never meets a result, so the beat that
+  // closes a pair and the flush of a half row have the port to themselves
+  a_fo_end_alone :
+  assert property (!(f_valid_reg && r_valid_reg));
+  a_pair_one_write :
+  assert property (!(pair_write && pair_close));
 
   // slot credit and the free list: a slot is only taken when one is free
   int free_slots;

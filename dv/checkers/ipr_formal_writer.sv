@@ -121,9 +121,8 @@ module ipr_formal_writer_chk (
   wire [2:0] w_count = ipr_report_writer.u_issue.u_wfifo.count_reg;
   wire [1:0] w_rd = ipr_report_writer.u_issue.u_wfifo.rd_ptr_reg;
   wire [1:0] w_wr = ipr_report_writer.u_issue.u_wfifo.wr_ptr_reg;
-  wire w_data = ipr_report_writer.u_issue.data_valid_reg;
   wire w_stage = ipr_report_writer.u_issue.beat_valid_reg;
-  wire [2:0] w_len = w_count + 3'(w_data) + 3'(w_stage);
+  wire [2:0] w_len = w_count + 3'(w_stage);
   wire gen_active = ipr_report_writer.u_issue.gen_active_reg;
   wire [5:0] gen_beat = ipr_report_writer.u_issue.gen_beat_reg;
   wire [1:0] out_count = ipr_report_writer.u_issue.out_count_reg;
@@ -137,13 +136,10 @@ module ipr_formal_writer_chk (
     place = (int'(beat_reg) + j) % RB;
   endfunction
 
-  // the j-th beat from the bus: w fifo entries, then the data stage, then
-  // the beat stage
+  // the j-th beat from the bus: w fifo entries, then the beat stage
   function automatic logic [128:0] chain_beat(input int j);
     if (3'(j) < w_count) begin
       chain_beat = ipr_report_writer.u_issue.u_wfifo.mem[2'(w_rd+2'(j))];
-    end else if (3'(j) == w_count && w_data) begin
-      chain_beat = {ipr_report_writer.u_issue.data_last_reg, ipr_report_writer.u_issue.data_hdr_reg};
     end else begin
       chain_beat = {ipr_report_writer.u_issue.beat_last_reg, ipr_report_writer.u_issue.beat_hdr_reg};
     end
@@ -192,10 +188,7 @@ module ipr_formal_writer_chk (
         end
       end
     end
-    if (w_data && ipr_report_writer.u_issue.data_header_reg != (place(int'(w_count)) < 2)) places_ok = 1'b0;
-    if (w_stage && ipr_report_writer.u_issue.beat_header_reg != (place(int'(w_count) + int'(w_data)) < 2)) begin
-      places_ok = 1'b0;
-    end
+    if (w_stage && ipr_report_writer.u_issue.beat_header_reg != (place(int'(w_count)) < 2)) places_ok = 1'b0;
     if ((int'(gen_active ? gen_beat : 6'd0) - place(int'(w_len))) % RB != 0) places_ok = 1'b0;
     if (out_count - w_open != int'(gen_active) + lasts) places_ok = 1'b0;
     for (int s = 0; s < 2; s++) begin

@@ -328,20 +328,16 @@ module ipr_formal_writer_env #(
   localparam int WCHAIN = 4;
 
   wire [2:0] w_count = dut.u_issue.u_wfifo.count_reg;
-  wire w_data = dut.u_issue.data_valid_reg;
   wire w_stage = dut.u_issue.beat_valid_reg;
-  wire [2:0] w_len = w_count + 3'(w_data) + 3'(w_stage);
+  wire [2:0] w_len = w_count + 3'(w_stage);
   wire [7:0] w_fill = 8'(dut.u_issue.u_wfifo.wr_ptr_reg - dut.u_issue.u_wfifo.rd_ptr_reg);
   wire [6:0] w_end = 7'(beat_reg) + 7'(w_len);
   wire [6:0] gen_place = dut.u_issue.gen_active_reg ? 7'(dut.u_issue.gen_beat_reg) : 7'd0;
 
-  // the j-th beat from the bus: w fifo entries, then the data stage, then
-  // the beat stage
+  // the j-th beat from the bus: w fifo entries, then the beat stage
   function automatic [DW:0] chain_beat(input int j);
     if (3'(j) < w_count) begin
       chain_beat = dut.u_issue.u_wfifo.mem[2'(dut.u_issue.u_wfifo.rd_ptr_reg + j)];
-    end else if (3'(j) == w_count && w_data) begin
-      chain_beat = {dut.u_issue.data_last_reg, dut.u_issue.data_hdr_reg};
     end else begin
       chain_beat = {dut.u_issue.beat_last_reg, dut.u_issue.beat_hdr_reg};
     end
@@ -464,9 +460,7 @@ module ipr_formal_writer_env #(
       ho_expected : assert (exp_fo_reg <= last_fo(exp_index_reg));
       ho_queue : assert (q_len <= 6'(QD) && !queue_bad);
       ho_head_fo : assert (h_state != H_RUN || h_fo <= last_fo(q_base));
-      ho_beat_header :
-      assert ((!w_data || dut.u_issue.data_header_reg == (place_of(int'(w_count)) < 6'd2)) &&
-              (!w_stage || dut.u_issue.beat_header_reg == (place_of(int'(w_count) + int'(w_data)) < 6'd2)));
+      ho_beat_header : assert (!w_stage || dut.u_issue.beat_header_reg == (place_of(int'(w_count)) < 6'd2));
       ho_chain : assert (!chain_bad);
       ho_chain_end : assert (chain_end == {q_base, (h_state == H_RUN) ? h_fo : 3'd0});
     end
