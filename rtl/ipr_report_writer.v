@@ -1,6 +1,8 @@
 `include "ipr_defs.vh"
 
-module ipr_report_writer (
+module ipr_report_writer #(
+    parameter TOK_LOG2 = 5
+) (
     input  wire                     clk,
     input  wire                     rst_n,
     output wire [ `IPR_AXI_IDW-1:0] m_axi_awid,
@@ -59,7 +61,7 @@ module ipr_report_writer (
   localparam TW = `IPR_TAG_W;
   localparam NSLOT = 16;
   localparam SW = 4;
-  localparam QW = 5;
+  localparam QW = TOK_LOG2;
   localparam [7:0] AWLEN = `IPR_REC_BEATS - 1;
 
   // token queue to record store

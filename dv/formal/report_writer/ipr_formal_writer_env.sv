@@ -5,7 +5,8 @@ module ipr_formal_writer_env #(
     parameter bit CONTROL  = 1'b0,
     parameter bit ORDER    = 1'b0,
     parameter bit RELEASE  = 1'b0,
-    parameter int BOUND    = 12
+    parameter int BOUND    = 12,
+    parameter int TOK_LOG2 = 5
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -67,7 +68,9 @@ module ipr_formal_writer_env #(
 
   assign cfg_cons = PROGRESS ? st_prod : cfg_cons_free;
 
-  ipr_report_writer dut (
+  ipr_report_writer #(
+      .TOK_LOG2(TOK_LOG2)
+  ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .m_axi_awid   (m_axi_awid),
@@ -384,13 +387,14 @@ module ipr_formal_writer_env #(
   // induction helpers for record order: every header still to reach the bus
   // is followed from the write fifo back to the token queue, and the headers
   // must form the sequence of records that starts at the next expected one
-  localparam int QD = 32;
+  localparam int QD = 1 << TOK_LOG2;
+  localparam int QW = TOK_LOG2;
   localparam logic [1:0] H_IDLE = 2'd0;
   localparam logic [1:0] H_RUN = 2'd2;
 
-  wire [5:0] q_wr = dut.u_queue.tok_wr_reg;
-  wire [5:0] q_rd = dut.u_queue.tok_rd_reg;
-  wire [5:0] q_len = q_wr - q_rd;
+  wire [QW:0] q_wr = dut.u_queue.tok_wr_reg;
+  wire [QW:0] q_rd = dut.u_queue.tok_rd_reg;
+  wire [QW:0] q_len = q_wr - q_rd;
   wire [15:0] q_base = tok_count_reg - 16'(q_len);
   wire [1:0] h_state = dut.u_queue.head_state_reg;
   wire [`IPR_TK_W-1:0] h_tok = dut.u_queue.head_tok_reg;
@@ -442,8 +446,8 @@ module ipr_formal_writer_env #(
     queue_bad = 1'b0;
     for (int k = 0; k < QD; k++) begin
       index = q_base + 16'(k);
-      token = dut.u_queue.tok_mem_reg[5'(q_rd + 6'(k))];
-      if (6'(k) < q_len && (token[`IPR_TK_DINDEX] != index || token[`IPR_TK_FDM_LOG2] != fdm_of(index))) begin
+      token = dut.u_queue.tok_mem_reg[QW'(q_rd + (QW+1)'(k))];
+      if ((QW+1)'(k) < q_len && (token[`IPR_TK_DINDEX] != index || token[`IPR_TK_FDM_LOG2] != fdm_of(index))) begin
         queue_bad = 1'b1;
       end
     end
@@ -453,12 +457,12 @@ module ipr_formal_writer_env #(
     if (started && (ORDER || RELEASE)) begin
       ho_head :
       assert (h_state <= H_RUN && (h_state == H_IDLE ||
-                                   (q_len != 6'd0 && dut.u_queue.head_pos_reg == q_rd[4:0] &&
-                                    h_tok == dut.u_queue.tok_mem_reg[q_rd[4:0]])));
+                                   (q_len != '0 && dut.u_queue.head_pos_reg == q_rd[QW-1:0] &&
+                                    h_tok == dut.u_queue.tok_mem_reg[q_rd[QW-1:0]])));
     end
     if (started && ORDER) begin
       ho_expected : assert (exp_fo_reg <= last_fo(exp_index_reg));
-      ho_queue : assert (q_len <= 6'(QD) && !queue_bad);
+      ho_queue : assert (q_len <= (QW+1)'(QD) && !queue_bad);
       ho_head_fo : assert (h_state != H_RUN || h_fo <= last_fo(q_base));
       ho_beat_header : assert (!w_stage || dut.u_issue.beat_header_reg == (place_of(int'(w_count)) < 6'd2));
       ho_chain : assert (!chain_bad);
@@ -479,18 +483,17 @@ module ipr_formal_writer_env #(
   logic seq_bad;
 
   always @(*) begin
-    logic [4:0] pos;
     logic [`IPR_TK_W-1:0] token;
     logic [QD-1:0] live;
     logic [TW-1:0] tags[QD];
-    logic [4:0] places[QD];
+    logic [QW-1:0] places[QD];
     logic [TW-1:0] burst_tag;
     seq_bad = 1'b0;
     for (int k = 0; k < QD; k++) begin
-      places[k] = 5'(q_rd + 6'(k));
+      places[k] = QW'(q_rd + (QW+1)'(k));
       token = dut.u_queue.tok_mem_reg[places[k]];
       tags[k] = token[`IPR_TK_TAG];
-      live[k] = 6'(k) < q_len && !(k == 0 && h_state == H_RUN) && token[`IPR_TK_ACCEPT] &&
+      live[k] = (QW+1)'(k) < q_len && !(k == 0 && h_state == H_RUN) && token[`IPR_TK_ACCEPT] &&
           !dut.u_queue.drop_mark_reg[places[k]];
       if (live[k] && dut.u_store.tag_seq_reg[tags[k]] != places[k]) seq_bad = 1'b1;
     end
@@ -545,7 +548,7 @@ module ipr_formal_writer_env #(
 
   always @(posedge clk) begin
     if (started && RELEASE) begin
-      ho_queue_length : assert (q_len <= 6'(QD));
+      ho_queue_length : assert (q_len <= (QW+1)'(QD));
       hr_done_view : assert (dut.u_store.done_reg == done_prev_reg);
       hr_done_owned : assert ((ctx_done_reg & ~owned_reg) == '0);
       hr_done_fall : assert ((done_prev_reg & ~ctx_done_reg & owned_reg) == '0);
