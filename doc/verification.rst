@@ -84,22 +84,29 @@ contents. The descriptor fetch is the exception described below.
      - 20, 60
      - 67 s
    * - ``report_writer``
-     - ``safety``
-     - ``rw_*`` safety properties, 4-beat records
+     - ``order``, ``release``
+     - ``rw_record_order``, ``rw_record_known`` and ``rw_release_owned``,
+       4-beat records, 4 tokens
+     - k-induction
+     - 2
+     - TIME_RW
+   * - 
+     - ``full_order``, ``full_release``
+     - The same, 34-beat records, 4 tokens
+     - k-induction
+     - 2
+     - 
+   * - 
+     - ``full``
+     - ``rw_*`` safety properties, 34-beat records, 32 tokens
      - bounded
-     - 20
-     - 210 s
+     - 44
+     - 
    * - 
      - ``progress``
      - ``rw_progress``, 4-beat records
      - bounded
      - 20
-     - 
-   * - 
-     - ``full``
-     - ``rw_*`` safety properties, 34-beat records
-     - bounded
-     - 44
      - 
    * - 
      - ``control``
@@ -164,27 +171,47 @@ has taken none of its beats, and the descriptor must never be started.
 Report writer
 ~~~~~~~~~~~~~
 
-The ``safety`` and ``progress`` tasks read ``ipr_formal_short_record.vh``,
-which sets ``IPR_REC_BEATS`` to 4 (two header and two entry beats). The
-other tasks use the real record of 34 beats. Tokens carry their push number
-as ``DINDEX`` and take ``FDM_LOG2`` from a free four-entry table indexed by
-that number. The write slave takes addresses and beats at random, answers
-only a burst whose address and last beat it has taken, and holds a response
-until it is taken. Results and done marks arrive only for owned contexts that
-are not yet done, with a frequency occasion inside the token's range.
+The ``order``, ``release`` and ``progress`` tasks read
+``ipr_formal_short_record.vh``, which sets ``IPR_REC_BEATS`` to 4 (two header
+and two entry beats). The other tasks use the real record of 34 beats. The
+token queue holds 32 tokens in the ``full``, ``progress``, ``control`` and
+``reach`` tasks and 4 tokens (``TOK_LOG2`` = 2) in the four induction tasks
+of order and release. Tokens carry their push number as ``DINDEX`` and take
+``FDM_LOG2`` from a free four-entry table indexed by that number. The write
+slave takes addresses and beats at random, answers only a burst whose address
+and last beat it has taken, and holds a response until it is taken. Results
+and done marks arrive only for owned contexts that are not yet done, with a
+frequency occasion inside the token's range. The report buffer is replaced
+by a model with free read data.
 
-The ``control`` task proves the burst and beat properties for the real record
-length. Its helpers follow the beats between the beat generator and the bus
-by their place in the record. The ``full`` task checks every safety property
-with 34-beat records for 44 cycles, which is the first record from its token
-to its response. Record order is not proved beyond that. With 4-beat
-records, abc pdr did not converge within 400 seconds, and k-induction without
-helpers fails on ``rw_record_order``. With 34-beat records, k-induction was
-tried with further helpers that follow the record of every header from the
-token queue through the prepared and generated record to the bus. Its
-induction step did not finish in ten minutes with bitwuzla at depth 4, nor in
-about three minutes with yices or boolector at depth 4 or with bitwuzla at
-depth 3.
+The record order is proved by k-induction with the helpers ``ho_*`` and
+``hw_*``. Every header that has not yet reached the bus is followed, from the
+write FIFO and the beat stage back through the generator, the prepared record
+and the head token to the token queue. Taken in that order, the headers must
+be the records that follow the next expected one, and after the last of them
+comes the next record of the head token, or the first record of the token at
+the head of the queue. The queue holds the tokens that follow in push order,
+and the head token is the one at the read pointer. The burst and beat helpers
+``hw_*`` place every beat between the generator and the bus in its record.
+
+The releases are proved with the helpers ``hr_*``. A context is owned exactly
+while one of the following holds its release: an accepted token in the queue
+that is not marked dropped, the head token once its context is done, the
+prepared last record of the token, an open burst of that record, the release
+register, or the dropped flag of the tag. Exactly one holds it, and a dropped
+flag excludes all but a queued token. Every holder but a queued token or a
+dropped flag needs the context done, both now and in the writer's copy of the
+done flags, which is one cycle old. A result in the register stage names an
+owned context that was not done, so a drop can only mark a token that is
+still queued, at the position kept for its tag.
+
+The induction step of the order and release tasks with 32 tokens did not
+finish in ten minutes with bitwuzla or yices, while 4 tokens take about a
+minute. The invariants do not depend on the queue depth, and the ``full``
+task checks every safety property with 32 tokens and 34-beat records for 44
+cycles, which is the first record from its token to its response. The
+``control`` task proves the burst and beat properties for the real record
+length and queue.
 
 Properties
 ~~~~~~~~~~
@@ -214,12 +241,12 @@ Properties
      - As above.
    * - ``ctx_offer_free``, ``ctx_offer_lowest``: the offered tag is the lowest
        tag not allocated
-     - ``ipr_ctx_table`` (NRD 1)
+     - ``ipr_ctx_table``
      - smtbmc yices
      - full proof
      - pass
-     - Header, root and preamble RAMs and the read ports, the arm-time copy
-       of α and β.
+     - Header registers and read ports, root and preamble RAMs, the
+       arm-time copy of α and β, which ``ctx_lifecycle`` checks.
    * - ``ctx_busy_exact``, ``ctx_all_free``: a context is busy from its
        allocation until its release and at no other time
      - ``ipr_ctx_table``
@@ -334,11 +361,11 @@ Properties
    * - ``rw_record_order``, ``rw_record_known``: record headers carry the
        token index, the frequency occasion and ``FDM_LOG2`` in token order,
        one record per frequency occasion
-     - ``ipr_report_writer`` (4-beat and 34-beat records)
-     - smtbmc yices, bitwuzla
-     - bounded, 20 cycles (4 beats), 44 cycles (34 beats)
+     - ``ipr_report_writer`` (4-beat and 34-beat records, 4 tokens)
+     - smtbmc bitwuzla
+     - full proof
      - pass
-     - Anything later than 20 or 44 cycles after reset, status, reason and
+     - Queues deeper than 4 tokens beyond 44 cycles, status, reason and
        entry data.
    * - ``rw_beats``, ``rw_prod``, ``rw_two_open``: last beat on the last beat
        of a record, ``st_prod`` counts responses, two bursts open at most
@@ -350,9 +377,9 @@ Properties
        beat.
    * - ``rw_release_owned``: a release names a context held by an accepted
        token, so no context is released twice
-     - ``ipr_report_writer`` (4-beat and 34-beat records)
-     - smtbmc yices, bitwuzla
-     - bounded, 20 and 44 cycles
+     - ``ipr_report_writer`` (4-beat and 34-beat records, 4 tokens)
+     - smtbmc bitwuzla
+     - full proof
      - pass
      - That the release follows the last response, and that every accepted
        token is released.
@@ -372,7 +399,8 @@ Simulation of the formal properties
 
 Every property above is also written as a concurrent assertion in a bound
 checker (``dv/checkers/ipr_formal_*.sv``), with a reference queue in place of
-the followed entry. The tests of ``dv/lists/formal.list`` run them. The
+the followed entry. The helpers of the report writer proofs are checked there
+as well, against the checker's own list of pushed tokens. The tests of ``dv/lists/formal.list`` run them. The
 progress bound of the report writer is not checked in simulation, because
 the unit tests apply back-pressure. Neither are ``df_halt_no_request`` and
 ``df_qreset_flush``, which the unit does not meet. The fetch checker keeps

@@ -184,7 +184,8 @@ holds no logic of its own beyond the constant fields of the write address.
      - Record launch and ring check, burst and response tracking, beat
        generator and write FIFO.
 
-Tokens enter a 32-entry queue. The head token is examined in order:
+Tokens enter a 32-entry queue (``TOK_LOG2`` = 5, which only the formal
+harness changes). The head token is examined in order:
 
 #. A rejected token gives error records with the token's reason.
 #. An accepted token whose occasion was dropped gives error records with

@@ -26,10 +26,10 @@ expose w:u_store.buf_we_reg w:u_store.buf_wr_addr_reg w:u_store.buf_wr_data_reg 
 gold-nomatch u_issue.ring_full_reg
 gold-nomatch u_queue.prep_valid_reg
 
-# match only the ports and the registers: the nets between the stages are
-# other names of the same signals, and matching every name splits the design
-# into three times as many partitions
-gold-nomatch /u_[a-z]+\..*(?<!_reg)/
+# match only the ports, the registers and the FIFO memory: the nets between
+# the stages are other names of the same signals, and matching every name
+# splits the design into several times as many partitions
+gold-nomatch /(?!u_issue\.u_wfifo\.mem$)u_[a-z]+\..*(?<!_reg)/
 gold-nomatch /(tok_push|tok_pos|drop_set|drop_pos|ctx_done|launch|slot_return|return_slot|credit_return)/
 gold-nomatch /(look_|prep_|buf_rd_data|b_release).*/
 gold-nomatch unused_ok
