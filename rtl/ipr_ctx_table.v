@@ -1,52 +1,52 @@
 `include "ipr_defs.vh"
 
 module ipr_ctx_table (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    output wire                      free_valid,
-    output wire [    `IPR_TAG_W-1:0] free_tag,
-    output wire                      all_free,
-    input  wire                      wr,
-    input  wire [    `IPR_TAG_W-1:0] wr_tag,
-    input  wire [     `IPR_CX_W-1:0] wr_hdr,
-    input  wire                      rt_we,
-    input  wire [               9:0] rt_addr,
-    input  wire [              15:0] rt_data,
-    input  wire                      pt_we,
-    input  wire [               9:0] pt_addr,
-    input  wire [     `IPR_PT_W-1:0] pt_data,
-    input  wire                      arm_fire,
-    input  wire [    `IPR_TAG_W-1:0] arm_tag,
-    input  wire [     `IPR_SH_W-1:0] shadow_act,
-    input  wire                      bad_set,
-    input  wire [    `IPR_TAG_W-1:0] bad_tag,
-    input  wire                      cancel_valid,
-    input  wire [    `IPR_TAG_W-1:0] cancel_tag,
-    input  wire [               3:0] cancel_reason,
-    input  wire                      done_set,
-    input  wire [    `IPR_TAG_W-1:0] done_tag,
-    input  wire                      rel_valid,
-    input  wire [    `IPR_TAG_W-1:0] rel_tag,
-    input  wire [    `IPR_TAG_W-1:0] band_rd_tag,
-    output wire [     `IPR_HB_W-1:0] band_rd_hdr,
-    input  wire [    `IPR_TAG_W-1:0] window_rd_tag,
-    output wire [     `IPR_HW_W-1:0] window_rd_hdr,
-    input  wire [    `IPR_TAG_W-1:0] extract_rd_tag,
-    output wire [     `IPR_HS_W-1:0] extract_rd_hdr,
-    input  wire [    `IPR_TAG_W-1:0] corr_rd_tag,
-    output wire [     `IPR_HC_W-1:0] corr_rd_hdr,
-    input  wire [    `IPR_TAG_W-1:0] det_rd_tag,
-    output wire [     `IPR_HD_W-1:0] det_rd_hdr,
-    output wire [     `IPR_AX_W-1:0] det_rd_ax,
-    input  wire                      rt_rd_en,
-    input  wire [               9:0] rt_rd_addr,
-    output wire [              15:0] rt_rd_data,
-    input  wire                      pt_rd_en,
-    input  wire [               9:0] pt_rd_addr,
-    output wire [     `IPR_PT_W-1:0] pt_rd_data,
-    output wire [     `IPR_NCTX-1:0] st_done,
-    output wire [     `IPR_NCTX-1:0] st_bad,
-    output wire [   `IPR_NCTX*4-1:0] st_reason
+    input  wire                   clk,
+    input  wire                   rst_n,
+    output wire                   free_valid,
+    output wire [ `IPR_TAG_W-1:0] free_tag,
+    output wire                   all_free,
+    input  wire                   wr,
+    input  wire [ `IPR_TAG_W-1:0] wr_tag,
+    input  wire [  `IPR_CX_W-1:0] wr_hdr,
+    input  wire                   rt_we,
+    input  wire [            9:0] rt_addr,
+    input  wire [           15:0] rt_data,
+    input  wire                   pt_we,
+    input  wire [            9:0] pt_addr,
+    input  wire [  `IPR_PT_W-1:0] pt_data,
+    input  wire                   arm_fire,
+    input  wire [ `IPR_TAG_W-1:0] arm_tag,
+    input  wire [  `IPR_SH_W-1:0] shadow_act,
+    input  wire                   bad_set,
+    input  wire [ `IPR_TAG_W-1:0] bad_tag,
+    input  wire                   cancel_valid,
+    input  wire [ `IPR_TAG_W-1:0] cancel_tag,
+    input  wire [            3:0] cancel_reason,
+    input  wire                   done_set,
+    input  wire [ `IPR_TAG_W-1:0] done_tag,
+    input  wire                   rel_valid,
+    input  wire [ `IPR_TAG_W-1:0] rel_tag,
+    input  wire [ `IPR_TAG_W-1:0] band_rd_tag,
+    output wire [  `IPR_HB_W-1:0] band_rd_hdr,
+    input  wire [ `IPR_TAG_W-1:0] window_rd_tag,
+    output wire [  `IPR_HW_W-1:0] window_rd_hdr,
+    input  wire [ `IPR_TAG_W-1:0] extract_rd_tag,
+    output wire [  `IPR_HS_W-1:0] extract_rd_hdr,
+    input  wire [ `IPR_TAG_W-1:0] corr_rd_tag,
+    output wire [  `IPR_HC_W-1:0] corr_rd_hdr,
+    input  wire [ `IPR_TAG_W-1:0] det_rd_tag,
+    output wire [  `IPR_HD_W-1:0] det_rd_hdr,
+    output wire [  `IPR_AX_W-1:0] det_rd_ax,
+    input  wire                   rt_rd_en,
+    input  wire [            9:0] rt_rd_addr,
+    output wire [           15:0] rt_rd_data,
+    input  wire                   pt_rd_en,
+    input  wire [            9:0] pt_rd_addr,
+    output wire [  `IPR_PT_W-1:0] pt_rd_data,
+    output wire [  `IPR_NCTX-1:0] st_done,
+    output wire [  `IPR_NCTX-1:0] st_bad,
+    output wire [`IPR_NCTX*4-1:0] st_reason
 );
 
   localparam TW = `IPR_TAG_W;
@@ -206,7 +206,12 @@ module ipr_ctx_table (
 
   function [`IPR_HB_W-1:0] band_fields(input [KW-1:0] kept);
     band_fields = {
-      kept[K_SMASK+:8], kept[K_NREP+:4], kept[K_FFT_LOG2+:4], kept[K_DEC+:2], kept[K_NCO+:32], kept[K_ARM_T+:32]
+      kept[K_SMASK+:8],
+      kept[K_NREP+:4],
+      kept[K_FFT_LOG2+:4],
+      kept[K_DEC+:2],
+      kept[K_NCO+:32],
+      kept[K_ARM_T+:32]
     };
   endfunction
 
@@ -231,7 +236,9 @@ module ipr_ctx_table (
   endfunction
 
   function [`IPR_HD_W-1:0] det_fields(input [KW-1:0] kept);
-    det_fields = {kept[K_NROOT+:7], kept[K_NPRE+:7], kept[K_LCODE+:2], kept[K_FFT_LOG2+:4], kept[K_DEC+:2]};
+    det_fields = {
+      kept[K_NROOT+:7], kept[K_NPRE+:7], kept[K_LCODE+:2], kept[K_FFT_LOG2+:4], kept[K_DEC+:2]
+    };
   endfunction
 
   reg [`IPR_HB_W-1:0] band_hdr_reg;
@@ -245,8 +252,12 @@ module ipr_ctx_table (
   // so a reader never sees the occasion that held the tag before.
   always @(posedge clk) begin
     band_hdr_reg <= band_fields((wr && wr_tag == band_rd_tag) ? wr_kept : kept_reg[band_rd_tag]);
-    window_hdr_reg <= window_fields((wr && wr_tag == window_rd_tag) ? wr_kept : kept_reg[window_rd_tag]);
-    extract_hdr_reg <= extract_fields((wr && wr_tag == extract_rd_tag) ? wr_kept : kept_reg[extract_rd_tag]);
+    window_hdr_reg <= window_fields(
+        (wr && wr_tag == window_rd_tag) ? wr_kept : kept_reg[window_rd_tag]
+    );
+    extract_hdr_reg <= extract_fields(
+        (wr && wr_tag == extract_rd_tag) ? wr_kept : kept_reg[extract_rd_tag]
+    );
     corr_hdr_reg <= corr_fields((wr && wr_tag == corr_rd_tag) ? wr_kept : kept_reg[corr_rd_tag]);
     det_hdr_reg <= det_fields((wr && wr_tag == det_rd_tag) ? wr_kept : kept_reg[det_rd_tag]);
     det_ax_reg <= ax_reg[det_rd_tag];

@@ -324,11 +324,11 @@ module ipr_top (
     end
   endfunction
 
-  wire [             CXW-1:0] band_hdr = band_header(band_rd_hdr);
-  wire [             CXW-1:0] window_hdr = window_header(window_rd_hdr);
-  wire [             CXW-1:0] extract_hdr = extract_header(extract_rd_hdr);
-  wire [             CXW-1:0] corr_hdr = corr_header(corr_rd_hdr);
-  wire [             CXW-1:0] det_hdr = det_header(det_rd_hdr);
+  wire [CXW-1:0] band_hdr = band_header(band_rd_hdr);
+  wire [CXW-1:0] window_hdr = window_header(window_rd_hdr);
+  wire [CXW-1:0] extract_hdr = extract_header(extract_rd_hdr);
+  wire [CXW-1:0] corr_hdr = corr_header(corr_rd_hdr);
+  wire [CXW-1:0] det_hdr = det_header(det_rd_hdr);
 
   assign commit_idle = fetch_idle & adm_idle & ctx_all_free;
 
@@ -465,32 +465,32 @@ module ipr_top (
   );
 
   ipr_ctx_table u_ctx_table (
-      .clk          (clk),
-      .rst_n        (core_rst_n),
-      .free_valid   (ctx_free_valid),
-      .free_tag     (ctx_free_tag),
-      .all_free     (ctx_all_free),
-      .wr           (adm_ctx_wr),
-      .wr_tag       (adm_ctx_tag),
-      .wr_hdr       (adm_ctx_hdr),
-      .rt_we        (adm_rt_we),
-      .rt_addr      (adm_rt_addr),
-      .rt_data      (adm_rt_data),
-      .pt_we        (adm_pt_we),
-      .pt_addr      (adm_pt_addr),
-      .pt_data      (adm_pt_data),
-      .arm_fire     (arm_fire),
-      .arm_tag      (arm_fire_tag),
-      .shadow_act   (shadow_act),
-      .bad_set      (bad_set),
-      .bad_tag      (bad_tag),
-      .cancel_valid (cancel_valid),
-      .cancel_tag   (cancel_tag),
-      .cancel_reason(cancel_reason),
-      .done_set     (dr_occ_done),
-      .done_tag     (dr_occ_tag),
-      .rel_valid    (rel_valid),
-      .rel_tag      (rel_tag),
+      .clk           (clk),
+      .rst_n         (core_rst_n),
+      .free_valid    (ctx_free_valid),
+      .free_tag      (ctx_free_tag),
+      .all_free      (ctx_all_free),
+      .wr            (adm_ctx_wr),
+      .wr_tag        (adm_ctx_tag),
+      .wr_hdr        (adm_ctx_hdr),
+      .rt_we         (adm_rt_we),
+      .rt_addr       (adm_rt_addr),
+      .rt_data       (adm_rt_data),
+      .pt_we         (adm_pt_we),
+      .pt_addr       (adm_pt_addr),
+      .pt_data       (adm_pt_data),
+      .arm_fire      (arm_fire),
+      .arm_tag       (arm_fire_tag),
+      .shadow_act    (shadow_act),
+      .bad_set       (bad_set),
+      .bad_tag       (bad_tag),
+      .cancel_valid  (cancel_valid),
+      .cancel_tag    (cancel_tag),
+      .cancel_reason (cancel_reason),
+      .done_set      (dr_occ_done),
+      .done_tag      (dr_occ_tag),
+      .rel_valid     (rel_valid),
+      .rel_tag       (rel_tag),
       .band_rd_tag   (band_rd_tag),
       .band_rd_hdr   (band_rd_hdr),
       .window_rd_tag (window_rd_tag),
@@ -502,15 +502,15 @@ module ipr_top (
       .det_rd_tag    (det_rd_tag),
       .det_rd_hdr    (det_rd_hdr),
       .det_rd_ax     (det_rd_ax),
-      .rt_rd_en     (rt_rd_en),
-      .rt_rd_addr   (rt_rd_addr),
-      .rt_rd_data   (rt_rd_data),
-      .pt_rd_en     (pt_rd_en),
-      .pt_rd_addr   (pt_rd_addr),
-      .pt_rd_data   (pt_rd_data),
-      .st_done      (st_ctx_done),
-      .st_bad       (st_ctx_bad),
-      .st_reason    (st_ctx_reason)
+      .rt_rd_en      (rt_rd_en),
+      .rt_rd_addr    (rt_rd_addr),
+      .rt_rd_data    (rt_rd_data),
+      .pt_rd_en      (pt_rd_en),
+      .pt_rd_addr    (pt_rd_addr),
+      .pt_rd_data    (pt_rd_data),
+      .st_done       (st_ctx_done),
+      .st_bad        (st_ctx_bad),
+      .st_reason     (st_ctx_reason)
   );
 
   ipr_slot_timer u_slot_timer (
