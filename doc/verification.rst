@@ -198,16 +198,17 @@ The releases are proved with the helpers ``hr_*``. A context is owned exactly
 while one of the following holds its release: an accepted token in the queue
 that is not marked dropped, the head token once its context is done, the
 prepared last record of the token, an open burst of that record, the release
-register, or the dropped flag of the tag. Exactly one holds it, and a dropped
-flag excludes all but a queued token. Every holder but a queued token or a
+register, or the dropped flag of the tag. Exactly one holds it. A dropped
+flag is the only holder of its tag while its token, marked dropped, may still
+wait in the queue. Every holder but a queued token or a
 dropped flag needs the context done, both now and in the writer's copy of the
 done flags, which is one cycle old. A result in the register stage names an
 owned context that was not done, so a drop can only mark a token that is
 still queued, at the position kept for its tag.
 
-The induction step of the order and release tasks with 32 tokens did not
-finish in ten minutes with bitwuzla or yices, while 4 tokens take about a
-minute. The invariants do not depend on the queue depth, and the ``full``
+The induction step of the order task with 32 tokens did not finish in ten
+minutes with bitwuzla, nor in five minutes with yices, while 4 tokens take
+under a minute with bitwuzla. The invariants do not depend on the queue depth, and the ``full``
 task checks every safety property with 32 tokens and 34-beat records for 44
 cycles, which is the first record from its token to its response. The
 ``control`` task proves the burst and beat properties for the real record
