@@ -18,7 +18,8 @@ module ipr_formal_ctx_env (
     input logic [ `IPR_TAG_W-1:0] rel_tag,
     input logic [ `IPR_TAG_W-1:0] rd_tag,
     input logic [`IPR_CX_W-1:0]   wr_hdr,
-    input logic [`IPR_SH_W-1:0]   shadow_act
+    input logic [`IPR_SH_W-1:0]   shadow_act,
+    input logic [ `IPR_TAG_W-1:0] follow_seed
 );
 
   localparam int NC = `IPR_NCTX;
@@ -158,6 +159,51 @@ module ipr_formal_ctx_env (
     end
   end
 
+  // header reads of one followed context, free and held from the first
+  // cycle: a read returns the fields of the last allocation of its tag, an
+  // allocation in the read cycle included
+  logic [TW-1:0] follow_reg;
+  wire [TW-1:0] follow = started ? follow_reg : follow_seed;
+  logic hdr_known_reg = 1'b0;
+  logic [`IPR_CX_W-1:0] hdr_reg;
+  logic expect_valid_reg = 1'b0;
+  logic [`IPR_CX_W-1:0] expect_reg;
+  wire follow_wr = wr && wr_tag == follow;
+
+  always @(posedge clk) begin
+    if (!started) follow_reg <= follow_seed;
+  end
+
+  // the header registers have no reset, so neither has their reference
+  always @(posedge clk) begin
+    if (!started) begin
+      hdr_known_reg <= 1'b0;
+    end else if (follow_wr) begin
+      hdr_known_reg <= 1'b1;
+      hdr_reg <= wr_hdr;
+    end
+    expect_valid_reg <= started && rd_tag == follow && (hdr_known_reg || follow_wr);
+    expect_reg <= follow_wr ? wr_hdr : hdr_reg;
+  end
+
+  wire [`IPR_CX_W-1:0] e = expect_reg;
+  wire [`IPR_HB_W-1:0] band_expect = {
+    e[`IPR_CX_SMASK], e[`IPR_CX_NREP], e[`IPR_CX_FFT_LOG2], e[`IPR_CX_DEC], e[`IPR_CX_NCO], e[`IPR_CX_ARM_T]
+  };
+  wire [`IPR_HW_W-1:0] window_expect = {e[`IPR_CX_SMASK], e[`IPR_CX_NREP], e[`IPR_CX_FFT_LOG2]};
+  wire [`IPR_HS_W-1:0] extract_expect = {
+    e[`IPR_CX_SMASK], e[`IPR_CX_LCODE], e[`IPR_CX_FDM_LOG2], e[`IPR_CX_BIN7], e[`IPR_CX_BIN6], e[`IPR_CX_BIN5],
+    e[`IPR_CX_BIN4], e[`IPR_CX_BIN3], e[`IPR_CX_BIN2], e[`IPR_CX_BIN1], e[`IPR_CX_BIN0]
+  };
+  wire [`IPR_HC_W-1:0] corr_expect = {
+    e[`IPR_CX_SMASK], e[`IPR_CX_NROOT], e[`IPR_CX_LCODE], e[`IPR_CX_IFFT_LOG2], e[`IPR_CX_FFT_LOG2],
+    e[`IPR_CX_FDM_LOG2], e[`IPR_CX_BIN7], e[`IPR_CX_BIN6], e[`IPR_CX_BIN5], e[`IPR_CX_BIN4], e[`IPR_CX_BIN3],
+    e[`IPR_CX_BIN2], e[`IPR_CX_BIN1], e[`IPR_CX_BIN0]
+  };
+  wire [`IPR_HD_W-1:0] det_expect = {
+    e[`IPR_CX_NROOT], e[`IPR_CX_NPRE], e[`IPR_CX_LCODE], e[`IPR_CX_FFT_LOG2], e[`IPR_CX_DEC]
+  };
+
   logic [NC*4-1:0] reasons;
 
   always @(*) begin
@@ -165,6 +211,27 @@ module ipr_formal_ctx_env (
   end
 
   wire [NC-1:0] below_offer = (NC'(1) << free_tag) - NC'(1);
+
+  // the header registers keep their contents through a reset
+  always @(posedge clk) begin
+    if (started) begin
+      hc_kept :
+      assert (!hdr_known_reg || dut.kept_reg[follow] == {
+        hdr_reg[`IPR_CX_BINS],
+        hdr_reg[`IPR_CX_ARM_T],
+        hdr_reg[`IPR_CX_NCO],
+        hdr_reg[`IPR_CX_IFFT_LOG2],
+        hdr_reg[`IPR_CX_FFT_LOG2],
+        hdr_reg[`IPR_CX_DEC],
+        hdr_reg[`IPR_CX_NPRE],
+        hdr_reg[`IPR_CX_NROOT],
+        hdr_reg[`IPR_CX_SMASK],
+        hdr_reg[`IPR_CX_NREP],
+        hdr_reg[`IPR_CX_FDM_LOG2],
+        hdr_reg[`IPR_CX_LCODE]
+      });
+    end
+  end
 
   // properties
   always @(posedge clk) begin
@@ -178,6 +245,10 @@ module ipr_formal_ctx_env (
       ctx_done_exact : assert (st_done == done_reg);
       ctx_bad_exact : assert (st_bad == bad_reg);
       ctx_reason_exact : assert (st_reason == reasons);
+      ctx_header_read :
+      assert (!expect_valid_reg || (band_rd_hdr == band_expect && window_rd_hdr == window_expect &&
+                                    extract_rd_hdr == extract_expect && corr_rd_hdr == corr_expect &&
+                                    det_rd_hdr == det_expect));
     end
   end
 

@@ -1,12 +1,12 @@
 [tasks]
+full
+reach
 order
 release
 full_order
 full_release
-full
 progress
 control
-reach
 
 [options]
 vcd_sim on
