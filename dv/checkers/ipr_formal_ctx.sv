@@ -20,7 +20,18 @@ module ipr_formal_ctx_chk (
     input logic [15:0] busy_reg,
     input logic [15:0] st_done,
     input logic [15:0] st_bad,
-    input logic [63:0] st_reason
+    input logic [63:0] st_reason,
+    input logic [370:0] wr_hdr,
+    input logic [3:0] band_rd_tag,
+    input logic [81:0] band_rd_hdr,
+    input logic [3:0] window_rd_tag,
+    input logic [15:0] window_rd_hdr,
+    input logic [3:0] extract_rd_tag,
+    input logic [115:0] extract_rd_hdr,
+    input logic [3:0] corr_rd_tag,
+    input logic [130:0] corr_rd_hdr,
+    input logic [3:0] det_rd_tag,
+    input logic [21:0] det_rd_hdr
 );
 
   default clocking cb @(posedge clk);
@@ -91,6 +102,66 @@ module ipr_formal_ctx_chk (
   assert property (st_bad == bad_reg);
   f_ctx_reason_exact :
   assert property (st_reason == reason_reg);
+
+  // header reads: the fields of the last allocation of the tag, an
+  // allocation in the read cycle included; the registers keep their contents
+  // through a reset, and so does this reference
+  logic [370:0] hdr_m[16];
+  logic [15:0] known_m = '0;
+  logic [370:0] seen[5];
+  logic seen_ok[5] = '{5{1'b0}};
+  wire [3:0] rd_tags[5] = '{band_rd_tag, window_rd_tag, extract_rd_tag, corr_rd_tag, det_rd_tag};
+
+  function automatic logic [81:0] band_of(input logic [370:0] h);
+    band_of = {h[19:12], h[11:8], h[39:36], h[35:34], h[130:99], h[162:131]};
+  endfunction
+  function automatic logic [15:0] window_of(input logic [370:0] h);
+    window_of = {h[19:12], h[11:8], h[39:36]};
+  endfunction
+  function automatic logic [115:0] extract_of(input logic [370:0] h);
+    extract_of = {h[19:12], h[3:2], h[7:6], h[350:247]};
+  endfunction
+  function automatic logic [130:0] corr_of(input logic [370:0] h);
+    corr_of = {h[19:12], h[26:20], h[3:2], h[43:40], h[39:36], h[7:6], h[350:247]};
+  endfunction
+  function automatic logic [21:0] det_of(input logic [370:0] h);
+    det_of = {h[26:20], h[33:27], h[3:2], h[39:36], h[35:34]};
+  endfunction
+
+  always @(posedge clk) begin
+    for (int p = 0; p < 5; p++) begin
+      seen[p] <= (wr === 1'b1 && wr_tag == rd_tags[p]) ? wr_hdr : hdr_m[rd_tags[p]];
+      seen_ok[p] <= known_m[rd_tags[p]] || (wr === 1'b1 && wr_tag == rd_tags[p]);
+    end
+    if (wr === 1'b1) begin
+      hdr_m[wr_tag] <= wr_hdr;
+      known_m[wr_tag] <= 1'b1;
+    end
+  end
+
+  logic kept_ok;
+
+  always @(*) begin
+    logic [370:0] h;
+    kept_ok = 1'b1;
+    for (int t = 0; t < 16; t++) begin
+      h = hdr_m[t];
+      if (known_m[t] && ipr_ctx_table.kept_reg[t] !== {h[350:247], h[162:131], h[130:99], h[43:40], h[39:36],
+                                                       h[35:34], h[33:27], h[26:20], h[19:12], h[11:8], h[7:6],
+                                                       h[3:2]}) begin
+        kept_ok = 1'b0;
+      end
+    end
+  end
+
+  f_hc_kept :
+  assert property (kept_ok);
+  f_ctx_header_read :
+  assert property ((!seen_ok[0] || band_rd_hdr == band_of(seen[0])) &&
+                   (!seen_ok[1] || window_rd_hdr == window_of(seen[1])) &&
+                   (!seen_ok[2] || extract_rd_hdr == extract_of(seen[2])) &&
+                   (!seen_ok[3] || corr_rd_hdr == corr_of(seen[3])) &&
+                   (!seen_ok[4] || det_rd_hdr == det_of(seen[4])));
 
 endmodule
 
