@@ -20,10 +20,11 @@ the first cycle. The FIFO, context table, arm queue and descriptor fetch
 harnesses allow a reset in any later cycle as well. Order is checked by
 following one entry of arbitrary position, chosen by a free value held from
 the first cycle, from its push to its exit. The full proofs use k-induction
-with helper assertions (``hf_*``, ``hw_*``) on internal pointers and storage.
-Most tasks use the yices solver. The descriptor fetch and the report writer
-tasks at full record length use bitwuzla, because the induction step of the
-fetch did not finish in ten minutes with yices. Traces are written by
+with helper assertions (``hf_*``, ``hw_*``, ``ho_*``, ``hr_*``, ``hc_*``) on
+internal pointers and storage. Most tasks use the yices solver. The
+descriptor fetch and the report writer tasks other than ``progress`` use
+bitwuzla, because the induction steps of the fetch and of the writer's order
+proof took several times longer with yices. Traces are written by
 simulating the solver's witness (``vcd_sim``), which is much faster than
 reading every value back from bitwuzla. The RAM wrappers are replaced by a
 model with free read data (``dv/formal/common``), so no proof depends on RAM
@@ -47,10 +48,10 @@ contents. The descriptor fetch is the exception described below.
      - 1 s
    * - ``ctx_table``
      - 
-     - Offer, busy, done, bad and reason of ``ipr_ctx_table``
+     - Offer, busy, done, bad, reason and header reads of ``ipr_ctx_table``
      - k-induction
      - 6
-     - 3 s
+     - 209 s
    * - ``arm_queue``
      - 
      - Order, exits, fire time and cancels of ``ipr_tm_arm_queue``
@@ -89,7 +90,7 @@ contents. The descriptor fetch is the exception described below.
        4-beat records, 4 tokens
      - k-induction
      - 2
-     - TIME_RW
+     - 856 s
    * - 
      - ``full_order``, ``full_release``
      - The same, 34-beat records, 4 tokens
@@ -123,7 +124,10 @@ contents. The descriptor fetch is the exception described below.
 
 The times are those of one ``make formal`` run on eight cores that were
 shared with other work. The whole run took six minutes. The longest task is
-``full`` of the report writer, with 209 s.
+``full`` of the report writer, with 209 s. The times of ``ctx_table`` and
+``report_writer`` are those of ``scripts/run_formal.sh`` runs of these jobs
+alone with two tasks at a time (``JOBS=6``) on the shared machine, in which
+``full`` took about ten minutes.
 
 Descriptor fetch
 ~~~~~~~~~~~~~~~~
@@ -246,8 +250,8 @@ Properties
      - smtbmc yices
      - full proof
      - pass
-     - Header registers and read ports, root and preamble RAMs, the
-       arm-time copy of α and β, which ``ctx_lifecycle`` checks.
+     - Root and preamble RAMs and the arm-time copy of α and β, which
+       ``ctx_lifecycle`` checks.
    * - ``ctx_busy_exact``, ``ctx_all_free``: a context is busy from its
        allocation until its release and at no other time
      - ``ipr_ctx_table``
@@ -255,6 +259,16 @@ Properties
      - full proof
      - pass
      - Requests that break the assumption below.
+   * - ``ctx_header_read``: every read port returns the fields of its reader
+       from the last allocation of the tag, an allocation in the read cycle
+       included, for one context chosen by a free tag
+     - ``ipr_ctx_table``
+     - smtbmc yices
+     - full proof
+     - pass
+     - Reads of a context not allocated since the start. The helper
+       ``hc_kept`` ties the header registers of the followed context to the
+       reference.
    * - ``ctx_marks_owned``, ``ctx_done_exact``, ``ctx_bad_exact``,
        ``ctx_reason_exact``: done, bad and the first reason are set only on
        allocated contexts, a cancel's reason wins, allocation and release
