@@ -218,6 +218,13 @@ cycles, which is the first record from its token to its response. The
 ``control`` task proves the burst and beat properties for the real record
 length and queue.
 
+Two faults put by hand into a copy of the unit were run as bounded checks of
+the order and release tasks to 20 cycles. A head that keeps the frequency
+occasion of the previous token makes ``ho_chain_end`` fail at step 8, and a
+release flag on every record of a token makes ``hr_hold`` fail at step 7.
+A copy of the context table whose detector port reads the old header in the
+cycle of an allocation makes ``ctx_header_read`` fail at step 3.
+
 Properties
 ~~~~~~~~~~
 
