@@ -61,3 +61,42 @@ module ipr_formal_ends_chk (
   end
 
 endmodule
+
+module ipr_formal_ends_age_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic arm_valid,
+    input logic arm_ready,
+    input logic arm_fire,
+    input logic cancel_valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  wire push = arm_valid && arm_ready;
+  wire exit_now = arm_fire || cancel_valid;
+
+  // push cycle of every entry, leaving with its exit
+  longint unsigned cycle = 0;
+  longint unsigned pushed_at[$];
+  longint unsigned head;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      pushed_at.delete();
+    end else begin
+      if (exit_now && pushed_at.size() != 0) void'(pushed_at.pop_front());
+      if (push) pushed_at.push_back(cycle);
+    end
+  end
+
+  always @(*) head = (pushed_at.size() != 0) ? pushed_at[0] : cycle;
+
+  // a fire leaves the queue at least three cycles after the write
+  f_ae_fire_age :
+  assert property (arm_fire |-> cycle - head >= 4);
+
+endmodule

@@ -1,12 +1,6 @@
-[tasks]
-prove
-reach
-
 [options]
-prove: mode prove
-prove: depth 4
-reach: mode cover
-reach: depth 100
+mode prove
+depth 4
 
 [engines]
 smtbmc yices

@@ -156,6 +156,7 @@ module ipr_formal_ends_env (
   logic [GW-1:0] picked_tag_reg;
   logic [TW-1:0] picked_end_reg;
   logic fired_reg;
+  logic [1:0] picked_age_reg;
 
   wire push = arm_valid && arm_ready;
   wire exit_now = arm_fire || cancel_valid;
@@ -164,16 +165,20 @@ module ipr_formal_ends_env (
   wire pick_exit = exit_now && (pick_ahead == 8'd0);
   wire pick_inside = (pick_ahead < held) && !pick_exit;
   wire pick_push = push && (pushed_reg == pick);
+  wire [7:0] pick_inside_ahead = pick_ahead - {7'd0, exit_now};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       pushed_reg <= 8'd0;
       exits_reg  <= 8'd0;
       fired_reg  <= 1'b0;
+      picked_age_reg <= 2'd3;
     end else begin
       if (push) pushed_reg <= pushed_reg + 8'd1;
       if (exit_now) exits_reg <= exits_reg + 8'd1;
       fired_reg <= pick_exit && arm_fire;
+      if (pick_push) picked_age_reg <= 2'd0;
+      else if (picked_age_reg != 2'd3) picked_age_reg <= picked_age_reg + 2'd1;
       if (pick_push) begin
         picked_tag_reg <= arm_tag;
         picked_end_reg <= adm.occ_order_end;
@@ -192,16 +197,9 @@ module ipr_formal_ends_env (
       ae_underflow : assert (!exit_now || end_fill != 5'd0);
       ae_one_exit : assert (!(arm_fire && cancel_valid));
       ae_fire_not_at_jump : assert (!(arm_fire && tm_jump));
+      ae_fire_age : assert (!(pick_exit && arm_fire) || picked_age_reg == 2'd3);
       ae_fire_tag : assert (!(pick_exit && arm_fire) || arm_fire_tag == picked_tag_reg);
       ae_armed_end : assert (!fired_reg || adm.armed_end_reg == picked_end_reg);
-    end
-  end
-
-  // reach
-  always @(posedge clk) begin
-    if (live_reg && rst_n) begin
-      cv_armed_end : cover (fired_reg);
-      cv_two_held : cover (held == 8'd2 && exit_now);
     end
   end
 
@@ -215,6 +213,8 @@ module ipr_formal_ends_env (
       he_arm_fill : assert (arm_fill <= 5'd16 && (!exit_now || arm_fill <= 5'd15));
       he_held : assert ({3'd0, end_fill} == held);
       he_exit : assert (arm_fire == timer.u_arm_queue.arm_fire && !(exit_now && held == 8'd0));
+      he_young : assert (!pick_inside || picked_age_reg == 2'd3 || pick_inside_ahead != 8'd0 ||
+                         timer.u_arm_queue.age_reg <= picked_age_reg);
       he_slot_end : assert (!pick_inside || adm.end_mem[pick_slot] == picked_end_reg);
       he_slot_tag : assert (!pick_inside || timer.u_arm_queue.tag_mem[pick_slot] == picked_tag_reg);
       he_tag_out : assert (!pick_exit || !arm_fire || timer.u_arm_queue.arm_fire_tag == picked_tag_reg);

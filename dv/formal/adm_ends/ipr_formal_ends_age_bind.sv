@@ -1,0 +1,1 @@
+bind ipr_tm_arm_queue ipr_formal_ends_age_chk u_formal_ends_age_chk (.*);
