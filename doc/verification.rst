@@ -4,8 +4,9 @@ Verification
 Formal proofs
 -------------
 
-The control invariants of the FIFO, the context table, the arm queue, the
-descriptor fetch and the report writer are checked with SymbiYosys.
+The control invariants of the FIFO, the context table, the arm queue,
+admission's queue of ends, the descriptor fetch and the report writer are
+checked with SymbiYosys.
 ``make formal`` runs every ``.sby`` job under ``dv/formal/`` through
 ``scripts/run_formal.sh`` and ends with ``N passed, N failed``. A job passes
 only when every task of it reports PASS, so an undecided induction, an
@@ -16,11 +17,11 @@ from their own folders.
 
 Each unit is instantiated in a harness (``dv/formal/<unit>/``) whose inputs
 are free apart from the stated assumptions. The harness applies a reset in
-the first cycle. The FIFO, context table, arm queue and descriptor fetch
-harnesses allow a reset in any later cycle as well. Order is checked by
+the first cycle. The FIFO, context table, arm queue, queue of ends and
+descriptor fetch harnesses allow a reset in any later cycle as well. Order is checked by
 following one entry of arbitrary position, chosen by a free value held from
 the first cycle, from its push to its exit. The full proofs use k-induction
-with helper assertions (``hf_*``, ``hw_*``) on internal pointers and storage.
+with helper assertions (``hf_*``, ``hw_*``, ``he_*``) on internal pointers and storage.
 Most tasks use the yices solver. The descriptor fetch and the report writer
 tasks at full record length use bitwuzla, because the induction step of the
 fetch did not finish in ten minutes with yices. Traces are written by
@@ -57,6 +58,13 @@ contents. The descriptor fetch is the exception described below.
      - k-induction
      - 8
      - 5 s
+   * - ``adm_ends``
+     - 
+     - Queue of ends of ``ipr_admission`` against the arm queue of
+       ``ipr_slot_timer``
+     - k-induction
+     - 4
+     - 8 s
    * - ``desc_fetch``
      - ``fixed``
      - Every ``df_*`` property below, ring base and size held
@@ -117,6 +125,32 @@ contents. The descriptor fetch is the exception described below.
 The times are those of one ``make formal`` run on eight cores that were
 shared with other work. The whole run took six minutes. The longest task is
 ``full`` of the report writer, with 209 s.
+
+Admission queue of ends
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Admission keeps the order end of every occasion in the arm queue in a queue
+of its own, moved by the arm queue's push, fire and cancel without a tag
+compare. The ``adm_ends`` harness instantiates ``ipr_admission`` and
+``ipr_slot_timer``, with its arm queue, as the top level connects them. Both
+are complete, including the timing and bound pipelines, and every input is
+free: descriptor beats, shadow values, context offers, token ready, the slot
+strobe with its frame and slot number, and a reset in any cycle. The proof
+therefore needs no assumption on the arm queue or the time base. One accepted
+occasion of arbitrary position is followed by the count of pushes, as in the
+arm queue harness. The helpers ``he_*`` tie the write and read pointers of
+the two queues together, the followed end to its slot and the age of the
+followed entry to the age of the arm queue's head.
+
+The proof is unbounded (k-induction, depth 4, 8 s). No cover task is run,
+because an occasion is accepted only when its arm time is at least 64 counts
+ahead, so its fire lies more than 256 cycles after the admission and about
+320 cycles after reset, which is beyond a practical depth. The fires are
+reached in simulation instead (``formal_adm_ends``). Two changed copies of
+the RTL were run once to show that the proof can fail: with the read pointer
+of the queue of ends moved by ``arm_fire`` alone, ``he_read`` and ``he_held``
+fail, and with the jump condition removed from the arm queue's fire,
+``ae_fire_not_at_jump`` fails.
 
 Descriptor fetch
 ~~~~~~~~~~~~~~~~
@@ -261,6 +295,29 @@ Properties
      - pass
      - Whether a ``LATE`` cancel is due, which depends on the count
        arithmetic.
+   * - ``ae_fill``, ``ae_overflow``, ``ae_underflow``, ``ae_one_exit``: the
+       queue of ends holds at most 16 ends, takes a push when full only
+       together with an exit, and never exits empty
+     - ``ipr_admission`` with ``ipr_slot_timer``
+     - smtbmc yices
+     - full proof
+     - pass
+     - The order and range checks of the reference itself
+       (``ipr_adm_order_chk``), which stay in the unit test.
+   * - ``ae_armed_end``, ``ae_fire_tag``: after a fire the armed end is the
+       end pushed with the fired occasion, and the fired tag is its tag
+     - ``ipr_admission`` with ``ipr_slot_timer``
+     - smtbmc yices
+     - full proof
+     - pass
+     - The value of the end, which comes from the timing pipeline.
+   * - ``ae_fire_not_at_jump``, ``ae_fire_age``: no fire comes in the cycle
+       of a time jump, and a fire comes at least four cycles after the push
+     - ``ipr_admission`` with ``ipr_slot_timer``
+     - smtbmc yices
+     - full proof
+     - pass
+     - Cancels of a jump drain, which leave the queue without waiting.
    * - ``df_ar_format``, ``df_ar_4k``, ``df_ar_stable``: every request has
        ``ARLEN`` 43, ``ARSIZE`` 4, ``INCR`` and a 1,024-byte aligned address,
        stays inside one 4 KB page, and is held unchanged until ``ARREADY``
@@ -402,6 +459,14 @@ unit testbench keeps the old ``DESC_PROD`` for one cycle after a reset.
    * - ``formal_tm_jump``
      - ``ipr_formal_armq_chk``
      - The ``tm_jump`` testbench of the slot timer.
+   * - ``formal_adm_ends``
+     - ``ipr_formal_ends_chk``
+     - The admission unit testbench, whose arm queue is a reference queue
+       in the testbench. The checker requires at least one fire.
+       ``ae_fire_tag`` is not checked, because the unit has no fire tag.
+   * - ``formal_fire_age``
+     - ``ipr_formal_ends_age_chk``
+     - The arm queue testbench of ``formal_arm_queue``.
    * - ``formal_rw_flow``, ``formal_rw_drop``
      - ``ipr_formal_writer_chk``
      - The ``rw_flow`` and ``rw_drop`` testbenches.
