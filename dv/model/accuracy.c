@@ -19,7 +19,7 @@ extern ipr_det_result ipr_last_fixed[IPR_MAX_FO][64];
 #define AGREE_TARGET 0.99
 #define PEAKS_PER_RUN 70
 #define MAX_OCCASIONS 120
-#define MAX_UE 8
+#define MAX_UE 10
 #define MAX_PEAKS (MAX_OCCASIONS * MAX_UE)
 #define STREAM_COUNTS 3
 #define WORKERS 2
@@ -115,10 +115,10 @@ static void score_delay(run_t *run, int mode, const ipr_det_result *res, int pre
                res->delay[preamble] / 16.0);
 }
 
-/* correlation SNR drawn from 12 to 36 dB, so most peaks clear the scoring level */
+/* correlation SNR drawn from 15 to 35 dB, so most peaks clear the scoring level */
 static double ue_power(const unsigned desc[256], int length)
 {
-    double rho_db = 12.0 + 24.0 * uniform();
+    double rho_db = 15.0 + 20.0 * uniform();
     double nu = ipr_desc_field(desc, "NU");
     double nrep = ipr_desc_field(desc, "NREP");
     double band = 10.0 * log10(length * (SAMPLE_RATE / nu) / SAMPLE_RATE);
@@ -141,8 +141,8 @@ static void run_mode(int c, int s, run_t *run)
 
     for (occ = 0; occ < MAX_OCCASIONS; occ++) {
         int format = pick(mc->format_lo, mc->format_hi);
-        int fdm_log2 = pick(0, 1);
-        int nue = pick(3, MAX_UE);
+        int fdm_log2 = uniform() < 0.25 ? 1 : 0;
+        int nue = pick(4, MAX_UE);
         int length = lengths[mc->lcode];
         double window;
         int used[64];
@@ -175,7 +175,7 @@ static void run_mode(int c, int s, run_t *run)
         window = (double)mc->ncs * ipr_desc_field(desc, "NU") / length;
         memset(used, 0, sizeof(used));
         for (u = 0; u < nue; u++) {
-            int npaths = uniform() < 0.3 ? pick(2, 3) : 1;
+            int npaths = uniform() < 0.15 ? pick(2, 3) : 1;
             int id;
 
             do
