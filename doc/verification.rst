@@ -662,3 +662,149 @@ Results
      - 89.5%
      - The carry arm of the record free time and the saturation of the
        pending sum, which no test reaches.
+
+Mutant tests
+------------
+
+``det_scan_reset`` runs the noise pass of the detector (``ipr_det_scan``)
+alone on a profile of 256 bins, with a testbench profile buffer that answers
+two cycles after the address. A first pass must give exactly one ``done``
+and the sum and count of the bins below the α level, computed by the
+testbench. Each further pass is cut by a reset of one cycle, at every offset
+from its start to twelve cycles past its last read, and the next pass must
+again be whole. No ``done`` may follow the cut. M27 sets the first noise
+stage valid out of reset, so a cut while the last bin is in that stage gives
+a ``done`` without a pass. The original passes and the mutant fails from an
+unknown start state and from all-zero, all-one and five random start states
+of the scan unit in the simulator (``--two-state``), because the first pass
+sets every register that the check reads.
+
+Delay accuracy
+--------------
+
+``make model-accuracy`` measures the delay error of the reference model
+against the injected delay, in samples at 122.88 Msps, in the bit-exact
+fixed-point mode and in the double-precision mode. For each of nine modes and
+for 1, 4 and 8 streams it runs occasions until at least 70 peaks are scored
+in both modes, so every mode has at least 210. An occasion carries 4 to 10
+UEs on distinct preambles, each with a correlation signal-to-noise ratio
+drawn from 15 to 35 dB, a delay up to 0.6 of its window and a frequency
+offset up to 2% of the subcarrier spacing. About one UE in seven has two or
+three paths and is not scored. The first root is drawn again when the
+descriptor would give one root to two slots, because their preambles would
+then detect each other's UEs. A peak is scored when the preamble is
+detected with a power of at least four times T_β, that is 6 dB above the
+threshold. The run also compares every (occasion, preamble) decision of the
+two modes. It takes two worker processes and 484 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 7 9 9 9 9 9 9 14
+
+   * - Mode
+     - Peaks
+     - Max, fixed
+     - Median, fixed
+     - Rms, fixed
+     - Within ±2, fixed
+     - Max, double
+     - Within ±2, double
+     - Max, double, at 1, 4, 8 streams
+   * - Formats 0 to 2, 1.25 kHz, L = 839
+     - 215
+     - 19.33
+     - 1.22
+     - 3.37
+     - 65.6%
+     - 19.26
+     - 67.9%
+     - 19.26, 4.47, 5.49
+   * - Format 3, 5 kHz, L = 839, D = 12
+     - 212
+     - 4.33
+     - 0.29
+     - 0.80
+     - 96.2%
+     - 4.22
+     - 96.7%
+     - 4.22, 2.20, 1.15
+   * - Format 3, 5 kHz, L = 839, D = 3
+     - 216
+     - 3.66
+     - 0.27
+     - 0.66
+     - 99.1%
+     - 3.80
+     - 99.1%
+     - 3.80, 3.38, 0.96
+   * - Short, 15 kHz, L = 139
+     - 210
+     - 7.84
+     - 0.65
+     - 1.89
+     - 81.4%
+     - 7.84
+     - 82.4%
+     - 7.84, 3.47, 2.45
+   * - Short, 15 kHz, L = 1151, D = 2
+     - 218
+     - 0.62
+     - 0.05
+     - 0.14
+     - 100%
+     - 0.62
+     - 100%
+     - 0.62, 0.46, 0.21
+   * - Short, 15 kHz, L = 1151, D = 1
+     - 220
+     - 0.80
+     - 0.06
+     - 0.16
+     - 100%
+     - 0.77
+     - 100%
+     - 0.77, 0.31, 0.16
+   * - Short, 30 kHz, L = 139
+     - 213
+     - 2.41
+     - 0.40
+     - 0.77
+     - 96.2%
+     - 2.43
+     - 96.7%
+     - 2.43, 2.25, 1.50
+   * - Short, 30 kHz, L = 571, D = 2
+     - 212
+     - 0.98
+     - 0.08
+     - 0.19
+     - 100%
+     - 1.00
+     - 100%
+     - 1.00, 0.47, 0.28
+   * - Short, 30 kHz, L = 571, D = 1
+     - 217
+     - 0.63
+     - 0.07
+     - 0.16
+     - 100%
+     - 0.59
+     - 100%
+     - 0.59, 0.39, 0.21
+
+The two modes agree on 100% of 52,992 decisions. Five modes miss ±2
+samples, in both modes alike, so the fixed-point arithmetic is not the cause.
+The Cramér-Rao bound at the scoring level and its derivation are given in
+:doc:`arith/detector` (Delay precision). With one stream it is 7.31 samples
+for formats 0 to 2, 1.83 for format 3, 3.68 for L = 139 at 15 kHz and 1.84
+for L = 139 at 30 kHz. The rms error of the double-precision mode is 0.75 to
+1.15 times the bound at each peak's own signal-to-noise ratio in every row,
+so the misses are set by the bound and shrink with the number of streams as
+it does. No mode misses with 8 streams except formats 0 to 2 and L = 139 at
+15 kHz, whose bounds at 8 streams are 2.59 and 1.30 samples.
+
+An earlier draw of the run gave one root to two root slots (first root 68
+for L = 139, so that slots 2 and 5 both held root 69). A UE on preamble 52
+was then also detected on preamble 22, which has the same cyclic shift, with
+an error of 311 samples. Such a descriptor is a software error, and the run
+now draws the first root again.

@@ -126,6 +126,19 @@ static double ue_power(const unsigned desc[256], int length)
     return NOISE_DBFS + band + rho_db - 10.0 * log10(length * nrep);
 }
 
+/* u0 near L/2 gives one root to two slots, whose preambles then detect each other */
+static int distinct_roots(const unsigned desc[256], int roots)
+{
+    int a;
+    int b;
+
+    for (a = 0; a < roots; a++)
+        for (b = 0; b < a; b++)
+            if (((desc[16 + a / 2] >> (16 * (a % 2))) & 0x7ffu) == ((desc[16 + b / 2] >> (16 * (b % 2))) & 0x7ffu))
+                return 0;
+    return roots > 0;
+}
+
 static void run_mode(int c, int s, run_t *run)
 {
     static unsigned desc[256];
@@ -168,7 +181,8 @@ static void run_mode(int c, int s, run_t *run)
         ipr_desc_set_nco(desc, (int)((uniform() - 0.5) * 0.3 * 4294967296.0));
         for (f = 0; f < (1 << fdm_log2); f++)
             ipr_desc_set_bin(desc, f, -length + f * length);
-        ipr_desc_set_preambles(desc, pick(1, length - 1), mc->ncs, 64);
+        while (!distinct_roots(desc, ipr_desc_set_preambles(desc, pick(1, length - 1), mc->ncs, 64)))
+            ;
 
         ipr_gen_reset(1000 * (c * STREAM_COUNTS + s) + occ);
         ipr_gen_set_noise(NOISE_DBFS);
@@ -176,6 +190,8 @@ static void run_mode(int c, int s, run_t *run)
         memset(used, 0, sizeof(used));
         for (u = 0; u < nue; u++) {
             int npaths = uniform() < 0.15 ? pick(2, 3) : 1;
+            double power;
+            double offset;
             int id;
 
             do
@@ -186,8 +202,9 @@ static void run_mode(int c, int s, run_t *run)
             fo_of[u] = pick(0, (1 << fdm_log2) - 1);
             delay_of[u] = uniform() * 0.6 * window;
             single[u] = npaths == 1;
-            id = ipr_gen_add_ue(desc, fo_of[u], p, delay_of[u], ue_power(desc, length),
-                                (uniform() - 0.5) * 0.04 * scs_hz[mc->scs], npaths, smask);
+            power = ue_power(desc, length);
+            offset = (uniform() - 0.5) * 0.04 * scs_hz[mc->scs];
+            id = ipr_gen_add_ue(desc, fo_of[u], p, delay_of[u], power, offset, npaths, smask);
             if (id < 0) {
                 printf("FAIL add ue %s: %d\n", mc->name, id);
                 run->failed = 1;
