@@ -58,7 +58,11 @@ if [ $negative -eq 1 ]; then
 fi
 
 cp "$config" "$work/"
-(cd "$work" && timeout 1800 eqy -f "$id.eqy") > "$work/eqy.log" 2>&1
+# environment wrappers of the proof, if any
+for extra in "$root/dv/mutants/equiv/$id/"*.v; do
+    [ -f "$extra" ] && cp "$extra" "$work/"
+done
+(cd "$work" && timeout 1800 eqy -j "${EQY_JOBS:-2}" -f "$id.eqy") > "$work/eqy.log" 2>&1
 rc=$?
 if [ $negative -eq 1 ]; then
     if grep -q "partitions not equivalent" "$work/eqy.log" && ! grep -q "Successfully proved designs equivalent" "$work/eqy.log"; then
