@@ -27,8 +27,10 @@ rtl/ipr_det_marks.v
 rtl/ipr_det_mask_rom.v
 rtl/ipr_det_peak.v
 rtl/ipr_det_prep.v
+rtl/ipr_det_records.v
 rtl/ipr_det_result.v
 rtl/ipr_det_scan.v
+rtl/ipr_det_sequencer.v
 rtl/ipr_det_window.v
 rtl/ipr_detector.v
 rtl/ipr_div_iter.v
@@ -45,6 +47,8 @@ rtl/ipr_fifo.v
 rtl/ipr_ing_stream.v
 rtl/ipr_prof_buf.v
 rtl/ipr_ram_dp.v
+rtl/ipr_ram_line.v
+rtl/ipr_ram_pair.v
 rtl/ipr_ram_sp.v
 rtl/ipr_report_writer.v
 rtl/ipr_rg_inv.v
