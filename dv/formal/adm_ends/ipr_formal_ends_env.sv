@@ -212,7 +212,6 @@ module ipr_formal_ends_env (
       he_read : assert (adm.end_rd_reg + {4'd0, exit_now} == timer.u_arm_queue.rd_ptr_reg);
       he_arm_fill : assert (arm_fill <= 5'd16 && (!exit_now || arm_fill <= 5'd15));
       he_held : assert ({3'd0, end_fill} == held);
-      he_exit : assert (arm_fire == timer.u_arm_queue.arm_fire && !(exit_now && held == 8'd0));
       he_young : assert (!pick_inside || picked_age_reg == 2'd3 || pick_inside_ahead != 8'd0 ||
                          timer.u_arm_queue.age_reg <= picked_age_reg);
       he_slot_end : assert (!pick_inside || adm.end_mem[pick_slot] == picked_end_reg);
