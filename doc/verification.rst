@@ -702,7 +702,8 @@ descriptor would give one root to two slots, because their preambles would
 then detect each other's UEs. A peak is scored when the preamble is
 detected with a power of at least four times T_β, that is 6 dB above the
 threshold. The run also compares every (occasion, preamble) decision of the
-two modes. It takes two worker processes and 484 s.
+two modes. It takes two worker processes and 8 to 10 minutes (484 s and
+565 s in two runs on a shared machine).
 
 .. list-table::
    :header-rows: 1
