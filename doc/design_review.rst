@@ -222,3 +222,111 @@ built, and each changed the plan. They were not put to a separate review.
      - An error beat blocks the next request in its own cycle, and a queue
        reset flushes every descriptor of which admission has taken no beat.
      - ``desc_fetch``, ``desc_fetch_spec`` (formal), ``fetch_err`` (unit)
+   * - C4
+     - L = 139 at 15 kHz (N = 4,096, M = 256), FDM 8, 8 streams, 4 roots of
+       16 preambles. The bound with the old constants was C_end = 20,368,
+       D_end = 20,804, R_end = 21,188 and BOUND = 25,284 with the default
+       fabric allowance, so admission rejected every 15 kHz short format
+       with ``BUDGET``. The inverse transform jobs already ran back to back,
+       and the 4 clocks a job and the constants' margins existed only in the
+       budget.
+     - high
+     - Every constant was brought to its measured worst case plus a stated
+       margin, and the detector's start and pass interval became terms of
+       their own (:doc:`timing`). The old bound counted the last pass as
+       one correlator job after T_CL, which hid about M/4 + 36 clocks in the
+       T_CL margin. The bound is now 23,876 at 15 kHz and 22,852 at 30 kHz.
+     - ``top_lat_*`` (14 tests), ``top_latency_short``, ``adm_main``, ``ipr_corr_stage_chk``
+   * - C5
+     - The detector's mask stage read back only the windows that had found a
+       local maximum, and its noise divider was skipped when no bin was
+       below the alpha level, so the record time followed the data. With
+       equal clipped peaks on one preamble the best-peak compare read the
+       stored finder one bit off and kept the wrong window's peak.
+     - high
+     - Every window's token is stored with a found flag and the mask reads
+       all windows, the divider always runs, and the compare reads the right
+       field. The rule that every stage's cycle count follows the descriptor
+       alone is stated in :doc:`units/det`.
+     - ``det_timing``, ``top_data_independence``
+   * - C6
+     - A profile with more windows than M/4 (L = 139, one root with 64
+       preambles and two alias windows each) holds the detector for W + 4
+       clocks a pass, while the bound assumed M/4 + 4, so the occasion could
+       finish about 1,000 clocks after its bound.
+     - high
+     - The bound's pass interval follows the largest window count of any
+       root of the descriptor (:doc:`timing`).
+     - ``adm_main``, ``top_many_windows``
+
+Review of the memory organization
+---------------------------------
+
+The memory organization (:doc:`memory`) was reviewed before it was built by
+a reviewer who had no part in it and read only the requirements, the
+specification and the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Change
+     - Covered by
+   * - M1
+     - The two-word wrapper kept a fetched row in a row register. Occasion A
+       used context 0 with one root, so the root entry's row stayed held. A
+       was released, descriptor B took context 0 with another root and its
+       entry was written with no read in between, and B's first root request
+       returned A's root.
+     - high
+     - A write into the held row, in the write buffer or to the array,
+       updates the row register.
+     - ``ram_pair_*`` (unit, with a scoreboard of every read against the
+       last write), ``ipr_ram_pair_chk``
+   * - M2
+     - The detector's end maps stay on ``fakeregfile_128x64``, whose
+       0.144 um pins are the ones that fault in routing.
+     - medium
+     - A layout of the detector decides them. If it does not route clean,
+       the end maps need a one-port organization.
+     - ``make pnr`` (``ipr_detector``)
+   * - M3
+     - The owner maps are 512 x 8, exactly 4,096 bits, which the wrapper
+       rule keeps in registers, so the plan's 12 macros would have been
+       49,152 flip-flops.
+     - medium
+     - A ``SHAPE`` given to the wrapper places the named macro at any size.
+     - ``ram_tiles_macro``, ``det_rtl_macro``
+   * - M4
+     - The inverse transform stalls in mid-job and record generation stalls
+       on write back-pressure, so reads of the two-word wrapper come in runs
+       with gaps, which the plan's read rule forbade.
+     - medium
+     - Reads are ascending runs from an even address with gaps of any
+       length. A reader that counts room for its data counts two reads in
+       flight.
+     - ``ram_pair_*``, ``corr_path_*``, ``rw_flow``
+   * - M5
+     - A slip mark of an old occasion drained in the clock in which its
+       context was given to a new descriptor read the old header, matched
+       the old window and marked the new occasion bad.
+     - medium
+     - A read in the clock of a write of the same context returns the new
+       header, and the allocation clears the armed state that the mark
+       needs.
+     - ``ctx_lifecycle``, ``ctx_header_read`` (formal)
+   * - M6
+     - The preamble table's two extra read clocks were charged to T_DL,
+       although the walk comes before the pass.
+     - low
+     - The walk's clocks are budgeted against the profile interval.
+     - ``det_rate_pt3``, ``det_b2b_pt3``
+   * - M7
+     - The descriptor buffer kept two ``fakeregfile_128x64`` for area alone.
+     - low
+     - Kept as the one exception for area, because the unit routes clean
+       with them. The reason is given in :doc:`memory`.
+     - ``make pnr`` (``ipr_desc_fetch``)
