@@ -4,8 +4,9 @@ Verification
 Formal proofs
 -------------
 
-The control invariants of the FIFO, the context table, the arm queue, the
-descriptor fetch and the report writer are checked with SymbiYosys.
+The control invariants of the FIFO, the context table, the arm queue,
+admission's queue of ends, the descriptor fetch and the report writer are
+checked with SymbiYosys.
 ``make formal`` runs every ``.sby`` job under ``dv/formal/`` through
 ``scripts/run_formal.sh`` and ends with ``N passed, N failed``. A job passes
 only when every task of it reports PASS, so an undecided induction, an
@@ -16,14 +17,15 @@ from their own folders.
 
 Each unit is instantiated in a harness (``dv/formal/<unit>/``) whose inputs
 are free apart from the stated assumptions. The harness applies a reset in
-the first cycle. The FIFO, context table, arm queue and descriptor fetch
-harnesses allow a reset in any later cycle as well. Order is checked by
+the first cycle. The FIFO, context table, arm queue, queue of ends and
+descriptor fetch harnesses allow a reset in any later cycle as well. Order is checked by
 following one entry of arbitrary position, chosen by a free value held from
 the first cycle, from its push to its exit. The full proofs use k-induction
-with helper assertions (``hf_*``, ``hw_*``) on internal pointers and storage.
-Most tasks use the yices solver. The descriptor fetch and the report writer
-tasks at full record length use bitwuzla, because the induction step of the
-fetch did not finish in ten minutes with yices. Traces are written by
+with helper assertions (``hf_*``, ``hw_*``, ``he_*``, ``ho_*``, ``hr_*``,
+``hc_*``) on internal pointers and storage. Most tasks use the yices solver.
+The descriptor fetch and the report writer tasks other than ``progress`` use
+bitwuzla, because the induction steps of the fetch and of the writer's order
+proof took several times longer with yices. Traces are written by
 simulating the solver's witness (``vcd_sim``), which is much faster than
 reading every value back from bitwuzla. The RAM wrappers are replaced by a
 model with free read data (``dv/formal/common``), so no proof depends on RAM
@@ -47,16 +49,23 @@ contents. The descriptor fetch is the exception described below.
      - 1 s
    * - ``ctx_table``
      - 
-     - Offer, busy, done, bad and reason of ``ipr_ctx_table``
+     - Offer, busy, done, bad, reason and header reads of ``ipr_ctx_table``
      - k-induction
      - 6
-     - 3 s
+     - 209 s
    * - ``arm_queue``
      - 
      - Order, exits, fire time and cancels of ``ipr_tm_arm_queue``
      - k-induction
      - 8
      - 5 s
+   * - ``adm_ends``
+     - 
+     - Queue of ends of ``ipr_admission`` against the arm queue of
+       ``ipr_slot_timer``
+     - k-induction
+     - 4
+     - 8 s
    * - ``desc_fetch``
      - ``fixed``
      - Every ``df_*`` property below, ring base and size held
@@ -84,22 +93,29 @@ contents. The descriptor fetch is the exception described below.
      - 20, 60
      - 67 s
    * - ``report_writer``
-     - ``safety``
-     - ``rw_*`` safety properties, 4-beat records
+     - ``order``, ``release``
+     - ``rw_record_order``, ``rw_record_known`` and ``rw_release_owned``,
+       4-beat records, 4 tokens
+     - k-induction
+     - 2
+     - 856 s
+   * - 
+     - ``full_order``, ``full_release``
+     - The same, 34-beat records, 4 tokens
+     - k-induction
+     - 2
+     - 
+   * - 
+     - ``full``
+     - ``rw_*`` safety properties, 34-beat records, 32 tokens
      - bounded
-     - 20
-     - 210 s
+     - 44
+     - 
    * - 
      - ``progress``
      - ``rw_progress``, 4-beat records
      - bounded
      - 20
-     - 
-   * - 
-     - ``full``
-     - ``rw_*`` safety properties, 34-beat records
-     - bounded
-     - 44
      - 
    * - 
      - ``control``
@@ -116,7 +132,36 @@ contents. The descriptor fetch is the exception described below.
 
 The times are those of one ``make formal`` run on eight cores that were
 shared with other work. The whole run took six minutes. The longest task is
-``full`` of the report writer, with 209 s.
+``full`` of the report writer, with 209 s. The times of ``ctx_table`` and
+``report_writer`` are those of ``scripts/run_formal.sh`` runs of these jobs
+alone with two tasks at a time (``JOBS=6``) on the shared machine, in which
+``full`` took about ten minutes.
+
+Admission queue of ends
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Admission keeps the order end of every occasion in the arm queue in a queue
+of its own, moved by the arm queue's push, fire and cancel without a tag
+compare. The ``adm_ends`` harness instantiates ``ipr_admission`` and
+``ipr_slot_timer``, with its arm queue, as the top level connects them. Both
+are complete, including the timing and bound pipelines, and every input is
+free: descriptor beats, shadow values, context offers, token ready, the slot
+strobe with its frame and slot number, and a reset in any cycle. The proof
+therefore needs no assumption on the arm queue or the time base. One accepted
+occasion of arbitrary position is followed by the count of pushes, as in the
+arm queue harness. The helpers ``he_*`` tie the write and read pointers of
+the two queues together, the followed end to its slot and the age of the
+followed entry to the age of the arm queue's head.
+
+The proof is unbounded (k-induction, depth 4, 8 s). No cover task is run,
+because an occasion is accepted only when its arm time is at least 64 counts
+ahead, so its fire lies more than 256 cycles after the admission and about
+320 cycles after reset, which is beyond a practical depth. The fires are
+reached in simulation instead (``formal_adm_ends``). Two changed copies of
+the RTL were run once to show that the proof can fail: with the read pointer
+of the queue of ends moved by ``arm_fire`` alone, ``he_read`` and ``he_held``
+fail, and with the jump condition removed from the arm queue's fire,
+``ae_fire_not_at_jump`` fails.
 
 Descriptor fetch
 ~~~~~~~~~~~~~~~~
@@ -164,27 +209,55 @@ has taken none of its beats, and the descriptor must never be started.
 Report writer
 ~~~~~~~~~~~~~
 
-The ``safety`` and ``progress`` tasks read ``ipr_formal_short_record.vh``,
-which sets ``IPR_REC_BEATS`` to 4 (two header and two entry beats). The
-other tasks use the real record of 34 beats. Tokens carry their push number
-as ``DINDEX`` and take ``FDM_LOG2`` from a free four-entry table indexed by
-that number. The write slave takes addresses and beats at random, answers
-only a burst whose address and last beat it has taken, and holds a response
-until it is taken. Results and done marks arrive only for owned contexts that
-are not yet done, with a frequency occasion inside the token's range.
+The ``order``, ``release`` and ``progress`` tasks read
+``ipr_formal_short_record.vh``, which sets ``IPR_REC_BEATS`` to 4 (two header
+and two entry beats). The other tasks use the real record of 34 beats. The
+token queue holds 32 tokens in the ``full``, ``progress``, ``control`` and
+``reach`` tasks and 4 tokens (``TOK_LOG2`` = 2) in the four induction tasks
+of order and release. Tokens carry their push number as ``DINDEX`` and take
+``FDM_LOG2`` from a free four-entry table indexed by that number. The write
+slave takes addresses and beats at random, answers only a burst whose address
+and last beat it has taken, and holds a response until it is taken. Results
+and done marks arrive only for owned contexts that are not yet done, with a
+frequency occasion inside the token's range. The report buffer is replaced
+by a model with free read data.
 
-The ``control`` task proves the burst and beat properties for the real record
-length. Its helpers follow the beats between the beat generator and the bus
-by their place in the record. The ``full`` task checks every safety property
-with 34-beat records for 44 cycles, which is the first record from its token
-to its response. Record order is not proved beyond that. With 4-beat
-records, abc pdr did not converge within 400 seconds, and k-induction without
-helpers fails on ``rw_record_order``. With 34-beat records, k-induction was
-tried with further helpers that follow the record of every header from the
-token queue through the prepared and generated record to the bus. Its
-induction step did not finish in ten minutes with bitwuzla at depth 4, nor in
-about three minutes with yices or boolector at depth 4 or with bitwuzla at
-depth 3.
+The record order is proved by k-induction with the helpers ``ho_*`` and
+``hw_*``. Every header that has not yet reached the bus is followed, from the
+write FIFO and the beat stage back through the generator, the prepared record
+and the head token to the token queue. Taken in that order, the headers must
+be the records that follow the next expected one, and after the last of them
+comes the next record of the head token, or the first record of the token at
+the head of the queue. The queue holds the tokens that follow in push order,
+and the head token is the one at the read pointer. The burst and beat helpers
+``hw_*`` place every beat between the generator and the bus in its record.
+
+The releases are proved with the helpers ``hr_*``. A context is owned exactly
+while one of the following holds its release: an accepted token in the queue
+that is not marked dropped, the head token once its context is done, the
+prepared last record of the token, an open burst of that record, the release
+register, or the dropped flag of the tag. Exactly one holds it. A dropped
+flag is the only holder of its tag while its token, marked dropped, may still
+wait in the queue. Every holder but a queued token or a
+dropped flag needs the context done, both now and in the writer's copy of the
+done flags, which is one cycle old. A result in the register stage names an
+owned context that was not done, so a drop can only mark a token that is
+still queued, at the position kept for its tag.
+
+The induction step of the order task with 32 tokens did not finish in ten
+minutes with bitwuzla, nor in five minutes with yices, while 4 tokens take
+under a minute with bitwuzla. The invariants do not depend on the queue depth, and the ``full``
+task checks every safety property with 32 tokens and 34-beat records for 44
+cycles, which is the first record from its token to its response. The
+``control`` task proves the burst and beat properties for the real record
+length and queue.
+
+Two faults put by hand into a copy of the unit were run as bounded checks of
+the order and release tasks to 20 cycles. A head that keeps the frequency
+occasion of the previous token makes ``ho_chain_end`` fail at step 8, and a
+release flag on every record of a token makes ``hr_hold`` fail at step 7.
+A copy of the context table whose detector port reads the old header in the
+cycle of an allocation makes ``ctx_header_read`` fail at step 3.
 
 Properties
 ~~~~~~~~~~
@@ -214,12 +287,12 @@ Properties
      - As above.
    * - ``ctx_offer_free``, ``ctx_offer_lowest``: the offered tag is the lowest
        tag not allocated
-     - ``ipr_ctx_table`` (NRD 1)
+     - ``ipr_ctx_table``
      - smtbmc yices
      - full proof
      - pass
-     - Header, root and preamble RAMs and the read ports, the arm-time copy
-       of α and β.
+     - Root and preamble RAMs and the arm-time copy of α and β, which
+       ``ctx_lifecycle`` checks.
    * - ``ctx_busy_exact``, ``ctx_all_free``: a context is busy from its
        allocation until its release and at no other time
      - ``ipr_ctx_table``
@@ -227,6 +300,16 @@ Properties
      - full proof
      - pass
      - Requests that break the assumption below.
+   * - ``ctx_header_read``: every read port returns the fields of its reader
+       from the last allocation of the tag, an allocation in the read cycle
+       included, for one context chosen by a free tag
+     - ``ipr_ctx_table``
+     - smtbmc yices
+     - full proof
+     - pass
+     - Reads of a context not allocated since the start. The helper
+       ``hc_kept`` ties the header registers of the followed context to the
+       reference.
    * - ``ctx_marks_owned``, ``ctx_done_exact``, ``ctx_bad_exact``,
        ``ctx_reason_exact``: done, bad and the first reason are set only on
        allocated contexts, a cancel's reason wins, allocation and release
@@ -261,6 +344,29 @@ Properties
      - pass
      - Whether a ``LATE`` cancel is due, which depends on the count
        arithmetic.
+   * - ``ae_fill``, ``ae_overflow``, ``ae_underflow``, ``ae_one_exit``: the
+       queue of ends holds at most 16 ends, takes a push when full only
+       together with an exit, and never exits empty
+     - ``ipr_admission`` with ``ipr_slot_timer``
+     - smtbmc yices
+     - full proof
+     - pass
+     - The order and range checks of the reference itself
+       (``ipr_adm_order_chk``), which stay in the unit test.
+   * - ``ae_armed_end``, ``ae_fire_tag``: after a fire the armed end is the
+       end pushed with the fired occasion, and the fired tag is its tag
+     - ``ipr_admission`` with ``ipr_slot_timer``
+     - smtbmc yices
+     - full proof
+     - pass
+     - The value of the end, which comes from the timing pipeline.
+   * - ``ae_fire_not_at_jump``, ``ae_fire_age``: no fire comes in the cycle
+       of a time jump, and a fire comes at least four cycles after the push
+     - ``ipr_admission`` with ``ipr_slot_timer``
+     - smtbmc yices
+     - full proof
+     - pass
+     - Cancels of a jump drain, which leave the queue without waiting.
    * - ``df_ar_format``, ``df_ar_4k``, ``df_ar_stable``: every request has
        ``ARLEN`` 43, ``ARSIZE`` 4, ``INCR`` and a 1,024-byte aligned address,
        stays inside one 4 KB page, and is held unchanged until ``ARREADY``
@@ -334,11 +440,11 @@ Properties
    * - ``rw_record_order``, ``rw_record_known``: record headers carry the
        token index, the frequency occasion and ``FDM_LOG2`` in token order,
        one record per frequency occasion
-     - ``ipr_report_writer`` (4-beat and 34-beat records)
-     - smtbmc yices, bitwuzla
-     - bounded, 20 cycles (4 beats), 44 cycles (34 beats)
+     - ``ipr_report_writer`` (4-beat and 34-beat records, 4 tokens)
+     - smtbmc bitwuzla
+     - full proof
      - pass
-     - Anything later than 20 or 44 cycles after reset, status, reason and
+     - Queues deeper than 4 tokens beyond 44 cycles, status, reason and
        entry data.
    * - ``rw_beats``, ``rw_prod``, ``rw_two_open``: last beat on the last beat
        of a record, ``st_prod`` counts responses, two bursts open at most
@@ -350,9 +456,9 @@ Properties
        beat.
    * - ``rw_release_owned``: a release names a context held by an accepted
        token, so no context is released twice
-     - ``ipr_report_writer`` (4-beat and 34-beat records)
-     - smtbmc yices, bitwuzla
-     - bounded, 20 and 44 cycles
+     - ``ipr_report_writer`` (4-beat and 34-beat records, 4 tokens)
+     - smtbmc bitwuzla
+     - full proof
      - pass
      - That the release follows the last response, and that every accepted
        token is released.
@@ -372,7 +478,8 @@ Simulation of the formal properties
 
 Every property above is also written as a concurrent assertion in a bound
 checker (``dv/checkers/ipr_formal_*.sv``), with a reference queue in place of
-the followed entry. The tests of ``dv/lists/formal.list`` run them. The
+the followed entry. The helpers of the report writer proofs are checked there
+as well, against the checker's own list of pushed tokens. The tests of ``dv/lists/formal.list`` run them. The
 progress bound of the report writer is not checked in simulation, because
 the unit tests apply back-pressure. Neither are ``df_halt_no_request`` and
 ``df_qreset_flush``, which the unit does not meet. The fetch checker keeps
@@ -402,6 +509,14 @@ unit testbench keeps the old ``DESC_PROD`` for one cycle after a reset.
    * - ``formal_tm_jump``
      - ``ipr_formal_armq_chk``
      - The ``tm_jump`` testbench of the slot timer.
+   * - ``formal_adm_ends``
+     - ``ipr_formal_ends_chk``
+     - The admission unit testbench, whose arm queue is a reference queue
+       in the testbench. The checker requires at least one fire.
+       ``ae_fire_tag`` is not checked, because the unit has no fire tag.
+   * - ``formal_fire_age``
+     - ``ipr_formal_ends_age_chk``
+     - The arm queue testbench of ``formal_arm_queue``.
    * - ``formal_rw_flow``, ``formal_rw_drop``
      - ``ipr_formal_writer_chk``
      - The ``rw_flow`` and ``rw_drop`` testbenches.
@@ -597,3 +712,157 @@ Results
      - 89.5%
      - The carry arm of the record free time and the saturation of the
        pending sum, which no test reaches.
+
+Mutant tests
+------------
+
+``det_scan_reset`` runs the noise pass of the detector (``ipr_det_scan``)
+alone on a profile of 256 bins, with a testbench profile buffer that answers
+two cycles after the address. A first pass must give exactly one ``done``
+and the sum and count of the bins below the α level, computed by the
+testbench. Each further pass is cut by a reset of one cycle, at every offset
+from its start to twelve cycles past its last read, and the next pass must
+again be whole. No ``done`` may follow the cut. M27 sets the first noise
+stage valid out of reset, so a cut while the last bin is in that stage gives
+a ``done`` without a pass. The original passes and the mutant fails from an
+unknown start state and from all-zero, all-one and five random start states
+of the scan unit in the simulator (``--two-state``), because the first pass
+sets every register that the check reads.
+
+M16 is proven equivalent by eqy under the order of forward beats that the
+correlation path specifies (``dv/mutants/equiv/README.rst``). M13 stays
+waived, because no sequential proof of it could be completed: its argument
+follows the timing and bound pipelines and the descriptor state machine, so
+they must all stay unmatched, and then every output partition holds both
+complete admission units.
+
+Delay accuracy
+--------------
+
+``make model-accuracy`` measures the delay error of the reference model
+against the injected delay, in samples at 122.88 Msps, in the bit-exact
+fixed-point mode and in the double-precision mode. For each of nine modes and
+for 1, 4 and 8 streams it runs occasions until at least 70 peaks are scored
+in both modes, so every mode has at least 210. An occasion carries 4 to 10
+UEs on distinct preambles, each with a correlation signal-to-noise ratio
+drawn from 15 to 35 dB, a delay up to 0.6 of its window and a frequency
+offset up to 2% of the subcarrier spacing. About one UE in seven has two or
+three paths and is not scored. The first root is drawn again when the
+descriptor would give one root to two slots, because their preambles would
+then detect each other's UEs. A peak is scored when the preamble is
+detected with a power of at least four times T_β, that is 6 dB above the
+threshold. The run also compares every (occasion, preamble) decision of the
+two modes. It takes two worker processes and 8 to 10 minutes (484 s and
+565 s in two runs on a shared machine).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 7 9 9 9 9 9 9 14
+
+   * - Mode
+     - Peaks
+     - Max, fixed
+     - Median, fixed
+     - Rms, fixed
+     - Within ±2, fixed
+     - Max, double
+     - Within ±2, double
+     - Max, double, at 1, 4, 8 streams
+   * - Formats 0 to 2, 1.25 kHz, L = 839
+     - 215
+     - 19.33
+     - 1.22
+     - 3.37
+     - 65.6%
+     - 19.26
+     - 67.9%
+     - 19.26, 4.47, 5.49
+   * - Format 3, 5 kHz, L = 839, D = 12
+     - 212
+     - 4.33
+     - 0.29
+     - 0.80
+     - 96.2%
+     - 4.22
+     - 96.7%
+     - 4.22, 2.20, 1.15
+   * - Format 3, 5 kHz, L = 839, D = 3
+     - 216
+     - 3.66
+     - 0.27
+     - 0.66
+     - 99.1%
+     - 3.80
+     - 99.1%
+     - 3.80, 3.38, 0.96
+   * - Short, 15 kHz, L = 139
+     - 210
+     - 7.84
+     - 0.65
+     - 1.89
+     - 81.4%
+     - 7.84
+     - 82.4%
+     - 7.84, 3.47, 2.45
+   * - Short, 15 kHz, L = 1151, D = 2
+     - 218
+     - 0.62
+     - 0.05
+     - 0.14
+     - 100%
+     - 0.62
+     - 100%
+     - 0.62, 0.46, 0.21
+   * - Short, 15 kHz, L = 1151, D = 1
+     - 220
+     - 0.80
+     - 0.06
+     - 0.16
+     - 100%
+     - 0.77
+     - 100%
+     - 0.77, 0.31, 0.16
+   * - Short, 30 kHz, L = 139
+     - 213
+     - 2.41
+     - 0.40
+     - 0.77
+     - 96.2%
+     - 2.43
+     - 96.7%
+     - 2.43, 2.25, 1.50
+   * - Short, 30 kHz, L = 571, D = 2
+     - 212
+     - 0.98
+     - 0.08
+     - 0.19
+     - 100%
+     - 1.00
+     - 100%
+     - 1.00, 0.47, 0.28
+   * - Short, 30 kHz, L = 571, D = 1
+     - 217
+     - 0.63
+     - 0.07
+     - 0.16
+     - 100%
+     - 0.59
+     - 100%
+     - 0.59, 0.39, 0.21
+
+The two modes agree on 100% of 52,992 decisions. Five modes miss ±2
+samples, in both modes alike, so the fixed-point arithmetic is not the cause.
+The Cramér-Rao bound at the scoring level and its derivation are given in
+:doc:`arith/detector` (Delay precision). With one stream it is 7.31 samples
+for formats 0 to 2, 1.83 for format 3, 3.68 for L = 139 at 15 kHz and 1.84
+for L = 139 at 30 kHz. The rms error of the double-precision mode is 0.75 to
+1.15 times the bound at each peak's own signal-to-noise ratio in every row,
+so the misses are set by the bound and shrink with the number of streams as
+it does. No mode misses with 8 streams except formats 0 to 2 and L = 139 at
+15 kHz, whose bounds at 8 streams are 2.59 and 1.30 samples.
+
+An earlier draw of the run gave one root to two root slots (first root 68
+for L = 139, so that slots 2 and 5 both held root 69). A UE on preamble 52
+was then also detected on preamble 22, which has the same cyclic shift, with
+an error of 311 samples. Such a descriptor is a software error, and the run
+now draws the first root again.
