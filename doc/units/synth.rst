@@ -4,9 +4,10 @@ Synthesis
 The design is synthesized for the 491.52 MHz clock (2,035 ps) at the slow
 corner of the ASAP7 PDK, with the RVT standard cells of the SS NLDM libraries
 and the constraints of ``syn/ipr_top.sdc``. Every input other than ``clk``
-has an input delay of 600 ps, every output an output delay of 600 ps, and the
-clock has 50 ps of uncertainty. ``IPR_MACROS`` is defined, so the RAM
-wrappers place a fakeram or fakeregfile macro for each array over 4,096 bits
+has a maximum input delay of 600 ps, every output a maximum output delay of
+600 ps, the minimum delays are 50 ps, and the clock has 50 ps of
+uncertainty. ``IPR_MACROS`` is defined, so the RAM wrappers place the macros
+of the memory organization (:doc:`../memory`) for each array over 4,096 bits
 and keep smaller arrays in registers.
 
 Running
@@ -28,6 +29,9 @@ Running
        ``build/synth/units/<module>/``. One line is printed for each unit,
        then a summary, and both are kept in ``build/synth/units/summary.txt``.
 
+Every module of ``rtl/ipr.f`` is synthesized by one of the two targets,
+alone or inside a module of ``syn/units.list``.
+
 A run fails if synthesis stops, if a constraint cannot be applied, if the
 log lacks the slack or if a unit misses the clock. Such a unit is marked
 ``MISSED`` in its line.
@@ -43,15 +47,16 @@ judge the clock. Hold is not timed by synthesis.
 Results
 -------
 
-Every unit and the top meet 2,035 ps by the synthesis estimate
-(``make synth`` for ``ipr_top``, ``make synth-units`` for the rest). The
-slack of a few picoseconds is expected, because synthesis trades every spare
-picosecond for area. The unbuffered figure is negative in several units, by
-up to 3,028 ps at the top, on nets of high fan-out that layout buffers. Which
-of the two figures layout confirms is decided by ``make pnr``
-(:doc:`pnr`), not here. The rows of ``ipr_top``, ``ipr_desc_fetch``,
-``ipr_admission``, ``ipr_root_gen`` and ``ipr_detector`` are from the
-current RTL; the other units have not changed since their rows were taken.
+All rows are from one run of ``make synth`` (``ipr_top``) and
+``make synth-units`` (the other modules) on the same RTL. The top and every
+unit meet 2,035 ps by the synthesis estimate except ``ipr_combiner``, which
+misses it by 20 ps on the path from ``c7_pair_high_reg`` to ``c8_beat_reg``.
+Inside ``ipr_corr_path`` the same logic is synthesized with 1 ps to spare.
+The slack of a few picoseconds is expected, because synthesis trades every
+spare picosecond for area. The unbuffered figure is negative in several
+units, by up to 954 ps at the top and 1,152 ps in ``ipr_corr_path``, on nets
+of high fan-out that layout buffers. Which of the two figures layout
+confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
 
 .. list-table::
    :header-rows: 1
@@ -64,11 +69,11 @@ current RTL; the other units have not changed since their rows were taken.
      - Macros
      - Unbuffered (ps)
    * - ``ipr_top``
-     - 21
-     - 909,316
-     - 564,911
-     - 1331
-     - -3,028
+     - 34
+     - 970,380
+     - 852,262
+     - 308
+     - -954
    * - ``ipr_csr``
      - 29
      - 4,511
@@ -82,17 +87,17 @@ current RTL; the other units have not changed since their rows were taken.
      - 2
      - -23
    * - ``ipr_admission``
-     - 5
-     - 12,615
-     - 1,874
+     - 34
+     - 12,632
+     - 1,876
      - 0
-     - -191
+     - -135
    * - ``ipr_ctx_table``
-     - 593
-     - 4,602
-     - 11,903
-     - 46
-     - 482
+     - 266
+     - 17,175
+     - 6,892
+     - 16
+     - 459
    * - ``ipr_slot_timer``
      - 551
      - 3,060
@@ -112,29 +117,47 @@ current RTL; the other units have not changed since their rows were taken.
      - 0
      - -257
    * - ``ipr_cp_window``
-     - 1
-     - 42,280
-     - 170,781
-     - 480
-     - -63
-   * - ``ipr_fft``
-     - 34
-     - 185,163
-     - 40,357
-     - 51
-     - -2,166
-   * - ``ipr_fft_core``
      - 2
-     - 186,877
-     - 40,476
-     - 51
-     - -2,089
+     - 35,151
+     - 407,191
+     - 120
+     - -102
+   * - ``ipr_fft``
+     - 26
+     - 193,856
+     - 56,972
+     - 21
+     - -289
+   * - ``ipr_fft_core``
+     - 15
+     - 195,553
+     - 57,206
+     - 21
+     - -295
+   * - ``ipr_root_gen``
+     - 10
+     - 12,602
+     - 1,433
+     - 0
+     - -85
+   * - ``ipr_report_writer``
+     - 117
+     - 24,745
+     - 6,401
+     - 2
+     - -51
+   * - ``ipr_fifo``
+     - 882
+     - 156
+     - 22
+     - 0
+     - 982
    * - ``ipr_corr_path``
      - 1
-     - 215,422
-     - 228,974
-     - 591
-     - -2,889
+     - 227,013
+     - 284,056
+     - 116
+     - -1,152
    * - ``ipr_sc_extract``
      - 6
      - 5,653
@@ -142,41 +165,35 @@ current RTL; the other units have not changed since their rows were taken.
      - 0
      - 26
    * - ``ipr_spec_store``
-     - 367
-     - 8,229
-     - 177,074
-     - 512
-     - 128
-   * - ``ipr_correlator``
-     - 19
-     - 177,229
-     - 29,692
-     - 15
-     - -230
-   * - ``ipr_combiner``
-     - 0
-     - 19,860
-     - 2,949
-     - 0
-     - -136
-   * - ``ipr_prof_buf``
-     - 467
-     - 5,881
-     - 18,461
+     - 813
+     - 2,676
+     - 214,989
      - 64
-     - 577
-   * - ``ipr_root_gen``
-     - 10
-     - 12,602
-     - 1,433
+     - 773
+   * - ``ipr_correlator``
+     - 4
+     - 183,113
+     - 43,345
+     - 12
+     - -190
+   * - ``ipr_combiner``
+     - -20
+     - 20,075
+     - 2,979
      - 0
-     - -85
+     - -161
+   * - ``ipr_prof_buf``
+     - 251
+     - 9,293
+     - 21,176
+     - 40
+     - -3
    * - ``ipr_detector``
-     - 7
-     - 145,826
-     - 68,211
-     - 170
-     - -3,026
+     - 9
+     - 184,551
+     - 48,378
+     - 31
+     - -199
    * - ``ipr_div_pipe``
      - 376
      - 710
@@ -189,40 +206,32 @@ current RTL; the other units have not changed since their rows were taken.
      - 41
      - 0
      - 917
-   * - ``ipr_report_writer``
-     - 208
-     - 20,963
-     - 5,243
-     - 8
-     - 4
-   * - ``ipr_fifo``
-     - 882
-     - 156
-     - 22
-     - 0
-     - 982
 
-The top contains 170,928 registers and 395 macros, which take 673,936 um2 of
-its area. The standard cells take the remaining 126,252 um2.
+The top contains 193,693 registers and 308 macros, which take 711,637 um2 of
+its area by their Liberty views. The standard cells take the remaining
+140,625 um2.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 30 12 58
 
    * - Macro
      - Count
      - Placed by
    * - ``fakeram7_2048x39``
      - 184
-     - ``ipr_cp_window`` (120), ``ipr_spec_store`` (64)
+     - ``ipr_cp_window`` (120), ``ipr_spec_store`` in ``ipr_corr_path`` (64)
+   * - ``fakeram_256x128``
+     - 56
+     - ``ipr_fft`` (21), ``ipr_correlator`` (12) and ``ipr_prof_buf`` (8) in
+       ``ipr_corr_path``, ``ipr_detector`` (13), ``ipr_report_writer`` (2)
    * - ``fakeregfile_128x64``
-     - 184
-     - ``ipr_prof_buf`` (64), both ``ipr_fft_core`` instances (54),
-       ``ipr_detector`` (40), ``ipr_ctx_table`` (16),
-       ``ipr_report_writer`` (8), ``ipr_desc_fetch`` (2)
-   * - ``fakeregfile_64x64``
-     - 27
-     - ``ipr_ctx_table``, both ``ipr_fft_core`` instances, ``ipr_detector``
+     - 56
+     - ``ipr_prof_buf`` in ``ipr_corr_path`` (32), ``ipr_ctx_table`` (16),
+       ``ipr_detector`` (6), ``ipr_desc_fetch`` (2)
+   * - ``fakeram_512x8``
+     - 12
+     - ``ipr_detector``
 
 Worst paths
 -----------
@@ -234,22 +243,28 @@ Worst paths
    * - Module
      - Latest path
    * - ``ipr_top``
-     - Complex products of the correlator, ``u_cmul.p4_y_reg`` to
-       ``u_cmul.p5_products_reg``.
+     - Decimation-by-3 filter of band extraction,
+       ``u_band_extract.u_d3.e2_pair_reg`` through the partial sum add to
+       its accumulator rows ``g_acc[4].acc_reg``.
    * - ``ipr_cp_window``
-     - Bank select ``acc_read_third_reg`` through the accumulate add to
+     - Bank select ``tsel_reg`` of a ring bank through the accumulate add to
        ``sum_data_reg``.
    * - ``ipr_fft_core``
-     - Twiddle register to the partial products of the complex multiplier.
+     - Twiddle register ``tw_cos_reg`` to the partial products of the
+       complex multiplier.
+   * - ``ipr_corr_path``
+     - Complex products of the correlator, ``u_cmul.p4_root_reg`` to
+       ``u_cmul.p5_products_reg``.
    * - ``ipr_root_gen``
-     - ``lcode_reg`` to the first products ``prod1_reg``.
+     - Root table read data ``rt_rd_data`` to the modular multiplier
+       register ``x1_reg``.
    * - ``ipr_band_extract``
-     - Pair select ``e2_pair_reg`` of the decimation-by-3 filter through the
-       partial sum add to its row registers.
+     - Pair select ``e2_pair_reg`` of the third filter (``u_hb``) through the
+       partial sum add to its accumulator rows.
    * - ``ipr_combiner``
-     - ``c2_square_reg`` to ``c3_power_reg``.
+     - ``c7_pair_high_reg`` to ``c8_beat_reg``, 20 ps short.
    * - ``ipr_detector``
-     - ``log2n_reg`` to ``u_scan.r2_boundary_reg``.
+     - Peak token ``u_peak.token_reg`` to ``u_peak.m5_high_reg``.
 
 The partial sums of ``ipr_bx_fir`` are held in one register row for each
 lane, component and pair, selected by the pair, rather than in an array.
