@@ -2,16 +2,14 @@ Place and route
 ===============
 
 The block is laid out unit by unit. The whole of ``ipr_top`` synthesizes to
-about 870,000 cells and 395 macros, far past what one run of the stock
+970,380 cells and 308 macros, far past what one run of the stock
 OpenROAD-flow-scripts takes on the machines of the project, so each unit of
 ``syn/pnr/units.list`` is synthesized alone and placed and routed as a block
-of its own on the asap7 platform. Every unit takes its netlist from the same
-synthesis script as ``make synth-units``, and all of them share one layout
-configuration (``syn/pnr/config.mk``) and the constraints of
-``syn/ipr_top.sdc`` unchanged, because every unit names its clock port
-``clk``. The ports therefore keep the full budget of the top: 600 ps of
-maximum and 50 ps of minimum delay on every input and output, and 50 ps of
-clock uncertainty for setup and for hold.
+of its own on the asap7 platform. The list holds every module of
+``rtl/ipr.f``, alone or inside a unit (see `Coverage`_). Every unit takes
+its netlist from the same synthesis script as ``make synth-units``, and all
+of them share one layout configuration (``syn/pnr/config.mk``) and the
+constraints of ``syn/ipr_layout.sdc`` (see `Constraints`_).
 
 Running
 -------
@@ -21,7 +19,9 @@ Running
 checks of the top (see `Gate-level simulation`_). Each unit leaves its
 synthesis, layout, timing and equivalence runs in ``build/pnr/<unit>/`` and
 one line in ``build/pnr/summary.txt``. ``PNR_UNITS`` names other units, and
-``make pnr-gls`` runs the gate-level checks alone.
+``make pnr-gls`` runs the gate-level checks alone. With
+``PNR_KEEP_LAYOUT=1`` a unit that has a final layout keeps it, and only the
+checks, the timing and the equivalence run are redone.
 
 A unit passes only if all of the following hold. Anything that cannot be
 run or read, such as a missing report or an equivalence run that ends
@@ -45,6 +45,31 @@ without an answer, fails the unit.
        the RTL of the unit with ``IPR_MACROS`` defined. Macros are compared
        at their pins. Only a proof counts.
 
+Constraints
+-----------
+
+Every unit names its clock port ``clk``, so the constraints of synthesis
+(``syn/ipr_top.sdc``) apply to each unit: the 2,035 ps clock with 50 ps of
+uncertainty for setup and for hold, and 600 ps of maximum delay on every
+input and output, counted from the ideal clock edge. The layout reads them
+through ``syn/ipr_layout.sdc``, which changes only the 50 ps minimum delays.
+
+The register across a port sits on a clock tree of its own, which the layout
+takes to be like the unit's own tree. The minimum delays therefore count
+from the clock's arrival at one register of the unit, the first that the
+timer lists, at each corner. Counted from the ideal edge, as before, every
+input path had to be delayed by the insertion delay of the unit's tree,
+which cost 23,000 hold buffers behind the inputs of ``ipr_stream_ingest``. A
+virtual clock with a fixed source latency was tried first. The tree is about
+1.8 times as slow at WC as at BC, so a latency measured at BC left 3,575
+input endpoints of ``ipr_stream_ingest`` short of hold at WC before repair,
+where the reference register leaves none. The reference register lies within
+the skew of the tree (up to 21 ps at BC and 27 ps at WC on
+``ipr_stream_ingest``, and 29 ps and 46 ps on ``ipr_band_extract``), which
+is the most by which an input can reach a register earlier than the model
+counts. Synthesis times no hold and keeps the minimum delays of
+``syn/ipr_top.sdc``.
+
 Layout settings
 ---------------
 
@@ -62,14 +87,23 @@ Layout settings
    * - Macros
      - Placed by the flow with a 2 um halo, then moved by up to 24 nm so that
        a track of the next metal layer runs 11 nm inside the centre of their
-       edge pins (``MACRO_PIN_TRACK_OFFSET``).
+       edge pins (``MACRO_PIN_TRACK_OFFSET``, hook
+       ``syn/pnr/macro_snap.tcl``).
    * - Hold buffers
-     - Up to 60 % of the cell count in each repair (``HOLD_BUFFER_PERCENT``).
+     - After the clock tree, the flow's repair, which stops at a fifth of the
+       cells, then a second repair of up to 60 % of the cells
+       (``HOLD_BUFFER_PERCENT``, hook ``syn/pnr/hold_repair.tcl``). After
+       global routing, the flow's repair alone.
    * - Routing layers
      - M2 to M7, clock from M4, as the platform sets them.
 
-Per-unit changes go into ``syn/pnr/units/<unit>.mk``, which the
-configuration reads last.
+The hooks use OpenROAD's commands and the flow's own repair procedure, and
+the flow names them through its variables ``POST_MACRO_PLACE_TCL`` and
+``POST_CTS_TCL``. The flow has no variable for the cap on hold buffers,
+hence the second repair. Per-unit changes go into
+``syn/pnr/units/<unit>.mk``, which the configuration reads last. A file
+``syn/pnr/units/<unit>.v`` is added to the sources of its unit, so that a
+module can be laid out at parameters of its own.
 
 .. list-table::
    :header-rows: 1
@@ -78,56 +112,121 @@ configuration reads last.
    * - Unit
      - Setting
      - Reason
-   * - ``ipr_ctx_table``
-     - Hold buffers up to 100 %
-     - 657 input bits feed the write data of 46 macros.
-   * - ``ipr_stream_ingest``
-     - Hold buffers up to 100 %
-     - Every register behind the sample ports needs hold buffers.
    * - ``ipr_report_writer``
      - Macro halo 5 um
-     - The eight buffer macros are placed side by side.
+     - Set for the eight register-file macros that the unit held before,
+       whose 2 um channels did not route. Its two 256x128 macros route with
+       it.
+   * - ``ipr_band_extract``
+     - Equivalence from the end of a reset (``EQUIVALENCE_RESET``)
+     - The filter rows and data stages hold no reset, so the routed netlist
+       is compared with the RTL from a reset rather than from any state.
+   * - ``ipr_desc_fetch``
+     - Macro halo 5 um
+     - Second attempt after router faults with 2 um (see `Units with
+       macros`_).
 
 The fakeram and fakeregfile macros have 24 nm pins at their very edge, next
 to supply rails on the same layer. As placed, the two macros of
 ``ipr_desc_fetch`` left over 300 spacing faults and shorts at their pins.
 Moving them so that a track of the next layer runs 11 nm inside the pin
-centre cleared these, which is why every macro is moved after placement. The
-same move does not clear the macros of the larger units (see `Results`_).
+centre cleared these, which is why every macro is moved after placement. On
+the present netlist the move no longer clears them (see `Units with
+macros`_).
 
-Hold at the fast corner is the hard side. The port delays are set against
-the ideal clock, while the registers behind the ports see the latency of the
-unit's clock tree (30 to 360 ps on the units below), so every path from an
-input must be delayed by about that latency. Hold repair does this at each
-register, not at the port, which costs a few hundred buffers on small units
-and 23,000 on ``ipr_stream_ingest``, where it adds 47 % to the area. The
-default cap on hold buffers (a fifth of the cells) stopped the repair of
-``ipr_desc_fetch`` at -3.5 ps, hence the higher cap, and units with wide
-inputs raise it to 100 % in their own file.
+Hold at the fast corner is the hard side. The hold buffers that remain with
+the minimum port delays above sit on short paths between registers, which
+have to cover the 50 ps of uncertainty. On the tree of
+``ipr_stream_ingest`` before repair, 8,622 register endpoints miss hold at
+BC by up to 14 ps and no input does. The flow's cap stopped the repair of
+that unit and of ``ipr_div_pipe`` short, hence the second repair.
+
+Coverage
+--------
+
+Every module of ``rtl/ipr.f`` is laid out at least once. The table gives,
+for each unit, the modules that it places and that are not units of their
+own. ``ipr_top`` and ``ipr_corr_path`` are covered through their units,
+since every module that they place is a unit of the list. Their own logic,
+which joins the units, is not laid out. No unit is taken at reduced
+parameters. ``ipr_bx_fir``, ``ipr_corr_cmul``, ``ipr_det_lane``,
+``ipr_ram_pair`` and ``ipr_ram_line`` are laid out alone at their default
+parameters as well as inside their parents. For ``ipr_bx_fir`` these are the
+parameters of the third filter of band extraction (``u_hb``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Unit
+     - Modules inside it that are not units
+   * - ``ipr_desc_fetch``
+     - ``ipr_ram_dp``
+   * - ``ipr_ctx_table``
+     - ``ipr_ram_dp``
+   * - ``ipr_slot_timer``
+     - ``ipr_tm_arm_queue``
+   * - ``ipr_admission``
+     - ``ipr_adm_bound``, ``ipr_adm_timing``
+   * - ``ipr_stream_ingest``
+     - ``ipr_ing_stream``, ``ipr_ram_dp``
+   * - ``ipr_root_gen``
+     - ``ipr_rg_inv``, ``ipr_rg_modmul``, ``ipr_rg_table``
+   * - ``ipr_report_writer``
+     - ``ipr_ram_sp``, ``ipr_rw_issue``, ``ipr_rw_queue``,
+       ``ipr_rw_store``
+   * - ``ipr_band_extract``
+     - ``ipr_bx_coef_d3``, ``ipr_bx_coef_hb``, ``ipr_bx_coef_hbs``,
+       ``ipr_bx_delay``, ``ipr_bx_mixer``, ``ipr_bx_sine_rom``,
+       ``ipr_bx_slip``
+   * - ``ipr_bx_fir``
+     - ``ipr_bx_coef_d3``, ``ipr_bx_coef_hb``, ``ipr_bx_coef_hbs``
+   * - ``ipr_correlator``
+     - ``ipr_corr_read``, ``ipr_corr_seq``, ``ipr_fft_cmul``,
+       ``ipr_fft_core``, ``ipr_fft_half_add``, ``ipr_fft_radix4``,
+       ``ipr_fft_sdf_stage``, ``ipr_fft_twiddle``,
+       ``ipr_fft_twiddle_octant``, ``ipr_ram_sp``
+   * - ``ipr_prof_buf``
+     - ``ipr_ram_dp``, ``ipr_ram_sp``
+   * - ``ipr_cp_window``
+     - ``ipr_cpw_stream``, ``ipr_ram_sp``
+   * - ``ipr_spec_store``
+     - ``ipr_ram_sp``
+   * - ``ipr_fft``
+     - ``ipr_fft_cmul``, ``ipr_fft_core``, ``ipr_fft_half_add``,
+       ``ipr_fft_radix4``, ``ipr_fft_sdf_stage``, ``ipr_fft_twiddle``,
+       ``ipr_fft_twiddle_octant``, ``ipr_ram_sp``
+   * - ``ipr_detector``
+     - ``ipr_det_bias_rom``, ``ipr_det_emit``, ``ipr_det_marks``,
+       ``ipr_det_mask_rom``, ``ipr_det_peak``, ``ipr_det_prep``,
+       ``ipr_det_records``, ``ipr_det_result``, ``ipr_det_scan``,
+       ``ipr_det_sequencer``, ``ipr_det_window``, ``ipr_ram_dp``,
+       ``ipr_ram_sp``
+   * - ``ipr_ram_pair``
+     - ``ipr_ram_sp``
+   * - ``ipr_ram_line``
+     - ``ipr_ram_sp``
 
 Results
 -------
 
 All figures are from the final layouts of ``make pnr`` with the settings
-above. Cells are the standard cells without fillers and taps, including the
-buffers of timing repair, and the area counts these cells and the macros.
-The four timing columns give the worst slack in picoseconds. Every unit
-that reached a final layout has a total negative slack of 0 at both corners.
-``ipr_bx_fir``, ``ipr_corr_cmul`` and ``ipr_det_lane`` are parts of the band
-extraction, the correlator and the detector, synthesized alone with their
-default parameters. The equivalence run of ``ipr_band_extract`` ended
-after 56 minutes without an answer (exit 2), with 29,925 registers of the
-RTL unrelated to the netlist, so the unit fails. The checker suggests naming
-the reset (``rst_n`` low) in the job, which was not tried.
+above, on the present RTL, which is also that of :doc:`synth`. Cells are the
+standard cells without fillers and taps, including the buffers of timing
+repair, and the area counts these cells and the macros. Hold buffers are
+those of every hold repair. The four timing columns give the worst slack in
+picoseconds, and every unit that reached a final layout has a total negative
+slack of 0 at both corners.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 9 7 10 8 10 9 10 9 8 10
+   :widths: 20 9 7 9 8 7 8 8 8 8 6 8
 
    * - Unit
      - Cells
      - Macros
      - Area (um2)
+     - Hold buffers
      - Router faults
      - WC setup
      - WC hold
@@ -136,209 +235,413 @@ the reset (``rst_n`` low) in the job, which was not tried.
      - Equal
      - Result
    * - ``ipr_csr``
-     - 6,125
+     - 5,563
      - 0
-     - 737
+     - 689
+     - 575
      - 0
-     - 124.0
-     - 56.5
-     - 583.0
-     - 7.6
+     - 233.2
+     - 19.5
+     - 593.7
+     - 6.1
      - yes
      - pass
    * - ``ipr_desc_fetch``
-     - 6,326
-     - 2
-     - 1,274
-     - 0
-     - 96.9
-     - 69.4
-     - 560.0
-     - 4.0
-     - yes
-     - pass
+     - –
+     - –
+     - –
+     - –
+     - 411
+     - –
+     - –
+     - –
+     - –
+     - –
+     - fail
    * - ``ipr_slot_timer``
-     - 4,904
+     - 4,140
      - 0
-     - 598
+     - 549
+     - 837
      - 0
-     - 583.8
-     - 52.9
-     - 1110.1
-     - 6.8
+     - 584.0
+     - 29.1
+     - 1109.0
+     - 7.5
      - yes
      - pass
    * - ``ipr_admission``
-     - 15,550
+     - 17,367
      - 0
-     - 1,964
+     - 2,314
+     - 3,529
      - 0
-     - 24.3
-     - 66.7
-     - 621.6
-     - 5.2
+     - 152.6
+     - 18.0
+     - 673.1
+     - 5.8
      - yes
      - pass
    * - ``ipr_stream_ingest``
-     - 57,059
+     - 42,945
      - 0
-     - 6,992
+     - 5,867
+     - 8,941
      - 0
-     - 405.2
-     - 74.3
-     - 607.0
-     - 6.8
+     - 639.2
+     - 48.6
+     - 713.7
+     - 7.6
      - yes
      - pass
    * - ``ipr_root_gen``
-     - 13,769
+     - 13,673
      - 0
-     - 1,551
+     - 1,544
+     - 580
      - 0
-     - 161.3
-     - 50.0
-     - 743.7
-     - 7.0
+     - 160.4
+     - 36.3
+     - 743.9
+     - 8.0
      - yes
      - pass
    * - ``ipr_fifo``
-     - 218
+     - 217
      - 0
      - 29
+     - 34
      - 0
-     - 977.1
-     - 35.6
-     - 1183.6
-     - 8.7
-     - yes
-     - pass
-   * - ``ipr_sc_extract``
-     - 10,527
-     - 0
-     - 1,329
-     - 0
-     - 327.3
-     - 56.3
-     - 761.3
-     - 5.8
-     - yes
-     - pass
-   * - ``ipr_combiner``
-     - 28,792
-     - 0
-     - 3,808
-     - 0
-     - 27.1
-     - 65.1
-     - 747.2
-     - 4.1
-     - yes
-     - pass
-   * - ``ipr_div_pipe``
-     - 1,234
-     - 0
-     - 158
-     - 0
-     - 416.1
-     - 41.5
-     - 913.3
-     - 5.8
-     - yes
-     - pass
-   * - ``ipr_div_iter``
-     - 518
-     - 0
-     - 65
-     - 0
-     - 1003.2
-     - 36.2
-     - 1210.2
+     - 976.8
+     - 40.3
+     - 1183.4
      - 8.6
      - yes
      - pass
-   * - ``ipr_band_extract``
-     - 305,635
+   * - ``ipr_sc_extract``
+     - 8,118
      - 0
-     - 39,743
+     - 1,133
+     - 1,692
      - 0
-     - 62.0
-     - 62.3
-     - 649.7
-     - 1.1
-     - no
+     - 405.8
+     - 24.5
+     - 761.3
+     - 6.6
+     - yes
+     - pass
+   * - ``ipr_combiner``
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
      - fail
+   * - ``ipr_div_pipe``
+     - 1,123
+     - 0
+     - 149
+     - 344
+     - 0
+     - 505.1
+     - 15.6
+     - 956.9
+     - 4.4
+     - yes
+     - pass
+   * - ``ipr_div_iter``
+     - 441
+     - 0
+     - 58
+     - 74
+     - 0
+     - 1021.8
+     - 22.8
+     - 1245.3
+     - 6.8
+     - yes
+     - pass
+   * - ``ipr_band_extract``
+     - 284,579
+     - 0
+     - 38,486
+     - 48,677
+     - 0
+     - 108.3
+     - 17.3
+     - 713.2
+     - 1.7
+     - yes
+     - pass
    * - ``ipr_bx_fir``
-     - 112,861
+     - 112,797
      - 0
-     - 14,734
+     - 14,688
+     - 18,691
      - 0
-     - 116.3
-     - 64.2
-     - 1067.6
-     - 6.9
+     - 106.7
+     - 14.7
+     - 1063.7
+     - 7.5
      - yes
      - pass
    * - ``ipr_corr_cmul``
-     - 12,202
+     - 11,422
      - 0
-     - 1,637
+     - 1,571
+     - 640
      - 0
-     - 142.2
-     - 68.2
-     - 929.3
+     - 141.5
+     - 18.4
+     - 959.6
      - 5.5
      - yes
      - pass
    * - ``ipr_det_lane``
-     - 1,859
+     - 1,621
      - 0
-     - 219
+     - 203
+     - 283
      - 0
-     - 251.8
-     - 37.7
-     - 616.8
-     - 7.1
+     - 360.1
+     - 18.4
+     - 626.8
+     - 6.7
+     - yes
+     - pass
+   * - ``ipr_ram_pair``
+     - 6,265
+     - 32
+     - 12,203
+     - 962
+     - 0
+     - 330.4
+     - 18.9
+     - 864.3
+     - 6.6
+     - yes
+     - pass
+   * - ``ipr_ram_line``
+     - 4,325
+     - 3
+     - 4,754
+     - 1,978
+     - 0
+     - 1055.4
+     - 21.3
+     - 1222.0
+     - 6.7
+     - yes
+     - pass
+   * - ``ipr_spec_store``
+     - 30,448
+     - 64
+     - 221,109
+     - 1,774
+     - 0
+     - -2957.2
+     - 52.5
+     - -967.2
+     - 8.9
+     - yes
+     - fail
+   * - ``ipr_prof_buf``
+     - –
+     - –
+     - –
+     - –
+     - 3599
+     - –
+     - –
+     - –
+     - –
+     - –
+     - fail
+   * - ``ipr_ctx_table``
+     - –
+     - –
+     - –
+     - –
+     - 388
+     - –
+     - –
+     - –
+     - –
+     - –
+     - fail
+   * - ``ipr_report_writer``
+     - 33,618
+     - 2
+     - 7,350
+     - 7,260
+     - 0
+     - 399.7
+     - 31.8
+     - 912.7
+     - 6.1
      - yes
      - pass
 
-Units with fakeregfile macros do not route, except ``ipr_desc_fetch`` with
-two. The router leaves spacing faults, cut spacing faults and shorts on M4
-and V4 in front of the edge pins of some of the macros, where the pins are
-0.144 um apart and 24 nm from the supply rails inside the macro. Whether a
-macro routes depends on where its pins fall against the tracks, but no
-offset that was tried cleared every macro, and neither did a 5 um halo nor
-vias inside the pins. With shorts left, extraction refuses the layout, so
-these units have no timing or equivalence result.
+The minimum port delays took most of the hold buffers away from the inputs.
+``ipr_stream_ingest`` now needs 8,941 hold buffers against 23,000 before,
+and its cells fall from 57,059 to 42,945. The other units that were laid out
+before have up to 23 % fewer cells (``ipr_sc_extract``), except
+``ipr_admission``, which grows from 15,550 to 17,367 cells with 3,529 hold
+buffers. The buffers that remain sit between registers (see `Layout
+settings`_).
+
+The clock trees of the units reach their registers in the times below,
+from the sign-off timing of the final layouts. The minimum port delays
+count from one of these registers.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 15 15 40
+   :widths: 28 18 18 18 18
 
    * - Unit
-     - Macros
-     - Router faults
-     - Note
-   * - ``ipr_ctx_table``
-     - 46
-     - 533
-     - Also needs 11,700 hold buffers against a tree of 166 to 353 ps,
-       because its 657 input bits feed the write data of the macros.
-   * - ``ipr_report_writer``
-     - 8
-     - 487
-     - With a 5 um halo; 418 with 2 um.
-   * - ``ipr_correlator``
+     - BC earliest (ps)
+     - BC latest (ps)
+     - WC earliest (ps)
+     - WC latest (ps)
+   * - ``ipr_csr``
+     - 42
+     - 54
+     - 70
+     - 89
+   * - ``ipr_slot_timer``
+     - 43
+     - 53
+     - 75
+     - 90
+   * - ``ipr_admission``
+     - 71
+     - 87
+     - 123
+     - 145
+   * - ``ipr_stream_ingest``
+     - 86
+     - 108
+     - 143
+     - 171
+   * - ``ipr_root_gen``
+     - 48
+     - 60
+     - 77
+     - 94
+   * - ``ipr_fifo``
      - 15
-     - 338
-     - 177,000 cells from synthesis.
-   * - ``ipr_fft_sdf_stage``
-     - 24
-     - 697
-     - Default parameters.
-   * - ``ipr_prof_buf``
+     - 18
+     - 27
+     - 32
+   * - ``ipr_sc_extract``
+     - 50
      - 64
-     - over 4,000
-     - Stopped in the sixth round of the router.
+     - 83
+     - 102
+   * - ``ipr_div_pipe``
+     - 33
+     - 40
+     - 60
+     - 70
+   * - ``ipr_div_iter``
+     - 32
+     - 39
+     - 62
+     - 73
+   * - ``ipr_band_extract``
+     - 166
+     - 195
+     - 281
+     - 327
+   * - ``ipr_bx_fir``
+     - 130
+     - 150
+     - 231
+     - 254
+   * - ``ipr_corr_cmul``
+     - 53
+     - 67
+     - 85
+     - 103
+   * - ``ipr_det_lane``
+     - 36
+     - 41
+     - 66
+     - 74
+   * - ``ipr_ram_pair``
+     - 74
+     - 171
+     - 132
+     - 317
+   * - ``ipr_ram_line``
+     - 57
+     - 73
+     - 92
+     - 113
+   * - ``ipr_spec_store``
+     - 282
+     - 481
+     - 476
+     - 851
+   * - ``ipr_report_writer``
+     - 65
+     - 122
+     - 96
+     - 199
+
+Band extraction
+~~~~~~~~~~~~~~~
+
+The routed netlist of ``ipr_band_extract`` is proved equal to its RTL from
+the end of a reset. The equivalence job names ``rst_n`` low for 16 clocks,
+the length of the reset check of the top, as the checker suggested after the
+run from any power-up state had ended without an answer after 56 minutes.
+The filter rows and the data stages hold no reset, so the checker leaves
+them free after the reset, and a pass says that the netlist behaves as the
+RTL from every state that a reset of 16 clocks leaves. The proof took 35
+minutes on two threads. Because the whole unit is proved, its submodules
+were not proved one by one. ``ipr_bx_fir`` is laid out and proved alone as
+well.
+
+Units with macros
+~~~~~~~~~~~~~~~~~
+
+The memory organization (:doc:`../memory`) replaces most of the
+``fakeregfile`` macros by one-port macros with sparse pins. ``ipr_ram_line``
+at its default size places three ``fakeram_256x128`` and ``ipr_ram_pair``
+places 32 ``fakeram7_256x32``, and both route clean (see `Results`_), which
+is the first layout of the 256x128 shape. ``ipr_report_writer`` holds its
+buffer on two ``fakeram_256x128`` and passes.
+
+``ipr_desc_fetch`` keeps its two ``fakeregfile_128x64`` and routed clean
+before. On the present netlist it does not: the router leaves 412 faults
+with the 2 um halo and 411 with a 5 um halo, 366 of them on M4, all in
+front of the edge pins of the macro that the placer sets in R0 at the right
+edge of the core. The mirrored macro at the left edge routes clean. The
+unit keeps the 5 um halo of its second attempt.
+
+``ipr_spec_store`` places its 64 banks on one ``fakeram7_2048x39`` each. It
+routes clean, is proved equal and meets hold, but misses setup by 2,957 ps
+at WC and by 967 ps at BC. The macros fill a core of 699 um square, the
+clock tree reaches the registers after 476 to 851 ps at WC, and the worst
+path runs from ``rd_stream_reg`` through the selection among the 64 bank
+outputs to ``rd_data``, across the core within one clock. One attempt was
+made. A miss of this size calls for pipeline stages in the read selection
+near the banks rather than for a layout setting.
+
+``ipr_prof_buf`` places eight ``fakeram_256x128`` for the running sums and
+32 ``fakeregfile_128x64`` for the final profiles. The router leaves 3,599
+faults, 3,589 of them at the register-file macros and one at a 256x128
+macro. One attempt was made.
+
+``ipr_ctx_table`` keeps its root and preamble tables on ``ipr_ram_dp``,
+which places 16 ``fakeregfile_128x64``. All 388 faults that the router
+leaves lie at these macros. One attempt was made.
 
 Gate-level simulation
 ---------------------
@@ -413,10 +716,13 @@ and measures the same worst latency as on the RTL, 2,050 clocks.
 Not run
 -------
 
-* The whole of ``ipr_top`` was not laid out, nor were ``ipr_fft``,
-  ``ipr_fft_core``, ``ipr_corr_path``, ``ipr_detector``, ``ipr_cp_window``
-  and ``ipr_spec_store``. All of these hold macros, which do not route at
-  present.
+* ``ipr_correlator``, ``ipr_cp_window``, ``ipr_fft`` and ``ipr_detector``
+  were not laid out on their present RTL, which holds the memory
+  organization. Their earlier layouts do not apply to it.
+* ``ipr_combiner`` was not laid out on its present RTL, which misses the
+  clock in synthesis (see :doc:`synth`).
+* ``ipr_spec_store``, ``ipr_prof_buf`` and ``ipr_ctx_table`` had one layout
+  attempt each.
 * Only ``top_main_path`` runs on the netlist, and no routed netlist was
   simulated. The netlist runs have no timing, and the top-level test on the
   netlist was not shown to fail on a planted fault.
@@ -426,3 +732,5 @@ Not run
   together as ``ipr_top``.
 * The macros have a single Liberty view, so their timing is the same at both
   corners.
+* The reference register of the minimum port delays is the first register
+  that the timer lists, not the earliest one of the tree.
