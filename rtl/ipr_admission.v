@@ -26,9 +26,11 @@ module ipr_admission (
     output reg                    rt_we,
     output reg  [            9:0] rt_addr,
     output reg  [           15:0] rt_data,
+    output reg                    rt_flush,
     output reg                    pt_we,
     output reg  [            9:0] pt_addr,
     output reg  [  `IPR_PT_W-1:0] pt_data,
+    output reg                    pt_flush,
     output wire                   tok_valid,
     input  wire                   tok_ready,
     output wire [  `IPR_TK_W-1:0] tok_data,
@@ -374,13 +376,19 @@ module ipr_admission (
   assign windows_final = state_reg == ST_DECIDE && !entry_valid_reg;
 
   // table writes into the free context
+  // The tables buffer a half row, so the clock after an odd count's last
+  // entry flushes it before another context can write there.
   always @(posedge clk) begin
     if (!rst_n) begin
       rt_we <= 1'b0;
       pt_we <= 1'b0;
+      rt_flush <= 1'b0;
+      pt_flush <= 1'b0;
     end else begin
       rt_we <= entry_valid_reg && !entry_pre_reg && write_en_reg;
       pt_we <= entry_valid_reg && entry_pre_reg && write_en_reg;
+      rt_flush <= rt_we && !rt_addr[0] && {1'b0, rt_addr[5:0]} == nroot - 7'd1;
+      pt_flush <= pt_we && !pt_addr[0] && {1'b0, pt_addr[5:0]} == npre - 7'd1;
     end
     rt_addr <= {tag_reg, entry_slot_reg};
     rt_data <= entry_reg[15:0];

@@ -12,9 +12,11 @@ module ipr_ctx_table (
     input  wire                   rt_we,
     input  wire [            9:0] rt_addr,
     input  wire [           15:0] rt_data,
+    input  wire                   rt_flush,
     input  wire                   pt_we,
     input  wire [            9:0] pt_addr,
     input  wire [  `IPR_PT_W-1:0] pt_data,
+    input  wire                   pt_flush,
     input  wire                   arm_fire,
     input  wire [ `IPR_TAG_W-1:0] arm_tag,
     input  wire [  `IPR_SH_W-1:0] shadow_act,
@@ -271,30 +273,41 @@ module ipr_ctx_table (
   assign det_rd_ax = det_ax_reg;
 
   // root and preamble tables, address {tag, slot}
-  ipr_ram_dp #(
-      .DEPTH(NC * 64),
-      .WIDTH(16)
+  // Root generation reads one entry at most every second clock, so the root
+  // table takes the short latency. The preparation walk reads one entry a
+  // clock from any slot, so the preamble table needs three clocks.
+  ipr_ram_pair #(
+      .DEPTH   (NC * 64),
+      .WIDTH   (16),
+      .READ_LAT(2),
+      .SHAPE   ("256x32")
   ) u_root (
-      .clk    (clk),
-      .wr_en  (rt_we),
-      .wr_addr(rt_addr),
-      .wr_data(rt_data),
-      .rd_en  (rt_rd_en),
-      .rd_addr(rt_rd_addr),
-      .rd_data(rt_rd_data)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_en   (rt_we),
+      .wr_addr (rt_addr),
+      .wr_data (rt_data),
+      .wr_flush(rt_flush),
+      .rd_en   (rt_rd_en),
+      .rd_addr (rt_rd_addr),
+      .rd_data (rt_rd_data)
   );
 
-  ipr_ram_dp #(
-      .DEPTH(NC * 64),
-      .WIDTH(`IPR_PT_W)
+  ipr_ram_pair #(
+      .DEPTH   (NC * 64),
+      .WIDTH   (`IPR_PT_W),
+      .READ_LAT(3),
+      .SHAPE   ("256x128")
   ) u_pre (
-      .clk    (clk),
-      .wr_en  (pt_we),
-      .wr_addr(pt_addr),
-      .wr_data(pt_data),
-      .rd_en  (pt_rd_en),
-      .rd_addr(pt_rd_addr),
-      .rd_data(pt_rd_data)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_en   (pt_we),
+      .wr_addr (pt_addr),
+      .wr_data (pt_data),
+      .wr_flush(pt_flush),
+      .rd_en   (pt_rd_en),
+      .rd_addr (pt_rd_addr),
+      .rd_data (pt_rd_data)
   );
 
   // only alpha and beta are taken at the arm point, and no reader takes the

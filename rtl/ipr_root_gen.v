@@ -61,21 +61,24 @@ module ipr_root_gen #(
   localparam [PROD_W-1:0] RND2 = 1 << (S2_INT - 1);
   localparam [PROD_W-1:0] RND3 = 1 << (S3_INT - 1);
 
-  // request and root fetch
+  // request and root fetch, table data two clocks after the read
   reg        fetch_reg;
+  reg        fetch_data_reg;
   reg  [1:0] fetch_lcode_reg;
   wire       inv_busy;
   wire       req_fire = req_valid & req_ready;
 
-  assign req_ready  = ~inv_busy & ~fetch_reg;
+  assign req_ready  = ~inv_busy & ~fetch_reg & ~fetch_data_reg;
   assign rt_rd_en   = req_fire;
   assign rt_rd_addr = {req_tag, req_root};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       fetch_reg <= 1'b0;
+      fetch_data_reg <= 1'b0;
     end else begin
       fetch_reg <= req_fire;
+      fetch_data_reg <= fetch_reg;
     end
   end
 
@@ -101,7 +104,7 @@ module ipr_root_gen #(
   ) u_inv (
       .clk        (clk),
       .rst_n      (rst_n),
-      .start      (fetch_reg),
+      .start      (fetch_data_reg),
       .start_u    (rt_rd_data[`IPR_RT_U]),
       .start_lcode(fetch_lcode_reg),
       .busy       (inv_busy),

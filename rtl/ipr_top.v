@@ -144,9 +144,11 @@ module ipr_top (
   wire [              TW-1:0] adm_ctx_tag;
   wire [             CXW-1:0] adm_ctx_hdr;
   wire                        adm_rt_we;
+  wire                        adm_rt_flush;
   wire [                 9:0] adm_rt_addr;
   wire [                15:0] adm_rt_data;
   wire                        adm_pt_we;
+  wire                        adm_pt_flush;
   wire [                 9:0] adm_pt_addr;
   wire [       `IPR_PT_W-1:0] adm_pt_data;
   wire                        adm_idle;
@@ -447,9 +449,11 @@ module ipr_top (
       .rt_we         (adm_rt_we),
       .rt_addr       (adm_rt_addr),
       .rt_data       (adm_rt_data),
+      .rt_flush      (adm_rt_flush),
       .pt_we         (adm_pt_we),
       .pt_addr       (adm_pt_addr),
       .pt_data       (adm_pt_data),
+      .pt_flush      (adm_pt_flush),
       .tok_valid     (tok_valid),
       .tok_ready     (tok_ready),
       .tok_data      (tok_data),
@@ -476,9 +480,11 @@ module ipr_top (
       .rt_we         (adm_rt_we),
       .rt_addr       (adm_rt_addr),
       .rt_data       (adm_rt_data),
+      .rt_flush      (adm_rt_flush),
       .pt_we         (adm_pt_we),
       .pt_addr       (adm_pt_addr),
       .pt_data       (adm_pt_data),
+      .pt_flush      (adm_pt_flush),
       .arm_fire      (arm_fire),
       .arm_tag       (arm_fire_tag),
       .shadow_act    (shadow_act),
@@ -689,7 +695,9 @@ module ipr_top (
       .out_last  (rg_last)
   );
 
-  ipr_detector u_detector (
+  ipr_detector #(
+      .PT_LAT(3)
+  ) u_detector (
       .clk        (clk),
       .rst_n      (core_rst_n),
       .pf_valid   (pf_valid),

@@ -9,11 +9,14 @@ module tb_ctx_table;
   localparam int CXW = `IPR_CX_W;
   localparam int AXW = `IPR_AX_W;
   localparam int CYCLES = 30000;
+  localparam int RT_LAT = 2;
+  localparam int PT_LAT = 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
+  logic rt_flush, pt_flush;
   logic wr, rt_we, pt_we, arm_fire, bad_set, cancel_valid, done_set, rel_valid, rt_rd_en, pt_rd_en;
   logic [TW-1:0] wr_tag, arm_tag, bad_tag, cancel_tag, done_tag, rel_tag;
   logic [CXW-1:0] wr_hdr;
@@ -49,9 +52,11 @@ module tb_ctx_table;
       .rt_we        (rt_we),
       .rt_addr      (rt_addr),
       .rt_data      (rt_data),
+      .rt_flush     (rt_flush),
       .pt_we        (pt_we),
       .pt_addr      (pt_addr),
       .pt_data      (pt_data),
+      .pt_flush     (pt_flush),
       .arm_fire     (arm_fire),
       .arm_tag      (arm_tag),
       .shadow_act   (shadow_act),
@@ -122,9 +127,11 @@ module tb_ctx_table;
   logic [CXW-1:0] e_hdr[NRD];
   logic [AXW-1:0] e_ax;
   logic e_hdr_ok[NRD], e_ax_ok;
-  logic [15:0] e_rt;
-  logic [63:0] e_pt;
-  logic e_rt_ok, e_pt_ok;
+  logic [15:0] e_rt[1:RT_LAT];
+  logic [63:0] e_pt[1:PT_LAT];
+  logic e_rt_ok[1:RT_LAT];
+  logic e_pt_ok[1:PT_LAT];
+  int unsigned n_rt_reads = 0, n_pt_reads = 0;
 
   int unsigned checks = 0, errors = 0;
   int unsigned n_alloc = 0, n_rel_alloc = 0;
@@ -152,8 +159,8 @@ module tb_ctx_table;
     for (int k = 0; k < NC; k++) m_reason[k] = 0;
     for (int k = 0; k < NRD; k++) e_hdr_ok[k] = 0;
     e_ax_ok = 0;
-    e_rt_ok = 0;
-    e_pt_ok = 0;
+    for (int k = 1; k <= RT_LAT; k++) e_rt_ok[k] = 0;
+    for (int k = 1; k <= PT_LAT; k++) e_pt_ok[k] = 0;
   endtask
 
   // stimulus for the next cycle from the model state after this edge
@@ -197,39 +204,145 @@ module tb_ctx_table;
       done_set <= f && ($urandom_range(0, 5) == 0);
       done_tag <= t;
 
-      t = random_busy(f);
-      rt_we   <= f && $urandom_range(0, 1);
-      rt_addr <= {t, 6'($urandom)};
-      rt_data <= 16'($urandom);
-      pt_we   <= f && $urandom_range(0, 1);
-      pt_addr <= {t, 6'($urandom)};
-      pt_data <= {$urandom, $urandom};
-
       for (int p = 0; p < NRD; p++) rd_tag[p] <= TW'($urandom);
-      rt_rd_en   <= $urandom_range(0, 1);
-      rt_rd_addr <= 10'($urandom);
-      pt_rd_en   <= $urandom_range(0, 1);
-      pt_rd_addr <= 10'($urandom);
+      table_next();
     end
   endtask
 
-  // the tables are memories and take writes in reset as well
+  // table traffic
+  // Every write run fills the slots of one tag from slot 0 and flushes an odd
+  // count. Reads keep off the tag of the current run, and a run starts four
+  // clocks after its tag is chosen, so no read of it is still in flight.
+  logic [TW-1:0] w_tag[2], w_prev_tag[2];
+  int w_len[2], w_slot[2], w_wait[2];
+  logic w_flush_due[2];
+  int rt_idle, pt_run_left, pt_idle;
+  logic [9:0] pt_run_addr;
+
+  task automatic write_run_start(int x);
+    w_prev_tag[x] = w_tag[x];
+    w_tag[x] = TW'($urandom);
+    w_len[x] = $urandom_range(1, 64);
+    w_slot[x] = 0;
+    w_wait[x] = 4 + $urandom_range(0, 3);
+    w_flush_due[x] = 0;
+  endtask
+
+  task automatic write_step(int x, output logic we, output logic [9:0] addr, output logic flush);
+    we = 0;
+    flush = 0;
+    addr = '0;
+    if (w_flush_due[x]) begin
+      flush = 1;
+      w_flush_due[x] = 0;
+      write_run_start(x);
+    end else if (w_wait[x] > 0) begin
+      w_wait[x]--;
+    end else if ($urandom_range(0, 3) != 0) begin
+      we = 1;
+      addr = {w_tag[x], 6'(w_slot[x])};
+      w_slot[x]++;
+      if (w_slot[x] == w_len[x]) begin
+        if (w_len[x] % 2 == 1) w_flush_due[x] = 1;
+        else write_run_start(x);
+      end
+    end
+  endtask
+
+  task automatic table_next();
+    logic we, flush;
+    logic [9:0] addr;
+    logic [TW-1:0] t;
+
+    write_step(0, we, addr, flush);
+    rt_we <= we;
+    rt_addr <= addr;
+    rt_data <= 16'($urandom);
+    rt_flush <= flush;
+    write_step(1, we, addr, flush);
+    pt_we <= we;
+    pt_addr <= addr;
+    pt_data <= {$urandom, $urandom};
+    pt_flush <= flush;
+
+    // single root reads, at most one every second clock
+    rt_rd_en <= 0;
+    t = TW'($urandom);
+    if (rt_idle > 0) begin
+      rt_idle--;
+    end else if (t != w_tag[0] && $urandom_range(0, 1)) begin
+      rt_rd_en <= 1;
+      rt_rd_addr <= {t, 6'($urandom)};
+      rt_idle = 1 + $urandom_range(0, 1);
+    end
+
+    // ascending preamble runs from any slot, three idle clocks between runs
+    pt_rd_en <= 0;
+    if (pt_run_left > 0 && pt_run_addr[9:6] != w_tag[1]) begin
+      pt_rd_en <= 1;
+      pt_rd_addr <= pt_run_addr;
+      pt_run_left--;
+      if (pt_run_addr[5:0] == 6'd63) pt_run_left = 0;
+      pt_run_addr++;
+      if (pt_run_left == 0) pt_idle = 3 + $urandom_range(0, 2);
+    end else if (pt_run_left > 0) begin
+      pt_run_left = 0;
+      pt_idle = 3;
+    end else if (pt_idle > 0) begin
+      pt_idle--;
+    end else if ($urandom_range(0, 1)) begin
+      pt_run_addr = 10'($urandom);
+      pt_run_left = $urandom_range(1, 12);
+    end
+  endtask
+
+  task automatic table_reset();
+    for (int x = 0; x < 2; x++) begin
+      for (int k = 0; k < 64; k++) begin
+        if (x == 0) begin
+          m_rt_known[{w_tag[0], 6'(k)}] = 0;
+          m_rt_known[{w_prev_tag[0], 6'(k)}] = 0;
+        end else begin
+          m_pt_known[{w_tag[1], 6'(k)}] = 0;
+          m_pt_known[{w_prev_tag[1], 6'(k)}] = 0;
+        end
+      end
+      write_run_start(x);
+    end
+    rt_idle = 0;
+    pt_run_left = 0;
+    pt_idle = 3;
+  endtask
+
+  // a flush zeroes the upper word of the open row
+  logic [9:0] rt_last_addr, pt_last_addr;
+
   task automatic table_writes();
     if (rt_we) begin
       m_rt[rt_addr] = rt_data;
       m_rt_known[rt_addr] = 1;
+      rt_last_addr = rt_addr;
+    end else if (rt_flush) begin
+      m_rt[rt_last_addr+1] = '0;
+      m_rt_known[rt_last_addr+1] = 1;
     end
     if (pt_we) begin
       m_pt[pt_addr] = pt_data;
       m_pt_known[pt_addr] = 1;
+      pt_last_addr = pt_addr;
+    end else if (pt_flush) begin
+      m_pt[pt_last_addr+1] = '0;
+      m_pt_known[pt_last_addr+1] = 1;
     end
   endtask
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      table_writes();
+      // writes in reset and rows still buffered are lost
+      table_reset();
       model_reset();
       {wr, rt_we, pt_we, arm_fire, bad_set, cancel_valid, done_set, rel_valid, rt_rd_en, pt_rd_en} <= '0;
+      {rt_flush, pt_flush} <= '0;
     end else begin
       int lf;
 
@@ -246,16 +359,30 @@ module tb_ctx_table;
         if (e_hdr_ok[p]) check($sformatf("rd_hdr[%0d]", p), rd_hdr[p], e_hdr[p]);
       end
       if (e_ax_ok) check("det_rd_ax", det_rd_ax, e_ax);
-      if (e_rt_ok) check("rt_rd_data", rt_rd_data, e_rt);
-      if (e_pt_ok) check("pt_rd_data", pt_rd_data, e_pt);
+      if (e_rt_ok[RT_LAT]) begin
+        check("rt_rd_data", rt_rd_data, e_rt[RT_LAT]);
+        n_rt_reads++;
+      end
+      if (e_pt_ok[PT_LAT]) begin
+        check("pt_rd_data", pt_rd_data, e_pt[PT_LAT]);
+        n_pt_reads++;
+      end
 
       // the arm-time copy is read before this edge
       e_ax = m_ax[rd_tag[4]];
       e_ax_ok = m_ax_known[rd_tag[4]];
-      e_rt_ok = rt_rd_en && m_rt_known[rt_rd_addr];
-      e_rt = m_rt[rt_rd_addr];
-      e_pt_ok = pt_rd_en && m_pt_known[pt_rd_addr];
-      e_pt = m_pt[pt_rd_addr];
+      for (int k = RT_LAT; k > 1; k--) begin
+        e_rt_ok[k] = e_rt_ok[k-1];
+        e_rt[k] = e_rt[k-1];
+      end
+      for (int k = PT_LAT; k > 1; k--) begin
+        e_pt_ok[k] = e_pt_ok[k-1];
+        e_pt[k] = e_pt[k-1];
+      end
+      e_rt_ok[1] = rt_rd_en && m_rt_known[rt_rd_addr];
+      e_rt[1] = m_rt[rt_rd_addr];
+      e_pt_ok[1] = pt_rd_en && m_pt_known[pt_rd_addr];
+      e_pt[1] = m_pt[pt_rd_addr];
 
       // writes and marks of this edge; a cancel's reason wins over a stream mark
       table_writes();
@@ -340,6 +467,13 @@ module tb_ctx_table;
 
   initial begin
     fill_bias = 1;
+    for (int x = 0; x < 2; x++) begin
+      w_tag[x] = '0;
+      write_run_start(x);
+    end
+    rt_idle = 0;
+    pt_run_left = 0;
+    pt_idle = 0;
     for (int k = 0; k < 1024; k++) begin
       m_rt_known[k] = 0;
       m_pt_known[k] = 0;
@@ -352,7 +486,12 @@ module tb_ctx_table;
     rst_n <= 1'b1;
     repeat (CYCLES / 2) @(posedge clk);
     $display("allocations: %0d, with a release in the same cycle: %0d", n_alloc, n_rel_alloc);
-    if (first_alloc != 2 || n_rel_alloc == 0) begin
+    $display("table reads compared: root %0d, preamble %0d", n_rt_reads, n_pt_reads);
+    if (dut.u_root.u_ram_pair_chk.failures != 0 || dut.u_pre.u_ram_pair_chk.failures != 0) begin
+      errors++;
+      $error("table wrapper checker failures");
+    end
+    if (first_alloc != 2 || n_rel_alloc == 0 || n_rt_reads < CYCLES / 20 || n_pt_reads < CYCLES / 20) begin
       errors++;
       $error("scenario not reached");
     end

@@ -42,10 +42,22 @@ module tb_root_gen;
       .out_last  (out_last)
   );
 
-  // context root table stub, one-cycle read
+  // context root table stub, data two clocks after the read
+  // The data is unknown outside its clock, so a read taken early or late
+  // shows up as a wrong root.
   logic [15:0] root_table[1024];
+  logic        rt_rd_en_1;
+  logic [15:0] rt_word_1;
+  int          rt_spacing_errors = 0;
+
   always @(posedge clk) begin
-    if (rt_rd_en) rt_rd_data <= root_table[rt_rd_addr];
+    rt_rd_en_1 <= rt_rd_en;
+    rt_word_1  <= root_table[rt_rd_addr];
+    rt_rd_data <= rt_rd_en_1 ? rt_word_1 : 16'bx;
+    if (rst_n === 1'b1 && rt_rd_en && rt_rd_en_1) begin
+      rt_spacing_errors++;
+      $error("root table read in consecutive clocks at %0t", $time);
+    end
   end
 
   // request list
@@ -173,6 +185,7 @@ module tb_root_gen;
       end
     end
     if (streams_done == req_u.size() && req_u.size() > 0) begin
+      errors += rt_spacing_errors;
       $display("compared %0d points of %0d streams, %0d errors", compared, streams_done, errors);
       if (errors == 0 && compared > 0) $display("TEST PASSED");
       else $display("TEST FAILED");
