@@ -534,20 +534,38 @@ to 16 rows of registers instead of 30 macros.
 and each reader takes its fields from its own port. The header format and
 the admission side do not change.
 
-The root and preamble tables become ``ipr_ram_pair``. Admission writes a
-context's entries in slot order from slot 0 and flushes at the end of the
-table, and a context is read only after it is armed, long after its writes.
+The root and preamble tables are each an ``ipr_ram_pair`` addressed by
+context tag and slot. Admission writes the entries of a context in slot
+order from slot 0. When the count is odd, it asserts ``wr_flush`` in the
+clock after the last write, so no half row is left in the write buffer for
+the next context to overwrite. A context is read only after it is armed,
+long after its writes.
 
-* Root table, 512 rows of 32 bits on two ``fakeram7_256x32``. Root
-  generation reads one entry at random at most every second clock
-  (``req_ready`` is low in the clock after a request). ``READ_LAT`` is 2, one
-  more than now, so the inverse starts one clock later.
-* Preamble table, 512 rows of 128 bits on two ``fakeram_256x128``. The
-  preparation walk reads one entry a clock from any entry, so ``READ_LAT``
-  is 3, two more than now. The walk comes before the pass of its profile,
-  so the two clocks are budgeted against the profile interval (one walk per
-  pass of M/4 + 4 clocks, whose walk must finish within the pass), not
-  against ``T_DL``.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 30 20
+
+   * - Table
+     - Rows
+     - Macros
+     - ``READ_LAT``
+   * - Root
+     - 512 rows of 32 bits
+     - two ``fakeram7_256x32``
+     - 2
+   * - Preamble
+     - 512 rows of 128 bits
+     - two ``fakeram_256x128``
+     - 3
+
+Root generation reads one entry at random, and ``req_ready`` is low in the
+two clocks after a request, so reads are at least three clocks apart. The
+inverse starts in the clock the table data arrives, one clock later than
+with the dual-port table. The preparation walk of the detector reads one
+entry a clock from any slot and is built with ``PT_LAT`` of 3. The walk
+comes before the pass of its profile, so the two added clocks are budgeted
+against the profile interval (one walk per pass of M/4 + 4 clocks, whose
+walk must finish within the pass), not against ``T_DL``.
 
 Report buffer
 -------------

@@ -29,10 +29,10 @@ Sizes
      - Registers, one read port per reader
    * - Root table
      - 1024 x 16 bits
-     - ``ipr_ram_dp``
+     - ``ipr_ram_pair``, 512 rows of two entries, read latency 2
    * - Preamble table
      - 1024 x 64 bits
-     - ``ipr_ram_dp``
+     - ``ipr_ram_pair``, 512 rows of two entries, read latency 3
    * - Token queue
      - 32 tokens
      - registers
@@ -116,6 +116,13 @@ busy from the next cycle. ``all_free`` follows the same timing.
 When a cancel and a stream mark name the same context in one cycle, the
 cancel's reason is kept. Once a context is bad, later marks keep the first
 reason. Allocation and release clear the done, bad and reason state.
+
+The root and preamble tables are addressed by ``{tag, slot}``. Entries are
+written in runs from slot 0, and ``rt_flush`` or ``pt_flush`` follows the
+last write of an odd count alone. A word must not be written or flushed
+while a read of it is in flight. Root reads must be at least two clocks
+apart, while preamble reads may come every clock in ascending runs from any
+slot.
 
 The table keeps only the header fields that some reader takes, 208 of the
 371 bits, in one register array that every allocation writes. Each reader has
