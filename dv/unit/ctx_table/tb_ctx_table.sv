@@ -228,6 +228,7 @@ module tb_ctx_table;
     w_flush_due[x] = 0;
   endtask
 
+  // the next tag is chosen only after the last write or flush is driven
   task automatic write_step(int x, output logic we, output logic [9:0] addr, output logic flush);
     we = 0;
     flush = 0;
@@ -235,6 +236,7 @@ module tb_ctx_table;
     if (w_flush_due[x]) begin
       flush = 1;
       w_flush_due[x] = 0;
+    end else if (w_slot[x] == w_len[x]) begin
       write_run_start(x);
     end else if (w_wait[x] > 0) begin
       w_wait[x]--;
@@ -242,10 +244,7 @@ module tb_ctx_table;
       we = 1;
       addr = {w_tag[x], 6'(w_slot[x])};
       w_slot[x]++;
-      if (w_slot[x] == w_len[x]) begin
-        if (w_len[x] % 2 == 1) w_flush_due[x] = 1;
-        else write_run_start(x);
-      end
+      if (w_slot[x] == w_len[x] && w_len[x] % 2 == 1) w_flush_due[x] = 1;
     end
   endtask
 
