@@ -18,6 +18,7 @@ module ipr_adm_bound (
     input  wire [           15:0] fabric_allow,
     input  wire [`IPR_TIME_W-1:0] tm_count,
     input  wire [            8:0] last_windows,
+    input  wire [            8:0] most_windows,
     input  wire                   windows_final,
     input  wire                   commit,
     input  wire                   reject,
@@ -38,9 +39,11 @@ module ipr_adm_bound (
   localparam [DW-1:0] CORR_LATENCY = 24'd72;
   localparam [DW-1:0] DET_GAP = 24'd4;
   localparam [DW-1:0] DET_START = 24'd32;
+  localparam WW = 12;
+  localparam [WW-1:0] DET_WINDOW_GAP = 12'd4;
   localparam LW = 10;
   localparam [LW-1:0] DET_BASE = 10'd104;
-  localparam TAIL_STAGES = 8;
+  localparam TAIL_STAGES = 13;
   localparam [DW-1:0] PEND_MAX = {DW{1'b1}};
   localparam [3:0] FFT_LOG2_MAX = 4'd13;
 
@@ -83,8 +86,8 @@ module ipr_adm_bound (
     end
   end
 
-  // the window count enters at the detector latency stage, eight registers
-  // ahead of over, so done waits until the count has been final that long
+  // the window counts enter at the detector excess stage, thirteen registers
+  // ahead of over, so done waits until the counts have been final that long
   reg [TAIL_STAGES-1:0] settle_reg;
 
   always @(posedge clk) begin
@@ -133,6 +136,26 @@ module ipr_adm_bound (
     streams_reg <= stream_count;
   end
 
+  // detector excess
+  // a root with more than M/4 - 4 windows holds every pass for one clock a
+  // window, and the excess X over M/4 + 4 adds X to T_DS and to every
+  // further pass, which is P*X on either side of the detector maximum
+  reg [WW-1:0] excess_reg;
+  reg [8:0] tail_windows_reg;
+  reg [WW+6:0] root_excess_reg;
+  reg [DW-1:0] pass_excess_reg;
+
+  wire [WW-1:0] quarter_m = {{(WW - 1) {1'b0}}, 1'b1} << (ifft_log2 - 4'd2);
+  wire [WW-1:0] window_need = {{(WW - 9) {1'b0}}, most_windows} + DET_WINDOW_GAP;
+  wire slow_windows = window_need > quarter_m;
+
+  always @(posedge clk) begin
+    excess_reg <= slow_windows ? window_need - quarter_m : {WW{1'b0}};
+    tail_windows_reg <= slow_windows ? most_windows : last_windows;
+    root_excess_reg <= excess_reg * nroot;
+    pass_excess_reg <= {{(DW - WW - 7) {1'b0}}, root_excess_reg} << fdm_log2;
+  end
+
   // stage 2: transform start and stream products
   reg [CW-1:0] fft_start_reg;
   reg [DW-1:0] corr_all_reg;
@@ -153,12 +176,16 @@ module ipr_adm_bound (
   end
 
   // stage 3
+  reg [DW-1:0] det_all_reg;
+  reg [DW-1:0] det_tail_all_reg;
   reg [CW-1:0] chain_base_reg;
   reg [CW-1:0] corr_busy_reg;
   reg [DW-1:0] chain_steps_reg;
   reg [CW-1:0] fft_next_reg;
 
   always @(posedge clk) begin
+    det_all_reg <= det_work_reg + pass_excess_reg;
+    det_tail_all_reg <= corr_tail_reg + pass_excess_reg;
     chain_base_reg <= fft_start_reg + {{(CW - DW) {1'b0}}, first_spectrum_reg};
     corr_busy_reg <= corr_free_reg + {{(CW - DW) {1'b0}}, corr_all_reg};
     chain_steps_reg <= step_reg * {20'd0, streams_reg - 4'd1};
@@ -183,10 +210,10 @@ module ipr_adm_bound (
   reg [LW-1:0] det_latency_reg;
 
   always @(posedge clk) begin
-    profile_end_reg <= corr_end_reg + {{(CW - DW) {1'b0}}, corr_tail_reg};
-    det_busy_reg <= det_free_reg + {{(CW - DW) {1'b0}}, det_work_reg};
+    profile_end_reg <= corr_end_reg + {{(CW - DW) {1'b0}}, det_tail_all_reg};
+    det_busy_reg <= det_free_reg + {{(CW - DW) {1'b0}}, det_all_reg};
     scan_end_reg <= later(profile_end_reg, det_busy_reg);
-    det_latency_reg <= DET_BASE + {last_windows, 1'b0} + {1'b0, last_windows};
+    det_latency_reg <= DET_BASE + {tail_windows_reg, 1'b0} + {1'b0, tail_windows_reg};
   end
 
   // the pending writer time is only 24 bits wide, so the upper bits of the

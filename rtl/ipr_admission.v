@@ -161,6 +161,8 @@ module ipr_admission (
   // latency bound
   reg timing_done_reg;
   reg [8:0] last_windows_reg;
+  reg [8:0] root_windows_reg;
+  reg [8:0] most_windows_reg;
   wire windows_final;
   wire bound_start = timing_done && !timing_done_reg;
   wire bound_header_done;
@@ -188,6 +190,7 @@ module ipr_admission (
       .fabric_allow (fabric_allow),
       .tm_count     (tm_count),
       .last_windows (last_windows_reg),
+      .most_windows (most_windows_reg),
       .windows_final(windows_final),
       .commit       (push && accept),
       .reject       (push && !accept),
@@ -367,6 +370,25 @@ module ipr_admission (
       last_windows_reg <= 9'd0;
     end else if (entry_last_root) begin
       last_windows_reg <= last_windows_reg + entry_windows;
+    end
+  end
+
+  // windows of the largest root
+  // the table check rejects a table whose roots are not in order, so a run
+  // of one root slot holds all its windows
+  wire entry_same_root = entry_slot_reg != 6'd0 && entry_root == prev_root_reg;
+  wire [8:0] root_windows_next = (entry_same_root ? root_windows_reg : 9'd0) + entry_windows;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      root_windows_reg <= 9'd0;
+      most_windows_reg <= 9'd0;
+    end else if (push) begin
+      root_windows_reg <= 9'd0;
+      most_windows_reg <= 9'd0;
+    end else if (entry_valid_reg && entry_pre_reg) begin
+      root_windows_reg <= root_windows_next;
+      if (root_windows_next > most_windows_reg) most_windows_reg <= root_windows_next;
     end
   end
 

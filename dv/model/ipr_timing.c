@@ -9,6 +9,7 @@
 #define T_CS 112
 #define T_CL_BASE 72
 #define DET_GAP 4
+#define DET_WINDOW_GAP 4
 #define T_DS_BASE 32
 #define T_DL_BASE 104
 #define T_REC 48
@@ -43,6 +44,9 @@ long long ipr_bound(ipr_sched *s, const ipr_desc_t *d, long long last,
     long long profiles = (long long)d->nfo * d->nroot;
     long long streams = 0;
     long long last_windows = 0;
+    long long root_windows[64] = {0};
+    long long most_windows = 0;
+    long long excess;
     long long t_dl;
     long long work;
     long long e;
@@ -59,11 +63,19 @@ long long ipr_bound(ipr_sched *s, const ipr_desc_t *d, long long last,
         streams += (d->smask >> k) & 1;
     work = profiles * corr;
 
-    /* detector tail of the last root */
+    /* windows of every root */
     for (k = 0; k < d->npre; k++)
-        if (d->pre[k].root == d->nroot - 1)
-            last_windows += 1 + d->pre[k].nalias;
-    t_dl = T_DL_BASE + 3 * last_windows;
+        root_windows[d->pre[k].root & 63] += 1 + d->pre[k].nalias;
+    for (k = 0; k < 64; k++)
+        most_windows = max2(most_windows, root_windows[k]);
+    if (d->nroot >= 1 && d->nroot <= 64)
+        last_windows = root_windows[d->nroot - 1];
+
+    /* profiles with more than M/4 - 4 windows slow the detector down */
+    excess = max2(0, most_windows + DET_WINDOW_GAP - d->ifft_n / 4);
+    det += excess;
+    t_ds += excess;
+    t_dl = T_DL_BASE + 3 * (excess > 0 ? most_windows : last_windows);
 
     e = 4 * last;
     a = max2(e + t_fe, s->fft_free);

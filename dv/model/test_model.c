@@ -88,6 +88,7 @@ typedef struct {
     int nfo;
     int nroot;
     int last_windows;
+    int most_windows;
 } spec_occ;
 
 static long long max_ll(long long a, long long b)
@@ -114,9 +115,10 @@ static long long spec_bound(spec_sched *s, const spec_occ *o, long long e, int f
     long long t_cs = 112;
     long long corr = o->ifft_n / 4;
     long long t_cl = o->ifft_n / 4 + 72;
-    long long det = o->ifft_n / 4 + 4;
-    long long t_ds = o->ifft_n / 2 + 32;
-    long long t_dl = 104 + 3LL * o->last_windows;
+    long long excess = max_ll(0, o->most_windows + 4 - o->ifft_n / 4);
+    long long det = o->ifft_n / 4 + 4 + excess;
+    long long t_ds = o->ifft_n / 2 + 32 + excess;
+    long long t_dl = 104 + 3LL * (excess > 0 ? o->most_windows : o->last_windows);
     long long profiles = (long long)o->nfo * o->nroot;
     long long work = profiles * corr;
     long long s_end;
@@ -160,6 +162,23 @@ static int spec_last_windows(const unsigned int *d)
         if ((int)(d[48 + 2 * p] & 0x3f) == nroot - 1)
             count += 1 + (int)(d[49 + 2 * p] & 3);
     return count;
+}
+
+/* largest number of windows of one root */
+static int spec_most_windows(const unsigned int *d)
+{
+    int npre = (d[1] >> 8) & 0x7f;
+    int count[64] = {0};
+    int most = 0;
+    int p;
+
+    for (p = 0; p < npre; p++) {
+        int root = d[48 + 2 * p] & 0x3f;
+        count[root] += 1 + (int)(d[49 + 2 * p] & 3);
+        if (count[root] > most)
+            most = count[root];
+    }
+    return most;
 }
 
 static int popcount8(int mask)
@@ -274,13 +293,13 @@ static void test_prefix(void)
 /* worked numbers of the latency bound */
 static void test_bound(void)
 {
-    static const spec_occ short_target = {2, 2048, 256, 8, 8, 4, 16};
-    static const spec_occ long_target = {12, 8192, 1024, 8, 1, 8, 8};
+    static const spec_occ short_target = {2, 2048, 256, 8, 8, 4, 16, 16};
+    static const spec_occ long_target = {12, 8192, 1024, 8, 1, 8, 8, 8};
     static const spec_occ cases[4] = {
-        {1, 4096, 1024, 8, 4, 4, 16},
-        {1, 8192, 2048, 8, 4, 4, 16},
-        {2, 2048, 1024, 8, 4, 4, 16},
-        {2, 4096, 2048, 8, 4, 4, 16},
+        {1, 4096, 1024, 8, 4, 4, 16, 16},
+        {1, 8192, 2048, 8, 4, 4, 16, 16},
+        {2, 2048, 1024, 8, 4, 4, 16, 16},
+        {2, 4096, 2048, 8, 4, 4, 16, 16},
     };
     spec_sched sched;
     unsigned int d[256];
@@ -337,8 +356,8 @@ static void test_bound(void)
 
     /* size change: at the order spacing the drain lies before E1 + T_FE, a closer E1 meets it */
     {
-        static const spec_occ long_first = {12, 8192, 1024, 8, 1, 1, 1};
-        static const spec_occ short_next = {2, 2048, 256, 8, 1, 1, 1};
+        static const spec_occ long_first = {12, 8192, 1024, 8, 1, 1, 1, 1};
+        static const spec_occ short_next = {2, 2048, 256, 8, 1, 1, 1, 1};
         unsigned int e[256];
         spec_sched kept;
 
@@ -389,7 +408,7 @@ static void test_schedule(void)
     ipr_model_reset();
     ipr_model_set_active(0, 0xfffff, 73728, 4096);
     short_desc(e, IPR_FMT_A1, 2, 3, 0, 1, 0xff, 16);
-    occ = (spec_occ){2, 4096, 2048, 8, 2, 16, spec_last_windows(e)};
+    occ = (spec_occ){2, 4096, 2048, 8, 2, 16, spec_last_windows(e), spec_most_windows(e)};
     spec_clear(&sched);
     first_bound = spec_bound(&sched, &occ, 4 * spec_last(e), 4096, 1);
     expect("heavy first", ipr_model_admit(e, 0, 9, 0, 1, &seq, &last, &arm, &bound), IPR_ACCEPT);
@@ -415,7 +434,7 @@ static void test_schedule(void)
     /* rejected descriptors hold back the next records */
     ipr_model_reset();
     short_desc(d, IPR_FMT_A1, 3, 0, 0, 3, 0xff, 4);
-    occ = (spec_occ){2, 2048, 256, 8, 8, 4, spec_last_windows(d)};
+    occ = (spec_occ){2, 2048, 256, 8, 8, 4, spec_last_windows(d), spec_most_windows(d)};
     spec_clear(&sched);
     memcpy(e, d, sizeof(e));
     e[0] &= ~(0xffu << 16);
@@ -727,7 +746,7 @@ static void test_detector_tail(void)
         ipr_desc_set_preamble(d, p, 2, 0, 40, 2, 10, 20);
     set_counts(d, 3, 10);
     expect("last root windows by hand", spec_last_windows(d), 6);
-    occ = (spec_occ){2, 2048, 256, 1, 1, 3, 6};
+    occ = (spec_occ){2, 2048, 256, 1, 1, 3, 6, 7};
     spec_clear(&sched);
     want = spec_bound(&sched, &occ, 0, 4096, 0);
     expect("last root windows bound", ipr_model_bound(d), want);
@@ -737,7 +756,7 @@ static void test_detector_tail(void)
     /* no preamble on the last root */
     set_counts(d, 4, 10);
     ipr_desc_set_root(d, 3, 4);
-    occ = (spec_occ){2, 2048, 256, 1, 1, 4, 0};
+    occ = (spec_occ){2, 2048, 256, 1, 1, 4, 0, 7};
     expect("empty last root", ipr_model_bound(d), spec_bound(&sched, &occ, 0, 4096, 0));
 
     /* sixty-four preambles with two aliases each on a single root */
@@ -745,8 +764,21 @@ static void test_detector_tail(void)
     for (p = 0; p < 64; p++)
         ipr_desc_set_preamble(d, p, 0, 2 * p, 2, 2, 1, 138);
     set_counts(d, 1, 64);
-    occ = (spec_occ){2, 2048, 256, 1, 1, 1, 192};
-    expect("full alias table", ipr_model_bound(d), spec_bound(&sched, &occ, 0, 4096, 0));
+    occ = (spec_occ){2, 2048, 256, 1, 1, 1, 192, 192};
+    want = spec_bound(&sched, &occ, 0, 4096, 0);
+    expect("full alias table", ipr_model_bound(d), want);
+    expect("full alias table windows", spec_most_windows(d), 192);
+    occ.most_windows = 0;
+    expect("one clock a window over M/4 - 4", want - spec_bound(&sched, &occ, 0, 4096, 0),
+           192 + 4 - 64);
+
+    /* the heavy root is not the last one */
+    ipr_desc_set_root(d, 1, 2);
+    for (p = 60; p < 64; p++)
+        ipr_desc_set_preamble(d, p, 1, 2 * p, 2, 0, 0, 0);
+    set_counts(d, 2, 64);
+    occ = (spec_occ){2, 2048, 256, 1, 1, 2, 4, 180};
+    expect("heavy first root", ipr_model_bound(d), spec_bound(&sched, &occ, 0, 4096, 0));
 
     /* the detector holds the next occasion back by the first one's scan end, not its tail */
     ipr_model_reset();
@@ -755,11 +787,11 @@ static void test_detector_tail(void)
     for (p = 15; p < 64; p++)
         ipr_desc_set_preamble(e, p, 15, 20 * (p - 15), 20, 2, 300, 700);
     set_counts(e, 16, 64);
-    occ = (spec_occ){2, 4096, 2048, 8, 2, 16, spec_last_windows(e)};
+    occ = (spec_occ){2, 4096, 2048, 8, 2, 16, spec_last_windows(e), spec_most_windows(e)};
     expect("heavy tail windows", occ.last_windows, 49 * 3);
     short_desc(d, IPR_FMT_A1, 3, 0, 0, 0, 0x01, 8);
     ipr_desc_set_time(d, 10, 1, 0, 4, 0, -1);
-    second = (spec_occ){2, 2048, 256, 1, 1, 8, spec_last_windows(d)};
+    second = (spec_occ){2, 2048, 256, 1, 1, 8, spec_last_windows(d), spec_most_windows(d)};
 
     spec_clear(&sched);
     want = spec_bound(&sched, &occ, 4 * spec_last(e), 4096, 1);
@@ -802,7 +834,7 @@ static void test_detector_tail(void)
         }
         set_counts(d, nroot, npre);
         occ = (spec_occ){m->dec, m->fft_n, m->ifft_n, popcount8(smask), 1 << fdm_log2, nroot,
-                         spec_last_windows(d)};
+                         spec_last_windows(d), spec_most_windows(d)};
         spec_clear(&sched);
         want = spec_bound(&sched, &occ, 0, 4096, 0);
         if (ipr_model_bound(d) != want) {

@@ -11,7 +11,8 @@ enum { R_NONE, R_INVALID, R_REGION, R_LATE, R_ORDER, R_BUDGET };
 
 enum {
   G_ARM, G_SEQ, G_LAST, G_LSYM, G_BOUND, G_DEC, G_FFT, G_IFFT, G_LONG, G_KEPT,
-  G_BOUND_FIELD, G_CP_EXT, G_T0, G_LAST_WINDOWS, G_DRAIN, G_ORDER_END
+  G_BOUND_FIELD, G_CP_EXT, G_T0, G_LAST_WINDOWS, G_DRAIN, G_ORDER_END,
+  G_MOST_WINDOWS
 };
 
 static uint32_t word[176];
@@ -26,7 +27,7 @@ static uint32_t pend_arm[PEND_MAX], pend_end[PEND_MAX];
 static int pend_n;
 static int armed_valid;
 static uint32_t armed_end;
-static int64_t out[16];
+static int64_t out[17];
 
 struct mode {
   int ok, lng, mu, dec, nfft, nifft, nu, len;
@@ -106,11 +107,12 @@ void adm_ref_jump(int now) {
   order_end = armed_end;
 }
 
-int64_t adm_ref_get(int what) { return (what >= 0 && what < 16) ? out[what] : 0; }
+int64_t adm_ref_get(int what) { return (what >= 0 && what < 17) ? out[what] : 0; }
 
 /* bound of the occasion in clocks; fills the new schedule */
 static int64_t bound_of(int64_t e, const struct mode *m, int streams, int fo, int roots,
-                        int last_windows, int fabric, int64_t *nf, int64_t *nc, int64_t *nd,
+                        int last_windows, int most_windows, int fabric, int64_t *nf, int64_t *nc,
+                        int64_t *nd,
                         int64_t *nr) {
   int64_t fe = (m->dec <= 2) ? 192 : 1152;
   int64_t j = m->nfft / 4 + 16;
@@ -118,8 +120,9 @@ static int64_t bound_of(int64_t e, const struct mode *m, int streams, int fo, in
   int64_t tcs = 112;
   int64_t c = m->nifft / 4;
   int64_t tcl = m->nifft / 4 + 72;
-  int64_t cd = m->nifft / 4 + 4;
-  int64_t tds = m->nifft / 2 + 32;
+  int64_t excess = max64(0, most_windows + 4 - m->nifft / 4);
+  int64_t cd = m->nifft / 4 + 4 + excess;
+  int64_t tds = m->nifft / 2 + 32 + excess;
   int64_t p = (int64_t)fo * roots;
   int64_t w = p * c;
   int64_t ready = fft_free;
@@ -128,7 +131,7 @@ static int64_t bound_of(int64_t e, const struct mode *m, int streams, int fo, in
   drain_set = ready > fft_free && ready > e + fe;
   int64_t c_end =
       max64(corr_free + streams * w, a + tfl + tcs + j + w + (streams - 1) * max64(j, w));
-  int64_t t_dl = 104 + 3 * (int64_t)last_windows;
+  int64_t t_dl = 104 + 3 * (int64_t)(excess > 0 ? most_windows : last_windows);
   int64_t d_end = max64(det_free + p * cd, c_end + tcl + tds + (p - 1) * (cd - c)) + t_dl;
   int64_t r_end = max64(max64(d_end, rec_free + rec_pend), e + rec_pend) + fo * 48;
   *nf = a + streams * j;
@@ -202,6 +205,8 @@ int adm_ref_decide(int map_count, int map_sfn, int map_fsample, int now, int loc
   }
   int prev = 0;
   int last_windows = 0;
+  int root_windows[64] = {0};
+  int most_windows = 0;
   for (int p = 0; p < npre && p < 64; p++) {
     uint64_t e = (uint64_t)word[48 + 2 * p] | ((uint64_t)word[49 + 2 * p] << 32);
     int root = e & 0x3f, cv = (e >> 8) & 0x7ff, ncs = (e >> 20) & 0x7ff;
@@ -210,6 +215,8 @@ int adm_ref_decide(int map_count, int map_sfn, int map_fsample, int now, int loc
         (nalias >= 1 && a0 >= len) || (nalias >= 2 && a1 >= len))
       invalid = 1;
     if (root == nroot - 1) last_windows += 1 + nalias;
+    root_windows[root] += 1 + nalias;
+    if (root_windows[root] > most_windows) most_windows = root_windows[root];
     prev = root;
   }
 
@@ -260,8 +267,8 @@ int adm_ref_decide(int map_count, int map_sfn, int map_fsample, int now, int loc
   for (int s = 0; s < 8; s++) streams += (smask >> s) & 1;
   int64_t nf = 0, nc = 0, nd = 0, nr = 0, bound = 0;
   if (m.ok) {
-    bound = bound_of(4 * (int64_t)last, &m, streams, fo, nroot, last_windows, fabric, &nf, &nc,
-                     &nd, &nr);
+    bound = bound_of(4 * (int64_t)last, &m, streams, fo, nroot, last_windows, most_windows, fabric,
+                     &nf, &nc, &nd, &nr);
   }
   int budget = bound > (m.lng ? limit_long : limit_short);
 
@@ -285,6 +292,7 @@ int adm_ref_decide(int map_count, int map_sfn, int map_fsample, int now, int loc
   out[G_CP_EXT] = cp_ext;
   out[G_T0] = t0;
   out[G_LAST_WINDOWS] = last_windows;
+  out[G_MOST_WINDOWS] = most_windows;
   out[G_DRAIN] = m.ok ? drain_set : 0;
   out[G_ORDER_END] = (uint32_t)(last + ((m.dec <= 2) ? 128 : 1024) + 1);
 
@@ -330,17 +338,24 @@ int adm_ref_selftest(void) {
     adm_ref_reset();
     m = decode_mode(cases[k].scs, cases[k].lcode, cases[k].wide);
     int64_t v = bound_of(1000000, &m, cases[k].streams, cases[k].fo, cases[k].roots,
-                         cases[k].last_windows, 4096, &a, &b, &c, &d);
+                         cases[k].last_windows, cases[k].last_windows, 4096, &a, &b, &c, &d);
     if (v != cases[k].bound) {
       printf("adm_ref: bound case %u gives %lld, expected %d\n", k, (long long)v, cases[k].bound);
       bad++;
     }
   }
+  /* one root of 64 preambles with two alias windows each */
+  adm_ref_reset();
+  m = decode_mode(3, 0, 0);
+  if (bound_of(1000000, &m, 8, 8, 1, 192, 192, 4096, &a, &b, &c, &d) != 12164) {
+    printf("adm_ref: bound with 192 windows a profile\n");
+    bad++;
+  }
   /* size change: format 0 with one root, then L 139 at 30 kHz 21,504 clocks
      later, where the drain has passed, and 18,000 clocks later, where it has not */
   adm_ref_reset();
   m = decode_mode(0, 2, 0);
-  bound_of(1000000, &m, 8, 1, 1, 1, 4096, &a, &b, &c, &d);
+  bound_of(1000000, &m, 8, 1, 1, 1, 1, 4096, &a, &b, &c, &d);
   if (a != 1000000 + 17664 || b != 1000000 + 20152) {
     printf("adm_ref: size change schedule %lld %lld\n", (long long)(a - 1000000),
            (long long)(b - 1000000));
@@ -352,12 +367,12 @@ int adm_ref_selftest(void) {
   rec_free = d;
   fft_prev = m.nfft;
   m = decode_mode(3, 0, 0);
-  int64_t v = bound_of(1000000 + 21504, &m, 8, 1, 1, 1, 4096, &a, &b, &c, &d);
+  int64_t v = bound_of(1000000 + 21504, &m, 8, 1, 1, 1, 1, 4096, &a, &b, &c, &d);
   if (v != 9723) {
     printf("adm_ref: size change bound %lld, expected 9723\n", (long long)v);
     bad++;
   }
-  v = bound_of(1000000 + 18000, &m, 8, 1, 1, 1, 4096, &a, &b, &c, &d);
+  v = bound_of(1000000 + 18000, &m, 8, 1, 1, 1, 1, 4096, &a, &b, &c, &d);
   if (v != 11315) {
     printf("adm_ref: size change bound with drain %lld, expected 11315\n", (long long)v);
     bad++;

@@ -37,6 +37,7 @@ module tb_admission;
   localparam int G_ARM = 0, G_SEQ = 1, G_LAST = 2, G_LSYM = 3, G_BOUND = 4, G_DEC = 5;
   localparam int G_FFT = 6, G_IFFT = 7, G_LONG = 8, G_KEPT = 9, G_BOUND_FIELD = 10;
   localparam int G_CP_EXT = 11, G_LAST_WINDOWS = 13, G_DRAIN = 14, G_ORDER_END = 15;
+  localparam int G_MOST_WINDOWS = 16;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -279,6 +280,7 @@ module tb_admission;
   int reason_of[MAXD];
   bit drain_of[MAXD];
   longint windows_of[MAXD];
+  longint most_of[MAXD];
   longint bound_seen[MAXD];
   longint last_of[MAXD];
   longint arm_of[MAXD];
@@ -378,6 +380,7 @@ module tb_admission;
       reason_seen[reason]++;
       reason_of[d] = reason;
       windows_of[d] = adm_ref_get(G_LAST_WINDOWS);
+      most_of[d] = adm_ref_get(G_MOST_WINDOWS);
       last_of[d] = adm_ref_get(G_LAST);
       arm_of[d] = adm_ref_get(G_ARM);
       end_of[d] = adm_ref_get(G_ORDER_END);
@@ -689,6 +692,21 @@ module tb_admission;
     end
   endtask
 
+  // largest number of windows of one root, counted from the stored table
+  function automatic int most_windows(input int d);
+    int count[64];
+    int most;
+    most = 0;
+    foreach (count[r]) count[r] = 0;
+    for (int p = 0; p < int'(dmem[d][1][14:8]); p++) begin
+      int root;
+      root = int'(dmem[d][48+2*p][5:0]);
+      count[root] += 1 + int'(dmem[d][49+2*p][1:0]);
+      if (count[root] > most) most = count[root];
+    end
+    return most;
+  endfunction
+
   // the short target of the worked numbers, 24,260 clocks with 16 windows
   function automatic desc_t short_target();
     desc_t x;
@@ -724,6 +742,7 @@ module tb_admission;
   int last_index[4][3];
   int empty_index;
   int single_index;
+  int heavy_index[2];
   int jump_index;
   int drain_index;
   int armed_index;
@@ -997,16 +1016,34 @@ module tb_admission;
     place(x, 40000, 4);
     single_index = n_built;
     build_last_root(x, 64, 1);
+
+    // 192 windows on a single root, and 180 on root 0 of two with 4 on the last
+    x = short_target();
+    x.nroot = 1;
+    place(x, 40000, 4);
+    heavy_index[0] = n_built;
+    build_last_root(x, 64, 2);
+    x = short_target();
+    x.nroot = 2;
+    place(x, 40000, 4);
+    heavy_index[1] = n_built;
+    build_last_root(x, 4, 0);
+    for (int p = 0; p < 60; p++) dmem[heavy_index[1]][49+2*p][1:0] = 2'd2;
     wait_idle();
     for (int n = 0; n < 3; n++) begin
       for (int nalias = 0; nalias < 3; nalias++) begin
         int d;
         int windows;
+        int most;
+        int excess;
         int bound;
         d = last_index[n][nalias];
         windows = ((n == 0) ? 1 : (n == 1) ? 16 : 64) * (1 + nalias);
-        bound = 22852 + 3 * (windows - 16);
+        most = most_windows(d);
+        excess = (most + 4 > 64) ? most + 4 - 64 : 0;
+        bound = 22852 + 3 * ((excess > 0 ? most : windows) - 16) + 32 * excess;
         check($sformatf("W_L of descriptor %0d", d), windows_of[d], windows);
+        check($sformatf("W_max of descriptor %0d", d), most_of[d], most);
         check($sformatf("W_L %0d verdict", windows), reason_of[d], bound > 24576 ? 5 : 0);
         if (bound <= 24576) check($sformatf("W_L %0d bound", windows), bound_seen[d], bound);
       end
@@ -1015,7 +1052,15 @@ module tb_admission;
     check("bound without last-root preambles", bound_seen[empty_index], 22852 - 3 * 16);
     check("W_L of a single root", windows_of[single_index], 128);
     check("single root accepted", reason_of[single_index], 0);
-    check("single root bound", bound_seen[single_index], 10916);
+    check("single root bound", bound_seen[single_index], 10916 + 8 * 68);
+    check("W_max of a single root", most_of[single_index], 128);
+    check("192 windows accepted", reason_of[heavy_index[0]], 0);
+    check("192 windows W_max", most_of[heavy_index[0]], 192);
+    check("192 windows bound", bound_seen[heavy_index[0]], 12164);
+    check("heavy first root accepted", reason_of[heavy_index[1]], 0);
+    check("heavy first root W_L", windows_of[heavy_index[1]], 4);
+    check("heavy first root W_max", most_of[heavy_index[1]], 180);
+    check("heavy first root bound", bound_seen[heavy_index[1]], 17008);
 
     // size change right after an 8,192-point occasion, alone, after a rejected
     // descriptor, across a time jump and across a reset
