@@ -32,6 +32,7 @@ module ipr_tb_top
   `include "ipr_t_jump_schedule.svh"
   `include "ipr_t_size_change.svh"
   `include "ipr_t_jump_inflight.svh"
+  `include "ipr_t_many_windows.svh"
 
   // the runner names the test in +IPR_TEST
   int selections = 0;
@@ -138,6 +139,9 @@ module ipr_tb_top
   end
   if (ONLY == "" || ONLY == "top_alias") begin : g_top_alias
     initial if (selected("top_alias")) test_alias();
+  end
+  if (ONLY == "" || ONLY == "top_many_windows") begin : g_top_many_windows
+    initial if (selected("top_many_windows")) test_many_windows();
   end
   if (ONLY == "" || ONLY == "top_strobe_off") begin : g_top_strobe_off
     initial if (selected("top_strobe_off")) test_strobe_off();
