@@ -112,18 +112,27 @@ Bound and schedule
 Times are kept in clocks modulo 2^34 on the scale of :doc:`../timing`, and a
 later-of-two operation compares by the sign of the difference.
 
-The detector latency T_DL = 104 + 3·W_L depends on the preamble table, which
-arrives after the header. Admission counts W_L while the entries pass the
-check stage: a used preamble entry whose root slot equals ``NROOT`` - 1 adds
-1 + ``NALIAS``. The count is cleared at every push, so it is zero while a
-descriptor waits in ``GATE``. Because the bound grows with W_L, a bound over
-the limit with a partial count is also over the limit with the final one,
-and the gate may use it. The count enters the bound pipeline at T_DL in
-stage 7 and passes eight registers up to ``over``.
-``header_done`` marks the result over the header after 16 cycles. The count
-is final from the first cycle in ``DECIDE`` with no entry in the check stage,
-and ``done`` also requires it to have been final for eight cycles. A time
-jump restarts the pipeline but keeps the count.
+The detector terms of the bound depend on the preamble table, which arrives
+after the header. Admission counts two window numbers while the entries pass
+the check stage, and every used preamble entry adds 1 + ``NALIAS`` to them.
+W_L counts the entries whose root slot equals ``NROOT`` - 1. W_max is the
+largest count of one root slot. It is found from a running count that
+restarts when the root slot changes, which is exact because the table check
+rejects a table whose root slots decrease. Both counts are cleared at every
+push, so they are zero while a descriptor waits in ``GATE``.
+
+The bound pipeline takes the excess X = max(0, W_max + 4 - M/4) in one
+register, multiplies it by ``NROOT`` in the next and shifts the product by
+``FDM_LOG2`` in the third, which gives P·X. P·X is added to the detector
+work and to the detector tail in stage 3, and the detector latency takes
+W_max in place of W_L when X is positive. The counts therefore pass thirteen
+registers up to ``over``. Because the bound never falls when a count grows,
+a bound over the limit with partial counts is also over the limit with the
+final ones, and the gate may use it. ``header_done`` marks the result over
+the header after 16 cycles. The counts are final from the first cycle in
+``DECIDE`` with no entry in the check stage, and ``done`` also requires them
+to have been final for thirteen cycles. A time jump restarts the pipeline
+but keeps the counts.
 
 .. list-table::
    :header-rows: 1
@@ -139,11 +148,26 @@ jump restarts the pipeline but keeps the count.
      - 9
      - W_L counted so far, in ``ipr_admission``. It reaches 256 only for a
        table with ``NALIAS`` = 3, which is rejected ``INVALID``.
+   * - ``root_windows_reg``
+     - 9
+     - Windows of the root slot of the latest entry, in ``ipr_admission``.
+   * - ``most_windows_reg``
+     - 9
+     - W_max counted so far, in ``ipr_admission``.
+   * - ``excess_reg``
+     - 12
+     - X.
+   * - ``pass_excess_reg``
+     - 24
+     - P·X, added to S_end.
+   * - ``tail_windows_reg``
+     - 9
+     - W_max when X is positive, W_L otherwise.
    * - ``det_latency_reg``
      - 10
      - T_DL.
    * - ``settle_reg``
-     - 8
+     - 13
      - Shift register of the final count flag.
 
 The schedule registers are listed below.
@@ -299,12 +323,17 @@ the default limits, which must give ``BUDGET``, and with a limit equal to
 their bound. Every accepted case must carry its worked value in ``BOUND``.
 The short target is then sent with 1, 16 and 64 preambles on
 the last root and 0, 1 and 2 alias windows each, while the other roots keep
-random alias windows. Every case must have W_L in the reference equal to
-the built count and a bound of 22,852 + 3·(W_L - 16), which accepts every
-case up to W_L = 192. Further cases have no preamble on the last root
+random alias windows. Every case must have W_L and W_max in the reference
+equal to the counts of the built table, and a bound of
+22,852 + 3·(W_T - 16) + 32·X, where W_T is W_max when X is positive and W_L
+otherwise. With 64 preambles on the last root that is 23,124 without alias
+windows, and the cases with one and two alias windows (25,364 and 27,604)
+must give ``BUDGET``. Further cases have no preamble on the last root
 (bound 22,804), a single root with 64 preambles of one alias window each
-(W_L = 128, bound 10,916) and a time
-jump while a descriptor with W_L = 64 waits for the token queue.
+(W_max = 128, bound 11,460) or two (W_max = 192, bound 12,164), two roots
+with 180 windows on the first and 4 on the last (bound 17,008), and a time
+jump while a descriptor with W_L = 64 waits for the token queue (bound
+23,124).
 
 The overlap cases then place the frequency occasions in a row in shuffled
 order, with the unused bins set onto occasion 0. For FDM 1, 2, 4 and 8 and

@@ -27,7 +27,7 @@ module ipr_adm_windows_chk (
 
   // the decision waits for the count to reach the end of the bound pipeline
   a_push_settled :
-  assert property (push |-> windows_final && $past(windows_final, 8));
+  assert property (push |-> windows_final && $past(windows_final, 13));
   a_done_after_header :
   assert property (bound_done |-> bound_header_done);
 

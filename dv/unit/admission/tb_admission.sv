@@ -1137,7 +1137,8 @@ module tb_admission;
     tok_ready_pct = 100;
     wait_idle();
     check("accepted after a jump in the decision", reason_of[jump_index], 0);
-    check("bound after a jump in the decision", bound_seen[jump_index], 22852 + 3 * 48);
+    // 64 windows on the last root is four over M/4 - 4, one clock for each of 32 profiles
+    check("bound after a jump in the decision", bound_seen[jump_index], 22852 + 3 * 48 + 32 * 4);
     tok_ready_pct = 80;
     arm_ready_pct = 80;
 
