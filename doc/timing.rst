@@ -85,28 +85,30 @@ test when T_FE, T_FL, T_CS or T_CL exceeds its limit.
        profile (``pf_valid``).
      - M/4 + 65 (``corr_path_core_latency`` and top level). Margin 7.
    * - ``C_D``
-     - M/4 + 4
+     - M/4 + 4 + X
      - Detector pass interval: the time from the end of one pass to the end
-       of the next while the detector has profiles waiting.
-     - M/4 + 2 (``det_rate`` and top level). Margin 2. Profiles with many
-       windows take more, up to M/4 + 16 with 64 windows at M = 256
-       (``top_hard_reset``) and M/4 + 61 in ``top_random_modes_4``, above the
-       limit.
+       of the next while the detector has profiles waiting. A profile of n
+       windows holds the preparation and the window stage for n + 4 clocks
+       when n exceeds M/4.
+     - M/4 + 2 (``det_rate``). Margin 2. n + 4 with n = 192 at M = 256
+       (``det_timing``). Margin 4.
    * - ``T_DS``
-     - M/2 + 32
+     - M/2 + 32 + X
      - Detector start: from the announcement of a profile to the end of its
        pass (``pf_done``) when the detector is idle. The preparation grows by
-       about one clock for every window of the profile, which is at most
-       M/4.
-     - M/2 + 19 with 64 windows and M = 256 (top level). Margin 13.
+       about one clock for every window of the profile.
+     - M/2 + 19 with 64 windows and M = 256 (top level). Margin 13. Not
+       measured alone with more than M/4 windows.
    * - ``T_DL``
-     - 104 + 3·W_L
+     - 104 + 3·W_T
      - Detector latency: from the end of the pass of the last profile to
        ``dr_occ_done``. The window decisions, the leakage mask and the result
        pass of the last profile take about three clocks for each of its
-       windows.
+       windows. When X is positive, the stages of the earlier profiles may
+       still hold the last one back, so the largest root counts.
      - 96 with W_L of 1 to 8, 99 with 13, 105 with 16 and 245 with 64
-       (``det_rtl``, ``det_latency`` and top level). Margin 8 or more.
+       (``det_rtl``, ``det_latency`` and top level), 611 with 192 windows on
+       every profile (``det_timing``). Margin 8 or more.
    * - ``T_REC``
      - 48
      - Report writer time for one record: 34 beats and the writer's own
@@ -136,6 +138,13 @@ Descriptor quantities
    * - ``W_L``
      - Windows of the last root: the number of preambles p below ``NPRE``
        whose root slot is ``NROOT`` - 1, each counted 1 + ``NALIAS`` times.
+   * - ``W_max``
+     - Windows of the root with the most, counted as for W_L.
+   * - ``X``
+     - Detector excess, max(0, W_max + 4 - M/4). It is zero for every table
+       with at most M/4 - 4 windows on each root.
+   * - ``W_T``
+     - W_max when X is positive, W_L otherwise.
 
 Formula
 -------
@@ -177,11 +186,14 @@ P·C_D after the detector became free, which gives ``S_end``. The records
 follow the detector, the previous accepted occasion's records and the error
 records of the descriptors rejected since then.
 
-The detector keeps C_D only while the preparation of the next profile, about
-16 clocks and one for each window, fits in the pass of the current one. That
-holds up to about M/4 - 16 windows a profile. With more windows the pass
-interval grows by a clock a window and the bound is not guaranteed, which
-admission does not check.
+The detector passes every M/4 + 2 clocks while every profile has at most
+M/4 windows, and every n + 4 clocks for a profile of n windows above
+that. C_D takes the
+largest root of the table for every profile, so that X adds the same amount
+to T_DS and to every further pass, and S_end grows by P·X on both sides of
+its maximum. Only L_RA = 139, where M/4 = 64, admits a root with more
+windows than M/4 - 4, because a table holds at most 64 preambles of three
+windows each.
 
 When the transform size changes, the first job also waits until the last job
 of the previous occasion has left the core, which is at most N_prev/4 + 64
@@ -351,6 +363,34 @@ the drain is E1 + 1,784:
      - 7,171 + 48 = 7,219
    * - BOUND
      - 11,315, against 9,723 without the size change
+
+Many windows: the short target at 30 kHz with one root of 64 preambles and
+two alias windows each, so W_max = W_L = 192, X = 132, P = 8 and
+W = 512. C_D = 200, T_DS = 292 and T_DL = 680.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Term
+     - Value (clocks after E)
+   * - A
+     - 192
+   * - C_end
+     - 192 + 584 + 112 + 528 + 512 + 7·528 = 5,624
+   * - S_end
+     - 5,624 + 136 + 292 + 7·136 = 7,004
+   * - D_end
+     - 7,004 + 680 = 7,684
+   * - R_end
+     - 7,684 + 8·48 = 8,068
+   * - BOUND
+     - 12,164, against 11,108 with C_D = M/4 + 4, accepted
+
+``top_many_windows`` runs this occasion with a fabric allowance of 64 clocks,
+together with a table of 138 windows on the first of two roots and 18 on
+the last (bound 16,210 with the default allowance) and an occasion at
+L_RA = 839 with 192 windows on one root, where X is zero.
 
 Under the default limits the following cases with 8 streams and 4 roots of
 16 preambles are rejected with ``BUDGET``. At decimation 2 the same cases
