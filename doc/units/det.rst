@@ -305,7 +305,7 @@ last pass of an occasion, ``dr_occ_done`` comes
 cycles after the last ``pf_done`` of the occasion. W_L is the number of
 windows of the last root (``W_L`` in :doc:`../timing`) and P_L the number
 of its preambles. The 96 cycles are the profile and occasion noise dividers
-in turn. Because P_L ≤ W_L, the latency stays below ``T_DL`` = 128 + 3·W_L.
+in turn. Because P_L ≤ W_L, the latency stays below ``T_DL`` = 104 + 3·W_L.
 A last profile whose window stage must wait for the mask of the profile two
 back comes later by that wait.
 

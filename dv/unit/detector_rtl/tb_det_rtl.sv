@@ -44,7 +44,7 @@ module tb_det_rtl #(
   // detector latency from the end of the last pass to the occasion's done is
   // 128 + 3 W_L, W_L being the windows of the last root, and the longest the
   // correlator may wait for pf_ready beyond its own M/4 + 4 grid
-  localparam int T_DL_BASE = 128;
+  localparam int T_DL_BASE = 104;
   localparam int T_DL_PER_WINDOW = 3;
   localparam int STALL_LIMIT = 4;
 
