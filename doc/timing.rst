@@ -93,12 +93,14 @@ test when T_FE, T_FL, T_CS or T_CL exceeds its limit.
      - M/4 + 2 (``det_rate``). Margin 2. n + 4 with n = 192 at M = 256
        (``det_timing``). Margin 4.
    * - ``T_DS``
-     - M/2 + 32 + X
+     - M/2 + 32 + Y
      - Detector start: from the announcement of a profile to the end of its
-       pass (``pf_done``) when the detector is idle. The preparation grows by
-       about one clock for every window of the profile.
-     - M/2 + 19 with 64 windows and M = 256 (top level). Margin 13. Not
-       measured alone with more than M/4 windows.
+       pass (``pf_done``) when the detector is idle, or when the previous
+       pass ends too soon after the announcement to hide the preparation.
+       The preparation grows by one clock for every window of the profile.
+     - M/2 + 19 with 64 windows and M = 256 (top level). M/4 + n + 19 when
+       idle and M/4 + n + 38 after a profile of few windows with n = 192 and
+       M = 256 (``det_timing``). Margin 18.
    * - ``T_DL``
      - 104 + 3·W_T
      - Detector latency: from the end of the pass of the last profile to
@@ -141,8 +143,10 @@ Descriptor quantities
    * - ``W_max``
      - Windows of the root with the most, counted as for W_L.
    * - ``X``
-     - Detector excess, max(0, W_max + 4 - M/4). It is zero for every table
-       with at most M/4 - 4 windows on each root.
+     - Detector pass excess, max(0, W_max + 4 - M/4). It is zero for every
+       table with at most M/4 - 4 windows on each root.
+   * - ``Y``
+     - Detector start excess, max(0, W_max + 24 - M/4).
    * - ``W_T``
      - W_max when X is positive, W_L otherwise.
 
@@ -189,11 +193,10 @@ records of the descriptors rejected since then.
 The detector passes every M/4 + 2 clocks while every profile has at most
 M/4 windows, and every n + 4 clocks for a profile of n windows above
 that. C_D takes the
-largest root of the table for every profile, so that X adds the same amount
-to T_DS and to every further pass, and S_end grows by P·X on both sides of
-its maximum. Only L_RA = 139, where M/4 = 64, admits a root with more
-windows than M/4 - 4, because a table holds at most 64 preambles of three
-windows each.
+largest root of the table for every profile. S_end therefore grows by
+(P - 1)·X + Y on both sides of its maximum. Only L_RA = 139, where
+M/4 = 64, admits a root with more windows than M/4 - 24, because a table
+holds at most 64 preambles of three windows each.
 
 When the transform size changes, the first job also waits until the last job
 of the previous occasion has left the core, which is at most N_prev/4 + 64
@@ -365,8 +368,8 @@ the drain is E1 + 1,784:
      - 11,315, against 9,723 without the size change
 
 Many windows: the short target at 30 kHz with one root of 64 preambles and
-two alias windows each, so W_max = W_L = 192, X = 132, P = 8 and
-W = 512. C_D = 200, T_DS = 292 and T_DL = 680.
+two alias windows each, so W_max = W_L = 192, X = 132, Y = 152, P = 8 and
+W = 512. C_D = 200, T_DS = 312 and T_DL = 680.
 
 .. list-table::
    :header-rows: 1
@@ -379,17 +382,17 @@ W = 512. C_D = 200, T_DS = 292 and T_DL = 680.
    * - C_end
      - 192 + 584 + 112 + 528 + 512 + 7·528 = 5,624
    * - S_end
-     - 5,624 + 136 + 292 + 7·136 = 7,004
+     - 5,624 + 136 + 312 + 7·136 = 7,024
    * - D_end
-     - 7,004 + 680 = 7,684
+     - 7,024 + 680 = 7,704
    * - R_end
-     - 7,684 + 8·48 = 8,068
+     - 7,704 + 8·48 = 8,088
    * - BOUND
-     - 12,164, against 11,108 with C_D = M/4 + 4, accepted
+     - 12,184, against 11,108 without the excess terms, accepted
 
 ``top_many_windows`` runs this occasion with a fabric allowance of 64 clocks,
 together with a table of 138 windows on the first of two roots and 18 on
-the last (bound 16,210 with the default allowance) and an occasion at
+the last (bound 16,230 with the default allowance) and an occasion at
 L_RA = 839 with 192 windows on one root, where X is zero.
 
 Under the default limits the following cases with 8 streams and 4 roots of

@@ -41,6 +41,8 @@ module ipr_adm_bound (
   localparam [DW-1:0] DET_START = 24'd32;
   localparam WW = 12;
   localparam [WW-1:0] DET_WINDOW_GAP = 12'd4;
+  localparam [WW-1:0] DET_START_GAP = 12'd24;
+  localparam [WW-1:0] DET_START_EXTRA = 12'd20;
   localparam LW = 10;
   localparam [LW-1:0] DET_BASE = 10'd104;
   localparam TAIL_STAGES = 13;
@@ -138,22 +140,31 @@ module ipr_adm_bound (
 
   // detector excess
   // a root with more than M/4 - 4 windows holds every pass for one clock a
-  // window, and the excess X over M/4 + 4 adds X to T_DS and to every
-  // further pass, which is P*X on either side of the detector maximum
+  // window, so the excess X over M/4 + 4 is added to every pass after the
+  // first, and the excess Y of T_DS, which starts at M/4 - 24 windows and
+  // runs at most 20 ahead of X, to the first, which gives (P - 1)*X + Y
   reg [WW-1:0] excess_reg;
+  reg [WW-1:0] start_extra_reg;
+  reg [WW-1:0] start_extra_q_reg;
   reg [8:0] tail_windows_reg;
   reg [WW+6:0] root_excess_reg;
   reg [DW-1:0] pass_excess_reg;
 
   wire [WW-1:0] quarter_m = {{(WW - 1) {1'b0}}, 1'b1} << (ifft_log2 - 4'd2);
   wire [WW-1:0] window_need = {{(WW - 9) {1'b0}}, most_windows} + DET_WINDOW_GAP;
+  wire [WW-1:0] start_need = {{(WW - 9) {1'b0}}, most_windows} + DET_START_GAP;
   wire slow_windows = window_need > quarter_m;
+  wire slow_start = start_need > quarter_m;
+  wire [WW-1:0] start_over = start_need - quarter_m;
 
   always @(posedge clk) begin
     excess_reg <= slow_windows ? window_need - quarter_m : {WW{1'b0}};
+    start_extra_reg <= !slow_start ? {WW{1'b0}} : slow_windows ? DET_START_EXTRA : start_over;
     tail_windows_reg <= slow_windows ? most_windows : last_windows;
     root_excess_reg <= excess_reg * nroot;
-    pass_excess_reg <= {{(DW - WW - 7) {1'b0}}, root_excess_reg} << fdm_log2;
+    start_extra_q_reg <= start_extra_reg;
+    pass_excess_reg <= ({{(DW - WW - 7) {1'b0}}, root_excess_reg} << fdm_log2) +
+        {{(DW - WW) {1'b0}}, start_extra_q_reg};
   end
 
   // stage 2: transform start and stream products

@@ -121,10 +121,11 @@ restarts when the root slot changes, which is exact because the table check
 rejects a table whose root slots decrease. Both counts are cleared at every
 push, so they are zero while a descriptor waits in ``GATE``.
 
-The bound pipeline takes the excess X = max(0, W_max + 4 - M/4) in one
-register, multiplies it by ``NROOT`` in the next and shifts the product by
-``FDM_LOG2`` in the third, which gives P·X. P·X is added to the detector
-work and to the detector tail in stage 3, and the detector latency takes
+The bound pipeline takes the pass excess X = max(0, W_max + 4 - M/4) and
+the start excess Y - X, which is 20 when X is positive, in one register,
+multiplies X by ``NROOT`` in the next, and shifts the product by
+``FDM_LOG2`` and adds Y - X in the third, which gives (P - 1)·X + Y. That
+sum is added to the detector work and to the detector tail in stage 3, and the detector latency takes
 W_max in place of W_L when X is positive. The counts therefore pass thirteen
 registers up to ``over``. Because the bound never falls when a count grows,
 a bound over the limit with partial counts is also over the limit with the
@@ -157,9 +158,12 @@ but keeps the counts.
    * - ``excess_reg``
      - 12
      - X.
+   * - ``start_extra_reg``
+     - 12
+     - Y - X.
    * - ``pass_excess_reg``
      - 24
-     - P·X, added to S_end.
+     - (P - 1)·X + Y, added to S_end.
    * - ``tail_windows_reg``
      - 9
      - W_max when X is positive, W_L otherwise.
@@ -325,15 +329,15 @@ The short target is then sent with 1, 16 and 64 preambles on
 the last root and 0, 1 and 2 alias windows each, while the other roots keep
 random alias windows. Every case must have W_L and W_max in the reference
 equal to the counts of the built table, and a bound of
-22,852 + 3·(W_T - 16) + 32·X, where W_T is W_max when X is positive and W_L
-otherwise. With 64 preambles on the last root that is 23,124 without alias
-windows, and the cases with one and two alias windows (25,364 and 27,604)
-must give ``BUDGET``. Further cases have no preamble on the last root
-(bound 22,804), a single root with 64 preambles of one alias window each
-(W_max = 128, bound 11,460) or two (W_max = 192, bound 12,164), two roots
-with 180 windows on the first and 4 on the last (bound 17,008), and a time
-jump while a descriptor with W_L = 64 waits for the token queue (bound
-23,124).
+22,852 + 3·(W_T - 16) + 31·X + Y, with W_T, X and Y as in :doc:`../timing`.
+With 64 preambles on the last root that
+is 23,144 without alias windows, and the cases with one and two alias
+windows (25,384 and 27,624) must give ``BUDGET``. Further cases have no
+preamble on the last root (bound 22,804), a single root with 64 preambles of
+one alias window each (W_max = 128, bound 11,480) or two (W_max = 192, bound
+12,184), two roots with 180 windows on the first and 4 on the last (bound
+17,028), and a time jump while a descriptor with W_L = 64 waits for the
+token queue (bound 23,144).
 
 The overlap cases then place the frequency occasions in a row in shuffled
 order, with the unused bins set onto occasion 0. For FDM 1, 2, 4 and 8 and

@@ -10,6 +10,7 @@
 #define T_CL_BASE 72
 #define DET_GAP 4
 #define DET_WINDOW_GAP 4
+#define DET_START_GAP 24
 #define T_DS_BASE 32
 #define T_DL_BASE 104
 #define T_REC 48
@@ -74,7 +75,7 @@ long long ipr_bound(ipr_sched *s, const ipr_desc_t *d, long long last,
     /* profiles with more than M/4 - 4 windows slow the detector down */
     excess = max2(0, most_windows + DET_WINDOW_GAP - d->ifft_n / 4);
     det += excess;
-    t_ds += excess;
+    t_ds += max2(0, most_windows + DET_START_GAP - d->ifft_n / 4);
     t_dl = T_DL_BASE + 3 * (excess > 0 ? most_windows : last_windows);
 
     e = 4 * last;

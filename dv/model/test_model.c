@@ -117,7 +117,7 @@ static long long spec_bound(spec_sched *s, const spec_occ *o, long long e, int f
     long long t_cl = o->ifft_n / 4 + 72;
     long long excess = max_ll(0, o->most_windows + 4 - o->ifft_n / 4);
     long long det = o->ifft_n / 4 + 4 + excess;
-    long long t_ds = o->ifft_n / 2 + 32 + excess;
+    long long t_ds = o->ifft_n / 2 + 32 + max_ll(0, o->most_windows + 24 - o->ifft_n / 4);
     long long t_dl = 104 + 3LL * (excess > 0 ? o->most_windows : o->last_windows);
     long long profiles = (long long)o->nfo * o->nroot;
     long long work = profiles * corr;
@@ -769,8 +769,8 @@ static void test_detector_tail(void)
     expect("full alias table", ipr_model_bound(d), want);
     expect("full alias table windows", spec_most_windows(d), 192);
     occ.most_windows = 0;
-    expect("one clock a window over M/4 - 4", want - spec_bound(&sched, &occ, 0, 4096, 0),
-           192 + 4 - 64);
+    expect("one clock a window over M/4 - 24", want - spec_bound(&sched, &occ, 0, 4096, 0),
+           192 + 24 - 64);
 
     /* the heavy root is not the last one */
     ipr_desc_set_root(d, 1, 2);
