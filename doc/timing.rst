@@ -89,9 +89,11 @@ test when T_FE, T_FL, T_CS or T_CL exceeds its limit.
      - Detector pass interval: the time from the end of one pass to the end
        of the next while the detector has profiles waiting. A profile of n
        windows holds the preparation and the window stage for n + 4 clocks
-       when n exceeds M/4.
-     - M/4 + 2 (``det_rate``). Margin 2. n + 4 with n = 192 at M = 256
-       (``det_timing``). Margin 4.
+       when n exceeds M/4, and for up to n + 10 when it follows a profile of
+       few windows.
+     - M/4 + 2 (``det_rate``). Margin 2. n + 4, and n + 10 after a profile
+       of few windows, with n = 192 at M = 256 (``det_timing`` scenarios).
+       Margin 6.
    * - ``T_DS``
      - M/2 + 32 + Y
      - Detector start: from the announcement of a profile to the end of its
@@ -100,7 +102,7 @@ test when T_FE, T_FL, T_CS or T_CL exceeds its limit.
        The preparation grows by one clock for every window of the profile.
      - M/2 + 19 with 64 windows and M = 256 (top level). M/4 + n + 19 when
        idle and M/4 + n + 38 after a profile of few windows with n = 192 and
-       M = 256 (``det_timing``). Margin 18.
+       M = 256 (``det_timing`` scenarios). Margin 18.
    * - ``T_DL``
      - 104 + 3·W_T
      - Detector latency: from the end of the pass of the last profile to
@@ -143,8 +145,8 @@ Descriptor quantities
    * - ``W_max``
      - Windows of the root with the most, counted as for W_L.
    * - ``X``
-     - Detector pass excess, max(0, W_max + 4 - M/4). It is zero for every
-       table with at most M/4 - 4 windows on each root.
+     - Detector pass excess, max(0, W_max + 12 - M/4). It is zero for every
+       table with at most M/4 - 12 windows on each root.
    * - ``Y``
      - Detector start excess, max(0, W_max + 24 - M/4).
    * - ``W_T``
@@ -368,8 +370,8 @@ the drain is E1 + 1,784:
      - 11,315, against 9,723 without the size change
 
 Many windows: the short target at 30 kHz with one root of 64 preambles and
-two alias windows each, so W_max = W_L = 192, X = 132, Y = 152, P = 8 and
-W = 512. C_D = 200, T_DS = 312 and T_DL = 680.
+two alias windows each, so W_max = W_L = 192, X = 140, Y = 152, P = 8 and
+W = 512. C_D = 208, T_DS = 312 and T_DL = 680.
 
 .. list-table::
    :header-rows: 1
@@ -382,17 +384,17 @@ W = 512. C_D = 200, T_DS = 312 and T_DL = 680.
    * - C_end
      - 192 + 584 + 112 + 528 + 512 + 7·528 = 5,624
    * - S_end
-     - 5,624 + 136 + 312 + 7·136 = 7,024
+     - 5,624 + 136 + 312 + 7·144 = 7,080
    * - D_end
-     - 7,024 + 680 = 7,704
+     - 7,080 + 680 = 7,760
    * - R_end
-     - 7,704 + 8·48 = 8,088
+     - 7,760 + 8·48 = 8,144
    * - BOUND
-     - 12,184, against 11,108 without the excess terms, accepted
+     - 12,240, against 11,108 without the excess terms, accepted
 
 ``top_many_windows`` runs this occasion with a fabric allowance of 64 clocks,
 together with a table of 138 windows on the first of two roots and 18 on
-the last (bound 16,230 with the default allowance) and an occasion at
+the last (bound 16,350 with the default allowance) and an occasion at
 L_RA = 839 with 192 windows on one root, where X is zero.
 
 Under the default limits the following cases with 8 streams and 4 roots of

@@ -40,9 +40,9 @@ module ipr_adm_bound (
   localparam [DW-1:0] DET_GAP = 24'd4;
   localparam [DW-1:0] DET_START = 24'd32;
   localparam WW = 12;
-  localparam [WW-1:0] DET_WINDOW_GAP = 12'd4;
+  localparam [WW-1:0] DET_WINDOW_GAP = 12'd12;
   localparam [WW-1:0] DET_START_GAP = 12'd24;
-  localparam [WW-1:0] DET_START_EXTRA = 12'd20;
+  localparam [WW-1:0] DET_START_EXTRA = 12'd12;
   localparam LW = 10;
   localparam [LW-1:0] DET_BASE = 10'd104;
   localparam TAIL_STAGES = 13;
@@ -139,10 +139,10 @@ module ipr_adm_bound (
   end
 
   // detector excess
-  // a root with more than M/4 - 4 windows holds every pass for one clock a
+  // a root with more than M/4 - 12 windows holds every pass for one clock a
   // window, so the excess X over M/4 + 4 is added to every pass after the
   // first, and the excess Y of T_DS, which starts at M/4 - 24 windows and
-  // runs at most 20 ahead of X, to the first, which gives (P - 1)*X + Y
+  // runs at most 12 ahead of X, to the first, which gives (P - 1)*X + Y
   reg [WW-1:0] excess_reg;
   reg [WW-1:0] start_extra_reg;
   reg [WW-1:0] start_extra_q_reg;

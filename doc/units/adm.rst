@@ -121,8 +121,8 @@ restarts when the root slot changes, which is exact because the table check
 rejects a table whose root slots decrease. Both counts are cleared at every
 push, so they are zero while a descriptor waits in ``GATE``.
 
-The bound pipeline takes the pass excess X = max(0, W_max + 4 - M/4) and
-the start excess Y - X, which is 20 when X is positive, in one register,
+The bound pipeline takes the pass excess X = max(0, W_max + 12 - M/4) and
+the start excess Y - X, which is 12 when X is positive, in one register,
 multiplies X by ``NROOT`` in the next, and shifts the product by
 ``FDM_LOG2`` and adds Y - X in the third, which gives (P - 1)·X + Y. That
 sum is added to the detector work and to the detector tail in stage 3, and the detector latency takes
@@ -331,13 +331,13 @@ random alias windows. Every case must have W_L and W_max in the reference
 equal to the counts of the built table, and a bound of
 22,852 + 3·(W_T - 16) + 31·X + Y, with W_T, X and Y as in :doc:`../timing`.
 With 64 preambles on the last root that
-is 23,144 without alias windows, and the cases with one and two alias
-windows (25,384 and 27,624) must give ``BUDGET``. Further cases have no
+is 23,392 without alias windows, and the cases with one and two alias
+windows (25,632 and 27,872) must give ``BUDGET``. Further cases have no
 preamble on the last root (bound 22,804), a single root with 64 preambles of
-one alias window each (W_max = 128, bound 11,480) or two (W_max = 192, bound
-12,184), two roots with 180 windows on the first and 4 on the last (bound
-17,028), and a time jump while a descriptor with W_L = 64 waits for the
-token queue (bound 23,144).
+one alias window each (W_max = 128, bound 11,536) or two (W_max = 192, bound
+12,240), two roots with 180 windows on the first and 4 on the last (bound
+17,148), and a time jump while a descriptor with W_L = 64 waits for the
+token queue (bound 23,392).
 
 The overlap cases then place the frequency occasions in a row in shuffled
 order, with the unused bins set onto occasion 0. For FDM 1, 2, 4 and 8 and

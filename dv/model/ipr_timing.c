@@ -9,7 +9,7 @@
 #define T_CS 112
 #define T_CL_BASE 72
 #define DET_GAP 4
-#define DET_WINDOW_GAP 4
+#define DET_WINDOW_GAP 12
 #define DET_START_GAP 24
 #define T_DS_BASE 32
 #define T_DL_BASE 104
@@ -72,7 +72,7 @@ long long ipr_bound(ipr_sched *s, const ipr_desc_t *d, long long last,
     if (d->nroot >= 1 && d->nroot <= 64)
         last_windows = root_windows[d->nroot - 1];
 
-    /* profiles with more than M/4 - 4 windows slow the detector down */
+    /* profiles with more than M/4 - 12 windows slow the detector down */
     excess = max2(0, most_windows + DET_WINDOW_GAP - d->ifft_n / 4);
     det += excess;
     t_ds += max2(0, most_windows + DET_START_GAP - d->ifft_n / 4);

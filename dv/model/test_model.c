@@ -115,7 +115,7 @@ static long long spec_bound(spec_sched *s, const spec_occ *o, long long e, int f
     long long t_cs = 112;
     long long corr = o->ifft_n / 4;
     long long t_cl = o->ifft_n / 4 + 72;
-    long long excess = max_ll(0, o->most_windows + 4 - o->ifft_n / 4);
+    long long excess = max_ll(0, o->most_windows + 12 - o->ifft_n / 4);
     long long det = o->ifft_n / 4 + 4 + excess;
     long long t_ds = o->ifft_n / 2 + 32 + max_ll(0, o->most_windows + 24 - o->ifft_n / 4);
     long long t_dl = 104 + 3LL * (excess > 0 ? o->most_windows : o->last_windows);

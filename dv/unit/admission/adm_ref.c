@@ -120,7 +120,7 @@ static int64_t bound_of(int64_t e, const struct mode *m, int streams, int fo, in
   int64_t tcs = 112;
   int64_t c = m->nifft / 4;
   int64_t tcl = m->nifft / 4 + 72;
-  int64_t excess = max64(0, most_windows + 4 - m->nifft / 4);
+  int64_t excess = max64(0, most_windows + 12 - m->nifft / 4);
   int64_t cd = m->nifft / 4 + 4 + excess;
   int64_t tds = m->nifft / 2 + 32 + max64(0, most_windows + 24 - m->nifft / 4);
   int64_t p = (int64_t)fo * roots;
@@ -347,7 +347,7 @@ int adm_ref_selftest(void) {
   /* one root of 64 preambles with two alias windows each */
   adm_ref_reset();
   m = decode_mode(3, 0, 0);
-  if (bound_of(1000000, &m, 8, 8, 1, 192, 192, 4096, &a, &b, &c, &d) != 12184) {
+  if (bound_of(1000000, &m, 8, 8, 1, 192, 192, 4096, &a, &b, &c, &d) != 12240) {
     printf("adm_ref: bound with 192 windows a profile\n");
     bad++;
   }

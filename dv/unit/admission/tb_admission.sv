@@ -1041,7 +1041,7 @@ module tb_admission;
         d = last_index[n][nalias];
         windows = ((n == 0) ? 1 : (n == 1) ? 16 : 64) * (1 + nalias);
         most = most_windows(d);
-        excess = (most + 4 > 64) ? most + 4 - 64 : 0;
+        excess = (most + 12 > 64) ? most + 12 - 64 : 0;
         start = (most + 24 > 64) ? most + 24 - 64 : 0;
         bound = 22852 + 3 * ((excess > 0 ? most : windows) - 16) + 31 * excess + start;
         check($sformatf("W_L of descriptor %0d", d), windows_of[d], windows);
@@ -1054,15 +1054,15 @@ module tb_admission;
     check("bound without last-root preambles", bound_seen[empty_index], 22852 - 3 * 16);
     check("W_L of a single root", windows_of[single_index], 128);
     check("single root accepted", reason_of[single_index], 0);
-    check("single root bound", bound_seen[single_index], 10916 + 7 * 68 + 88);
+    check("single root bound", bound_seen[single_index], 10916 + 7 * 76 + 88);
     check("W_max of a single root", most_of[single_index], 128);
     check("192 windows accepted", reason_of[heavy_index[0]], 0);
     check("192 windows W_max", most_of[heavy_index[0]], 192);
-    check("192 windows bound", bound_seen[heavy_index[0]], 12184);
+    check("192 windows bound", bound_seen[heavy_index[0]], 12240);
     check("heavy first root accepted", reason_of[heavy_index[1]], 0);
     check("heavy first root W_L", windows_of[heavy_index[1]], 4);
     check("heavy first root W_max", most_of[heavy_index[1]], 180);
-    check("heavy first root bound", bound_seen[heavy_index[1]], 17028);
+    check("heavy first root bound", bound_seen[heavy_index[1]], 17148);
 
     // size change right after an 8,192-point occasion, alone, after a rejected
     // descriptor, across a time jump and across a reset
@@ -1139,10 +1139,10 @@ module tb_admission;
     tok_ready_pct = 100;
     wait_idle();
     check("accepted after a jump in the decision", reason_of[jump_index], 0);
-    // 64 windows on the last root is four over M/4 - 4 on 31 passes and 24 over M/4 - 24
+    // 64 windows on the last root is 12 over M/4 - 12 on 31 passes and 24 over M/4 - 24
     // on the first
     check("bound after a jump in the decision", bound_seen[jump_index],
-          22852 + 3 * 48 + 31 * 4 + 24);
+          22852 + 3 * 48 + 31 * 12 + 24);
     tok_ready_pct = 80;
     arm_ready_pct = 80;
 
