@@ -236,8 +236,9 @@ every M/4 + 2 cycles, as long as a profile has at most M/4 windows
 holds the preparation and the window stage for one cycle per window, and
 profiles of W windows each are then accepted every W + 4 cycles (196 cycles
 with 192 windows at L = 139, measured by ``det_timing``). The latency bound
-of :doc:`../timing` takes one profile every M/4 + 4 cycles, so it does not
-hold for such descriptors.
+of :doc:`../timing` adds the excess of the root with the most windows to its
+pass interval and detector start.
+
 ``det_rate`` measures the mean interval between accepted profiles after the
 first two, on two frequency occasions of eight roots with eight preambles
 each:
