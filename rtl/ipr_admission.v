@@ -26,9 +26,11 @@ module ipr_admission (
     output reg                    rt_we,
     output reg  [            9:0] rt_addr,
     output reg  [           15:0] rt_data,
+    output reg                    rt_flush,
     output reg                    pt_we,
     output reg  [            9:0] pt_addr,
     output reg  [  `IPR_PT_W-1:0] pt_data,
+    output reg                    pt_flush,
     output wire                   tok_valid,
     input  wire                   tok_ready,
     output wire [  `IPR_TK_W-1:0] tok_data,
@@ -161,6 +163,8 @@ module ipr_admission (
   // latency bound
   reg timing_done_reg;
   reg [8:0] last_windows_reg;
+  reg [8:0] root_windows_reg;
+  reg [8:0] most_windows_reg;
   wire windows_final;
   wire bound_start = timing_done && !timing_done_reg;
   wire bound_header_done;
@@ -188,6 +192,7 @@ module ipr_admission (
       .fabric_allow (fabric_allow),
       .tm_count     (tm_count),
       .last_windows (last_windows_reg),
+      .most_windows (most_windows_reg),
       .windows_final(windows_final),
       .commit       (push && accept),
       .reject       (push && !accept),
@@ -370,17 +375,42 @@ module ipr_admission (
     end
   end
 
+  // windows of the largest root
+  // the table check rejects a table whose roots are not in order, so a run
+  // of one root slot holds all its windows
+  wire entry_same_root = entry_slot_reg != 6'd0 && entry_root == prev_root_reg;
+  wire [8:0] root_windows_next = (entry_same_root ? root_windows_reg : 9'd0) + entry_windows;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      root_windows_reg <= 9'd0;
+      most_windows_reg <= 9'd0;
+    end else if (push) begin
+      root_windows_reg <= 9'd0;
+      most_windows_reg <= 9'd0;
+    end else if (entry_valid_reg && entry_pre_reg) begin
+      root_windows_reg <= root_windows_next;
+      if (root_windows_next > most_windows_reg) most_windows_reg <= root_windows_next;
+    end
+  end
+
   // the count is complete once the last entry has left the check stage
   assign windows_final = state_reg == ST_DECIDE && !entry_valid_reg;
 
   // table writes into the free context
+  // The tables buffer a half row, so the clock after an odd count's last
+  // entry flushes it before another context can write there.
   always @(posedge clk) begin
     if (!rst_n) begin
       rt_we <= 1'b0;
       pt_we <= 1'b0;
+      rt_flush <= 1'b0;
+      pt_flush <= 1'b0;
     end else begin
       rt_we <= entry_valid_reg && !entry_pre_reg && write_en_reg;
       pt_we <= entry_valid_reg && entry_pre_reg && write_en_reg;
+      rt_flush <= rt_we && !rt_addr[0] && {1'b0, rt_addr[5:0]} == nroot - 7'd1;
+      pt_flush <= pt_we && !pt_addr[0] && {1'b0, pt_addr[5:0]} == npre - 7'd1;
     end
     rt_addr <= {tag_reg, entry_slot_reg};
     rt_data <= entry_reg[15:0];
