@@ -47,14 +47,17 @@ judge the clock. Hold is not timed by synthesis.
 Results
 -------
 
-All rows are from one run of ``make synth`` (``ipr_top``) and
-``make synth-units`` (the other modules) on the same RTL. The top and every
-unit meet 2,035 ps by the synthesis estimate except ``ipr_combiner``, which
-misses it by 20 ps on the path from ``c7_pair_high_reg`` to ``c8_beat_reg``.
-Inside ``ipr_corr_path`` the same logic is synthesized with 1 ps to spare.
+All rows are from ``make synth`` (``ipr_top``) and ``make synth-units`` (the
+other modules) on the same RTL. Every unit meets 2,035 ps by the synthesis
+estimate except ``ipr_combiner``, which misses it by 20 ps on the path from
+``c7_pair_high_reg`` to ``c8_beat_reg``. Inside ``ipr_corr_path`` the same
+logic is synthesized with 1 ps to spare. The top misses the clock by 20 ps
+in the third filter of band extraction, which meets it alone with 9 ps to
+spare. Both misses are within the 3 % by which layouts part from the
+estimate, and neither has been laid out.
 The slack of a few picoseconds is expected, because synthesis trades every
 spare picosecond for area. The unbuffered figure is negative in several
-units, by up to 954 ps at the top and 1,152 ps in ``ipr_corr_path``, on nets
+units, by up to 1,068 ps at the top and 1,152 ps in ``ipr_corr_path``, on nets
 of high fan-out that layout buffers. Which of the two figures layout
 confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
 
@@ -69,11 +72,11 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - Macros
      - Unbuffered (ps)
    * - ``ipr_top``
-     - 34
-     - 970,380
-     - 852,262
-     - 308
-     - -954
+     - -20
+     - 963,471
+     - 851,084
+     - 296
+     - -1,068
    * - ``ipr_csr``
      - 29
      - 4,511
@@ -87,17 +90,17 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 2
      - -23
    * - ``ipr_admission``
-     - 34
-     - 12,632
-     - 1,876
+     - 27
+     - 13,227
+     - 1,968
      - 0
-     - -135
+     - -172
    * - ``ipr_ctx_table``
-     - 266
-     - 17,175
-     - 6,892
-     - 16
-     - 459
+     - 68
+     - 19,879
+     - 6,377
+     - 4
+     - -18
    * - ``ipr_slot_timer``
      - 551
      - 3,060
@@ -135,11 +138,11 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 21
      - -295
    * - ``ipr_root_gen``
-     - 10
-     - 12,602
-     - 1,433
+     - 24
+     - 12,583
+     - 1,434
      - 0
-     - -85
+     - -120
    * - ``ipr_report_writer``
      - 117
      - 24,745
@@ -207,9 +210,9 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 0
      - 917
 
-The top contains 193,693 registers and 308 macros, which take 711,637 um2 of
+The top contains 194,739 registers and 296 macros, which take 710,674 um2 of
 its area by their Liberty views. The standard cells take the remaining
-140,625 um2.
+140,410 um2.
 
 .. list-table::
    :header-rows: 1
@@ -222,16 +225,20 @@ its area by their Liberty views. The standard cells take the remaining
      - 184
      - ``ipr_cp_window`` (120), ``ipr_spec_store`` in ``ipr_corr_path`` (64)
    * - ``fakeram_256x128``
-     - 56
+     - 58
      - ``ipr_fft`` (21), ``ipr_correlator`` (12) and ``ipr_prof_buf`` (8) in
-       ``ipr_corr_path``, ``ipr_detector`` (13), ``ipr_report_writer`` (2)
+       ``ipr_corr_path``, ``ipr_detector`` (13), ``ipr_ctx_table`` (2),
+       ``ipr_report_writer`` (2)
    * - ``fakeregfile_128x64``
-     - 56
-     - ``ipr_prof_buf`` in ``ipr_corr_path`` (32), ``ipr_ctx_table`` (16),
-       ``ipr_detector`` (6), ``ipr_desc_fetch`` (2)
+     - 40
+     - ``ipr_prof_buf`` in ``ipr_corr_path`` (32), ``ipr_detector`` (6),
+       ``ipr_desc_fetch`` (2)
    * - ``fakeram_512x8``
      - 12
      - ``ipr_detector``
+   * - ``fakeram7_256x32``
+     - 2
+     - ``ipr_ctx_table``
 
 Worst paths
 -----------
