@@ -2,7 +2,7 @@ Place and route
 ===============
 
 The block is laid out unit by unit. The whole of ``ipr_top`` synthesizes to
-970,380 cells and 308 macros, far past what one run of the stock
+963,471 cells and 296 macros, far past what one run of the stock
 OpenROAD-flow-scripts takes on the machines of the project, so each unit of
 ``syn/pnr/units.list`` is synthesized alone and placed and routed as a block
 of its own on the asap7 platform. The list holds every module of
@@ -163,7 +163,7 @@ parameters of the third filter of band extraction (``u_hb``).
    * - ``ipr_desc_fetch``
      - ``ipr_ram_dp``
    * - ``ipr_ctx_table``
-     - ``ipr_ram_dp``
+     - ``ipr_ram_sp``
    * - ``ipr_slot_timer``
      - ``ipr_tm_arm_queue``
    * - ``ipr_admission``
@@ -258,6 +258,18 @@ slack of 0 at both corners.
      - –
      - –
      - fail
+   * - ``ipr_ctx_table``
+     - 26,875
+     - 4
+     - 7,096
+     - 4,992
+     - 0
+     - 613.6
+     - 18.2
+     - 990.6
+     - 7.7
+     - yes
+     - pass
    * - ``ipr_slot_timer``
      - 4,140
      - 0
@@ -271,15 +283,15 @@ slack of 0 at both corners.
      - yes
      - pass
    * - ``ipr_admission``
-     - 17,367
+     - 18,003
      - 0
-     - 2,314
-     - 3,529
+     - 2,376
+     - 3,449
      - 0
-     - 152.6
-     - 18.0
-     - 673.1
-     - 5.8
+     - 160.0
+     - 22.5
+     - 615.5
+     - 6.5
      - yes
      - pass
    * - ``ipr_stream_ingest``
@@ -295,15 +307,27 @@ slack of 0 at both corners.
      - yes
      - pass
    * - ``ipr_root_gen``
-     - 13,673
+     - 13,689
      - 0
-     - 1,544
-     - 580
+     - 1,548
+     - 603
      - 0
-     - 160.4
-     - 36.3
-     - 743.9
-     - 8.0
+     - 182.6
+     - 37.0
+     - 744.1
+     - 7.8
+     - yes
+     - pass
+   * - ``ipr_report_writer``
+     - 33,618
+     - 2
+     - 7,350
+     - 7,260
+     - 0
+     - 399.7
+     - 31.8
+     - 912.7
+     - 6.1
      - yes
      - pass
    * - ``ipr_fifo``
@@ -414,6 +438,30 @@ slack of 0 at both corners.
      - 6.7
      - yes
      - pass
+   * - ``ipr_prof_buf``
+     - –
+     - –
+     - –
+     - –
+     - 3599
+     - –
+     - –
+     - –
+     - –
+     - –
+     - fail
+   * - ``ipr_spec_store``
+     - 30,448
+     - 64
+     - 221,109
+     - 1,774
+     - 0
+     - -2957.2
+     - 52.5
+     - -967.2
+     - 8.9
+     - yes
+     - fail
    * - ``ipr_ram_pair``
      - 6,265
      - 32
@@ -438,62 +486,14 @@ slack of 0 at both corners.
      - 6.7
      - yes
      - pass
-   * - ``ipr_spec_store``
-     - 30,448
-     - 64
-     - 221,109
-     - 1,774
-     - 0
-     - -2957.2
-     - 52.5
-     - -967.2
-     - 8.9
-     - yes
-     - fail
-   * - ``ipr_prof_buf``
-     - –
-     - –
-     - –
-     - –
-     - 3599
-     - –
-     - –
-     - –
-     - –
-     - –
-     - fail
-   * - ``ipr_ctx_table``
-     - –
-     - –
-     - –
-     - –
-     - 388
-     - –
-     - –
-     - –
-     - –
-     - –
-     - fail
-   * - ``ipr_report_writer``
-     - 33,618
-     - 2
-     - 7,350
-     - 7,260
-     - 0
-     - 399.7
-     - 31.8
-     - 912.7
-     - 6.1
-     - yes
-     - pass
 
 The minimum port delays took most of the hold buffers away from the inputs.
 ``ipr_stream_ingest`` now needs 8,941 hold buffers against 23,000 before,
 and its cells fall from 57,059 to 42,945. The other units that were laid out
 before have up to 23 % fewer cells (``ipr_sc_extract``), except
-``ipr_admission``, which grows from 15,550 to 17,367 cells with 3,529 hold
-buffers. The buffers that remain sit between registers (see `Layout
-settings`_).
+``ipr_admission``, whose RTL has grown since and which now takes 18,003
+cells against 15,550. The buffers that remain sit between registers (see
+`Layout settings`_).
 
 The clock trees of the units reach their registers in the times below,
 from the sign-off timing of the final layouts. The minimum port delays
@@ -513,26 +513,36 @@ count from one of these registers.
      - 54
      - 70
      - 89
+   * - ``ipr_ctx_table``
+     - 58
+     - 138
+     - 87
+     - 255
    * - ``ipr_slot_timer``
      - 43
      - 53
      - 75
      - 90
    * - ``ipr_admission``
-     - 71
-     - 87
-     - 123
-     - 145
+     - 67
+     - 84
+     - 115
+     - 140
    * - ``ipr_stream_ingest``
      - 86
      - 108
      - 143
      - 171
    * - ``ipr_root_gen``
-     - 48
+     - 50
      - 60
-     - 77
-     - 94
+     - 79
+     - 96
+   * - ``ipr_report_writer``
+     - 65
+     - 122
+     - 96
+     - 199
    * - ``ipr_fifo``
      - 15
      - 18
@@ -573,6 +583,11 @@ count from one of these registers.
      - 41
      - 66
      - 74
+   * - ``ipr_spec_store``
+     - 282
+     - 481
+     - 476
+     - 851
    * - ``ipr_ram_pair``
      - 74
      - 171
@@ -583,16 +598,6 @@ count from one of these registers.
      - 73
      - 92
      - 113
-   * - ``ipr_spec_store``
-     - 282
-     - 481
-     - 476
-     - 851
-   * - ``ipr_report_writer``
-     - 65
-     - 122
-     - 96
-     - 199
 
 Band extraction
 ~~~~~~~~~~~~~~~
@@ -616,7 +621,9 @@ The memory organization (:doc:`../memory`) replaces most of the
 at its default size places three ``fakeram_256x128`` and ``ipr_ram_pair``
 places 32 ``fakeram7_256x32``, and both route clean (see `Results`_), which
 is the first layout of the 256x128 shape. ``ipr_report_writer`` holds its
-buffer on two ``fakeram_256x128`` and passes.
+buffer on two ``fakeram_256x128`` and ``ipr_ctx_table`` its root and
+preamble tables on two ``fakeram7_256x32`` and two ``fakeram_256x128``, and
+both pass.
 
 ``ipr_desc_fetch`` keeps its two ``fakeregfile_128x64`` and routed clean
 before. On the present netlist it does not: the router leaves 412 faults
@@ -638,10 +645,6 @@ near the banks rather than for a layout setting.
 32 ``fakeregfile_128x64`` for the final profiles. The router leaves 3,599
 faults, 3,589 of them at the register-file macros and one at a 256x128
 macro. One attempt was made.
-
-``ipr_ctx_table`` keeps its root and preamble tables on ``ipr_ram_dp``,
-which places 16 ``fakeregfile_128x64``. All 388 faults that the router
-leaves lie at these macros. One attempt was made.
 
 Gate-level simulation
 ---------------------
@@ -721,8 +724,7 @@ Not run
   organization. Their earlier layouts do not apply to it.
 * ``ipr_combiner`` was not laid out on its present RTL, which misses the
   clock in synthesis (see :doc:`synth`).
-* ``ipr_spec_store``, ``ipr_prof_buf`` and ``ipr_ctx_table`` had one layout
-  attempt each.
+* ``ipr_spec_store`` and ``ipr_prof_buf`` had one layout attempt each.
 * Only ``top_main_path`` runs on the netlist, and no routed netlist was
   simulated. The netlist runs have no timing, and the top-level test on the
   netlist was not shown to fail on a planted fault.
