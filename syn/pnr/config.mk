@@ -5,7 +5,8 @@ export DESIGN_NAME ?= ipr_top
 PNR_HOME := $(dir $(realpath $(lastword $(MAKEFILE_LIST))))
 REPO_HOME := $(realpath $(PNR_HOME)/../..)
 
-export SDC_FILE      = $(REPO_HOME)/syn/ipr_top.sdc
+export TOP_SDC_FILE  = $(REPO_HOME)/syn/ipr_top.sdc
+export SDC_FILE      = $(REPO_HOME)/syn/ipr_layout.sdc
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 
 # corners
@@ -13,7 +14,8 @@ export CORNER        = WC
 export CORNERS       = WC BC
 
 # macros
-MACRO_NAMES          = fakeram7_256x32 fakeram7_2048x39 fakeram_256x128 fakeram_512x8 fakeregfile_64x64 fakeregfile_128x64
+MACRO_NAMES          = fakeram7_256x32 fakeram7_2048x39 fakeram_256x128 fakeram_512x8 \
+                       fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -24,9 +26,11 @@ export MACRO_PLACE_HALO = 2 2
 # macros are moved after placement until a track of the layer above runs
 # this far inside their pin centres, which the router needs to reach the pins
 export MACRO_PIN_TRACK_OFFSET = 0.011
+export POST_MACRO_PLACE_TCL = $(PNR_HOME)macro_snap.tcl
 
-# hold buffers, in percent of the cells
+# hold buffers after the clock tree, in percent of the cells
 export HOLD_BUFFER_PERCENT = 60
+export POST_CTS_TCL = $(PNR_HOME)hold_repair.tcl
 
 # floorplan
 export CORE_UTILIZATION  ?= 45

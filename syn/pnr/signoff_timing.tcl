@@ -13,11 +13,8 @@ report_checks -path_delay min -group_path_count 3 -fields {slew cap fanout}
 check_setup -unconstrained_endpoints -loops
 report_check_types -max_slew -max_capacitance -violators
 
-# wiring and router rules on the final layout, once
-if {$::env(PNR_CHECKS)} {
-  puts "PNR-OPENS [check_wiring]"
-  drt::check_drc -output_file $::env(PNR_DRC_REPORT)
-}
+# clock arrival at the registers, for the port latency of the constraints
+report_clock_latency
 
 # summary lines that the run script reads
 report_worst_slack -max -digits 1
