@@ -141,7 +141,8 @@ int ipr_gen_clip_count(void);
  * the timing offset is not applied), power_dbfs is the mean power per stream
  * of the first path, foff_hz a frequency offset. npaths is 1 to 4, path k
  * defaults to delay + 4k samples and -3k dB. Each path gets its own random
- * phase per stream. Returns the UE id (0 and up) or a negative error. */
+ * phase per stream. Up to 4,096 UEs can be added after a reset. Returns the
+ * UE id (0 and up) or a negative error. */
 int ipr_gen_add_ue(const unsigned int desc[256], int fo, int preamble,
                    double delay, double power_dbfs, double foff_hz,
                    int npaths, int stream_mask);
