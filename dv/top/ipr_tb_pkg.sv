@@ -38,6 +38,8 @@ package ipr_tb_pkg;
                                              input int preamble, input real delay,
                                              input real power_dbfs, input real foff_hz,
                                              input int npaths, input int stream_mask);
+  import "DPI-C" function int ipr_gen_set_path(input int ue, input int path, input real delay,
+                                               input real gain_db);
   import "DPI-C" function int unsigned ipr_gen_sample(input int stream, input int sfn,
                                                       input int fsample);
   import "DPI-C" function int ipr_gen_clip_count();

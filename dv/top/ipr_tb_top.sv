@@ -32,6 +32,8 @@ module ipr_tb_top
   `include "ipr_t_jump_schedule.svh"
   `include "ipr_t_size_change.svh"
   `include "ipr_t_jump_inflight.svh"
+  `include "ipr_t_lat_set.svh"
+  `include "ipr_t_data_independence.svh"
 
   // the runner names the test in +IPR_TEST
   int selections = 0;
@@ -150,6 +152,51 @@ module ipr_tb_top
   end
   if (ONLY == "" || ONLY == "top_jump_inflight") begin : g_top_jump_inflight
     initial if (selected("top_jump_inflight")) test_jump_inflight();
+  end
+  if (ONLY == "" || ONLY == "top_lat_a1_15k") begin : g_top_lat_a1_15k
+    initial if (selected("top_lat_a1_15k")) test_lat_set(FMT_A1, SCS_15K, 20);
+  end
+  if (ONLY == "" || ONLY == "top_lat_a1_30k") begin : g_top_lat_a1_30k
+    initial if (selected("top_lat_a1_30k")) test_lat_set(FMT_A1, SCS_30K, 40);
+  end
+  if (ONLY == "" || ONLY == "top_lat_a2_15k") begin : g_top_lat_a2_15k
+    initial if (selected("top_lat_a2_15k")) test_lat_set(FMT_A2, SCS_15K, 20);
+  end
+  if (ONLY == "" || ONLY == "top_lat_a2_30k") begin : g_top_lat_a2_30k
+    initial if (selected("top_lat_a2_30k")) test_lat_set(FMT_A2, SCS_30K, 20);
+  end
+  if (ONLY == "" || ONLY == "top_lat_a3_15k") begin : g_top_lat_a3_15k
+    initial if (selected("top_lat_a3_15k")) test_lat_set(FMT_A3, SCS_15K, 20);
+  end
+  if (ONLY == "" || ONLY == "top_lat_a3_30k") begin : g_top_lat_a3_30k
+    initial if (selected("top_lat_a3_30k")) test_lat_set(FMT_A3, SCS_30K, 20);
+  end
+  if (ONLY == "" || ONLY == "top_lat_b1_15k") begin : g_top_lat_b1_15k
+    initial if (selected("top_lat_b1_15k")) test_lat_set(FMT_B1, SCS_15K, 20);
+  end
+  if (ONLY == "" || ONLY == "top_lat_b1_30k") begin : g_top_lat_b1_30k
+    initial if (selected("top_lat_b1_30k")) test_lat_set(FMT_B1, SCS_30K, 40);
+  end
+  if (ONLY == "" || ONLY == "top_lat_b4_15k") begin : g_top_lat_b4_15k
+    initial if (selected("top_lat_b4_15k")) test_lat_set(FMT_B4, SCS_15K, 20);
+  end
+  if (ONLY == "" || ONLY == "top_lat_b4_30k") begin : g_top_lat_b4_30k
+    initial if (selected("top_lat_b4_30k")) test_lat_set(FMT_B4, SCS_30K, 20);
+  end
+  if (ONLY == "" || ONLY == "top_lat_c0_15k") begin : g_top_lat_c0_15k
+    initial if (selected("top_lat_c0_15k")) test_lat_set(FMT_C0, SCS_15K, 20);
+  end
+  if (ONLY == "" || ONLY == "top_lat_c0_30k") begin : g_top_lat_c0_30k
+    initial if (selected("top_lat_c0_30k")) test_lat_set(FMT_C0, SCS_30K, 20);
+  end
+  if (ONLY == "" || ONLY == "top_lat_c2_15k") begin : g_top_lat_c2_15k
+    initial if (selected("top_lat_c2_15k")) test_lat_set(FMT_C2, SCS_15K, 20);
+  end
+  if (ONLY == "" || ONLY == "top_lat_c2_30k") begin : g_top_lat_c2_30k
+    initial if (selected("top_lat_c2_30k")) test_lat_set(FMT_C2, SCS_30K, 20);
+  end
+  if (ONLY == "" || ONLY == "top_data_independence") begin : g_top_data_independence
+    initial if (selected("top_data_independence")) test_data_independence();
   end
 
   initial begin
