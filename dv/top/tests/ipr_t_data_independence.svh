@@ -171,7 +171,7 @@ task automatic test_data_independence();
           continue;
         end
         response[run].push_back(env.mem.log[k].b_cycle - occs[run][n].last_cycle);
-        ndet[run].push_back((env.mem.log[k].beats[0] >> 16) & 'h7F);
+        ndet[run].push_back(int'(env.mem.log[k].beats[0][22:16]));
       end
     end
     detections[run] = env.detections - first_detections;

@@ -68,7 +68,7 @@ task automatic test_lat_set(int fmt, int scs, int occasions);
 
   for (int n = 0; n < occasions; n++) begin
     int u0 = $urandom_range(138, 1);
-    env.make_short(desc, fmt, scs, 3, 8'hFF, 'hA000 + n, SFN0, 0, 0, 0, 0, -1, u0, 8, 64);
+    env.make_short(desc, fmt, scs, 3, 'hFF, 'hA000 + n, SFN0, 0, 0, 0, 0, -1, u0, 8, 64);
     if (ipr_desc_field(desc, "NROOT") != 4) env.fail("testbench: preamble table does not use 4 roots");
     while (!place_tight(desc, slot, reference, scs)) slot++;
     reference = order_reference(desc);
@@ -80,7 +80,7 @@ task automatic test_lat_set(int fmt, int scs, int occasions);
       int pre = $urandom_range(63, 0);
       real delay = $urandom_range(7 * seq_per_sample, 0);
       if (ipr_gen_add_ue(desc, fo, pre, delay, -12.0 - $urandom_range(18, 0), 0.0,
-                         $urandom_range(2, 1), 8'hFF) < 0)
+                         $urandom_range(2, 1), 'hFF) < 0)
         env.fail("testbench: UE not added");
     end
 
