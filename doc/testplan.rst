@@ -53,6 +53,23 @@ its own index, and every record acknowledged within the bound of
      - Time jumps, the frame number wrap and an early strobe.
    * - ``top_latency_short``, ``top_latency_long``
      - The latency targets, printed as ``MEASURE`` lines.
+   * - ``top_lat_<format>_<scs>``
+     - The short target for formats A1, A2, A3, B1, B4, C0 and C2 at 15 and
+       30 kHz with FDM 8, 8 streams and 4 roots, occasions as close as the
+       order rule allows, 40 of them for A1 and B1 at 30 kHz. A ``MEASURE``
+       line per test gives the worst record time and the model's bound.
+       Cover points ``cp_class_short``, ``cp_mode_15k_139``,
+       ``cp_mode_30k_139``, ``cp_fdm_8`` and ``cp_mask_8_streams``.
+   * - ``top_data_independence``
+     - Latency that depends only on the descriptor: one sequence of short
+       and long formats run on noise, on 64 strong preambles per frequency
+       occasion and on clipped input, with the B response time of every
+       record equal in the three runs. Cover points ``cp_class_short``,
+       ``cp_class_long``, ``cp_mode_30k_139``, ``cp_mode_15k_139``,
+       ``cp_mode_1k25_839``, ``cp_mode_30k_571_wide``, ``cp_mode_15k_1151``,
+       ``cp_fdm_1`` to ``cp_fdm_8``, ``cp_mask_1_stream``,
+       ``cp_mask_8_streams``, ``cp_ncs_zero`` and
+       ``cp_two_detections_one_root``.
    * - ``top_size_change``
      - Occasions of 8,192-point forward transforms followed as closely as
        the order rule allows by 2,048- and 4,096-point ones, each record

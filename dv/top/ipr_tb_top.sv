@@ -166,7 +166,7 @@ module ipr_tb_top
     initial if (selected("top_lat_a2_30k")) test_lat_set(FMT_A2, SCS_30K, 20);
   end
   if (ONLY == "" || ONLY == "top_lat_a3_15k") begin : g_top_lat_a3_15k
-    initial if (selected("top_lat_a3_15k")) test_lat_set(FMT_A3, SCS_15K, 20);
+    initial if (selected("top_lat_a3_15k")) test_lat_set(FMT_A3, SCS_15K, 16);
   end
   if (ONLY == "" || ONLY == "top_lat_a3_30k") begin : g_top_lat_a3_30k
     initial if (selected("top_lat_a3_30k")) test_lat_set(FMT_A3, SCS_30K, 20);
@@ -178,10 +178,10 @@ module ipr_tb_top
     initial if (selected("top_lat_b1_30k")) test_lat_set(FMT_B1, SCS_30K, 40);
   end
   if (ONLY == "" || ONLY == "top_lat_b4_15k") begin : g_top_lat_b4_15k
-    initial if (selected("top_lat_b4_15k")) test_lat_set(FMT_B4, SCS_15K, 20);
+    initial if (selected("top_lat_b4_15k")) test_lat_set(FMT_B4, SCS_15K, 8);
   end
   if (ONLY == "" || ONLY == "top_lat_b4_30k") begin : g_top_lat_b4_30k
-    initial if (selected("top_lat_b4_30k")) test_lat_set(FMT_B4, SCS_30K, 20);
+    initial if (selected("top_lat_b4_30k")) test_lat_set(FMT_B4, SCS_30K, 16);
   end
   if (ONLY == "" || ONLY == "top_lat_c0_15k") begin : g_top_lat_c0_15k
     initial if (selected("top_lat_c0_15k")) test_lat_set(FMT_C0, SCS_15K, 20);

@@ -112,7 +112,6 @@ task automatic test_data_independence();
   int one_root_detections = 0;
 
   env.test_name = "data_independence";
-  env.watchdog_cycles = 9_000_000;
   env.mem.ar_ready_pct = 100;
   env.mem.aw_ready_pct = 100;
   env.mem.w_ready_pct = 100;
@@ -132,6 +131,7 @@ task automatic test_data_independence();
     int first_clips;
 
     // a register read cut by the reset would answer with an error
+    env.watchdog_cycles = env.cycle + 1_000_000;
     env.consumer_on = 0;
     while (env.consumer_busy) @(posedge env.clk);
     env.bring_up(SFN0, 0, 6, 6);
@@ -155,7 +155,8 @@ task automatic test_data_independence();
       env.push(desc, occs[run][n]);
     end
     env.publish();
-    env.drain();
+    env.watchdog_cycles = occs[run][DI_OCCASIONS-1].last_cycle + 400_000;
+    env.drain(occs[run][DI_OCCASIONS-1].last_cycle + 300_000 - env.cycle);
 
     // B response of every record from the occasion's last sample
     for (int n = 0; n < DI_OCCASIONS; n++) begin

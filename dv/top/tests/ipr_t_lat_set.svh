@@ -60,7 +60,7 @@ task automatic test_lat_set(int fmt, int scs, int occasions);
   // every descriptor is pushed up front, into a ring of 64
   if (occasions > 64) env.fail("testbench: more occasions than ring entries");
   env.test_name = name;
-  env.watchdog_cycles = 12_000_000;
+  env.watchdog_cycles = 1_000_000;
   env.bring_up(SFN0, 0, 6, 6);
   env.consumer_period = 600;
   ipr_gen_set_noise(-30.0 - $urandom_range(15, 0));
@@ -88,7 +88,8 @@ task automatic test_lat_set(int fmt, int scs, int occasions);
     all.push_back(occ);
   end
   env.publish();
-  env.drain();
+  env.watchdog_cycles = all[occasions-1].last_cycle + 400_000;
+  env.drain(all[occasions-1].last_cycle + 300_000 - env.cycle);
 
   // every occasion accepted within the target, nothing dropped
   foreach (all[i]) begin
