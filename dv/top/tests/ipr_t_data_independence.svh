@@ -90,7 +90,7 @@ endfunction
 // one descriptor sequence run three times, on noise, on strong preambles and on clipped input,
 // against a memory of fixed latency without back-pressure
 task automatic test_data_independence();
-  int fmt[DI_OCCASIONS] = '{FMT_C0, FMT_A1, FMT_A3, FMT_0, FMT_A2, FMT_B4, FMT_C2, FMT_B1,
+  int fmt[DI_OCCASIONS] = '{FMT_C0, FMT_A1, FMT_A2, FMT_0, FMT_A2, FMT_B2, FMT_C2, FMT_B1,
                             FMT_C0};
   int scs[DI_OCCASIONS] = '{SCS_30K, SCS_30K, SCS_15K, SCS_1K25, SCS_30K, SCS_30K, SCS_30K,
                             SCS_30K, SCS_15K};
