@@ -56,7 +56,7 @@ its own index, and every record acknowledged within the bound of
    * - ``top_lat_<format>_<scs>``
      - The short target for formats A1, A2, A3, B1, B4, C0 and C2 at 15 and
        30 kHz with FDM 8, 8 streams and 4 roots, occasions as close as the
-       order rule allows, 40 of them for A1 and B1 at 30 kHz. A ``MEASURE``
+       order rule allows, 48 of them for A1 and B1 at 30 kHz. A ``MEASURE``
        line per test gives the worst record time and the model's bound.
        Cover points ``cp_class_short``, ``cp_mode_15k_139``,
        ``cp_mode_30k_139``, ``cp_fdm_8`` and ``cp_mask_8_streams``.

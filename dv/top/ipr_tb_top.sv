@@ -157,7 +157,7 @@ module ipr_tb_top
     initial if (selected("top_lat_a1_15k")) test_lat_set(FMT_A1, SCS_15K, 20);
   end
   if (ONLY == "" || ONLY == "top_lat_a1_30k") begin : g_top_lat_a1_30k
-    initial if (selected("top_lat_a1_30k")) test_lat_set(FMT_A1, SCS_30K, 40);
+    initial if (selected("top_lat_a1_30k")) test_lat_set(FMT_A1, SCS_30K, 48);
   end
   if (ONLY == "" || ONLY == "top_lat_a2_15k") begin : g_top_lat_a2_15k
     initial if (selected("top_lat_a2_15k")) test_lat_set(FMT_A2, SCS_15K, 20);
@@ -175,7 +175,7 @@ module ipr_tb_top
     initial if (selected("top_lat_b1_15k")) test_lat_set(FMT_B1, SCS_15K, 20);
   end
   if (ONLY == "" || ONLY == "top_lat_b1_30k") begin : g_top_lat_b1_30k
-    initial if (selected("top_lat_b1_30k")) test_lat_set(FMT_B1, SCS_30K, 40);
+    initial if (selected("top_lat_b1_30k")) test_lat_set(FMT_B1, SCS_30K, 48);
   end
   if (ONLY == "" || ONLY == "top_lat_b4_15k") begin : g_top_lat_b4_15k
     initial if (selected("top_lat_b4_15k")) test_lat_set(FMT_B4, SCS_15K, 8);
