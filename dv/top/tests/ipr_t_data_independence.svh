@@ -24,13 +24,15 @@ function automatic real scs_hz(int scs);
   return scs == SCS_1K25 ? 1250.0 : scs == SCS_5K ? 5000.0 : scs == SCS_15K ? 15000.0 : 30000.0;
 endfunction
 
-// 64 preambles in every frequency occasion, at window edges, with paths and Doppler
+// 64 preambles in every frequency occasion, at window edges, with paths and Doppler, the same
+// in every run
 task automatic di_strong_ues(int unsigned desc[256]);
   int length = length_of(ipr_desc_field(desc, "LCODE"));
   int fdm = fdm_of(desc);
   int smask = ipr_desc_field(desc, "SMASK");
   real seq = real'(ipr_desc_field(desc, "NU")) / length;
   real power = -12.0 - 10.0 * $log10(64.0 * fdm);
+  int cookie = ipr_desc_field(desc, "COOKIE");
   for (int fo = 0; fo < fdm; fo++) begin
     for (int p = 0; p < 64; p++) begin
       int ncs = (desc[48+2*p] >> 20) & 'h7FF;
@@ -51,7 +53,7 @@ task automatic di_strong_ues(int unsigned desc[256]);
           npaths = 3;
         end
         2: begin
-          delay = ($urandom_range(window - 1, 0) + $urandom_range(15, 0) / 16.0) * seq;
+          delay = ((p * 29 + fo * 13 + cookie * 7) % window + ((p * 5 + fo) % 16) / 16.0) * seq;
           npaths = 1;
         end
         default: begin
