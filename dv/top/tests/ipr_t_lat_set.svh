@@ -69,7 +69,8 @@ task automatic test_lat_set(int fmt, int scs, int occasions);
   for (int n = 0; n < occasions; n++) begin
     int u0 = $urandom_range(138, 1);
     env.make_short(desc, fmt, scs, 3, 'hFF, 'hA000 + n, SFN0, 0, 0, 0, 0, -1, u0, 8, 64);
-    if (ipr_desc_field(desc, "NROOT") != 4) env.fail("testbench: preamble table does not use 4 roots");
+    if (ipr_desc_field(desc, "NROOT") != 4)
+      env.fail("testbench: preamble table does not use 4 roots");
     while (!place_tight(desc, slot, reference, scs)) slot++;
     reference = order_reference(desc);
     slot = env.rx.slot_of_time(reference, 62);
