@@ -168,7 +168,8 @@ task automatic test_data_independence();
       for (int f = 0; f < occs[run][n].fdm; f++) begin
         int k = first_log + response[run].size();
         if (k >= env.mem.log.size()) begin
-          env.fail($sformatf("%s run: record %0d of occasion %0d missing", di_kind_name(run), f, n));
+          env.fail($sformatf("%s run: record %0d of occasion %0d missing", di_kind_name(run), f,
+                             n));
           response[run].push_back(-1);
           ndet[run].push_back(0);
           continue;
@@ -217,7 +218,7 @@ task automatic test_data_independence();
                          ndet[DI_NOISE][i], ndet[DI_STRONG][i], ndet[DI_CLIPPED][i]));
     end
   end
-  $display("MEASURE data_independence %0d records, %0d with a response time that depends on the data",
+  $display("MEASURE data_independence %0d records, %0d with a data-dependent response time",
            records, differ);
   env.report_end();
 endtask
