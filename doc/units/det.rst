@@ -236,8 +236,9 @@ every M/4 + 2 cycles, as long as a profile has at most M/4 windows
 holds the preparation and the window stage for one cycle per window, and
 profiles of W windows each are then accepted every W + 4 cycles (196 cycles
 with 192 windows at L = 139, measured by ``det_timing``). The latency bound
-of :doc:`../timing` takes one profile every M/4 + 4 cycles, so it does not
-hold for such descriptors.
+of :doc:`../timing` adds the excess of the root with the most windows to its
+pass interval and detector start.
+
 ``det_rate`` measures the mean interval between accepted profiles after the
 first two, on two frequency occasions of eight roots with eight preambles
 each:
@@ -305,7 +306,7 @@ last pass of an occasion, ``dr_occ_done`` comes
 cycles after the last ``pf_done`` of the occasion. W_L is the number of
 windows of the last root (``W_L`` in :doc:`../timing`) and P_L the number
 of its preambles. The 96 cycles are the profile and occasion noise dividers
-in turn. Because P_L ≤ W_L, the latency stays below ``T_DL`` = 128 + 3·W_L.
+in turn. Because P_L ≤ W_L, the latency stays below ``T_DL`` = 104 + 3·W_L.
 A last profile whose window stage must wait for the mask of the profile two
 back comes later by that wait.
 
