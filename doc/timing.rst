@@ -257,6 +257,19 @@ the fabric allowance in total. The allowance is not carried into the
 schedule, so a fabric that is slower than that can delay later occasions past
 their bound as well.
 
+Independence of the data
+------------------------
+
+The time from the nominal cycle of an occasion's last kept sample to the B
+response of each of its records depends only on the descriptors admitted
+since reset, the values taken at admission and the response times of the
+fabric, never on the sample values. A step whose length could follow the
+data (local maxima, bins above the noise-exclusion level, detections,
+saturated values) always takes its worst-case number of cycles.
+``top_data_independence`` runs one descriptor sequence on noise, on strong
+preambles with multipath and on clipped input, and requires every record's
+time to be the same in the three runs.
+
 Worked numbers
 --------------
 
