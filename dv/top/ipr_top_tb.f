@@ -14,3 +14,4 @@ dv/checkers/ipr_top_axi_chk.sv
 dv/checkers/ipr_top_axis_chk.sv
 dv/checkers/ipr_top_reset_chk.sv
 dv/checkers/ipr_top_bind.sv
+-f dv/checkers/ipr_top_unit.f
