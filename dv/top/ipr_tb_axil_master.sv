@@ -29,6 +29,20 @@ module ipr_tb_axil_master (
 
   localparam int TIMEOUT = 2000;
 
+  // the tasks set the next values and trigger drive, so that every nonblocking write of
+  // the bus is in one process: Verilator copies a task into each of its callers, and
+  // a nonblocking write inside a task gave each copy an update check at every clock edge
+  logic [11:0] awaddr_next = '0;
+  logic awvalid_next = 1'b0;
+  logic [31:0] wdata_next = '0;
+  logic [3:0] wstrb_next = '0;
+  logic wvalid_next = 1'b0;
+  logic bready_next = 1'b0;
+  logic [11:0] araddr_next = '0;
+  logic arvalid_next = 1'b0;
+  logic rready_next = 1'b0;
+  event drive;
+
   initial begin
     awaddr = '0;
     awprot = '0;
@@ -43,13 +57,26 @@ module ipr_tb_axil_master (
     rready = 1'b0;
   end
 
+  always @(drive) begin
+    awaddr <= awaddr_next;
+    awvalid <= awvalid_next;
+    wdata <= wdata_next;
+    wstrb <= wstrb_next;
+    wvalid <= wvalid_next;
+    bready <= bready_next;
+    araddr <= araddr_next;
+    arvalid <= arvalid_next;
+    rready <= rready_next;
+  end
+
   // a reset abandons the open transaction
   task automatic abandon();
-    awvalid <= 1'b0;
-    wvalid <= 1'b0;
-    bready <= 1'b0;
-    arvalid <= 1'b0;
-    rready <= 1'b0;
+    awvalid_next = 1'b0;
+    wvalid_next = 1'b0;
+    bready_next = 1'b0;
+    arvalid_next = 1'b0;
+    rready_next = 1'b0;
+    ->drive;
     busy_write = 0;
     busy_read = 0;
   endtask
@@ -73,17 +100,18 @@ module ipr_tb_axil_master (
     while (!(aw_done && w_done)) begin
       if (!aw_done) begin
         if (aw_delay == 0) begin
-          awvalid <= 1'b1;
-          awaddr <= addr;
+          awvalid_next = 1'b1;
+          awaddr_next = addr;
         end else aw_delay--;
       end
       if (!w_done) begin
         if (w_delay == 0) begin
-          wvalid <= 1'b1;
-          wdata <= data;
-          wstrb <= strb;
+          wvalid_next = 1'b1;
+          wdata_next = data;
+          wstrb_next = strb;
         end else w_delay--;
       end
+      ->drive;
       @(posedge clk);
       if (!rst_n) begin
         abandon();
@@ -91,11 +119,11 @@ module ipr_tb_axil_master (
       end
       if (awvalid && awready) begin
         aw_done = 1;
-        awvalid <= 1'b0;
+        awvalid_next = 1'b0;
       end
       if (wvalid && wready) begin
         w_done = 1;
-        wvalid <= 1'b0;
+        wvalid_next = 1'b0;
       end
       if (++waited > TIMEOUT) begin
         $error("axil: write %h got no address or data handshake", addr);
@@ -103,7 +131,8 @@ module ipr_tb_axil_master (
         break;
       end
     end
-    bready <= 1'b1;
+    bready_next = 1'b1;
+    ->drive;
     waited = 0;
     do begin
       @(posedge clk);
@@ -118,7 +147,8 @@ module ipr_tb_axil_master (
       end
     end while (!bvalid);
     resp = bresp;
-    bready <= 1'b0;
+    bready_next = 1'b0;
+    ->drive;
     busy_write = 0;
   endtask
 
@@ -130,8 +160,9 @@ module ipr_tb_axil_master (
     data = '0;
     resp = 2'b11;
     if (!no_delay) repeat ($urandom_range(max_delay, 1)) @(posedge clk);
-    arvalid <= 1'b1;
-    araddr <= addr;
+    arvalid_next = 1'b1;
+    araddr_next = addr;
+    ->drive;
     do begin
       @(posedge clk);
       if (!rst_n) begin
@@ -144,8 +175,9 @@ module ipr_tb_axil_master (
         break;
       end
     end while (!arready);
-    arvalid <= 1'b0;
-    rready <= 1'b1;
+    arvalid_next = 1'b0;
+    rready_next = 1'b1;
+    ->drive;
     waited = 0;
     do begin
       @(posedge clk);
@@ -161,7 +193,8 @@ module ipr_tb_axil_master (
     end while (!rvalid);
     data = rdata;
     resp = rresp;
-    rready <= 1'b0;
+    rready_next = 1'b0;
+    ->drive;
     busy_read = 0;
   endtask
 

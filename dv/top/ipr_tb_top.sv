@@ -46,9 +46,7 @@ module ipr_tb_top
   // one initial block a test, because Verilator inlines a task into its caller, and a single
   // caller of every test became one C++ function too large to compile
   //
-  // a model built with ONLY set holds that one test: with every test in it,
-  // the inlined tasks made the Verilator model three times larger and its
-  // runs about six times slower
+  // a model built with ONLY set holds that one test, which makes a smaller build
   if (ONLY == "" || ONLY == "top_main_path") begin : g_top_main_path
     initial if (selected("top_main_path")) test_main_path(SFN0);
   end
