@@ -2,14 +2,15 @@ module ipr_front_ingest_chk (
     input logic       clk,
     input logic       rst_n,
     input logic [7:0] s_axis_rx_tready,
+    input logic       soft_stop,
     input logic       tm_round,
     input logic       ing_valid,
     input logic [1:0] ing_phase
 );
 
-  // tready follows the reset
+  // tready follows the reset and the soft reset
   a_tready_reset :
-  assert property (@(posedge clk) s_axis_rx_tready == {8{rst_n}});
+  assert property (@(posedge clk) s_axis_rx_tready == {8{rst_n && !soft_stop}});
 
   // lanes run through the four phases after every round
   a_lane_order :
