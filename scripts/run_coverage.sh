@@ -13,7 +13,7 @@ only=" $* "
 cd "$root" || exit 1
 start_all=$(date +%s)
 
-rm -rf "$build/data" "$build/runs" "$build/annotated"
+rm -rf "$build/data" "$build/runs" "$build/annotated" "$build/obj"
 mkdir -p "$build/obj" "$build/data" "$build/runs"
 
 for tool in verilator verilator_coverage python3 cc; do
@@ -38,9 +38,6 @@ while read -r name flist top dut seed csrcs tmo; do
     [ "$flist" = "!" ] && continue
     if [ -n "${*:-}" ] && [[ "$only" != *" $name "* ]]; then continue; fi
     key="$(basename "$flist" .f)__${top}"
-    # the top-level testbench is built once a test, as a model of every test
-    # is far larger and slower
-    if grep -qx 'rtl/ipr_top.v' "$flist"; then key="${key}__${name}"; fi
     tests+=("$name")
     build_of[$name]="$key"; flist_of[$key]="$flist"; top_of[$key]="$top"
     csrc_of[$key]="$csrcs"; seed_of[$name]="$seed"; tmo_of[$name]="${tmo:-600}"
@@ -52,32 +49,45 @@ if [ ${#tests[@]} -eq 0 ]; then
     exit 1
 fi
 
+# the C models are compiled once and linked into every build that names them
+csrc_dir="$build/obj/csrc"
+mkdir -p "$csrc_dir"
+for src in $(for key in "${!csrc_of[@]}"; do echo "${csrc_of[$key]//,/ }"; done | tr ' ' '\n' | grep -v '^-$' | sort -u); do
+    object="$csrc_dir/$(echo "${src%.c}" | tr / _)"
+    if ! cc -O2 -std=gnu99 -Idv/model -Iinclude -c "$src" -o "$object.o" > "$object.log" 2>&1; then
+        echo "error: $src does not compile, see $object.log"
+        echo "0 passed, 1 failed"
+        exit 1
+    fi
+done
+
 build_options="OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1"
 build_one() {
     local key="$1" obj="$build/obj/$1" flist="${flist_of[$1]}" top="${top_of[$1]}"
-    local csrcs="${csrc_of[$1]}" extra="" objs="" src rc
-    # a full-chip build holds one top-level test, named in the key
+    local csrcs="${csrc_of[$1]}" extra="" objs="" src rc compile_jobs=1
+    # the full-chip build holds every top-level test and its runs are the longest,
+    # so it goes first and compiles on every job
     if grep -qx 'rtl/ipr_top.v' "$flist"; then
-        extra="dv/checkers/ipr_cov_points.sv -GONLY=\"${key##*__}\""
+        extra="dv/checkers/ipr_cov_points.sv"
+        compile_jobs="$jobs"
     fi
 
     # every build starts afresh: make does not see a change of options, and the
     # objects of the last build were deleted after linking
     rm -rf "$obj"
-    mkdir -p "$obj/csrc"
+    mkdir -p "$obj"
     echo "$build_options" > "$obj/options"
+    if [ "$csrcs" != "-" ]; then
+        for src in ${csrcs//,/ }; do
+            objs="$objs $csrc_dir/$(echo "${src%.c}" | tr / _).o"
+        done
+    fi
     {
-        if [ "$csrcs" != "-" ]; then
-            for src in ${csrcs//,/ }; do
-                cc -O2 -std=gnu99 -Idv/model -Iinclude -c "$src" -o "$obj/csrc/$(basename "$src" .c).o" || return 1
-                objs="$objs $obj/csrc/$(basename "$src" .c).o"
-            done
-        fi
         # the C++ of a full-chip build is large: its start-up code compiles without
         # optimisation, and the evaluation code at -O1, which runs as fast as -Os
         verilator --binary --timing --coverage-line --coverage-user -Wno-fatal \
             -f "$flist" $extra "$vlt" --top-module "$top" --prefix Vtb -o sim \
-            --Mdir "$obj" -j 1 -MAKEFLAGS "$build_options" -LDFLAGS "$objs -lm"
+            --Mdir "$obj" -j "$compile_jobs" -MAKEFLAGS "$build_options" -LDFLAGS "$objs -lm"
     } > "$obj/build.log" 2>&1
     rc=$?
     # a full-chip build leaves some 250 MB of generated C++ and objects: only
