@@ -14,6 +14,8 @@ rtl/ipr_bx_slip.v
 rtl/ipr_combiner.v
 rtl/ipr_corr_cmul.v
 rtl/ipr_corr_path.v
+rtl/ipr_corr_seq.v
+rtl/ipr_corr_read.v
 rtl/ipr_correlator.v
 rtl/ipr_cp_window.v
 rtl/ipr_cpw_stream.v
@@ -27,8 +29,10 @@ rtl/ipr_det_marks.v
 rtl/ipr_det_mask_rom.v
 rtl/ipr_det_peak.v
 rtl/ipr_det_prep.v
+rtl/ipr_det_records.v
 rtl/ipr_det_result.v
 rtl/ipr_det_scan.v
+rtl/ipr_det_sequencer.v
 rtl/ipr_det_window.v
 rtl/ipr_detector.v
 rtl/ipr_div_iter.v
@@ -45,12 +49,17 @@ rtl/ipr_fifo.v
 rtl/ipr_ing_stream.v
 rtl/ipr_prof_buf.v
 rtl/ipr_ram_dp.v
+rtl/ipr_ram_line.v
+rtl/ipr_ram_pair.v
 rtl/ipr_ram_sp.v
 rtl/ipr_report_writer.v
 rtl/ipr_rg_inv.v
 rtl/ipr_rg_modmul.v
 rtl/ipr_rg_table.v
 rtl/ipr_root_gen.v
+rtl/ipr_rw_issue.v
+rtl/ipr_rw_queue.v
+rtl/ipr_rw_store.v
 rtl/ipr_sc_extract.v
 rtl/ipr_slot_timer.v
 rtl/ipr_spec_store.v

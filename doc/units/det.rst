@@ -107,9 +107,13 @@ profile in flight.
    * - Module
      - Function
    * - ``ipr_detector``
-     - Profile handshake, context read, the profile records, the stage
-       sequencing, α and β levels and the profile noise floor through
-       ``ipr_div_iter``.
+     - The unit's top, which connects the modules below.
+   * - ``ipr_det_sequencer``
+     - Profile handshake, sequence numbers of every stage and the start
+       conditions of the stages.
+   * - ``ipr_det_records``
+     - Context read, the profile records, α and β levels and the profile
+       noise floor through ``ipr_div_iter``.
    * - ``ipr_det_prep``
      - Walks the preamble table from the occasion's running pointer, one
        entry a clock, and turns every window into its first bin, end bin,
@@ -128,7 +132,7 @@ profile in flight.
        interpolation through ``ipr_div_pipe`` (nine quotient bits) and the
        bias table, and the move to the next window.
    * - ``ipr_det_peak``
-     - Masking sets and peak stores of two profiles, the threshold, the
+     - Masking sets and window tokens of two profiles, the threshold, the
        leakage mask and the strongest kept peak of each preamble.
    * - ``ipr_det_result``
      - Reads the strongest peak of each preamble of a profile and converts
@@ -171,9 +175,10 @@ two profiles share.
      - One window a clock, 31 cycles from the list read to the peak.
      - The pass has ended and the mask of the profile two back is done.
    * - Mask
-     - Reads the stored peaks back one a clock, applies the threshold and
-       the leakage mask, keeps the strongest peak of each preamble.
-     - All peaks of the profile are stored, β·noise_p is known and the
+     - Reads the token of every window back one a clock, applies the
+       threshold and the leakage mask to the local maxima and keeps the
+       strongest peak of each preamble.
+     - All tokens of the profile are stored, β·noise_p is known and the
        result stage has read the profile two back.
    * - Result
      - One preamble a clock into the result store of the frequency occasion.
@@ -184,7 +189,10 @@ The preparation reads the preambles whose root slot equals the profile's,
 from the pointer where the previous profile of the frequency occasion
 stopped. The table must be sorted by root slot. An entry of a lower root
 slot is skipped, and the walk stops at the first entry of a higher one or at
-``NPRE``. Each window marks its first bin and, for N < L, its end bin in two
+``NPRE``. The parameter ``PT_LAT`` of ``ipr_detector`` (1 by default) gives
+the read latency of the preamble table. The walk keeps ``PT_LAT`` + 1
+entries between its reads and its head, so it reads one entry a clock for
+any latency, and reads still in flight when a walk stops are dropped. Each window marks its first bin and, for N < L, its end bin in two
 bitmaps of 2048 bits. The lowest ordinal with a given first bin is written
 into the owner maps at that bin, and each window's entry in the list holds
 the owner of its first bin.
@@ -202,11 +210,12 @@ the previous piece ended at the end of its quarter and the next quarter does
 not start at a boundary. Four compare stages take at most four heads, and a
 head replaces the maximum only when it is strictly larger, which keeps the
 first maximum in window order. The window stage does not wait for the
-threshold. It stores every local maximum, and the masking set holds the four
-strongest of them. The mask stage drops the stored peaks with
-P_w ≤ T_β and masks the others against the members of the set. This gives
-the same decisions as a set of found peaks, because a member stronger than a
-found peak is itself found.
+threshold. It stores a token for every window, at the window's place in the
+list, with a flag that tells whether the window gave a local maximum, and the
+masking set holds the four strongest local maxima. The mask stage drops the
+tokens without a local maximum and those with P_w ≤ T_β, and masks the others
+against the members of the set. This gives the same decisions as a set of
+found peaks, because a member stronger than a found peak is itself found.
 
 A frequency occasion ends with the profile whose root slot is ``NROOT`` - 1,
 or with ``pf_last``. Its exponent E is known when that profile is accepted,
@@ -224,7 +233,11 @@ Rate and latency
 In steady state a pass starts every M/4 + 2 cycles, so a profile is accepted
 every M/4 + 2 cycles, as long as a profile has at most M/4 windows
 (preamble windows and alias windows together). A profile with more windows
-holds the preparation and the window stage for one cycle per window.
+holds the preparation and the window stage for one cycle per window, and
+profiles of W windows each are then accepted every W + 4 cycles (196 cycles
+with 192 windows at L = 139, measured by ``det_timing``). The latency bound
+of :doc:`../timing` takes one profile every M/4 + 4 cycles, so it does not
+hold for such descriptors.
 ``det_rate`` measures the mean interval between accepted profiles after the
 first two, on two frequency occasions of eight roots with eight preambles
 each:
@@ -249,11 +262,85 @@ each:
 The mean is below M/4 + 2 because the first profiles are accepted before
 their passes start.
 
-The latency from the end of the last pass of an occasion to ``dr_occ_done``
-is the window stage, the mask and the result stage of the last profile in
-sequence, which grows by about three cycles for every window on the last
-root. It is 96 cycles with eight preambles on the last root, 105 with 16 and
-245 with 64, against the 128 cycles of ``T_DL``.
+Data-independent timing
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The number of cycles of every stage is set by the descriptor and the
+preamble table, never by the profile data:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Stage
+     - Cycles
+   * - Preparation
+     - One a table entry read and one a window.
+   * - Pass
+     - M/4 reads, and the end of the pass seven cycles after the last read.
+   * - Noise
+     - 44 cycles of the divider and four for the β level. The divider also
+       runs when no bin is below T_α, and its quotient is then replaced by
+       A.
+   * - Windows
+     - max(W, 1) issue cycles for the W windows of the profile, and 31
+       cycles to the last token.
+   * - Mask
+     - max(W, 1) reads and nine cycles to the last decision, whatever the
+       number of local maxima, detections or masked peaks.
+   * - Result
+     - max(P, 1) reads for the P preambles of the profile's root slot, and
+       three cycles to the last result.
+
+The start of each stage depends only on the ends of earlier stages, so the
+cycle of every ``pf_ready``, ``pf_done``, ``dr_valid``, ``dr_fo_valid`` and
+``dr_occ_done`` is fixed by the descriptors, the preamble tables and the
+cycles at which the profiles are offered.
+
+When the stages of the earlier profiles have drained by the end of the
+last pass of an occasion, ``dr_occ_done`` comes
+
+    max(96, 2·W_L + P_L + 58)
+
+cycles after the last ``pf_done`` of the occasion. W_L is the number of
+windows of the last root (``W_L`` in :doc:`../timing`) and P_L the number
+of its preambles. The 96 cycles are the profile and occasion noise dividers
+in turn. Because P_L ≤ W_L, the latency stays below ``T_DL`` = 128 + 3·W_L.
+A last profile whose window stage must wait for the mask of the profile two
+back comes later by that wait.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 15 15 20
+
+   * - Case (``det_timing``, ``make unit T=det_timing``)
+     - W_L
+     - P_L
+     - Cycles after the last ``pf_done``
+   * - L = 139, FDM 8, 4 roots of 16 preambles, 4 alias windows
+     - 20
+     - 16
+     - 114
+   * - L = 839, 8 roots of 8 preambles, 2 with two alias windows
+     - 12
+     - 8
+     - 96
+   * - L = 1151, 64 preambles with two alias windows on the last root
+     - 192
+     - 64
+     - 506
+   * - L = 139, FDM 2, 64 preambles with two alias windows on the last root
+     - 192
+     - 64
+     - 508
+   * - L = 139, FDM 8, one root of 64 preambles with two alias windows
+     - 192
+     - 64
+     - 611
+
+The fourth case waits two cycles for the mask of the profile two back. In
+the last case every profile has 192 windows, more than M/4, so the stages of
+the earlier profiles have not drained at the end of the last pass.
 
 Pipeline timing
 ~~~~~~~~~~~~~~~
@@ -287,49 +374,69 @@ following paths are split over two cycles:
    * - Result read
      - The best peak is registered before the delay is scaled by D.
    * - Noise sums
-     - The sum of the noise bins is kept in a 17-bit low part and a 26-bit
-       high part that takes the carry a cycle later. The occasion's Σ is
+     - The bins of a word are added in pairs and then in fours as a 17-bit
+       low part and a 15-bit high part, and the sum of the noise bins is kept
+       in a 17-bit low part and a 26-bit high part that takes the carry a
+       cycle later. The occasion's Σ is
        added in a 19-bit and a 19-bit half in consecutive cycles after the
        profile noise is known.
 
 Storage
 ~~~~~~~
 
+The stores that a stage writes for one profile while another stage reads
+them for another profile are split into banks by boundary set or by profile
+parity, and each bank is a one-port array (``ipr_ram_sp``) on one macro of
+the named shape. The sequencing of the stages keeps the writer and the
+reader on different banks. The end maps are the only two-port arrays on
+macros, because preparation reads and writes the same set in one clock.
+
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 50
+   :widths: 24 22 16 38
 
    * - Store
      - Size
+     - Array
      - Use
    * - Boundary bitmaps
      - 3 × 2 × 2048 bits
-     - Flip-flops, a set cleared when its preparation starts.
+     - Flip-flops
+     - A set cleared when its preparation starts.
    * - Owner maps
-     - 4 × 2048 × 8
-     - Per quarter, with the set in the address, read by the lanes.
+     - 12 × 512 × 8
+     - One-port, a bank a quarter and set, ``fakeram_512x8``
+     - Owner of every first bin of the quarter, read by the lanes.
    * - End maps
-     - 3 × 2048 × 8
-     - Owner of every first bin, read for the owner of a shared first bin
-       and for the target of a move.
+     - 3 × 256 × 64
+     - Two-port with a byte enable a bin, ``fakeregfile_128x64``
+     - Owner of every first bin, eight bins a word, read for the owner of a
+       shared first bin and for the target of a move.
    * - Window list
-     - 1024 × 77
-     - Window geometry and owner in preparation order, by set.
+     - 3 × 256 × 81
+     - One-port, a bank a set, ``fakeram_256x128``
+     - Window geometry and owner in preparation order.
    * - Piece banks
-     - 4 × 512 × 108
-     - Pieces by parity and owner ordinal.
+     - 8 × 256 × 108
+     - One-port, a bank a quarter and parity, ``fakeram_256x128``
+     - Pieces by owner ordinal.
    * - Quarter heads and edges
      - 2 × 4 × 173 bits
-     - Flip-flops, taken when the last piece of a pass closes.
-   * - Peak store
-     - 512 × 78
-     - Local maxima awaiting the mask, by parity.
+     - Flip-flops
+     - Taken when the last piece of a pass closes.
+   * - Token store
+     - 2 × 256 × 79
+     - One-port, a bank a parity, ``fakeram_256x128``
+     - Window tokens awaiting the mask, by window.
    * - Best peaks
      - 2 × 64 × 61
+     - Flip-flops
      - Strongest kept peak of each preamble, by parity.
    * - Result store
-     - 128 × 65
-     - Results of two frequency occasions with their profile exponent.
+     - 2 × 64 × 64
+     - Flip-flops, a bank a frequency occasion
+     - Results of two frequency occasions with their profile exponent. The
+       detect flags are kept beside the written flags.
 
 Verification
 ~~~~~~~~~~~~
@@ -365,6 +472,21 @@ than four cycles past its slot on the grid. ``det_latency`` runs 64
 preambles on the last of four roots and fails when ``dr_occ_done`` comes
 more than ``T_DL`` cycles after the last ``pf_done``.
 
+``det_timing`` runs the five descriptors of the table above, each from
+reset on the correlator's grid, with three kinds of profiles: noise only,
+a strong preamble in every window with an echo, delays that straddle the
+window ends and paths in every alias window, and full-scale profiles in
+which half of the profiles are clipped flat at 2^32 - 1 (no bin below T_α
+with α = 1.0) and the others hold clipped peaks. It compares every result
+with the reference and fails when the cycle of any accept, ``dr_valid``,
+``dr_fo_valid`` or ``dr_occ_done`` differs from the run with noise only,
+or when ``dr_occ_done`` comes more than ``T_DL`` cycles after the last
+``pf_done``.
+
+``det_rtl_pt3``, ``det_rate_pt3`` and ``det_b2b_pt3`` repeat ``det_rtl``,
+``det_rate`` and ``det_b2b`` with a preamble table read of three cycles
+(``PT_LAT`` = 3), and ``det_prep_walk_lat3`` repeats ``det_prep_walk``.
+
 ``det_prep_walk`` drives the preamble walk alone with a table of two root
 slots whose last entry of slot 0 has no, one and then two alias windows. The
 walk of slot 0 must stop at the first entry of slot 1 with one window for
@@ -376,6 +498,10 @@ of the next slot.
 The checker ``ipr_det_stage_chk`` asserts that both dividers are free when
 they start, that the pass and the window stage never use the same piece
 bank parity, that the mask and the result stage never read the same best
-store, that no peak is stored into the parity being masked, that results go
+store, that no token is stored into the parity being masked, that results go
 only to the buffers of the frequency occasion being sent and the next one,
-and that a boundary set is reused only after its release.
+and that a boundary set is reused only after its release. The checker
+``ipr_det_bank_chk`` asserts that no bank of the owner maps, the window
+list, the piece banks or the token store is written and read in one clock.
+``det_rtl_macro`` and ``det_timing_macro`` run ``det_rtl`` and
+``det_timing`` on the simulation models of the macros.
