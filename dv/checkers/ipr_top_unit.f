@@ -1,3 +1,5 @@
+dv/checkers/ipr_ram_line_chk.sv
+dv/checkers/ipr_ram_pair_chk.sv
 dv/checkers/ipr_front_chk.sv
 dv/checkers/ipr_front_slip_chk.sv
 dv/checkers/ipr_cpw_checker.sv
@@ -8,6 +10,7 @@ dv/checkers/ipr_corr_extract_chk.sv
 dv/checkers/ipr_corr_correlator_chk.sv
 dv/checkers/ipr_corr_combiner_chk.sv
 dv/checkers/ipr_corr_profile_chk.sv
+dv/checkers/ipr_corr_stage_chk.sv
 dv/checkers/ipr_det_chk.sv
 dv/checkers/ipr_det_bind.sv
 dv/checkers/ipr_det_win_chk.sv
@@ -16,6 +19,8 @@ dv/checkers/ipr_det_stage_chk.sv
 dv/checkers/ipr_det_stage_bind.sv
 dv/checkers/ipr_det_rg_chk.sv
 dv/checkers/ipr_det_rg_bind.sv
+dv/checkers/ipr_det_bank_chk.sv
+dv/checkers/ipr_det_bank_bind.sv
 dv/checkers/ipr_adm_chk.sv
 dv/checkers/ipr_adm_windows_chk.sv
 dv/checkers/ipr_adm_sched_chk.sv
