@@ -459,6 +459,94 @@ unit testbench keeps the old ``DESC_PROD`` for one cycle after a reset.
      - ``ipr_formal_fetch_chk``
      - The ``fetch_flow`` and ``fetch_err`` testbenches.
 
+Checkers at the top
+-------------------
+
+The top-level testbench binds the checker of every unit besides the port
+checkers, so each instance of a unit inside ``ipr_top`` is checked in every
+top-level test, in the simulator and in the coverage build alike.
+``dv/top/ipr_top_tb.f`` reads ``dv/checkers/ipr_top_unit.f``, which lists
+every checker file of ``dv/checkers`` but the port checkers and the cover
+points. Each checker is bound to its module type, at the end of its own file
+or in the bind file of its unit, and the unit testbenches use the same
+files. The gate-level file list binds the port checkers only, because the
+netlist has no unit modules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Checkers
+   * - ``ipr_stream_ingest``, ``ipr_ing_stream``, ``ipr_slot_timer``
+     - ``ipr_front_ingest_chk``, ``ipr_front_buffer_chk``,
+       ``ipr_front_arm_chk``
+   * - ``ipr_band_extract``, ``ipr_bx_slip``
+     - ``ipr_front_bx_mark_chk``, ``ipr_front_slip_chk``
+   * - ``ipr_cp_window``
+     - ``ipr_cpw_checker``
+   * - ``ipr_fft_core``
+     - ``ipr_fft_core_checker``
+   * - ``ipr_corr_path``, ``ipr_sc_extract``, ``ipr_correlator``,
+       ``ipr_combiner``, ``ipr_prof_buf``
+     - ``ipr_corr_store_chk``, ``ipr_corr_extract_chk``,
+       ``ipr_corr_correlator_chk``, ``ipr_corr_combiner_chk``,
+       ``ipr_corr_profile_chk``
+   * - ``ipr_detector``, ``ipr_det_window``, ``ipr_root_gen``
+     - ``ipr_det_chk`` and ``ipr_det_stage_chk``, ``ipr_det_win_chk``,
+       ``ipr_det_rg_chk``
+   * - ``ipr_admission``, ``ipr_adm_bound``
+     - ``ipr_adm_chk``, ``ipr_adm_windows_chk`` and ``ipr_adm_order_chk``,
+       ``ipr_adm_sched_chk``
+   * - ``ipr_csr``
+     - ``ipr_ctrl_csr_chk``
+   * - ``ipr_ctx_table``
+     - ``ipr_ctrl_ctx_chk``, ``ipr_formal_ctx_chk``
+   * - ``ipr_desc_fetch``
+     - ``ipr_ctrl_fetch_chk``, ``ipr_formal_fetch_chk``
+   * - ``ipr_report_writer``
+     - ``ipr_ctrl_writer_chk``, ``ipr_formal_writer_chk``
+   * - ``ipr_tm_arm_queue``
+     - ``ipr_formal_armq_chk``
+   * - ``ipr_fifo`` (every instance)
+     - ``ipr_ctrl_fifo_chk``, ``ipr_formal_fifo_chk``
+
+A failed assertion fails the test in both simulators. The simulator exits
+with an error, and the coverage run fails a test whose log holds a
+``%Error`` line.
+
+One checker was wrong at the top. ``a_tready_reset`` of
+``ipr_front_ingest_chk`` expected ``s_axis_rx_tready`` to follow ``rst_n``
+alone and fired in ``top_soft_reset``, while the interface holds the ready low
+from the soft reset write until the bit is cleared (:doc:`interface`, Soft reset).
+It now takes ``soft_stop`` into account. The ingest unit testbench ties
+``soft_stop`` low, so the check there is unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Run
+     - Tests
+     - Result
+   * - ``make unit`` with the names of ``dv/lists/top.list``, before the
+       checker fix
+     - 34
+     - 33 pass, ``top_soft_reset`` fails on ``a_tready_reset``
+   * - The same after the checker fix, with the split correlator, report
+       writer and detector and their checkers
+     - 34
+     - 34 pass
+   * - ``make coverage`` with ``JOBS=4``, top-level tests, before the merge,
+       run not complete
+     - 10 of 34 ended
+     - 9 pass, ``top_report_stall`` ran into its 600 s limit on the loaded
+       machine
+
+A copy of ``ipr_adm_order_chk`` whose ``a_fire_or_cancel`` was replaced by
+an assertion that no arm entry ever fires made ``top_main_path`` fail in the
+simulator, so a checker bound at the top does fail a test.
+
 Coverage
 --------
 
@@ -468,9 +556,9 @@ simulation tests of ``dv/lists``. ``make coverage`` runs
 is built once with ``--coverage-line --coverage-user``, its tests run on their
 list seeds, and the data of the passing runs is merged with
 ``verilator_coverage``. The top-level testbench holds every top-level test
-and picks one by ``+IPR_TEST``; for coverage it is built once a test with
-the parameter ``ONLY`` naming that test, because a model of every test was
-three times larger and ran about six times slower. The script prints the figures of every file in
+and picks one by ``+IPR_TEST``, so it is built once. That build starts first
+and compiles on every job, and its tests start as soon as it is done. The C
+models are compiled once and linked into each build. The script prints the figures of every file in
 ``rtl/`` and the totals, and ends with ``N passed, N failed``, in which each
 test and each of the two goals counts. A goal is 90% of lines and 90% of
 branches, and the run fails below it. The command tests of the model are not
@@ -489,6 +577,14 @@ edge in the order of the source statements, not of their execution, so a
 job in the same time step, and a loop of writes to the lanes of one bus kept
 only the last lane. The unit benches that failed only in the coverage build
 had these patterns and were rewritten.
+
+Verilator also copies a task into each of its callers, and gives every
+nonblocking write inside a copy an update flag of its own that the model
+tests at every clock edge. The register bus master of the top-level
+testbench made its writes that way, and a model of every top-level test held
+some 19,500 such flags against 618 in a model of one test. The master's tasks
+now set next values and trigger one ``always`` block that makes the writes,
+which leaves the bus timing as it was.
 
 The script writes the following into ``build/coverage/``: ``summary.txt``
 with the figures, ``uncovered.txt`` with every missed line and branch,
@@ -612,6 +708,12 @@ Results
      - 39 of 39
    * - Run time on 8 jobs
      - 1,374 s, in a CI run on a machine shared with a netlist simulation
+
+These figures are those of the last complete run, which still built the
+top-level testbench once a test. The run with one top-level build was
+started with ``JOBS=4`` at low priority on a machine loaded with other work
+and was not complete at the time of writing. There, its top-level build took
+57 minutes, and ``top_main_path`` took 46 s of processor time in its model.
 
 .. list-table::
    :header-rows: 1

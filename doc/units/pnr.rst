@@ -410,6 +410,52 @@ The netlist in the table is the one of ``make synth`` on the final RTL,
 given to the step by ``PNR_GLS_NETLIST``. On the netlist the test compares both records word by word with the model
 and measures the same worst latency as on the RTL, 2,050 clocks.
 
+Planted fault
+~~~~~~~~~~~~~
+
+``make pnr-gls-fault`` shows that the test on the netlist can fail. It
+copies the netlist into ``build/pnr/gls_fault/``, changes one cell of the
+copy and runs the same test on it, in the same way as ``make pnr-gls``. The
+cell, the pin and the change are set by ``PNR_GLS_FAULT`` (an instance name,
+a pin and ``0``, ``1`` or ``invert``). A constant replaces the net of an input
+pin, and ``invert`` puts an inverter behind an output pin. The step passes
+only if the test ends with ``TEST FAILED``, so a build error or a time-out
+does not count.
+
+The default fault ties the data pin of the register
+``u_report_writer.u_issue.gen_hdr0_reg[16]`` to 0. That register holds bit 0 of
+``NDET`` in word 0 of the record being written, and both records of
+``top_main_path`` have one detection, so each should be written with
+``NDET`` = 0 and differ from the model.
+
+The run below used the netlist of ``make synth`` on the RTL before the
+correlator, report writer and detector splits (909,316 cells, 1,331 macros),
+in which the register was ``u_report_writer.gen_hdr0_reg[16]``. The copy
+differs from that netlist in this one pin. The netlist without the fault was
+not simulated again, and the passing run above was on a netlist of the same
+size. Both records were compared and each differed from the model in word 0 alone,
+which held 0 where ``NDET`` = 1 was expected, so the scoreboard failed both
+and the test ended with ``TEST FAILED``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 28 12 10
+
+   * - Fault
+     - Test
+     - Seen
+     - Wall time
+     - Result
+   * - ``D`` of ``u_report_writer.gen_hdr0_reg[16]`` tied to 0
+     - ``top_main_path``, seed 1017
+     - Word 0 of both records 00000000 against 00010000, 4 errors
+     - 119 min
+     - fails as it should
+
+The wall time is that of a machine shared with other runs, on which the
+simulation had a half to nine tenths of one core. The same test on the
+netlist without the fault took 56 minutes.
+
 Not run
 -------
 
@@ -418,8 +464,7 @@ Not run
   and ``ipr_spec_store``. All of these hold macros, which do not route at
   present.
 * Only ``top_main_path`` runs on the netlist, and no routed netlist was
-  simulated. The netlist runs have no timing, and the top-level test on the
-  netlist was not shown to fail on a planted fault.
+  simulated. The netlist runs have no timing.
 * Only the rule check of the router was run. There is no DRC or LVS deck for
   asap7 beyond the flow's, and the GDS was not checked in KLayout.
 * Each unit is proved against its own RTL. The units are not proved
