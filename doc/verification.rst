@@ -495,6 +495,8 @@ netlist has no unit modules.
    * - ``ipr_detector``, ``ipr_det_window``, ``ipr_root_gen``
      - ``ipr_det_chk`` and ``ipr_det_stage_chk``, ``ipr_det_win_chk``,
        ``ipr_det_rg_chk``
+   * - ``ipr_det_marks``, ``ipr_det_scan``, ``ipr_det_peak``
+     - ``ipr_det_bank_chk``
    * - ``ipr_admission``, ``ipr_adm_bound``
      - ``ipr_adm_chk``, ``ipr_adm_windows_chk`` and ``ipr_adm_order_chk``,
        ``ipr_adm_sched_chk``
@@ -510,6 +512,10 @@ netlist has no unit modules.
      - ``ipr_formal_armq_chk``
    * - ``ipr_fifo`` (every instance)
      - ``ipr_ctrl_fifo_chk``, ``ipr_formal_fifo_chk``
+   * - ``ipr_ram_line``, ``ipr_ram_pair`` (every instance)
+     - ``ipr_ram_line_chk``, ``ipr_ram_pair_chk``
+   * - ``ipr_top``
+     - ``ipr_corr_stage_chk``
 
 A failed assertion fails the test in both simulators. The simulator exits
 with an error, and the coverage run fails a test whose log holds a
