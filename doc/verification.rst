@@ -545,9 +545,10 @@ It now takes ``soft_stop`` into account. The ingest unit testbench ties
      - 34 pass
    * - ``make coverage`` with ``JOBS=4``, top-level tests, before the merge,
        run not complete
-     - 10 of 34 ended
-     - 9 pass, ``top_report_stall`` ran into its 600 s limit on the loaded
-       machine
+     - 31 of 34 ended
+     - 26 pass, no checker fired, ``top_report_stall``, ``top_layouts`` and
+       ``top_random_1`` to ``_3`` ran into their 600 s limit while at low
+       priority on the loaded machine
 
 A copy of ``ipr_adm_order_chk`` whose ``a_fire_or_cancel`` was replaced by
 an assertion that no arm entry ever fires made ``top_main_path`` fail in the
