@@ -14,44 +14,63 @@ Targets and checks not met
 
    * - Item
      - Reason
-   * - Delay accuracy on a few noisy peaks (``model_accuracy``, known
-       failure)
-     - ``make model-accuracy`` misses ±2 samples for peaks 6 dB above
-       threshold on one peak each in two modes: formats 0 to 2 at 1.25 kHz
-       (2.12 samples, one bin is 96 samples) and L = 139 at 15 kHz (2.77).
-       The double-precision mode misses on the same peaks (2.12 and 2.74),
-       so the three-point estimator at that signal-to-noise ratio, not the
-       fixed-point arithmetic, sets the figure. Every other mode is within
-       1.48 samples, and decisions agree on 100% of 10,240.
-   * - Layout of units with many macros (``make pnr``)
-     - ``ipr_ctx_table`` (533 router faults), ``ipr_report_writer`` (418),
-       ``ipr_correlator`` (338), ``ipr_fft_sdf_stage`` (697) and
-       ``ipr_prof_buf`` (over 4,000) do not route clean: the faults sit at
-       the edge pins of the fakeram and fakeregfile macros. Two attempts
-       (a pin-snap hook and wider halos) did not clear them. Twelve units
-       pass every check at both corners; see :doc:`units/pnr`.
-   * - Equivalence of ``ipr_band_extract`` after layout (``make pnr``)
-     - The routed netlist meets timing at both corners, but the equivalence
-       check ended without an answer (exit 2), which counts as a failure.
-   * - Whole block not laid out
-     - ``ipr_top`` (about 900,000 cells and 1,331 macros) was not placed and
-       routed. Its synthesized netlist passes the gate-level reset check and
-       ``top_main_path`` from unknown state (``make pnr-gls``, 55 minutes),
-       without timing.
-   * - Raw timing of high fan-out nets (``make synth``)
-     - Synthesis meets 2,035 ps by its placed estimate in every unit, but
-       its unbuffered timing is negative by up to 3,033 ps at the top
-       (transform stage tags, detector selects). Only the units listed as
-       passing in :doc:`units/pnr` are confirmed after layout.
-   * - CI run time
-     - ``.ci/run`` took about 35 minutes on 8 cores (test 2, formal 4,
-       mutants 6, coverage 23), over the half hour aimed at. Coverage builds
-       the top-level testbench once for each of its 34 tests, about two
-       minutes of compiling each, because a model of every test ran six
-       times slower. On fewer cores it takes longer.
-   * - Mutants M13 and M16
-     - Two reset-value mutants are waived as equivalent without a machine
-       proof (``dv/mutants/waived.tsv``).
+   * - Delay accuracy in five modes (``make model-accuracy``,
+       ``model_accuracy`` kept as a known failure)
+     - Over at least 210 peaks a mode, 6 dB above threshold, five modes miss
+       ±2 samples in the fixed-point and the double-precision mode alike:
+       formats 0 to 2 (worst 19.33 samples, 65.6 % within ±2), format 3 at
+       decimation 12 (4.33, 96.2 %) and 3 (3.66, 99.1 %), L = 139 at 15 kHz
+       (7.84, 81.4 %) and at 30 kHz (2.41, 96.2 %). The Cramér-Rao bound on
+       delay at the scoring level for one stream is 7.31, 1.83, 1.83, 3.68
+       and 1.84 samples, and the rms error is 0.75 to 1.15 times the bound
+       at each peak's own SNR, so the three-point estimator already reaches
+       it and no estimator change was made (:doc:`arith/detector`, Delay
+       precision). With eight streams only formats 0 to 2 (bound 2.59) and
+       L = 139 at 15 kHz (1.30) still miss. Decisions agree on 100 % of
+       52,992.
+   * - Layout of ``ipr_desc_fetch`` (``make pnr``)
+     - 411 router faults after two attempts (2 um and 5 um macro halo), all
+       at the edge pins of one ``fakeregfile_128x64`` placed at the edge of
+       the core. The unit routed clean on an earlier netlist, which is why
+       the memory organization kept its two register-file macros.
+   * - Layout of ``ipr_prof_buf`` (``make pnr``)
+     - 3,599 router faults after one attempt, 3,589 of them at the 32
+       ``fakeregfile_128x64`` of the final profiles. The final profiles are
+       written in the transform's bit-reversed order and read in natural
+       order, so they were kept on a two-port array (:doc:`memory`). They
+       need a one-port organization.
+   * - Layout of ``ipr_spec_store`` (``make pnr``)
+     - Routes clean, is proved equal and meets hold, but misses setup by
+       2,957 ps at WC and 967 ps at BC after one attempt, on the read
+       selection across 64 banks of ``fakeram7_2048x39`` in a 699 um core.
+       The read selection needs pipeline stages near the banks.
+   * - Units not laid out on the present RTL (``make pnr``)
+     - ``ipr_correlator``, ``ipr_cp_window``, ``ipr_fft`` and ``ipr_detector``
+       were not laid out after their memories were rebuilt, for lack of
+       time, and ``ipr_combiner`` was not laid out because it missed the
+       clock in synthesis. The whole of ``ipr_top`` was not laid out. 17 of
+       the 25 units of ``syn/pnr/units.list`` pass every check
+       (:doc:`units/pnr`).
+   * - Synthesis of the top (``make synth``)
+     - Misses 2,035 ps by 20 ps by the synthesis estimate, on
+       ``u_band_extract.u_hb.e2_pair_reg`` to ``g_acc[13].acc_reg``, which
+       meets with 9 ps when band extraction is synthesized alone. Its
+       unbuffered timing is also negative on nets of high fan-out, which
+       only layout confirms.
+   * - Synthesis of ``ipr_combiner`` (``make synth-units``)
+     - Misses by 20 ps from ``c7_pair_high_reg`` to ``c8_beat_reg``.
+   * - Coverage step and CI run time
+     - The coverage step now builds the top-level testbench once with every
+       test in it, after the bus master's writes were moved out of its tasks
+       (the model with every test had 19,536 event flags against 618 with
+       one test). The figures of the coverage table in :doc:`verification`
+       are from the last complete run, which built the testbench once a
+       test.
+   * - Mutant M13
+     - Waived (``dv/mutants/waived.tsv``). The equivalence proof needs the
+       timing, bound and state machine of admission unmatched, so each of
+       its 18 output partitions holds both whole admission units, and the
+       first did not finish in 20 minutes.
 
 Weaknesses
 ----------
@@ -79,37 +98,60 @@ Weaknesses
    * - Bound after an off-period strobe
      - The bound assumes the count runs on through a time jump. After a
        strobe off its period it is not guaranteed for occasions in flight.
-   * - Port timing of the units
-     - The port delays are relative to the ideal clock, so hold repair adds
-       many buffers behind the inputs of some units (23,000 on
-       ``ipr_stream_ingest``).
-   * - Area
-     - The band extraction keeps about 38 kbit of filter partial sums in
-       flip-flops, the detector about 150 kbit of per-profile state, and
-       the context headers are five RAM copies of 16 x 371 bits on mostly
-       empty macro tiles.
-   * - Formal depth
-     - Record order of the report writer (``rw_record_order``,
-       ``rw_record_known``) and ``rw_release_owned`` are checked only to 20
-       cycles with four-beat records and to 44 cycles with full records. Its
-       burst and beat properties and the descriptor fetch are proved
-       (:doc:`verification`). The fetch proof assumes that ``DESC_PROD``
-       stays within 2^14 of the oldest descriptor held, so the wrap of the
-       16-bit index with a descriptor held is not covered.
    * - Off-period strobe labels
      - The relabelling of the count after a strobe that is off by a number
        of clocks that is not a multiple of four is not specified, and only
        multiples of four are tested.
+   * - Area
+     - The input ring keeps one ``fakeram7_2048x39`` array per bank, half
+       used (120 macros, 406,437 um2), because the array shared by streams s
+       and s + 2 failed the CP window unit tests, which feed the kept
+       streams faster than band extraction does. Band extraction keeps
+       37,888 bits of partial sums in flip-flops, because each row is read,
+       changed and written back in one clock.
+   * - Formal depth of the report writer
+     - ``rw_record_order``, ``rw_record_known`` and ``rw_release_owned`` are
+       proved by k-induction with 4 tokens only. With 32 tokens the induction
+       step did not finish in 10 minutes, and they are checked to 44 cycles.
+       The report writer job takes about 860 s of its 900 s limit on a
+       loaded machine. The fetch proof assumes that ``DESC_PROD`` stays
+       within 2^14 of the oldest descriptor held.
+   * - Detector margins with many windows
+     - The pass interval and start margins for profiles with more than
+       M/4 - 24 windows were measured on the ``det_timing`` descriptors only,
+       and no committed check prints them. ``top_many_windows`` checks every
+       record against its bound.
+   * - Latency constants measured at the top only
+     - ``T_CS`` and ``T_FE`` are measured only by ``ipr_corr_stage_chk`` in
+       the top-level tests, and ``T_FE`` at decimation 3 on two occasions.
+       The preamble table's read latency of 3 raised the worst short latency
+       of ``top_latency_short`` by 5 clocks, and ``T_DS`` was not measured
+       again after it. Every record still meets its bound in every test.
    * - Transform drain term
-     - The size-change term of the bound cannot change a bound in any
-       sequence that the order rule allows: the next occasion's last sample
-       always lies at least 1,600 clocks past the drain. Only the admission
-       unit test, which places occasions without that spacing, tells the
-       term apart. The same-size spacing also rests on the order rule.
-   * - Mutant M27
-     - The detector tests kill M27 from the random start state of the
-       simulator runs, but not from every start state (it survives a run
-       from zero), so the kill depends on the list seed.
+     - The size-change term of the bound can only be reached after a time
+       jump that cancels an occasion. Only an admission unit case covers
+       it.
+   * - Data independence scope
+     - ``top_data_independence`` runs one sequence of nine descriptors,
+       without formats 1 to 3, L = 1151 in the wide mode or L = 139 at
+       15 kHz with FDM 8. At L = 139 with 64 preambles the noise estimate
+       rises and few are detected, so timing that follows detections is
+       exercised at L = 571, 839 and 1151 only.
+   * - Delay line after power-up
+     - The position pipeline of ``ipr_ram_line`` is not reset, so after
+       power-up one word can be written to a wrong row. It carries no valid
+       sample.
+   * - Table flush in the admission bench
+     - The admission unit bench does not check ``rt_flush`` and
+       ``pt_flush``. The context table bench and the top-level tests do.
+   * - Layout port delays
+     - The minimum port delays of the layout count from the clock's arrival
+       at one register of the unit, not the earliest, so they can be off by
+       the tree skew (up to 46 ps seen at WC).
+   * - Duplicate roots in random descriptors
+     - The model's descriptor helper allows one root in two root slots,
+       which gives a false delay error in a scoring run. The accuracy run
+       draws again in that case. Other random tests can still draw it.
    * - Seeds across simulators
      - A list seed gives different random stimulus in the simulator and in
        the coverage build, so a random test covers other cases in each and a
@@ -120,20 +162,10 @@ Weaknesses
        its first hit and to miss a violation of ``[*0:$]``. The checkers
        run in both simulators, but a checker with these operators may stay
        silent in the coverage build.
-   * - Netlist test
-     - Only ``top_main_path`` runs on the synthesized netlist, without
-       timing, and it was not shown to fail with a fault planted in the
-       netlist. No routed netlist was simulated.
    * - Late verdict after a very long wait
      - A descriptor that has a context and is already late, then waits more
        than 2^31 samples (17.5 s) for space in the token queue, sees the sign
        of its late test turn back and can be accepted (:doc:`units/adm`).
-   * - Queue of occasion ends
-     - Admission's queue of ends follows the arm queue on the assumptions
-       that the arm queue holds 16 entries, fires an entry at least three
-       cycles after writing it and never fires in the cycle of a time jump.
-       The checker ``ipr_adm_order_chk`` asserts this in the admission unit
-       test only, and it is not proved.
    * - Schedule after a time jump
      - Occasions cancelled at a time jump keep their place in the latency
        schedule, so a new occasion placed inside a cancelled occasion's

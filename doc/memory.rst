@@ -584,12 +584,13 @@ Descriptor buffer
 -----------------
 
 The 128 x 128 buffer stays on two ``fakeregfile_128x64``. It is a true
-one-write-one-read queue at one beat a clock on both sides, and
-``ipr_desc_fetch`` is the one unit with these macros that routes clean. The
-one-port version needs two ``fakeram_256x128`` at a quarter of their depth,
-the same count at five times the area (2,809 against 562 um2). It is the one
-exception to the rule of one-port macros made for area alone, and it is
-kept because the unit already routes clean with these two macros.
+one-write-one-read queue at one beat a clock on both sides. The one-port
+version needs two ``fakeram_256x128`` at a quarter of their depth, the same
+count at five times the area (2,809 against 562 um2). It is the one
+exception to the rule of one-port macros made for area alone. It was kept
+because the unit had routed clean with these two macros, which the present
+netlist no longer does (:doc:`known_issues`), so the buffer is due to move to
+``ipr_ram_pair``.
 
 Detector
 --------
