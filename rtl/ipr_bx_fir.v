@@ -51,10 +51,13 @@ module ipr_bx_fir #(
   reg        [            1:0] e2_pair_reg;
   reg                          e2_done_reg;
   reg                          e2_arm_reg;
+  reg        [            3:0] e2_select_reg                       [       0:3];
+  reg        [       NROW-1:0] e2_write_reg;
   reg signed [      ACC_W-1:0] prod_reg                            [0:4*NACC-1];
 
   // accumulation, one row of partial sums for each lane, component and pair
   wire       [ NACC*ACC_W-1:0] acc_row                             [  0:NROW-1];
+  reg        [ NACC*ACC_W-1:0] acc_sel                             [       0:3];
   reg        [ NACC*ACC_W-1:0] acc_next                            [       0:3];
   reg signed [      ACC_W-1:0] sum                                 [0:4*NACC-1];
   reg                          e3_valid_reg;
@@ -68,6 +71,7 @@ module ipr_bx_fir #(
   integer                      lane;
   integer                      comp;
   integer                      a;
+  integer                      p;
 
   generate
     if (FILTER == 0) begin : g_hb
@@ -109,11 +113,15 @@ module ipr_bx_fir #(
     if (!rst_n) begin
       e1_valid_reg <= 1'b0;
       e2_valid_reg <= 1'b0;
+      e2_write_reg <= {NROW{1'b0}};
       e3_valid_reg <= 1'b0;
       out_valid    <= 1'b0;
     end else begin
       e1_valid_reg <= in_valid;
       e2_valid_reg <= e1_valid_reg;
+      for (p = 0; p < NROW; p = p + 1) begin
+        e2_write_reg[p] <= e1_valid_reg & (e1_pair_reg == p[1:0]);
+      end
       e3_valid_reg <= e2_valid_reg & e2_done_reg;
       out_valid    <= e3_valid_reg;
     end
@@ -131,6 +139,11 @@ module ipr_bx_fir #(
     e2_pair_reg <= e1_pair_reg;
     e2_done_reg <= e1_done_reg;
     e2_arm_reg  <= e1_arm_reg;
+    for (comp = 0; comp < 4; comp = comp + 1) begin
+      for (p = 0; p < 4; p = p + 1) begin
+        e2_select_reg[comp][p] <= e1_pair_reg == p[1:0];
+      end
+    end
     for (lane = 0; lane < 2; lane = lane + 1) begin
       for (comp = 0; comp < 2; comp = comp + 1) begin
         for (a = 0; a < NACC; a = a + 1) begin
@@ -141,14 +154,22 @@ module ipr_bx_fir #(
     end
   end
 
+  // the pair select is decoded a stage early and kept once for each row group, so that
+  // the row multiplexers see a short, lightly loaded select
+  always @(*) begin
+    for (comp = 0; comp < 4; comp = comp + 1) begin
+      acc_sel[comp] = {NACC * ACC_W{1'b0}};
+      for (p = 0; p < 4; p = p + 1) begin
+        acc_sel[comp] = acc_sel[comp] | (acc_row[4*comp+p] & {NACC * ACC_W{e2_select_reg[comp][p]}});
+      end
+    end
+  end
+
   // add the products to the partial sums of this stream pair
   always @(*) begin
-    for (lane = 0; lane < 2; lane = lane + 1) begin
-      for (comp = 0; comp < 2; comp = comp + 1) begin
-        for (a = 0; a < NACC; a = a + 1) begin
-          sum[(2*lane+comp)*NACC+a] = $signed(acc_row[{lane[0], comp[0], e2_pair_reg}][
-                                              ACC_W*a+:ACC_W]) + prod_reg[(2*lane+comp)*NACC+a];
-        end
+    for (comp = 0; comp < 4; comp = comp + 1) begin
+      for (a = 0; a < NACC; a = a + 1) begin
+        sum[comp*NACC+a] = $signed(acc_sel[comp][ACC_W*a+:ACC_W]) + prod_reg[comp*NACC+a];
       end
     end
   end
@@ -172,12 +193,10 @@ module ipr_bx_fir #(
   genvar row;
   generate
     for (row = 0; row < NROW; row = row + 1) begin : g_acc
-      localparam [31:0] ROW = row;
-      localparam [1:0] PAIR = ROW[1:0];
       reg [NACC*ACC_W-1:0] acc_reg;
 
       always @(posedge clk) begin
-        if (e2_valid_reg & (e2_pair_reg == PAIR)) begin
+        if (e2_write_reg[row]) begin
           acc_reg <= acc_next[row/4];
         end
       end
