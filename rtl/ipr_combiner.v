@@ -160,7 +160,8 @@ module ipr_combiner #(
   reg [8*2*DW-1:0] c2_square_reg;
   reg c3_valid_reg;
   reg [C_W-1:0] c3_reg;
-  reg [4*36-1:0] c3_power_reg;
+  reg [4*(DW+1)-1:0] c3_power_low_reg;
+  reg [8*DW-1:0] c3_square_high_reg;
   reg [4*PW-1:0] c3_acc_reg;
   reg c4_valid_reg;
   reg [C_W-1:0] c4_reg;
@@ -204,20 +205,34 @@ module ipr_combiner #(
     end
   end
 
-  // c3: power and the running sum read back
+  // c3: lower half of the power and the running sum read back
   always @(posedge clk) begin
     for (q = 0; q < 4; q = q + 1) begin
-      c3_power_reg[q*36+:36] <= c2_square_reg[2*q*2*DW+:2*DW] + c2_square_reg[(2*q+1)*2*DW+:2*DW];
+      c3_power_low_reg[q*(DW+1)+:DW+1] <= {1'b0, c2_square_reg[2*q*2*DW+:DW]} +
+          {1'b0, c2_square_reg[(2*q+1)*2*DW+:DW]};
+      c3_square_high_reg[2*q*DW+:DW] <= c2_square_reg[2*q*2*DW+DW+:DW];
+      c3_square_high_reg[(2*q+1)*DW+:DW] <= c2_square_reg[(2*q+1)*2*DW+DW+:DW];
     end
     c3_acc_reg <= c2_reg[C_FIRST] ? {4 * PW{1'b0}} : acc_rd_data;
   end
 
-  // c4: align both operands, keeping one bit for the rounding
-  wire [SW-1:0] c3_dacc = c3_reg[C_DACC+:SW];
-  wire [SW-1:0] c3_dp = c3_reg[C_DP+:SW];
+  // c4: upper half of the power, then align both operands, keeping one bit for the rounding
+  wire [  SW-1:0] c3_dacc = c3_reg[C_DACC+:SW];
+  wire [  SW-1:0] c3_dp = c3_reg[C_DP+:SW];
+  reg  [4*36-1:0] c3_power;
+  always @(*) begin
+    for (q = 0; q < 4; q = q + 1) begin
+      c3_power[q*36+:36] = {
+        c3_square_high_reg[2*q*DW+:DW] + c3_square_high_reg[(2*q+1)*DW+:DW] +
+            {{DW - 1{1'b0}}, c3_power_low_reg[q*(DW+1)+DW]},
+        c3_power_low_reg[q*(DW+1)+:DW]
+      };
+    end
+  end
+
   always @(posedge clk) begin
     for (q = 0; q < 4; q = q + 1) begin
-      c4_power_reg[q*37+:37] <= {c3_power_reg[q*36+:36], 1'b0} >> c3_dp;
+      c4_power_reg[q*37+:37] <= {c3_power[q*36+:36], 1'b0} >> c3_dp;
       c4_acc_reg[q*33+:33]   <= {c3_acc_reg[q*PW+:PW], 1'b0} >> c3_dacc;
     end
   end
@@ -260,11 +275,13 @@ module ipr_combiner #(
     fin_wr_data <= sum_word;
   end
 
-  // first-pass sum over the final words
+  // first-pass sum over the final words, lower halves one stage ahead of the upper halves
+  localparam HW = PW / 2;
   reg           c7_valid_reg;
   reg [C_W-1:0] c7_reg;
-  reg [   32:0] c7_pair_low_reg;
-  reg [   32:0] c7_pair_high_reg;
+  reg [ HW+1:0] c7_half_sum_reg;
+  reg [   HW:0] c7_pair_low_reg;
+  reg [   HW:0] c7_pair_high_reg;
   reg           c8_valid_reg;
   reg [C_W-1:0] c8_reg;
   reg [   33:0] c8_beat_reg;
@@ -291,16 +308,23 @@ module ipr_combiner #(
     end
   end
 
+  // four lower halves summed at c7, the upper halves and their carry at c8
+  wire [HW+1:0] half_sum = {2'd0, fin_wr_data[0*PW+:HW]} + {2'd0, fin_wr_data[1*PW+:HW]} +
+      {2'd0, fin_wr_data[2*PW+:HW]} + {2'd0, fin_wr_data[3*PW+:HW]};
+  wire [HW+1:0] c7_upper_sum = {1'b0, c7_pair_low_reg} + {1'b0, c7_pair_high_reg} +
+      {{HW{1'b0}}, c7_half_sum_reg[HW+:2]};
+
   // the low word's carry reaches the high word one cycle later
-  wire        c8_job_first = c8_valid_reg && c8_reg[C_JOB_FIRST];
+  wire c8_job_first = c8_valid_reg && c8_reg[C_JOB_FIRST];
   wire [34:0] low_next = {3'd0, c8_job_first ? 32'd0 : sum_low_reg} + {1'b0, c8_beat_reg};
 
   always @(posedge clk) begin
     c7_reg           <= c6_reg;
-    c7_pair_low_reg  <= {1'b0, fin_wr_data[0*PW+:PW]} + {1'b0, fin_wr_data[1*PW+:PW]};
-    c7_pair_high_reg <= {1'b0, fin_wr_data[2*PW+:PW]} + {1'b0, fin_wr_data[3*PW+:PW]};
+    c7_half_sum_reg  <= half_sum;
+    c7_pair_low_reg  <= {1'b0, fin_wr_data[0*PW+HW+:HW]} + {1'b0, fin_wr_data[1*PW+HW+:HW]};
+    c7_pair_high_reg <= {1'b0, fin_wr_data[2*PW+HW+:HW]} + {1'b0, fin_wr_data[3*PW+HW+:HW]};
     c8_reg           <= c7_reg;
-    c8_beat_reg      <= {1'b0, c7_pair_low_reg} + {1'b0, c7_pair_high_reg};
+    c8_beat_reg      <= {c7_upper_sum, c7_half_sum_reg[HW-1:0]};
     c9_reg           <= c8_reg;
     c10_reg          <= c9_reg;
     c10_sum_reg      <= {sum_high_reg + {13'd0, sum_carry_reg}, sum_low_reg};
