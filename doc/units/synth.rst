@@ -47,14 +47,35 @@ judge the clock. Hold is not timed by synthesis.
 Results
 -------
 
-All rows are from ``make synth`` (``ipr_top``) and ``make synth-units`` (the
-other modules) on the same RTL. Every unit meets 2,035 ps by the synthesis
-estimate except ``ipr_combiner``, which misses it by 20 ps on the path from
-``c7_pair_high_reg`` to ``c8_beat_reg``. Inside ``ipr_corr_path`` the same
-logic is synthesized with 1 ps to spare. The top misses the clock by 20 ps
-in the third filter of band extraction, which meets it alone with 9 ps to
-spare. Both misses are within the 3 % by which layouts part from the
-estimate, and neither has been laid out.
+The table rows are from ``make synth`` (``ipr_top``) and ``make
+synth-units`` (the other modules) on the RTL before the last two timing
+fixes, when ``ipr_combiner`` missed 2,035 ps by 20 ps (``c7_pair_high_reg``
+to ``c8_beat_reg``) and the top missed it by 20 ps in the third filter of band
+extraction. The fixes split the combiner's wide adds across their registers
+and decode the filter's row select one stage early, with no added stage.
+Synthesis run again after them gives the slacks below. Cells and area of
+these runs were not recorded, and the other rows were not run again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Module
+     - Slack (ps)
+     - Worst path
+   * - ``ipr_top`` (``make synth``)
+     - 18
+     - In ``ipr_cp_window``, ``acc_read_third_reg`` to ``sum_data_reg``
+   * - ``ipr_combiner``
+     - 9
+     - Squares, c1 to c2
+   * - ``ipr_band_extract``
+     - 5
+     -
+   * - ``ipr_corr_path``
+     - 0
+     - Inverse transform
+
 The slack of a few picoseconds is expected, because synthesis trades every
 spare picosecond for area. The unbuffered figure is negative in several
 units, by up to 1,068 ps at the top and 1,152 ps in ``ipr_corr_path``, on nets
