@@ -48,17 +48,9 @@ Targets and checks not met
      - ``ipr_correlator``, ``ipr_cp_window``, ``ipr_fft`` and ``ipr_detector``
        were not laid out after their memories were rebuilt, for lack of
        time, and ``ipr_combiner`` was not laid out because it missed the
-       clock in synthesis. The whole of ``ipr_top`` was not laid out. 17 of
+       clock in synthesis until the last change. The whole of ``ipr_top`` was not laid out. 17 of
        the 25 units of ``syn/pnr/units.list`` pass every check
        (:doc:`units/pnr`).
-   * - Synthesis of the top (``make synth``)
-     - Misses 2,035 ps by 20 ps by the synthesis estimate, on
-       ``u_band_extract.u_hb.e2_pair_reg`` to ``g_acc[13].acc_reg``, which
-       meets with 9 ps when band extraction is synthesized alone. Its
-       unbuffered timing is also negative on nets of high fan-out, which
-       only layout confirms.
-   * - Synthesis of ``ipr_combiner`` (``make synth-units``)
-     - Misses by 20 ps from ``c7_pair_high_reg`` to ``c8_beat_reg``.
    * - Coverage step and CI run time
      - The coverage step now builds the top-level testbench once with every
        test in it, after the bus master's writes were moved out of its tasks
