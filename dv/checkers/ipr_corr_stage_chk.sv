@@ -71,6 +71,7 @@ module ipr_corr_stage_chk #(
   int fin_prev_quarter;
   longint core_prev_end;
   longint last_stream_end_q[$];
+  bit held_q[$];
   longint announce_q[$];
   int announce_quarter_q[$];
   int announce_tag_q[$];
@@ -88,6 +89,7 @@ module ipr_corr_stage_chk #(
   int worst_dl;
   int checked;
   int slow_passes;
+  int waited_cl;
 
   initial begin
     foreach (worst_fe[i]) worst_fe[i] = NONE;
@@ -99,6 +101,7 @@ module ipr_corr_stage_chk #(
     worst_dl = NONE;
     checked = 0;
     slow_passes = 0;
+    waited_cl = 0;
     fin_prev_end = 0;
     fin_prev_quarter = 0;
     core_prev_end = 0;
@@ -114,6 +117,7 @@ module ipr_corr_stage_chk #(
       fin_end_q.delete();
       fin_quarter_q.delete();
       last_stream_end_q.delete();
+      held_q.delete();
       announce_q.delete();
       announce_quarter_q.delete();
       announce_tag_q.delete();
@@ -175,21 +179,32 @@ module ipr_corr_stage_chk #(
           end
         end
         core_prev_end = now;
-        if (core_last && core_last_stream) last_stream_end_q.push_back(now);
+        if (core_last && core_last_stream) begin
+          last_stream_end_q.push_back(now);
+          held_q.push_back(1'b0);
+        end
       end
 
-      // T_CL, to the first cycle of the announcement
+      // T_CL, to the first cycle of the announcement. A job whose profile
+      // waited behind a held announcement is left out, because the bound
+      // counts that wait in its detector terms.
       if (pf_valid && !announce_held && last_stream_end_q.size() > 0) begin
         automatic int excess = int'(now - last_stream_end_q.pop_front()) - (1 << pf_log2n) / 4;
-        checked++;
-        if (excess > worst_cl) worst_cl = excess;
-        if (excess > T_CL_BASE) fail($sformatf("T_CL of M/4 + %0d", excess));
+        automatic bit waited = held_q.pop_front();
+        if (!waited) begin
+          checked++;
+          if (excess > worst_cl) worst_cl = excess;
+          if (excess > T_CL_BASE) fail($sformatf("T_CL of M/4 + %0d", excess));
+        end else begin
+          waited_cl++;
+        end
         announce_q.push_back(now);
         announce_quarter_q.push_back((1 << pf_log2n) / 4);
         announce_tag_q.push_back(pf_tag);
         announce_last_q.push_back(pf_last);
       end
       announce_held = pf_valid && !pf_ready;
+      if (announce_held) foreach (held_q[i]) held_q[i] = 1'b1;
 
       // detector stages are measured here and checked by the detector's own
       // tests, because its pass interval grows with the windows of a profile
@@ -228,7 +243,8 @@ module ipr_corr_stage_chk #(
                worst_fe[0]), seen(worst_fe[1]), seen(worst_fe[2]), seen(worst_fe[3]));
       $display("MEASURE stage_t_fl N/4 + %s clocks", seen(worst_fl));
       $display("MEASURE stage_t_cs %s clocks", seen(worst_cs));
-      $display("MEASURE stage_t_cl M/4 + %s clocks", seen(worst_cl));
+      $display("MEASURE stage_t_cl M/4 + %s clocks, %0d jobs behind a held profile left out",
+               seen(worst_cl), waited_cl);
       $display("MEASURE stage_t_ds M/2 + %s clocks", seen(worst_ds));
       $display("MEASURE stage_pass M/4 + %s clocks, %0d passes above M/4 + %0d", seen(worst_pass),
                slow_passes, C_D_BASE);
