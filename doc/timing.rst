@@ -82,7 +82,9 @@ test when T_FE, T_FL, T_CS or T_CL exceeds its limit.
      - M/4 + 72
      - Inverse transform and combiner latency: from the last input beat of
        a correlator job on the last stream to the announcement of its final
-       profile (``pf_valid``).
+       profile (``pf_valid``), while the detector takes every profile when it
+       is announced. A profile that waits behind one the detector holds is
+       covered by the excess terms X and Y instead.
      - M/4 + 65 (``corr_path_core_latency`` and top level). Margin 7.
    * - ``C_D``
      - M/4 + 4 + X
