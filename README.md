@@ -31,6 +31,10 @@ one 491.52 MHz clock on ASAP7.
   no per-root storage.
 - Detector with a noise floor that excludes peaks, programmable threshold, a
   single-peak rule across window edges and sub-bin delay interpolation.
+- Record times that follow the descriptors alone, never the samples, within
+  a bound that admission computes for every occasion.
+- Memories on one-port macros in their largest usable shapes (296 macros in
+  all), with the plan and its bank maps in `doc/memory.rst`.
 - Shadow settings switched at slot strobes, soft reset that drains the AXI
   master, interrupt with enables and counters. The register header for
   software is `include/ipr_regs.h`.
@@ -47,7 +51,8 @@ one 491.52 MHz clock on ASAP7.
 | `make formal` | Proofs of the control invariants |
 | `make coverage` | Line and branch coverage with Verilator, and the cover points |
 | `make synth`, `make synth-units` | Synthesis of the block and of each unit |
-| `make pnr`, `make pnr-gls` | Layout of each unit with equivalence checks, and the gate-level reset check |
+| `make pnr`, `make pnr-gls` | Layout of each unit with equivalence checks, and the gate-level reset check and top-level test on the synthesized netlist |
+| `make pnr-gls-fault` | The same top-level test on a copy of the netlist with one planted fault, which must fail |
 | `make model-test`, `make model-check`, `make model-accuracy` | Reference model checks, NumPy cross-checks and the accuracy run |
 
 The CI test command is `bash .ci/run`, which runs lint, elab, test, formal,
@@ -65,17 +70,17 @@ failing tests kept in the suite and open weaknesses are listed in
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Short formats (L = 139, 30 kHz, FDM 8, 8 streams, 4 roots, 14 back-to-back occasions): worst record time after the last sample | 24,576 clocks | 18,572 clocks, nothing dropped | `make unit T=top_latency_short` |
-| Long format 0, FDM 1, 8 streams, 8 roots | 73,728 clocks | 22,572 clocks | `make unit T=top_latency_long` |
-| Fixed-point against double-precision decisions | 99% | 100% of 10,240 | `make model-accuracy` |
-| Delay error, peaks 6 dB above threshold | ±2 samples | within 1.48 samples in seven modes; 2.12 (formats 0 to 2) and 2.77 (L = 139, 15 kHz), where double precision also misses | `make model-accuracy` |
-| Records equal to the model, top level | every record | 34 top-level tests pass | `make test` |
-| Line and branch coverage of the RTL | 90% | 98.9% and 98.7%, every test passing | `make coverage` |
-| Formal proofs | | FIFO, context table, arm queue and descriptor fetch proven; report writer bursts and beats proven, record order bounded at 20 cycles (4-beat records) and 44 (full records) | `make formal` |
-| Mutants | 30 | 25 killed, 3 proven equivalent, 2 waived | `make mutants` |
-| Synthesis at the slow corner, 2,035 ps | met | 21 ps estimated slack, 909,316 cells, 564,911 µm² with 1,331 macros | `make synth` |
-| Layout, unit by unit, both corners | clean | 12 units clean and proven equal to their RTL; 5 units with many macros do not route clean | `make pnr` |
-| Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check and `top_main_path` pass, 55 minutes, no timing | `make pnr-gls` |
+| Short formats A1, A2, A3, B1, B4, C0 and C2 at 15 and 30 kHz (L = 139, FDM 8, 8 streams, 4 roots, closest spacing, 8 to 48 occasions): worst record time after the last sample | 24,576 clocks | 19,591 clocks (C0, 15 kHz), bound 23,867 at 15 kHz and 22,843 at 30 kHz, nothing dropped | `make unit T="top_lat_a1_15k ... top_lat_c2_30k"` |
+| Long format 0, FDM 1, 8 streams, 8 roots | 73,728 clocks | 22,572 clocks, bound 27,116 | `make unit T=top_latency_long` |
+| Latency independent of the data (noise, strong multipath, clipped input) | equal record times | 28 of 28 records equal | `make unit T=top_data_independence` |
+| Fixed-point against double-precision decisions | 99% | 100% of 52,992 | `make model-accuracy` |
+| Delay error, peaks 6 dB above threshold, at least 210 peaks a mode over 1, 4 and 8 streams | ±2 samples | within 1.00 sample in four modes; five modes miss, at the Cramér-Rao bound (`doc/known_issues.rst`) | `make model-accuracy` |
+| Records equal to the model, top level | every record | 50 top-level tests pass with every unit checker bound | `make test` |
+| Formal proofs | | FIFO, context table, arm queue, queue of ends and descriptor fetch proven; report writer record order and releases proven with 4 tokens and checked to 44 cycles with 32 | `make formal` |
+| Mutants (deliberate test bugs) | 30 | 25 killed, 4 proven equivalent, 1 waived | `make mutants` |
+| Synthesis at the slow corner, 2,035 ps | met | 18 ps estimated slack; 963,471 cells, 851,084 µm² and 296 macros on the RTL before the last timing fix | `make synth` |
+| Layout, unit by unit, both corners | clean | 17 of 25 units clean and proven equal to their RTL; 3 fail and 5 not laid out on the present RTL | `make pnr` |
+| Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check and `top_main_path` passed on an earlier netlist; `top_main_path` fails, as it must, with one planted fault | `make pnr-gls`, `make pnr-gls-fault` |
 
 ## Repository
 
