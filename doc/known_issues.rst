@@ -51,13 +51,16 @@ Targets and checks not met
        clock in synthesis until the last change. The whole of ``ipr_top`` was not laid out. 17 of
        the 25 units of ``syn/pnr/units.list`` pass every check
        (:doc:`units/pnr`).
-   * - Coverage step and CI run time
-     - The coverage step now builds the top-level testbench once with every
-       test in it, after the bus master's writes were moved out of its tasks
-       (the model with every test had 19,536 event flags against 618 with
-       one test). The figures of the coverage table in :doc:`verification`
-       are from the last complete run, which built the testbench once a
-       test.
+   * - CI run time
+     - A run of ``.ci/run`` on 8 cores took about an hour, against the half
+       hour aimed at: test 947 s, formal 332 s, mutants 314 s and coverage
+       over 30 minutes. The test step runs ``model_accuracy``, which takes 8
+       to 10 minutes since it scores at least 210 peaks a mode, and the
+       longer latency tests. The coverage step now builds the top-level
+       testbench once with every test in it (9 minutes), after the bus
+       master's writes were moved out of its tasks (the model with every
+       test had 19,536 event flags against 618 with one test), and its
+       longest run is ``top_data_independence``.
    * - Mutant M13
      - Waived (``dv/mutants/waived.tsv``). The equivalence proof needs the
        timing, bound and state machine of admission unmatched, so each of
