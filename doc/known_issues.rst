@@ -61,6 +61,13 @@ Targets and checks not met
        master's writes were moved out of its tasks (the model with every
        test had 19,536 event flags against 618 with one test), and its
        longest run is ``top_data_independence``.
+   * - ``ram_tiles_macro`` in the coverage build (known failure there)
+     - The bench drives its inputs from an initial block after a clock edge
+       and compares the read data in the same time step in which the macro
+       model updates it. Verilator 5.052 orders the two the other way, so the
+       test fails in the coverage build while it passes in the simulator. The
+       bench is due to drive on the falling edge, as the other unit benches
+       do.
    * - Mutant M13
      - Waived (``dv/mutants/waived.tsv``). The equivalence proof needs the
        timing, bound and state machine of admission unmatched, so each of
