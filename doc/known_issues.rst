@@ -52,9 +52,9 @@ Targets and checks not met
        the 25 units of ``syn/pnr/units.list`` pass every check
        (:doc:`units/pnr`).
    * - CI run time
-     - A run of ``.ci/run`` on 8 cores took about an hour, against the half
-       hour aimed at: test 947 s, formal 332 s, mutants 314 s and coverage
-       over 30 minutes. The test step runs ``model_accuracy``, which takes 8
+     - A run of ``.ci/run`` on 8 cores took about 65 minutes, against the
+       half hour aimed at: test 947 s, formal 332 s, mutants 314 s and
+       coverage 2,315 s. The test step runs ``model_accuracy``, which takes 8
        to 10 minutes since it scores at least 210 peaks a mode, and the
        longer latency tests. The coverage step now builds the top-level
        testbench once with every test in it (9 minutes), after the bus

@@ -76,6 +76,7 @@ failing tests kept in the suite and open weaknesses are listed in
 | Fixed-point against double-precision decisions | 99% | 100% of 52,992 | `make model-accuracy` |
 | Delay error, peaks 6 dB above threshold, at least 210 peaks a mode over 1, 4 and 8 streams | ±2 samples | within 1.00 sample in four modes; five modes miss, at the Cramér-Rao bound (`doc/known_issues.rst`) | `make model-accuracy` |
 | Records equal to the model, top level | every record | 50 top-level tests pass with every unit checker bound | `make test` |
+| Line and branch coverage of the RTL | 90% | 98.9% and 98.8%, 39 of 39 cover points | `make coverage` |
 | Formal proofs | | FIFO, context table, arm queue, queue of ends and descriptor fetch proven; report writer record order and releases proven with 4 tokens and checked to 44 cycles with 32 | `make formal` |
 | Mutants (deliberate test bugs) | 30 | 25 killed, 4 proven equivalent, 1 waived | `make mutants` |
 | Synthesis at the slow corner, 2,035 ps | met | 18 ps estimated slack; 963,471 cells, 851,084 µm² and 296 macros on the RTL before the last timing fix | `make synth` |
