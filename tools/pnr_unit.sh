@@ -123,6 +123,7 @@ reset=$(flow_value EQUIVALENCE_RESET)
 [ -n "$reset" ] && reset_line="reset: {$reset}
 reset_cycles: $(flow_value EQUIVALENCE_RESET_CYCLES)"
 cp "$results/6_final.v" "$eq_dir/in/net.v"
+wall=${PNR_EQ_WALL:-$(flow_value EQUIVALENCE_WALL)}
 cat > "$eq_dir/job.yaml" <<EOF
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -138,7 +139,7 @@ $reset_line
 report_json: 'eq.json'
 log_file: 'eq.log'
 threads: $PNR_CORES
-budget_wall_s: ${PNR_EQ_WALL:-3600}
+budget_wall_s: ${wall:-3600}
 EOF
 (cd "$eq_dir" && $EQ_CMD --config job.yaml > eq.out 2>&1)
 eq_rc=$?
