@@ -31,7 +31,12 @@ module ipr_cp_window (
   localparam WORD_W = 8 * RING_W;
   localparam LOG2N_WIDE = 4'd13;
   localparam JOB_DEPTH = 2;
-  localparam OUT_DEPTH = 4;
+  // a transform read reaches rd_data of its stream four cycles after issue
+  localparam READ_LATENCY = 4;
+  // the reads in flight and one word waiting keep a job without gaps
+  localparam OUT_DEPTH = 8;
+  localparam OUT_COUNT_W = 4;
+  localparam [OUT_COUNT_W-1:0] OUT_LAST = OUT_DEPTH - 1;
   localparam OUT_ENTRY_W = 8 * OUT_W + 2 + TW + 3 + 4 + `IPR_EXP_W;
 
   // context read, the header returns with the registered samples
@@ -247,12 +252,10 @@ module ipr_cp_window (
     end
   end
 
-  reg pipe_valid_reg;
-  reg norm_valid_reg;
-  reg [2:0] out_count_reg;
+  // queue entries not yet claimed by a read in flight
+  reg [OUT_COUNT_W-1:0] room_reg;
   wire out_pop;
-  wire space = ({1'b0, out_count_reg} + {3'd0, pipe_valid_reg} + {3'd0, norm_valid_reg}) < OUT_DEPTH;
-  wire issue = reading_reg && space;
+  wire issue = reading_reg && (room_reg != {OUT_COUNT_W{1'b0}});
   wire stream_end = read_word_reg == last_word;
 
   assign job_pop = issue && stream_end && !next_exists;
@@ -283,35 +286,82 @@ module ipr_cp_window (
     end
   end
 
-  // job fields follow the read by one cycle
-  reg [2:0] pipe_stream_reg;
-  reg pipe_first_reg;
-  reg pipe_last_reg;
-  reg [TW-1:0] pipe_tag_reg;
-  reg [3:0] pipe_log2n_reg;
-  reg [4:0] pipe_bits_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      room_reg <= OUT_DEPTH[OUT_COUNT_W-1:0];
+    end else begin
+      room_reg <= room_reg - {{(OUT_COUNT_W - 1) {1'b0}}, issue}
+          + {{(OUT_COUNT_W - 1) {1'b0}}, out_pop};
+    end
+  end
+
+  // job fields follow the read until its word leaves the stream
+  localparam FIELD_W = 3 + 1 + 1 + TW + 4 + 5;
+
+  wire [FIELD_W-1:0] issue_field = {
+    head_bits[5*read_stream_reg+:5],
+    head_log2n,
+    head_tag,
+    stream_end,
+    read_word_reg == 11'd0,
+    read_stream_reg
+  };
+  reg [READ_LATENCY:1] read_valid_reg;
+  reg [FIELD_W-1:0] read_field_reg[1:READ_LATENCY];
+  integer r;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pipe_valid_reg <= 1'b0;
+      read_valid_reg <= {READ_LATENCY{1'b0}};
     end else begin
-      pipe_valid_reg <= issue;
+      read_valid_reg <= {read_valid_reg[READ_LATENCY-1:1], issue};
     end
     if (issue) begin
-      pipe_stream_reg <= read_stream_reg;
-      pipe_first_reg  <= read_word_reg == 11'd0;
-      pipe_last_reg   <= stream_end;
-      pipe_tag_reg    <= head_tag;
-      pipe_log2n_reg  <= head_log2n;
-      pipe_bits_reg   <= head_bits[5*read_stream_reg+:5];
+      read_field_reg[1] <= issue_field;
+    end
+    for (r = 2; r <= READ_LATENCY; r = r + 1) begin
+      if (read_valid_reg[r-1]) begin
+        read_field_reg[r] <= read_field_reg[r-1];
+      end
+    end
+  end
+
+  // ring word of the stream read, with the normalisation shift decoded
+  wire [FIELD_W-1:0] read_field = read_field_reg[READ_LATENCY];
+  reg ring_valid_reg;
+  reg [WORD_W-1:0] ring_word_reg;
+  reg [2:0] ring_stream_reg;
+  reg ring_first_reg;
+  reg ring_last_reg;
+  reg [TW-1:0] ring_tag_reg;
+  reg [3:0] ring_log2n_reg;
+  reg [4:0] ring_bits_reg;
+  reg ring_right_reg;
+  reg ring_half_reg;
+  reg [4:0] ring_left_reg;
+  wire [4:0] read_bits = read_field[9+TW+:5];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ring_valid_reg <= 1'b0;
+    end else begin
+      ring_valid_reg <= read_valid_reg[READ_LATENCY];
+    end
+    if (read_valid_reg[READ_LATENCY]) begin
+      ring_word_reg   <= stream_rd_data[read_field[2:0]];
+      ring_stream_reg <= read_field[2:0];
+      ring_first_reg  <= read_field[3];
+      ring_last_reg   <= read_field[4];
+      ring_tag_reg    <= read_field[5+:TW];
+      ring_log2n_reg  <= read_field[5+TW+:4];
+      ring_bits_reg   <= read_bits;
+      ring_right_reg  <= read_bits > 5'd17;
+      ring_half_reg   <= read_bits[1:0] == 2'd2;
+      ring_left_reg   <= 5'd17 - read_bits;
     end
   end
 
   // normalise to 18 bits
-  wire [WORD_W-1:0] ring_word = stream_rd_data[pipe_stream_reg];
-  wire right = pipe_bits_reg > 5'd17;
-  wire [4:0] left_shift = 5'd17 - pipe_bits_reg;
-  wire [1:0] right_shift = pipe_bits_reg[1:0] - 2'd1;
   reg [8*OUT_W-1:0] normalised;
   integer v;
 
@@ -320,8 +370,8 @@ module ipr_cp_window (
       reg [RING_W-1:0] value;
       reg [  RING_W:0] rounded;
       reg [ OUT_W-1:0] result;
-      value = ring_word[v*RING_W+:RING_W];
-      if (right_shift == 2'd1) begin
+      value = ring_word_reg[v*RING_W+:RING_W];
+      if (ring_half_reg) begin
         rounded = $signed({value[RING_W-1], value} + 21'd1) >>> 1;
       end else begin
         rounded = $signed({value[RING_W-1], value} + 21'd2) >>> 2;
@@ -331,13 +381,14 @@ module ipr_cp_window (
       end else begin
         result = rounded[OUT_W-1:0];
       end
-      if (!right) begin
-        result = value[OUT_W-1:0] << left_shift;
+      if (!ring_right_reg) begin
+        result = value[OUT_W-1:0] << ring_left_reg;
       end
       normalised[v*OUT_W+:OUT_W] = result;
     end
   end
 
+  reg norm_valid_reg;
   reg [8*OUT_W-1:0] norm_data_reg;
   reg [2:0] norm_stream_reg;
   reg norm_first_reg;
@@ -350,59 +401,66 @@ module ipr_cp_window (
     if (!rst_n) begin
       norm_valid_reg <= 1'b0;
     end else begin
-      norm_valid_reg <= pipe_valid_reg;
+      norm_valid_reg <= ring_valid_reg;
     end
-    if (pipe_valid_reg) begin
+    if (ring_valid_reg) begin
       norm_data_reg   <= normalised;
-      norm_stream_reg <= pipe_stream_reg;
-      norm_first_reg  <= pipe_first_reg;
-      norm_last_reg   <= pipe_last_reg;
-      norm_tag_reg    <= pipe_tag_reg;
-      norm_log2n_reg  <= pipe_log2n_reg;
-      norm_exp_reg    <= {3'd0, pipe_bits_reg} - 8'd17;
+      norm_stream_reg <= ring_stream_reg;
+      norm_first_reg  <= ring_first_reg;
+      norm_last_reg   <= ring_last_reg;
+      norm_tag_reg    <= ring_tag_reg;
+      norm_log2n_reg  <= ring_log2n_reg;
+      norm_exp_reg    <= {3'd0, ring_bits_reg} - 8'd17;
     end
   end
 
-  // output queue
+  // Output queue with its head in entry 0, so that the ports are driven
+  // straight from registers. An entry moves down on every pop.
+  wire [OUT_ENTRY_W-1:0] out_entry = {
+    norm_exp_reg,
+    norm_log2n_reg,
+    norm_stream_reg,
+    norm_tag_reg,
+    norm_last_reg,
+    norm_first_reg,
+    norm_data_reg
+  };
   reg [OUT_ENTRY_W-1:0] out_reg[0:OUT_DEPTH-1];
-  reg [1:0] out_wr_ptr_reg;
-  reg [1:0] out_rd_ptr_reg;
+  reg [OUT_COUNT_W-1:0] out_count_reg;
+  wire [OUT_COUNT_W-1:0] out_fill = out_count_reg - {{(OUT_COUNT_W - 1) {1'b0}}, out_pop};
+  integer e;
 
   assign out_pop = fin_valid && fin_ready;
 
+  wire [OUT_COUNT_W-1:0] out_count_next = out_fill + {{(OUT_COUNT_W - 1) {1'b0}}, norm_valid_reg};
+  reg out_valid_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      out_wr_ptr_reg <= 2'd0;
-      out_rd_ptr_reg <= 2'd0;
-      out_count_reg  <= 3'd0;
+      out_count_reg <= {OUT_COUNT_W{1'b0}};
+      out_valid_reg <= 1'b0;
     end else begin
-      if (norm_valid_reg) begin
-        out_wr_ptr_reg <= out_wr_ptr_reg + 2'd1;
-      end
-      if (out_pop) begin
-        out_rd_ptr_reg <= out_rd_ptr_reg + 2'd1;
-      end
-      out_count_reg <= out_count_reg + {2'd0, norm_valid_reg} - {2'd0, out_pop};
+      out_count_reg <= out_count_next;
+      out_valid_reg <= out_count_next != {OUT_COUNT_W{1'b0}};
     end
   end
 
   always @(posedge clk) begin
-    if (norm_valid_reg) begin
-      out_reg[out_wr_ptr_reg] <= {
-        norm_exp_reg,
-        norm_log2n_reg,
-        norm_stream_reg,
-        norm_tag_reg,
-        norm_last_reg,
-        norm_first_reg,
-        norm_data_reg
-      };
+    for (e = 0; e < OUT_DEPTH - 1; e = e + 1) begin
+      if (norm_valid_reg && out_fill == e[OUT_COUNT_W-1:0]) begin
+        out_reg[e] <= out_entry;
+      end else if (out_pop) begin
+        out_reg[e] <= out_reg[e+1];
+      end
+    end
+    if (norm_valid_reg && out_fill == OUT_LAST) begin
+      out_reg[OUT_DEPTH-1] <= out_entry;
     end
   end
 
-  wire [OUT_ENTRY_W-1:0] out_head = out_reg[out_rd_ptr_reg];
+  wire [OUT_ENTRY_W-1:0] out_head = out_reg[0];
 
-  assign fin_valid  = out_count_reg != 3'd0;
+  assign fin_valid  = out_valid_reg;
   assign fin_data   = out_head[0+:8*OUT_W];
   assign fin_first  = out_head[8*OUT_W];
   assign fin_last   = out_head[8*OUT_W+1];

@@ -21,6 +21,7 @@ module ipr_cpw_stream (
   localparam RING_W = 20;
   localparam WORD_W = 8 * RING_W;
   localparam DEPTH = 1024;
+  localparam ADDR_W = 10;
   localparam BANKS = 3;
 
   function [1:0] third_of;
@@ -57,13 +58,13 @@ module ipr_cpw_stream (
     end
   end
 
-  // word operation
+  // word operation, held until the next word of the stream
   reg              op_valid_reg;
   reg              op_first_reg;
   reg              op_last_reg;
   reg              op_end_reg;
   reg              op_peak_clear_reg;
-  reg [       9:0] op_word_reg;
+  reg [ADDR_W-1:0] op_word_reg;
   reg [       1:0] op_third_reg;
   reg [WORD_W-1:0] op_data_reg;
 
@@ -84,72 +85,179 @@ module ipr_cpw_stream (
     end
   end
 
-  // later repetitions read, add and write back two cycles on
-  reg               acc_valid_reg;
-  reg               acc_last_reg;
-  reg               acc_end_reg;
-  reg               acc_peak_clear_reg;
-  reg  [       9:0] acc_addr_reg;
-  reg  [       1:0] acc_third_reg;
-  reg  [WORD_W-1:0] acc_data_reg;
-  reg               sum_valid_reg;
-  reg               sum_last_reg;
-  reg               sum_end_reg;
-  reg               sum_peak_clear_reg;
-  reg  [       9:0] sum_addr_reg;
-  reg  [       1:0] sum_third_reg;
-  reg  [WORD_W-1:0] sum_data_reg;
-  wire [WORD_W-1:0] bank_word;
-  reg  [WORD_W-1:0] sum_word;
-
-  always @(*) begin
-    for (p = 0; p < 8; p = p + 1) begin
-      sum_word[p*RING_W+:RING_W] = bank_word[p*RING_W+:RING_W] + acc_data_reg[p*RING_W+:RING_W];
-    end
-  end
-
+  // A later repetition reads its word in the cycle after the operation,
+  // registers it two cycles later and writes the sum in the fourth cycle.
+  // The operation registers still hold the word then, because a stream's
+  // word operations are at least four cycles apart.
   wire op_read = op_valid_reg && !op_first_reg;
   wire op_write = op_valid_reg && op_first_reg;
+  reg  read_wait_reg;
+  reg  read_data_reg;
+  reg  add_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      acc_valid_reg <= 1'b0;
-      sum_valid_reg <= 1'b0;
+      read_wait_reg <= 1'b0;
+      read_data_reg <= 1'b0;
+      add_valid_reg <= 1'b0;
     end else begin
-      acc_valid_reg <= op_read;
-      sum_valid_reg <= acc_valid_reg;
-    end
-    if (op_read) begin
-      acc_last_reg       <= op_last_reg;
-      acc_end_reg        <= op_end_reg;
-      acc_peak_clear_reg <= op_peak_clear_reg;
-      acc_addr_reg       <= op_word_reg;
-      acc_third_reg      <= op_third_reg;
-      acc_data_reg       <= op_data_reg;
-    end
-    if (acc_valid_reg) begin
-      sum_last_reg       <= acc_last_reg;
-      sum_end_reg        <= acc_end_reg;
-      sum_peak_clear_reg <= acc_peak_clear_reg;
-      sum_addr_reg       <= acc_addr_reg;
-      sum_third_reg      <= acc_third_reg;
-      sum_data_reg       <= sum_word;
+      read_wait_reg <= op_read;
+      read_data_reg <= read_wait_reg;
+      add_valid_reg <= read_data_reg;
     end
   end
 
-  // peak of the final sums as an OR of one's complement magnitudes
-  wire final_valid = (op_write && op_last_reg) || (sum_valid_reg && sum_last_reg);
-  wire final_clear = op_write ? op_peak_clear_reg : sum_peak_clear_reg;
-  wire [WORD_W-1:0] final_word = op_write ? op_data_reg : sum_data_reg;
+  // transform read request
+  reg              req_en_reg;
+  reg [ADDR_W-1:0] req_word_reg;
+  reg [       1:0] req_third_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_en_reg <= 1'b0;
+    end else begin
+      req_en_reg <= rd_en;
+    end
+    if (rd_en) begin
+      req_word_reg  <= rd_word[ADDR_W-1:0];
+      req_third_reg <= third_of(rd_base_third, rd_word[ADDR_W]);
+    end
+  end
+
+  // transform read on its way through the bank
+  reg             rd_cmd_valid_reg;
+  reg             rd_ram_valid_reg;
+  reg [      1:0] rd_cmd_third_reg;
+  reg [BANKS-1:0] rd_ram_pick_reg;
+  reg [BANKS-1:0] op_pick_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_cmd_valid_reg <= 1'b0;
+      rd_ram_valid_reg <= 1'b0;
+    end else begin
+      rd_cmd_valid_reg <= req_en_reg;
+      rd_ram_valid_reg <= rd_cmd_valid_reg;
+    end
+    rd_cmd_third_reg <= req_third_reg;
+    rd_ram_pick_reg  <= 3'b001 << rd_cmd_third_reg;
+    if (word_ready) begin
+      op_pick_reg <= 3'b001 << third_of(base_third, sample_position[12]);
+    end
+  end
+
+  // Every bank has a command register in front, and the stream registers
+  // the word read for an addition and the word read for a job apart from
+  // each other, so that no path runs through a bank in one cycle. A stream
+  // writes at most one bank a cycle, so its banks share one write register.
+  wire [WORD_W-1:0] rdata[0:BANKS-1];
+  reg [WORD_W-1:0] acc_word_reg;
+  reg [WORD_W-1:0] rd_data_reg;
+  reg [WORD_W-1:0] sum_word;
+  reg [WORD_W-1:0] wdata_reg;
+
+  always @(posedge clk) begin
+    if (read_data_reg) begin
+      acc_word_reg <= ({WORD_W{op_pick_reg[0]}} & rdata[0])
+          | ({WORD_W{op_pick_reg[1]}} & rdata[1])
+          | ({WORD_W{op_pick_reg[2]}} & rdata[2]);
+    end
+    if (rd_ram_valid_reg) begin
+      rd_data_reg <= ({WORD_W{rd_ram_pick_reg[0]}} & rdata[0])
+          | ({WORD_W{rd_ram_pick_reg[1]}} & rdata[1])
+          | ({WORD_W{rd_ram_pick_reg[2]}} & rdata[2]);
+    end
+  end
+
+  always @(*) begin
+    for (p = 0; p < 8; p = p + 1) begin
+      sum_word[p*RING_W+:RING_W] = acc_word_reg[p*RING_W+:RING_W] + op_data_reg[p*RING_W+:RING_W];
+    end
+  end
+
+  wire write_back = add_valid_reg;
+  wire write_any = op_write || write_back;
+  wire op_active = op_valid_reg || add_valid_reg;
+
+  always @(posedge clk) begin
+    if (write_any) begin
+      wdata_reg <= op_write ? op_data_reg : sum_word;
+    end
+  end
+
+  assign rd_data = rd_data_reg;
+
+  genvar b;
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : g_bank
+      wire              op_here = op_third_reg == b;
+      wire              write_now = write_any && op_here;
+      wire              acc_read_now = op_read && op_here;
+      wire              fft_read_now = req_en_reg && req_third_reg == b;
+      wire [ADDR_W-1:0] addr = (op_active && op_here) ? op_word_reg : req_word_reg;
+
+      assign bank_clash[b] = (write_now && (acc_read_now || fft_read_now))
+                || (acc_read_now && fft_read_now);
+
+      reg              cmd_en_reg;
+      reg              cmd_we_reg;
+      reg [ADDR_W-1:0] cmd_addr_reg;
+
+      // word operations win a clash, the bound checker flags any clash
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          cmd_en_reg <= 1'b0;
+          cmd_we_reg <= 1'b0;
+        end else begin
+          cmd_en_reg <= write_now || acc_read_now || fft_read_now;
+          cmd_we_reg <= write_now;
+        end
+        if (write_now || acc_read_now || fft_read_now) begin
+          cmd_addr_reg <= addr;
+        end
+      end
+
+      ipr_ram_sp #(
+          .DEPTH(DEPTH),
+          .WIDTH(WORD_W),
+          .SHAPE("2048x39")
+      ) u_bank (
+          .clk  (clk),
+          .en   (cmd_en_reg),
+          .we   (cmd_we_reg),
+          .addr (cmd_addr_reg),
+          .wdata(wdata_reg),
+          .rdata(rdata[b])
+      );
+    end
+  endgenerate
+
+  // peak of the final sums as an OR of one's complement magnitudes, taken
+  // from the write register in the cycle after the last write of a word
+  reg final_valid_reg;
+  reg final_clear_reg;
+  reg final_end_reg;
   reg [18:0] final_magnitude;
   reg [18:0] peak_reg;
   reg done_reg;
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      final_valid_reg <= 1'b0;
+    end else begin
+      final_valid_reg <= write_any && op_last_reg;
+    end
+    if (write_any) begin
+      final_clear_reg <= op_peak_clear_reg;
+      final_end_reg   <= op_end_reg;
+    end
+  end
+
   always @(*) begin
     final_magnitude = 19'd0;
     for (p = 0; p < 8; p = p + 1) begin
-      final_magnitude = final_magnitude | (final_word[p*RING_W+RING_W-1] ?
-                ~final_word[p*RING_W+:19] : final_word[p*RING_W+:19]);
+      final_magnitude = final_magnitude | (wdata_reg[p*RING_W+RING_W-1] ?
+                ~wdata_reg[p*RING_W+:19] : wdata_reg[p*RING_W+:19]);
     end
   end
 
@@ -158,69 +266,14 @@ module ipr_cpw_stream (
       peak_reg <= 19'd0;
       done_reg <= 1'b0;
     end else begin
-      if (final_valid) begin
-        peak_reg <= final_clear ? final_magnitude : peak_reg | final_magnitude;
+      if (final_valid_reg) begin
+        peak_reg <= final_clear_reg ? final_magnitude : peak_reg | final_magnitude;
       end
-      done_reg <= final_valid && (op_write ? op_end_reg : sum_end_reg);
+      done_reg <= final_valid_reg && final_end_reg;
     end
   end
 
   assign peak = peak_reg;
   assign done = done_reg;
-
-  // banks
-  reg [1:0] rd_third_reg;
-
-  always @(posedge clk) begin
-    if (rd_en) begin
-      rd_third_reg <= third_of(rd_base_third, rd_word[10]);
-    end
-  end
-
-  wire [WORD_W-1:0] bank_rdata[0:BANKS-1];
-  reg [1:0] acc_read_third_reg;
-
-  always @(posedge clk) begin
-    acc_read_third_reg <= op_third_reg;
-  end
-
-  genvar b;
-  generate
-    for (b = 0; b < BANKS; b = b + 1) begin : g_bank
-      wire write_now = (op_write && op_third_reg == b) || (sum_valid_reg && sum_third_reg == b);
-      wire acc_read_now = op_read && op_third_reg == b;
-      wire fft_read_now = rd_en && third_of(rd_base_third, rd_word[10]) == b;
-      wire [9:0] addr = (op_valid_reg && op_third_reg == b) ? op_word_reg :
-                (sum_valid_reg && sum_third_reg == b) ? sum_addr_reg : rd_word[9:0];
-      wire [WORD_W-1:0] wdata = (op_write && op_third_reg == b) ? op_data_reg : sum_data_reg;
-
-      assign bank_clash[b] = (write_now && (acc_read_now || fft_read_now))
-                || (acc_read_now && fft_read_now);
-
-      // word operations win a clash, the bound checker flags any clash
-      ipr_ram_sp #(
-          .DEPTH(DEPTH),
-          .WIDTH(WORD_W),
-          .SHAPE("2048x39")
-      ) u_bank (
-          .clk  (clk),
-          .en   (write_now || acc_read_now || fft_read_now),
-          .we   (write_now),
-          .addr (addr),
-          .wdata(wdata),
-          .rdata(bank_rdata[b])
-      );
-    end
-  endgenerate
-
-  // the bank index never reaches 3, the fourth entry only closes the decode
-  wire [WORD_W-1:0] bank_pick[0:3];
-  assign bank_pick[0] = bank_rdata[0];
-  assign bank_pick[1] = bank_rdata[1];
-  assign bank_pick[2] = bank_rdata[2];
-  assign bank_pick[3] = {WORD_W{1'b0}};
-
-  assign bank_word = bank_pick[acc_read_third_reg];
-  assign rd_data = bank_pick[rd_third_reg];
 
 endmodule

@@ -5,7 +5,7 @@ module ipr_cpw_checker (
     input logic [5:0] bx_stream_reg,
     input logic [23:0] bank_clash,
     input logic [1:0] job_count_reg,
-    input logic [2:0] out_count_reg,
+    input logic [3:0] out_count_reg,
     input logic fin_valid,
     input logic fin_ready,
     input logic [143:0] fin_data,
@@ -36,7 +36,7 @@ module ipr_cpw_checker (
     $error("job_queue_bound");
   end
   out_queue_bound :
-  assert property (out_count_reg <= 4)
+  assert property (out_count_reg <= 8)
   else begin
     failures++;
     $error("out_queue_bound");
@@ -69,4 +69,27 @@ bind ipr_cp_window ipr_cpw_checker u_cpw_checker (
     .fin_data(fin_data),
     .fin_first(fin_first),
     .fin_last(fin_last)
+);
+
+module ipr_cpw_stream_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic op_valid_reg
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // the write-back reuses the operation registers three cycles on
+  op_spacing :
+  assert property (op_valid_reg |-> ##1 !op_valid_reg ##1 !op_valid_reg ##1 !op_valid_reg)
+  else $error("op_spacing");
+
+endmodule
+
+bind ipr_cpw_stream ipr_cpw_stream_checker u_stream_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .op_valid_reg(op_valid_reg)
 );
