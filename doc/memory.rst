@@ -24,8 +24,8 @@ built so far, ``make synth-units`` places the same numbers of macros.
      - Cells
    * - ``ipr_cp_window``
      - 120
-     - 2
-     - 35,151
+     - 72
+     - 37,738
    * - ``ipr_spec_store``
      - 64
      - 813
@@ -157,7 +157,7 @@ and the accesses it sees in the worst clock.
    * - Input ring (``ipr_cpw_stream``, ``u_bank``), 24 banks
      - 1,024 x 160
      - 3,932,160
-     - Word operations (read, add, write two clocks later) at one word per
+     - Word operations (read, add, write three clocks later) at one word per
        4 samples of a stream, transform reads at one word a clock of one
        stream. One access per bank.
      - 480 ``256x32``

@@ -63,8 +63,8 @@ third (B + 1) mod 3 after an occasion of 2048 or 4096 points and at
 Word operations come from the kept samples. Four samples of one stream make a
 word, so a stream's word operations are at least four clocks apart. A word of
 repetition 0 is written in one cycle. A later repetition reads its word and
-writes the sum two cycles later, and the repetition's other words do not use
-the bank in between. The two lanes of a cycle carry different streams and so
+writes the sum three cycles later, and the repetition's other words do not
+use the bank in between. The two lanes of a cycle carry different streams and so
 use different banks. Transform reads take one word a clock from the banks of
 the previous occasion.
 

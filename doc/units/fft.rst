@@ -137,21 +137,33 @@ CP window
 The samples are registered together with the context header, which the
 context table returns one cycle after ``ctx_rd_tag`` = ``bx_tag``. Each lane
 is routed to its stream slice. A slice gathers three samples and issues a
-word operation with the fourth. Repetition 0 writes the word, later
-repetitions read it, add the new word in the next cycle and write the sum in
-the cycle after. The slice keeps the OR of the one's complement magnitudes of
-the final sums and signals the last word of its block.
+word operation with the fourth. Repetition 0 writes the word. A later
+repetition reads it in the next cycle, adds the new word two cycles after
+the read and writes the sum in the cycle after the addition. The slice keeps
+the OR of the one's complement magnitudes of the final sums and signals the
+last word of its block.
+
+Every bank has registers for its address and enable, and the banks of a
+slice share one write data register. The slice registers the word read for
+an addition and the word read for a job in separate registers, so no path
+runs from logic through a bank and on to logic in one clock. The banks are
+spread over the whole layout of the unit, and these registers let each
+crossing take a clock of its own.
 
 The occasion ends with the last word of the highest stream in the mask. One
 cycle later its tag, size, mask, first third and the bit count of every
 stream's peak enter a two-entry job queue, and the first third of the next
 occasion advances. The reader walks the streams of the head occasion in
-increasing order and reads one word a clock while the four-entry output
-queue, counting the reads in flight, has room. A word is normalised in the
-cycle after its read and enters the queue in the next.
+increasing order and reads one word a clock while the eight-entry output
+queue has room. A credit counter counts the entries that are neither full
+nor claimed by a read in flight. A read registers its request in the slice,
+reaches the bank a clock later and the slice's read register a clock after
+that. The word of the slice is selected into a ring register, normalised in
+the next cycle and enters the queue in the cycle after. The queue keeps its
+head in its first entry, so every ``fin_*`` port is driven by a register.
 
 The ring is 8 streams x 3 banks of 1,024 x 160-bit one-port RAMs
 (``ipr_ram_sp``), each on five ``fakeram7_2048x39`` (:doc:`../memory`). The
 bank map and the argument that reads and word operations do not clash are
 part of the CP window arithmetic. From the write of an occasion's last word
-to its first ``fin_valid`` there are seven cycles.
+to its first ``fin_valid`` there are eleven cycles.

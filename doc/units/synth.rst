@@ -54,7 +54,10 @@ to ``c8_beat_reg``) and the top missed it by 20 ps in the third filter of band
 extraction. The fixes split the combiner's wide adds across their registers
 and decode the filter's row select one stage early, with no added stage.
 Synthesis run again after them gives the slacks below. Cells and area of
-these runs were not recorded, and the other rows were not run again.
+these runs were not recorded, and the other rows were not run again. The
+row of ``ipr_cp_window`` and its worst path are from ``make synth-units`` on
+its present RTL, which registers the commands and the read data of the ring
+banks (:doc:`fft`).
 
 .. list-table::
    :header-rows: 1
@@ -65,7 +68,8 @@ these runs were not recorded, and the other rows were not run again.
      - Worst path
    * - ``ipr_top`` (``make synth``)
      - 18
-     - In ``ipr_cp_window``, ``acc_read_third_reg`` to ``sum_data_reg``
+     - In ``ipr_cp_window`` before its bank registers,
+       ``acc_read_third_reg`` to ``sum_data_reg``
    * - ``ipr_combiner``
      - 9
      - Squares, c1 to c2
@@ -141,11 +145,11 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 0
      - -257
    * - ``ipr_cp_window``
-     - 2
-     - 35,151
-     - 407,191
+     - 72
+     - 37,738
+     - 407,882
      - 120
-     - -102
+     - 83
    * - ``ipr_fft``
      - 26
      - 193,856
@@ -275,8 +279,8 @@ Worst paths
        ``u_band_extract.u_d3.e2_pair_reg`` through the partial sum add to
        its accumulator rows ``g_acc[4].acc_reg``.
    * - ``ipr_cp_window``
-     - Bank select ``tsel_reg`` of a ring bank through the accumulate add to
-       ``sum_data_reg``.
+     - Context header input ``ctx_rd_hdr`` through the lane decoding to the
+       sample registers of a stream (``gather_reg``).
    * - ``ipr_fft_core``
      - Twiddle register ``tw_cos_reg`` to the partial products of the
        complex multiplier.
