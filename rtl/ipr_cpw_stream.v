@@ -67,6 +67,7 @@ module ipr_cpw_stream (
   reg [ADDR_W-1:0] op_word_reg;
   reg [       1:0] op_third_reg;
   reg [WORD_W-1:0] op_data_reg;
+  reg [ BANKS-1:0] op_pick_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -82,13 +83,14 @@ module ipr_cpw_stream (
       op_word_reg       <= sample_position[11:2];
       op_third_reg      <= third_of(base_third, sample_position[12]);
       op_data_reg       <= wide_word;
+      op_pick_reg       <= 3'b001 << third_of(base_third, sample_position[12]);
     end
   end
 
-  // A later repetition reads its word in the cycle after the operation,
-  // registers it two cycles later and writes the sum in the fourth cycle.
-  // The operation registers still hold the word then, because a stream's
-  // word operations are at least four cycles apart.
+  // A later repetition reads its word one cycle after the operation and
+  // writes the sum three cycles after the read. The operation registers
+  // still hold the word then, because a stream's word operations are at
+  // least four cycles apart.
   wire op_read = op_valid_reg && !op_first_reg;
   wire op_write = op_valid_reg && op_first_reg;
   reg  read_wait_reg;
@@ -129,7 +131,6 @@ module ipr_cpw_stream (
   reg             rd_ram_valid_reg;
   reg [      1:0] rd_cmd_third_reg;
   reg [BANKS-1:0] rd_ram_pick_reg;
-  reg [BANKS-1:0] op_pick_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -141,9 +142,6 @@ module ipr_cpw_stream (
     end
     rd_cmd_third_reg <= req_third_reg;
     rd_ram_pick_reg  <= 3'b001 << rd_cmd_third_reg;
-    if (word_ready) begin
-      op_pick_reg <= 3'b001 << third_of(base_third, sample_position[12]);
-    end
   end
 
   // Every bank has a command register in front, and the stream registers
