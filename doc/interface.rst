@@ -691,7 +691,7 @@ reason:
    * - ``LATE`` (3)
      - The arm point is not at least 64 samples after the current count when
        the descriptor is checked, or it passes while admission waits for a
-       free context, or the counter is not locked, or the frame difference
+       free context or for space in the token queue, or the counter is not locked, or the frame difference
        is 512 or more. The frame difference d is ``SFN`` minus the SFN label
        of the count, modulo 1,024. For d below 512, frame_start(SFN) is d
        frames of 1,228,800 samples after the start of the count's current

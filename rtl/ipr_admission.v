@@ -93,6 +93,7 @@ module ipr_admission (
   reg write_en_reg;
   reg [GW-1:0] tag_reg;
   reg late_sticky_reg;
+  reg late_wait_reg;
   reg order_sticky_reg;
 
   reg late_reg;
@@ -463,6 +464,22 @@ module ipr_admission (
       else if (armed_passed) armed_valid_reg <= 1'b0;
     end
     arm_early_reg <= occ_arm - 32'd64;
+  end
+
+  // A late verdict seen while the token waits is held until the push or a
+  // time jump, because the sign of the arm test turns back after a wait of
+  // 2^31 samples.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      late_wait_reg <= 1'b0;
+    end else if (push || tm_jump) begin
+      late_wait_reg <= 1'b0;
+    end else if (state_reg == ST_DECIDE && bound_done && late_reg) begin
+      late_wait_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
     if (tm_jump) order_end_reg <= armed_end_reg;
     else if (push && accept) order_end_reg <= occ_order_end;
     if (arm_fire) armed_end_reg <= end_mem[end_rd_reg[END_PTR_W-2:0]];
@@ -474,7 +491,7 @@ module ipr_admission (
   always @(*) begin
     if (timing_invalid || table_bad_reg) reason = `IPR_RR_INVALID;
     else if (timing_region) reason = `IPR_RR_REGION;
-    else if (late_reg || late_sticky_reg) reason = `IPR_RR_LATE;
+    else if (late_reg || late_sticky_reg || late_wait_reg) reason = `IPR_RR_LATE;
     else if (order_reg || order_sticky_reg) reason = `IPR_RR_ORDER;
     else if (bound_over) reason = `IPR_RR_BUDGET;
     else reason = `IPR_RR_NONE;

@@ -262,11 +262,13 @@ count. A reference left from before an idle period of 2^31 samples (17.5 s)
 or more therefore never rejects the next descriptor.
 
 The arm point of a descriptor is fixed when its timing is computed and is
-compared with the live count for ``LATE``. A descriptor whose arm point has
-passed and whose token then waits more than 2^31 samples for ``tok_ready``
-would see the sign of that difference turn and could be accepted. The design
-does not guard against this, because it needs the token queue to stall for
-17.5 s.
+compared with the live count for ``LATE``. Once the decision is ready, a
+``LATE`` verdict seen while the token waits for ``tok_ready`` is held in
+``late_wait_reg`` until the push, and a time jump clears it. Without it, a
+token that waited more than 2^31 samples (17.5 s) would see the sign of the
+difference turn back and could be accepted. The admission bench runs the
+count on by more than 2^31 samples during such a wait and expects ``LATE``
+from the reference model at the count where the arm point had passed.
 
 Outputs
 -------

@@ -295,6 +295,9 @@ module tb_admission;
   logic jump_q = 1'b0;
   longint count_q;
   logic locked_q;
+  // a verdict fixed before the push is taken from the model at that count
+  int late_ref_index = -1;
+  longint late_ref_count;
 
   always @(posedge clk) begin
     jump_q   <= tm_jump;
@@ -369,7 +372,7 @@ module tb_admission;
         int'(map_count),
         map_sfn,
         map_fsample,
-        int'(count_q),
+        int'((d == late_ref_index) ? late_ref_count : count_q),
         locked_q,
         toffset,
         limit_short,
@@ -738,6 +741,8 @@ module tb_admission;
   int row_start;
   int row_seen[8];
   int late_index;
+  int wrap_index;
+  longint wrap_late_from;
   int worked_index[8];
   int last_index[4][3];
   int empty_index;
@@ -1384,6 +1389,36 @@ module tb_admission;
     $display("sequence starts: %0d borrows %0d carries", borrow_seen, carry_seen);
     if (borrow_seen == 0 || carry_seen == 0) fail("no borrow or no carry into the high start bits");
     compares++;
+
+    // a descriptor that turns late while its token waits stays late after
+    // the count has run on for 2^31 samples and the sign of its arm test
+    // has turned back
+    x = base_desc(3, 0, 0, 2, 576);
+    place(x, 40000, 0);
+    wrap_late_from = plan_pos - label_off + 2 * SUBFRAME;
+    wrap_index = n_built;
+    tok_ready_pct = 0;
+    build(x);
+    while (n_sent < n_built) @(posedge clk);
+    repeat (200) @(posedge clk);
+    check("on time before the wait", longint'(n_done), longint'(wrap_index));
+    @(negedge clk);
+    count_step = 64'h10000;
+    while (count < wrap_late_from) @(posedge clk);
+    @(negedge clk);
+    late_ref_count = count;
+    late_ref_index = wrap_index;
+    count_step = 64'h1000000;
+    while (count < late_ref_count + 64'h80000000 + 64'h2000000) begin
+      repeat (4) @(posedge clk);
+      adm_ref_advance(int'(count));
+    end
+    @(negedge clk);
+    count_step = 1;
+    tok_ready_pct = 100;
+    wait_idle();
+    check("late after a wait past the sign of the count", reason_of[wrap_index], 3);
+    tok_ready_pct = 80;
 
     // coverage of the scenario
     $display("size changes that set the transform start: %0d", drain_seen);
