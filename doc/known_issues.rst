@@ -164,10 +164,6 @@ Weaknesses
        its first hit and to miss a violation of ``[*0:$]``. The checkers
        run in both simulators, but a checker with these operators may stay
        silent in the coverage build.
-   * - Late verdict after a very long wait
-     - A descriptor that has a context and is already late, then waits more
-       than 2^31 samples (17.5 s) for space in the token queue, sees the sign
-       of its late test turn back and can be accepted (:doc:`units/adm`).
    * - Schedule after a time jump
      - Occasions cancelled at a time jump keep their place in the latency
        schedule, so a new occasion placed inside a cancelled occasion's
