@@ -147,11 +147,18 @@ module ipr_adm_timing (
       ({1'd0, ndur, 2'b0} & {7{nt[2]}});
   wire [20:0] nrep3 = {17'd0, nrep} + {16'd0, nrep, 1'b0};
 
+  reg [TW-1:0] count_in_reg;
+  reg [20:0] fsample_in_reg;
+
+  // the frame base is taken from registered labels one stage later, because
+  // the count ports arrive late in the clock
   always @(posedge clk) begin
     if (start) begin
-      base_reg <= tm_count - {{(TW - 21) {1'b0}}, tm_fsample};
+      count_in_reg <= tm_count;
+      fsample_in_reg <= tm_fsample;
       frame_diff_reg <= sfn - tm_sfn;
     end
+    base_reg <= count_in_reg - {{(TW - 21) {1'b0}}, fsample_in_reg};
     lsym_reg <= {4'd0, l0} + {1'b0, nt_ndur} + (nslot ? 8'd14 : 8'd0);
     mu_reg <= mode_mu;
     short_reg <= !mode_long;
