@@ -28,6 +28,11 @@ export MACRO_PLACE_HALO = 2 2
 export MACRO_PIN_TRACK_OFFSET = 0.011
 export POST_MACRO_PLACE_TCL = $(PNR_HOME)macro_snap.tcl
 
+# no vias onto the edge pins of these macros, whose pin layer is free between
+# pins and rails: the router patched such vias toward the rails and left
+# hundreds of faults, where pins left on their own layer route clean
+export MACRO_PIN_VIA_BLOCK = fakeregfile_.*
+
 # hold buffers after the clock tree, in percent of the cells
 export HOLD_BUFFER_PERCENT = 60
 export POST_CTS_TCL = $(PNR_HOME)hold_repair.tcl
