@@ -28,9 +28,8 @@ export MACRO_PLACE_HALO = 2 2
 export MACRO_PIN_TRACK_OFFSET = 0.011
 export POST_MACRO_PLACE_TCL = $(PNR_HOME)macro_snap.tcl
 
-# no vias onto the edge pins of these macros, whose pin layer is free between
-# pins and rails: the router patched such vias toward the rails and left
-# hundreds of faults, where pins left on their own layer route clean
+# vias onto the edge pins of these macros are blocked, because the router
+# patched them toward the rails behind the pins and left hundreds of faults
 export MACRO_PIN_VIA_BLOCK = fakeregfile_.*
 
 # hold buffers after the clock tree, in percent of the cells
