@@ -28,17 +28,6 @@ Targets and checks not met
        precision). With eight streams only formats 0 to 2 (bound 2.59) and
        L = 139 at 15 kHz (1.30) still miss. Decisions agree on 100 % of
        52,992.
-   * - Layout of ``ipr_desc_fetch`` (``make pnr``)
-     - 411 router faults after two attempts (2 um and 5 um macro halo), all
-       at the edge pins of one ``fakeregfile_128x64`` placed at the edge of
-       the core. The unit routed clean on an earlier netlist, which is why
-       the memory organization kept its two register-file macros.
-   * - Layout of ``ipr_prof_buf`` (``make pnr``)
-     - 3,599 router faults after one attempt, 3,589 of them at the 32
-       ``fakeregfile_128x64`` of the final profiles. The final profiles are
-       written in the transform's bit-reversed order and read in natural
-       order, so they were kept on a two-port array (:doc:`memory`). They
-       need a one-port organization.
    * - Layout of ``ipr_spec_store`` (``make pnr``)
      - Routes clean, is proved equal and meets hold, but misses setup by
        2,957 ps at WC and 967 ps at BC after one attempt, on the read
@@ -146,6 +135,10 @@ Weaknesses
    * - Table flush in the admission bench
      - The admission unit bench does not check ``rt_flush`` and
        ``pt_flush``. The context table bench and the top-level tests do.
+   * - Via blockage of the register-file macros
+     - The V4 blockage over the edge pins of the ``fakeregfile`` macros is
+       kept in the layout database but not written to ``6_final.def``, so a
+       flow that reloads a layout from DEF does not see it.
    * - Layout port delays
      - The minimum port delays of the layout count from the clock's arrival
        at one register of the unit, not the earliest, so they can be off by

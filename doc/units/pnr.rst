@@ -88,7 +88,9 @@ Layout settings
      - Placed by the flow with a 2 um halo, then moved by up to 24 nm so that
        a track of the next metal layer runs 11 nm inside the centre of their
        edge pins (``MACRO_PIN_TRACK_OFFSET``, hook
-       ``syn/pnr/macro_snap.tcl``).
+       ``syn/pnr/macro_snap.tcl``). The same hook blocks V4 over the edge
+       pins of the ``fakeregfile`` macros (``MACRO_PIN_VIA_BLOCK``), so every
+       pin of those macros is left on M4.
    * - Hold buffers
      - After the clock tree, the flow's repair, which stops at a fifth of the
        cells, then a second repair of up to 60 % of the cells
@@ -121,18 +123,26 @@ module can be laid out at parameters of its own.
      - Equivalence from the end of a reset (``EQUIVALENCE_RESET``)
      - The filter rows and data stages hold no reset, so the routed netlist
        is compared with the RTL from a reset rather than from any state.
-   * - ``ipr_desc_fetch``
-     - Macro halo 5 um
-     - Second attempt after router faults with 2 um (see `Units with
-       macros`_).
 
 The fakeram and fakeregfile macros have 24 nm pins at their very edge, next
 to supply rails on the same layer. As placed, the two macros of
 ``ipr_desc_fetch`` left over 300 spacing faults and shorts at their pins.
 Moving them so that a track of the next layer runs 11 nm inside the pin
-centre cleared these, which is why every macro is moved after placement. On
-the present netlist the move no longer clears them (see `Units with
-macros`_).
+centre cleared these, which is why every macro is moved after placement.
+
+On later netlists the move left 411 router faults at the register-file
+macro that the placer set in R0, 366 of them on M4, and the same number
+with a 5 um halo. The LEF of ``fakeregfile_128x64`` leaves M4 free between
+the edge pins and the M4 rails, which start 48 nm inside the edge. Where the
+router reached a pin by a via from M5 on the snapped track, the pin and the
+via landing fell short of the M4 minimum area, and the patch that the router
+added ran onto the rails and the obstruction. The mirrored macro, whose
+pins were all left on M4, routed clean. A V4 blockage over the pin edges,
+one pin width wider on each side, makes every pin leave on M4. It took
+``ipr_desc_fetch`` from 411 faults to none and ``ipr_prof_buf`` from 3,599 to
+none, and three units without register files routed as before. The
+blockage is kept in the layout database, which the final rule check reads,
+and is not written to ``6_final.def``.
 
 Hold at the fast corner is the hard side. The hold buffers that remain with
 the minimum port delays above sit on short paths between registers, which
@@ -247,17 +257,17 @@ slack of 0 at both corners.
      - yes
      - pass
    * - ``ipr_desc_fetch``
-     - –
-     - –
-     - –
-     - –
-     - 411
-     - –
-     - –
-     - –
-     - –
-     - –
-     - fail
+     - 5,063
+     - 2
+     - 1,189
+     - 942
+     - 0
+     - 287.7
+     - 35.7
+     - 631.0
+     - 8.2
+     - yes
+     - pass
    * - ``ipr_ctx_table``
      - 26,875
      - 4
@@ -283,15 +293,15 @@ slack of 0 at both corners.
      - yes
      - pass
    * - ``ipr_admission``
-     - 18,003
+     - 18,264
      - 0
-     - 2,376
-     - 3,449
+     - 2,435
+     - 3,728
      - 0
-     - 160.0
-     - 22.5
-     - 615.5
-     - 6.5
+     - 237.7
+     - 10.6
+     - 574.7
+     - 5.3
      - yes
      - pass
    * - ``ipr_stream_ingest``
@@ -439,17 +449,17 @@ slack of 0 at both corners.
      - yes
      - pass
    * - ``ipr_prof_buf``
-     - –
-     - –
-     - –
-     - –
-     - 3599
-     - –
-     - –
-     - –
-     - –
-     - –
-     - fail
+     - 16,397
+     - 40
+     - 22,362
+     - 2,793
+     - 0
+     - 204.9
+     - 31.4
+     - 778.7
+     - 7.5
+     - yes
+     - pass
    * - ``ipr_spec_store``
      - 30,448
      - 64
@@ -491,12 +501,14 @@ The minimum port delays took most of the hold buffers away from the inputs.
 ``ipr_stream_ingest`` now needs 8,941 hold buffers against 23,000 before,
 and its cells fall from 57,059 to 42,945. The other units that were laid out
 before have up to 23 % fewer cells (``ipr_sc_extract``), except
-``ipr_admission``, whose RTL has grown since and which now takes 18,003
+``ipr_admission``, whose RTL has grown since and which now takes 18,264
 cells against 15,550. The buffers that remain sit between registers (see
 `Layout settings`_).
 
 The clock trees of the units reach their registers in the times below,
-from the sign-off timing of the final layouts. The minimum port delays
+from the sign-off timing of their final layouts. ``ipr_admission`` was laid
+out again after the table was taken, and the units that passed later are
+not in it. The minimum port delays
 count from one of these registers.
 
 .. list-table::
@@ -625,12 +637,9 @@ buffer on two ``fakeram_256x128`` and ``ipr_ctx_table`` its root and
 preamble tables on two ``fakeram7_256x32`` and two ``fakeram_256x128``, and
 both pass.
 
-``ipr_desc_fetch`` keeps its two ``fakeregfile_128x64`` and routed clean
-before. On the present netlist it does not: the router leaves 412 faults
-with the 2 um halo and 411 with a 5 um halo, 366 of them on M4, all in
-front of the edge pins of the macro that the placer sets in R0 at the right
-edge of the core. The mirrored macro at the left edge routes clean. The
-unit keeps the 5 um halo of its second attempt.
+``ipr_desc_fetch`` keeps its two ``fakeregfile_128x64``. With the via
+blockage of `Layout settings`_ it passes on the shared 2 um halo, and it
+passed with a 5 um halo as well (4,887 cells, WC setup 282.5 ps).
 
 ``ipr_spec_store`` places its 64 banks on one ``fakeram7_2048x39`` each. It
 routes clean, is proved equal and meets hold, but misses setup by 2,957 ps
@@ -642,9 +651,9 @@ made. A miss of this size calls for pipeline stages in the read selection
 near the banks rather than for a layout setting.
 
 ``ipr_prof_buf`` places eight ``fakeram_256x128`` for the running sums and
-32 ``fakeregfile_128x64`` for the final profiles. The router leaves 3,599
-faults, 3,589 of them at the register-file macros and one at a 256x128
-macro. One attempt was made.
+32 ``fakeregfile_128x64`` for the final profiles. Its first attempt left
+3,599 router faults, 3,589 of them at the register-file macros. The second,
+with the via blockage, passes.
 
 Gate-level simulation
 ---------------------
