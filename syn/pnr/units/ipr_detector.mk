@@ -1,3 +1,2 @@
-# repair hold to 15 ps, because the wires of the routed layout left the write
-# data pins of the window list macros up to 7 ps short at BC with no margin
+# hold repaired to 15 ps, as routing left the window list macros' data pins up to 7 ps short at BC
 export HOLD_SLACK_MARGIN = 15
