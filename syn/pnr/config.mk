@@ -28,6 +28,10 @@ export MACRO_PLACE_HALO = 2 2
 export MACRO_PIN_TRACK_OFFSET = 0.011
 export POST_MACRO_PLACE_TCL = $(PNR_HOME)macro_snap.tcl
 
+# vias onto the edge pins of these macros are blocked, because the router
+# patched them toward the rails behind the pins and left hundreds of faults
+export MACRO_PIN_VIA_BLOCK = fakeregfile_.*
+
 # hold buffers after the clock tree, in percent of the cells
 export HOLD_BUFFER_PERCENT = 60
 export POST_CTS_TCL = $(PNR_HOME)hold_repair.tcl
