@@ -157,6 +157,7 @@ module ipr_corr_path #(
       .ADDR_W(SADDR_W)
   ) u_spec_store (
       .clk      (clk),
+      .rst_n    (rst_n),
       .wr_en    (st_wr_en),
       .wr_half  (st_wr_half),
       .wr_stream(st_wr_stream),

@@ -31,7 +31,7 @@ module ipr_corr_read #(
     output reg rel_half,
     output reg rel_double,
 
-    // spectrum store reads, two-cycle latency
+    // spectrum store reads, five-cycle latency
     output reg               st_rd_en,
     output reg               st_rd_half,
     output reg  [       2:0] st_rd_stream,
@@ -146,7 +146,8 @@ module ipr_corr_read #(
   end
 
 
-  // read pipeline, data returns in a3
+  // read pipeline, data returns ST_LAT + 1 clocks after rd_go
+  localparam ST_LAT = 5;
   localparam A_QUARTER = 0;
   localparam A_OFFSET = A_QUARTER + 2;
   localparam A_SHIFT = A_OFFSET + 2;
@@ -157,18 +158,10 @@ module ipr_corr_read #(
   localparam A_ROOT = A_DOUBLE + 1;
   localparam A_W = A_ROOT + 8 * RW;
 
-  reg a1_valid_reg;
-  reg a1_produce_reg;
-  reg a1_release_reg;
-  reg [A_W-1:0] a1_reg;
-  reg a2_valid_reg;
-  reg a2_produce_reg;
-  reg a2_release_reg;
-  reg [A_W-1:0] a2_reg;
-  reg a3_valid_reg;
-  reg a3_produce_reg;
-  reg a3_release_reg;
-  reg [A_W-1:0] a3_reg;
+  reg [ST_LAT:0] a_valid_reg;
+  reg [ST_LAT:0] a_produce_reg;
+  reg [ST_LAT:0] a_release_reg;
+  reg [(ST_LAT+1)*A_W-1:0] a_reg;
 
 
   reg [1:0] rd_quarter;
@@ -194,27 +187,15 @@ module ipr_corr_read #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      st_rd_en       <= 1'b0;
-      a1_valid_reg   <= 1'b0;
-      a1_produce_reg <= 1'b0;
-      a1_release_reg <= 1'b0;
-      a2_valid_reg   <= 1'b0;
-      a2_produce_reg <= 1'b0;
-      a2_release_reg <= 1'b0;
-      a3_valid_reg   <= 1'b0;
-      a3_produce_reg <= 1'b0;
-      a3_release_reg <= 1'b0;
+      st_rd_en      <= 1'b0;
+      a_valid_reg   <= {(ST_LAT + 1) {1'b0}};
+      a_produce_reg <= {(ST_LAT + 1) {1'b0}};
+      a_release_reg <= {(ST_LAT + 1) {1'b0}};
     end else begin
-      st_rd_en       <= rd_go;
-      a1_valid_reg   <= rd_go;
-      a1_produce_reg <= rd_go && rd_producing;
-      a1_release_reg <= rd_done && rd_occ_last_reg;
-      a2_valid_reg   <= a1_valid_reg;
-      a2_produce_reg <= a1_produce_reg;
-      a2_release_reg <= a1_release_reg;
-      a3_valid_reg   <= a2_valid_reg;
-      a3_produce_reg <= a2_produce_reg;
-      a3_release_reg <= a2_release_reg;
+      st_rd_en      <= rd_go;
+      a_valid_reg   <= {a_valid_reg[ST_LAT-1:0], rd_go};
+      a_produce_reg <= {a_produce_reg[ST_LAT-1:0], rd_go && rd_producing};
+      a_release_reg <= {a_release_reg[ST_LAT-1:0], rd_done && rd_occ_last_reg};
     end
   end
 
@@ -222,30 +203,34 @@ module ipr_corr_read #(
     st_rd_half   <= rd_half_reg;
     st_rd_stream <= rd_stream_reg;
     st_rd_addr   <= rd_base_reg + {{(ADDR_W - 9) {1'b0}}, rd_group_reg};
-    a1_reg       <= a0;
-    a2_reg       <= a1_reg;
-    a3_reg       <= a2_reg;
+    a_reg        <= {a_reg[ST_LAT*A_W-1:0], a0};
   end
+
+  // stage that meets the read data
+  wire           ar_valid = a_valid_reg[ST_LAT];
+  wire           ar_produce = a_produce_reg[ST_LAT];
+  wire           ar_release = a_release_reg[ST_LAT];
+  wire [A_W-1:0] ar_word = a_reg[ST_LAT*A_W+:A_W];
 
   // the half is free once its last read has left the banks
   always @(posedge clk) begin
     if (!rst_n) begin
       rel_valid <= 1'b0;
     end else begin
-      rel_valid <= a3_release_reg;
+      rel_valid <= ar_release;
     end
   end
 
   always @(posedge clk) begin
-    rel_half   <= a3_reg[A_HALF];
-    rel_double <= a3_reg[A_DOUBLE];
+    rel_half   <= ar_word[A_HALF];
+    rel_double <= ar_word[A_DOUBLE];
   end
 
   // undo the sub-bank rotation, then realign to element groups
-  wire    [       1:0] a3_quarter = a3_reg[A_QUARTER+:2];
-  wire    [       1:0] a3_offset = a3_reg[A_OFFSET+:2];
-  wire    [      10:0] a3_index = a3_reg[A_INDEX+:11];
-  wire    [      10:0] a3_seq_len = a3_reg[A_SEQ_LEN+:11];
+  wire    [       1:0] ar_quarter = ar_word[A_QUARTER+:2];
+  wire    [       1:0] ar_offset = ar_word[A_OFFSET+:2];
+  wire    [      10:0] ar_index = ar_word[A_INDEX+:11];
+  wire    [      10:0] ar_seq_len = ar_word[A_SEQ_LEN+:11];
   reg     [4*2*DW-1:0] group_data;
   reg     [4*2*DW-1:0] prev_data_reg;
   reg     [4*2*DW-1:0] elements;
@@ -254,12 +239,12 @@ module ipr_corr_read #(
   integer              j;
   always @(*) begin
     for (j = 0; j < 4; j = j + 1) begin
-      bank = j[1:0] + a3_quarter;
+      bank = j[1:0] + ar_quarter;
       group_data[j*2*DW+:2*DW] = st_rd_data[bank*2*DW+:2*DW];
     end
     for (j = 0; j < 4; j = j + 1) begin
-      pos = {1'b0, a3_offset} + j[2:0];
-      if ((a3_index + j[10:0]) >= a3_seq_len) begin
+      pos = {1'b0, ar_offset} + j[2:0];
+      if ((ar_index + j[10:0]) >= ar_seq_len) begin
         elements[j*2*DW+:2*DW] = {2 * DW{1'b0}};
       end else if (pos[2]) begin
         elements[j*2*DW+:2*DW] = group_data[pos[1:0]*2*DW+:2*DW];
@@ -270,7 +255,7 @@ module ipr_corr_read #(
   end
 
   always @(posedge clk) begin
-    if (a3_valid_reg) begin
+    if (ar_valid) begin
       prev_data_reg <= group_data;
     end
   end
@@ -285,14 +270,14 @@ module ipr_corr_read #(
     if (!rst_n) begin
       p3_valid_reg <= 1'b0;
     end else begin
-      p3_valid_reg <= a3_produce_reg;
+      p3_valid_reg <= ar_produce;
     end
   end
 
   always @(posedge clk) begin
     p3_elements_reg <= elements;
-    p3_shift_reg    <= a3_reg[A_SHIFT+:SHIFT_W];
-    p3_root_reg     <= a3_reg[A_ROOT+:8*RW];
+    p3_shift_reg    <= ar_word[A_SHIFT+:SHIFT_W];
+    p3_root_reg     <= ar_word[A_ROOT+:8*RW];
   end
 
   // normalisation and conjugate multiply

@@ -32,7 +32,7 @@ module ipr_correlator #(
     input  wire [CXW-1:0] cr_rd_hdr,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // spectrum store reads, two-cycle latency
+    // spectrum store reads, five-cycle latency
     output reg               st_rd_en,
     output reg               st_rd_half,
     output reg  [       2:0] st_rd_stream,

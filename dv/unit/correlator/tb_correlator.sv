@@ -112,6 +112,7 @@ module correlator_bench #(
 
   ipr_spec_store u_spec_store (
       .clk      (clk),
+      .rst_n    (rst_n),
       .wr_en    (st_wr_en),
       .wr_half  (st_wr_half),
       .wr_stream(st_wr_stream),

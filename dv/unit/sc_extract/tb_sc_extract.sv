@@ -6,6 +6,7 @@ module tb_sc_extract;
   localparam int TW = `IPR_TAG_W;
   localparam int CXW = `IPR_CX_W;
   localparam int WATCHDOG = 400000;
+  localparam int STORE_LAT = 5;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -83,6 +84,7 @@ module tb_sc_extract;
 
   ipr_spec_store u_store (
       .clk      (clk),
+      .rst_n    (rst_n),
       .wr_en    (st_wr_en),
       .wr_half  (st_wr_half),
       .wr_stream(st_wr_stream),
@@ -252,8 +254,7 @@ module tb_sc_extract;
         st_rd_addr   = f_local * words + group;
         @(negedge clk);
         st_rd_en = 1'b0;
-        @(negedge clk);
-        @(negedge clk);
+        repeat (STORE_LAT - 1) @(negedge clk);
         if (st_rd_data[sub*36+:18] !== 18'(corr_ref_fout_i(a.tag, a.stream, bin)) ||
             st_rd_data[sub*36+18+:18] !== 18'(corr_ref_fout_q(a.tag, a.stream, bin))) begin
           check(0, $sformatf("tag %0d stream %0d occasion %0d element %0d: wrong word", a.tag,
