@@ -6,6 +6,8 @@ dv/checkers/ipr_cpw_checker.sv
 dv/checkers/ipr_fft_core_checker.sv
 dv/checkers/ipr_corr_store_chk.sv
 dv/checkers/ipr_corr_store_bind.sv
+dv/checkers/ipr_spec_store_chk.sv
+dv/checkers/ipr_spec_store_bind.sv
 dv/checkers/ipr_corr_extract_chk.sv
 dv/checkers/ipr_corr_correlator_chk.sv
 dv/checkers/ipr_corr_combiner_chk.sv

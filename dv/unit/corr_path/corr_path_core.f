@@ -26,6 +26,8 @@ dv/checkers/ipr_ctrl_fifo_chk.sv
 dv/checkers/ipr_ram_line_chk.sv
 dv/checkers/ipr_corr_store_chk.sv
 dv/checkers/ipr_corr_store_bind.sv
+dv/checkers/ipr_spec_store_chk.sv
+dv/checkers/ipr_spec_store_bind.sv
 dv/checkers/ipr_corr_extract_chk.sv
 dv/checkers/ipr_corr_correlator_chk.sv
 dv/checkers/ipr_corr_combiner_chk.sv

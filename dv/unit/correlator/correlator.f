@@ -11,6 +11,8 @@ dv/unit/corr/corr_tb_pkg.sv
 dv/unit/corr/ipr_fft_core_stub.sv
 dv/checkers/ipr_ctrl_fifo_chk.sv
 dv/checkers/ipr_corr_store_chk.sv
+dv/checkers/ipr_spec_store_chk.sv
+dv/checkers/ipr_spec_store_bind.sv
 dv/checkers/ipr_corr_extract_chk.sv
 dv/checkers/ipr_corr_correlator_chk.sv
 dv/unit/correlator/tb_correlator.sv

@@ -1,0 +1,9 @@
++incdir+rtl
++define+IPR_MACROS
+syn/pnr/macro_models.v
+rtl/ipr_ram_sp.v
+rtl/ipr_spec_store.v
+dv/checkers/ipr_corr_store_chk.sv
+dv/checkers/ipr_spec_store_chk.sv
+dv/checkers/ipr_spec_store_bind.sv
+dv/unit/spec_store/tb_spec_store.sv
