@@ -793,9 +793,9 @@ bits) move into flip-flops.
 Latency
 -------
 
-The ring, the spectrum store, the delay lines and the detector banks keep
-their read latency. The changes that add clocks are listed below against
-the constants of :doc:`timing`.
+The ring, the delay lines and the detector banks keep their read latency.
+The changes that add clocks are listed below against the constants of
+:doc:`timing`.
 
 .. list-table::
    :header-rows: 1
@@ -821,6 +821,11 @@ the constants of :doc:`timing`.
    * - Report buffer
      - 1 a record
      - ``T_REC`` grows from 48 to 49.
+   * - Spectrum store
+     - 3
+     - ``T_CS`` unchanged at 112. The store's request and data stages for
+       its layout (:doc:`units/corr`) take the read latency from two to five
+       clocks.
 
 The latency bound in :doc:`timing` is checked by ``top_latency_short`` and
 ``top_latency_long``, which must be rerun on the new RTL.

@@ -99,7 +99,8 @@ Units
      - Slot timer, stream ingest, band extraction.
    * - ``fft_core_*``, ``cp_window_*``
      - Transform core at every size in both directions, CP window.
-   * - ``sc_extract``, ``combiner``, ``correlator_*``, ``corr_path_*``
+   * - ``spec_store``, ``sc_extract``, ``combiner``, ``correlator_*``,
+       ``corr_path_*``
      - Correlation path, with the transform core and alone.
    * - ``det_root_gen``, ``det_model``, ``det_div``, ``det_rtl``,
        ``det_rate``, ``det_b2b``, ``det_latency``, ``det_reset_sweep``,

@@ -552,9 +552,9 @@ netlist has no unit modules.
      - ``ipr_cpw_checker``
    * - ``ipr_fft_core``
      - ``ipr_fft_core_checker``
-   * - ``ipr_corr_path``, ``ipr_sc_extract``, ``ipr_correlator``,
-       ``ipr_combiner``, ``ipr_prof_buf``
-     - ``ipr_corr_store_chk``, ``ipr_corr_extract_chk``,
+   * - ``ipr_corr_path``, ``ipr_sc_extract``, ``ipr_spec_store``,
+       ``ipr_correlator``, ``ipr_combiner``, ``ipr_prof_buf``
+     - ``ipr_corr_store_chk``, ``ipr_spec_store_chk``, ``ipr_corr_extract_chk``,
        ``ipr_corr_correlator_chk``, ``ipr_corr_combiner_chk``,
        ``ipr_corr_profile_chk``
    * - ``ipr_detector``, ``ipr_det_window``, ``ipr_root_gen``

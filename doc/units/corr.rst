@@ -134,11 +134,39 @@ Both access patterns are free of bank conflicts:
   rewritten only after the correlator has released it. The bound checker
   asserts both.
 
-The half is released (``rel_*``) four cycles after the last read of the
-occasion's final profile is issued, when that read has left the banks. The forward transform has no back-pressure, so the
+The half is released (``rel_*``) seven cycles after the last read of the
+occasion's final profile is issued, when the data of that read have left the
+store. The forward transform has no back-pressure, so the
 latency budget must keep a new occasion's data from reaching a half that has
 not been released. The extraction does not stall or drop data. An overrun
 would overwrite the spectrum in use, and the checker flags it.
+
+The store is pipelined for its layout, in which the 64 macros fill most of
+the unit. A group holds the four banks of one half and one sub-bank, with the
+registers of its bank and group stages placed next to them.
+
+.. list-table:: Store stages
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Registers
+   * - Port
+     - Every write and read input.
+   * - Bank
+     - Enable, write enable and address of each bank, write data of each
+       group. A write wins over a read of the same bank, which the checker
+       forbids.
+   * - Group
+     - The word of the one bank of the group that was read, or zero.
+   * - Output
+     - ``rd_data``, the word of the one group of each sub-bank that was read.
+       It holds its value until the next read returns.
+
+Writes and reads take the same two request stages, so every bank sees the
+accesses in port order. A read issued in the cycle after a write of its word
+returns the new word. Read data are on ``rd_data`` five cycles after the read
+is on the ports. A reset drops the requests in flight.
 
 Correlator
 ----------
@@ -168,8 +196,9 @@ For each profile the read engine reads ``W_L`` words, aligned groups
 ``floor(BIN[f]/4)`` onwards, one a cycle. From the second word on, each read
 also takes one root beat and produces one product beat (elements 4b to
 4b + 3), so a read waits for a root beat and for a free place in the 16-beat
-product queue, counted by a credit counter. The data returns two cycles after
-the store sees the read.
+product queue, counted by a credit counter. The data returns five cycles after
+the store sees the read (see `Spectrum store`_). The 16 credits cover the
+read and multiply pipeline, so the reads still run at one a cycle.
 
 .. list-table:: Read pipeline
    :header-rows: 1
@@ -179,9 +208,9 @@ the store sees the read.
      - Work
    * - a0
      - Read issued, root beat taken.
-   * - a1, a2
-     - Store banks and output register.
-   * - a3
+   * - a1 to a5
+     - Store port, bank, group and output stages.
+   * - a6
      - Sub-bank rotation undone by the quarter, realignment by ``BIN[f] mod 4``
        with the previous word, elements at or beyond L set to zero.
    * - p3
@@ -334,6 +363,12 @@ instead, and the model then takes the core's own reference
 
    * - Test
      - Content
+   * - ``spec_store``
+     - The store alone against a bank model, with random writes and reads on
+       a few words so that reads often follow a write of their word. Every
+       read is compared five cycles after the request and while it is held.
+       Covers resets in mid-traffic with an access in the first cycle after.
+       ``spec_store_pipe_macro`` runs the same bench on the macro models.
    * - ``sc_extract``
      - Extraction and store alone. Every element is read back at the
        place the bank map gives. Shifts, exponents and two-half
@@ -364,8 +399,10 @@ instead, and the model then takes the core's own reference
        announced within T_CL = M/4 + 72 clocks of the last input beat of its
        job (measured: M/4 + 65).
 
-The bound checkers (``dv/checkers/ipr_corr_*.sv``) assert that no store bank
-is read and written in one cycle, that the four kept lanes of a beat use four
+The bound checkers (``dv/checkers/ipr_corr_*.sv`` and
+``ipr_spec_store_chk.sv``) assert that no store bank is read and written in
+one cycle, that every store read is answered by exactly one group of each
+sub-bank, that the four kept lanes of a beat use four
 sub-banks, that no occasion enters an unreleased half, that root requests
 and core input are held until taken, that the product queue cannot
 overflow, that final storage is claimed only when free and written only when
