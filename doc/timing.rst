@@ -71,7 +71,8 @@ test when T_FE, T_FL, T_CS or T_CL exceeds its limit.
        that spectrum, when the correlator waits for it. It covers the
        announcement, the header read, the first root inversion and the read
        and multiply pipeline.
-     - 83, 93 and 98 for M = 256, 1,024 and 2,048 (top level). Margin 14.
+     - 87, 97 and 102 for M = 256, 1,024 and 2,048 (top level), with the
+       store's read latency of five clocks. Margin 10.
    * - ``C``
      - M/4
      - Correlator job, one per stream, frequency occasion and root. The
