@@ -823,9 +823,9 @@ The changes that add clocks are listed below against the constants of
      - ``T_REC`` grows from 48 to 49.
    * - Spectrum store
      - 3
-     - ``T_CS`` unchanged at 112. The store's request and data stages for
-       its layout (:doc:`units/corr`) take the read latency from two to five
-       clocks.
+     - ``T_CS`` unchanged at 112, measured 102 at worst. The store's
+       request and data stages for its layout (:doc:`units/corr`) take the
+       read latency from two to five clocks.
 
 The latency bound in :doc:`timing` is checked by ``top_latency_short`` and
 ``top_latency_long``, which must be rerun on the new RTL.
