@@ -28,11 +28,17 @@ Targets and checks not met
        precision). With eight streams only formats 0 to 2 (bound 2.59) and
        L = 139 at 15 kHz (1.30) still miss. Decisions agree on 100 % of
        52,992.
-   * - Layout of ``ipr_spec_store`` (``make pnr``)
-     - Routes clean, is proved equal and meets hold, but misses setup by
-       2,957 ps at WC and 967 ps at BC after one attempt, on the read
-       selection across 64 banks of ``fakeram7_2048x39`` in a 699 um core.
-       The read selection needs pipeline stages near the banks.
+   * - Layout of ``ipr_cp_window`` (``make pnr``)
+     - Misses hold at BC by 4.6 ps on three paths from a bank register to a
+       macro pin after two attempts, and meets every other check. The hold
+       repair after global routing kept 20 ps of margin, and the extracted
+       wires took 20 to 25 ps of it away. A larger margin or a hold repair
+       after detailed routing was not tried.
+   * - Layout of ``ipr_detector`` (``make pnr``)
+     - Misses hold at BC by 3.9 ps at one write-data pin of a window-list
+       macro after two attempts, and meets every other check. The repair
+       sees these nets through the global-route estimate, which put their
+       wire delay about 28 ps above the extracted value.
    * - Units not laid out on the present RTL (``make pnr``)
      - ``ipr_correlator``, ``ipr_cp_window``, ``ipr_fft`` and ``ipr_detector``
        were not laid out after their memories were rebuilt, for lack of
@@ -139,6 +145,14 @@ Weaknesses
      - The V4 blockage over the edge pins of the ``fakeregfile`` macros is
        kept in the layout database but not written to ``6_final.def``, so a
        flow that reloads a layout from DEF does not see it.
+   * - Slew limits in the layout checks
+     - The pass rules of ``make pnr`` do not check maximum slew. The second
+       layout of ``ipr_cp_window`` has hold buffers up to 439 ps against the
+       320 ps limit at WC and one violation at BC.
+   * - Decimation 3 front end
+     - ``T_FE`` at decimation 3 was measured (204 clocks) before the ring
+       banks of the CP window were registered, which added 5 to 6 clocks at
+       the other decimations, and not since. The limit is 1,152.
    * - Layout port delays
      - The minimum port delays of the layout count from the clock's arrival
        at one register of the unit, not the earliest, so they can be off by

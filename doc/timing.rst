@@ -49,8 +49,10 @@ test when T_FE, T_FL, T_CS or T_CL exceeds its limit.
      - Front end: from E to the first input beat of the occasion's first
        forward job, when the transform core is free. It covers the filter
        support, the window and the input ring.
-     - 36, 164, 204 and 1,068 for decimation 1, 2, 3 and 12 (top level).
-       Margin 28 over decimation 2 and 84 over decimation 12.
+     - 41, 170 and 1,071 for decimation 1, 2 and 12 (top level, with the
+       registered ring banks). Decimation 3 measured 204 before them and was
+       not exercised since. Margin 22 over decimation 2 and 81 over
+       decimation 12.
    * - ``J``
      - N/4 + 16
      - Forward transform job: the transform input is busy for N/4 beats and

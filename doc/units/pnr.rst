@@ -119,6 +119,14 @@ module can be laid out at parameters of its own.
      - Set for the eight register-file macros that the unit held before,
        whose 2 um channels did not route. Its two 256x128 macros route with
        it.
+   * - ``ipr_cp_window``
+     - Hold repair margin 20 ps (``HOLD_SLACK_MARGIN``)
+     - Second attempt, after the first missed hold at BC by 4.5 ps on bank
+       register to macro paths.
+   * - ``ipr_detector``
+     - Hold repair margin 15 ps (``HOLD_SLACK_MARGIN``)
+     - Second attempt, after the first missed hold at BC by 6.9 ps at the
+       window-list macros.
    * - ``ipr_band_extract``
      - Equivalence from the end of a reset (``EQUIVALENCE_RESET``)
      - The filter rows and data stages hold no reset, so the routed netlist
@@ -641,14 +649,39 @@ both pass.
 blockage of `Layout settings`_ it passes on the shared 2 um halo, and it
 passed with a 5 um halo as well (4,887 cells, WC setup 282.5 ps).
 
-``ipr_spec_store`` places its 64 banks on one ``fakeram7_2048x39`` each. It
-routes clean, is proved equal and meets hold, but misses setup by 2,957 ps
-at WC and by 967 ps at BC. The macros fill a core of 699 um square, the
-clock tree reaches the registers after 476 to 851 ps at WC, and the worst
-path runs from ``rd_stream_reg`` through the selection among the 64 bank
-outputs to ``rd_data``, across the core within one clock. One attempt was
-made. A miss of this size calls for pipeline stages in the read selection
-near the banks rather than for a layout setting.
+``ipr_spec_store`` places its 64 banks on one ``fakeram7_2048x39`` each.
+Its first layout missed setup by 2,957 ps at WC and by 967 ps at BC, on the
+selection among the 64 bank outputs across a core of 699 um. The store now
+registers every request at its ports, again at each bank, and the read word
+at each group of four banks before the output, so no path crosses the core
+in one clock (:doc:`corr`). With these stages it passes on its second
+attempt, and the placer sets the macros in rows by sub-bank with the banks
+of a group side by side.
+
+``ipr_cp_window`` places its 120 ring banks in a core of about 955 um. Its
+first layout missed setup by 343 ps at WC, from the output queue's read
+selection to ``fin_data`` and from the ring macros through the selection to
+``norm_data_reg``. The unit now registers each bank's commands and read
+data, and serves its outputs from a queue with its head in a register. The
+second attempt meets setup at both corners but misses hold at BC by 4.6 ps
+on three paths from a bank register to a macro pin
+(``g_stream[3].g_bank[0].cmd_addr_reg[8]`` to ``addr_in[8]`` is the worst).
+The repair after global routing kept 20 ps of margin on these paths, and the
+extracted wires of the final layout took 20 to 25 ps of it away.
+
+``ipr_detector`` routes clean with its six register files and 25 one-port
+macros and is proved equal to its RTL from any state. Both attempts miss
+hold at BC on the ``wd_in`` pins of the window-list macros of
+``u_marks``, which one inverter behind the ``owner`` registers drives. With
+the shared settings ten endpoints missed by up to 6.9 ps. With a repair
+margin of 15 ps one endpoint misses by 3.9 ps
+(``owner_len_reg[15]`` to ``g_list[2]`` ``wd_in[16]``). On that path the
+global-route estimate gave 46.4 ps of wire delay and the extracted wires
+17.8 ps.
+
+The repair after global routing is the last hold repair of the flow, so a
+hold margin smaller than the gap between estimated and extracted wires
+leaves such paths short. Two attempts were made at each unit.
 
 ``ipr_prof_buf`` places eight ``fakeram_256x128`` for the running sums and
 32 ``fakeregfile_128x64`` for the final profiles. Its first attempt left
