@@ -9,10 +9,13 @@ read and one write port) wrapper, and with ``IPR_MACROS`` defined the
 wrappers tile every array over 4,096 bits with macros of the ASAP7 platform.
 Arrays of 4,096 bits or less are registers.
 
-The organization given here replaces the present tiling. It places 296
+The organization given here replaces the present tiling. It places 272
 macros instead of 1,348, most of them one-port macros with sparse pins.
 The counts are taken from the tiling rules of the wrappers. For the units
-built so far, ``make synth-units`` places the same numbers of macros.
+built so far, ``make synth-units`` places the same numbers of macros. The
+``ipr_prof_buf`` row is the built unit, whose final profiles are still on 32
+``fakeregfile_128x64``. The one-port final profiles of `Profile buffer`_
+are not built yet and take it to 16 macros.
 
 .. list-table::
    :header-rows: 1
@@ -122,7 +125,7 @@ RTL change is built on them. Area is the LEF outline.
      - 8.36 x 33.60
      - 281
      - 0.144
-     - Final profiles, descriptor buffer, detector end maps
+     - Descriptor buffer, detector end maps
    * - ``fakeregfile_64x64``, ``fakeregfile_32x46``
      - 8.36 x 28.00, 6.08 x 16.80
      - 234, 102
@@ -448,18 +451,185 @@ order. The detector reads a final profile in natural order.
   from a base that is a multiple of 64. A word is read again on the next
   stream's pass, M/4 clocks or more after its read, and its update is
   written six clocks after its read.
-* Final profiles. The array keeps ``ipr_ram_dp`` on 32
-  ``fakeregfile_128x64``. It is written in column order, which is
-  bit-reversed, and read in natural order, so the two words of a row would
-  arrive M/8 clocks apart on the write side. A one-port array would need
-  one row access a clock for the reads and one every second clock for the
-  writes.
+* Final profiles. Four one-port banks of 512 x 128 bits, each on two
+  ``fakeram_256x128``, with a write buffer of one word (`Final profiles`_).
 
 The combiner gives the running-sum address from its ``c0`` stage, two
 clocks ahead of its use, so the sums keep their timing and ``T_CL`` does not
-change. The detector port is unchanged. The unit's ports do not change. The
-two arrays take 40 macros instead of 64. The final profiles would fit a
-one-port array if the detector read a profile in the order it is written.
+change. The two arrays take 16 macros instead of 64.
+
+Final profiles
+~~~~~~~~~~~~~~
+
+A profile of M points fills 2^l words, with l = log2(M/4), from a base that
+is a multiple of 2^l. Word A of the array (A = base + a, where a is the word
+within the profile) is placed in bank {A[l - 1], A[0]} at row
+{A[10:l], A[l - 2:1]}. Each bank is an ``ipr_ram_sp`` of 512 words with
+``SHAPE`` 256x128.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 18 22 30
+
+   * - M
+     - Words
+     - Bank
+     - Row
+     - Blocks of 64 words
+   * - 256
+     - 64
+     - {A[5], A[0]}
+     - {A[10:6], A[4:1]}
+     - 1
+   * - 1,024
+     - 256
+     - {A[7], A[0]}
+     - {A[10:8], A[6:1]}
+     - 4
+   * - 2,048
+     - 512
+     - {A[8], A[0]}
+     - {A[10:9], A[7:1]}
+     - 8
+
+The combiner writes word a = br_l(t) at beat t of a job, so bit l - 1 of a is
+bit 0 of t and changes at every beat. The detector reads word a in clock a
+of its pass, so bit 0 changes at every read. Final writes in
+consecutive clocks therefore never go to the same bank, and neither do reads
+in consecutive clocks. This also holds from one profile to the next and at a
+change of size, because a job starts at beat 0 after a beat with bit 0 set,
+and a pass starts at word 0 after word 2^l - 1. No single bank bit can
+change at every step of both orders, which is why four banks are used and
+not two.
+
+The read always takes its bank. A final write to any other bank is made in
+its own clock. A write to the bank being read is held in a register of one
+word with its bank and row (``hold_valid_reg`` and the other ``hold_*_reg``)
+and written in the next clock. In that clock the reader is idle or on
+another bank, and the next final write, if there is one, goes to a bank
+other than the held word's, so the register is free again by the end of the
+clock and no write meets a full register. One word of buffer is enough, and
+every word reaches its bank in the clock of its ``fin_wr_en`` or the next.
+Two banks can be written in one clock, the held word into one and the new
+word into another, and no bank ever sees two accesses in one clock.
+
+``scripts/prof_bank_check.py`` works this through. It checks the bank
+order of both sides for every pair of sizes in sequence, searches every
+sequence of reads and writes in which neither side repeats a bank, and
+simulates the real orders, back to back and with random gaps, for the nine
+pairs of writer and reader sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Case
+     - Words held at most
+     - Longest wait (clocks)
+     - Words held over four jobs back to back
+   * - Any sequences without a repeated bank (25 states)
+     - 1
+     - 1
+     -
+   * - Writer and reader of 64 words
+     - 1
+     - 1
+     - 116 of 256
+   * - Writer and reader of 512 words
+     - 1
+     - 1
+     - 1,012 of 2,048
+   * - Other seven pairs of sizes
+     - 1
+     - 1
+     - up to 258
+
+When the two sides run in step, every second word waits one clock. The
+same search with writes that may repeat a bank reaches five held words,
+where it stops, so the bound rests on the write order.
+
+The size of a write comes with it on a new input ``fin_wr_log2n``, the
+job's ``log2n`` (8, 10 or 11), which the combiner registers from its ``c5``
+stage together with ``fin_wr_addr``. The read side keeps the size of every
+64-word block in a table of 32 entries of two bits, which every final write
+sets for its own block. The detector reads only the blocks of announced
+profiles, and every word of such a profile has been written with its size,
+so the table gives each read the size of its profile. The table is read with
+``pb_rd_addr`` in the clock of the request, and the bank and row are
+registered with the address.
+
+A word never has to be read from the hold register. The detector reads a
+profile only after its announcement, which leaves the combiner five clocks
+after the last final write of the profile at the earliest (``c6`` to the
+output of the announcement queue), so every word is in its bank before the
+first read of its profile. While a word is held, the detector can only be
+reading another profile, in other claimed blocks. No forwarding path is
+built.
+
+Profiles of different sizes can be live together, for example the last
+profile of an occasion that the detector still reads and the first profile
+of the next occasion that the combiner writes. Their words never share a
+location. For the larger size l2, the top 11 - l2 bits of the row are
+A[10:l2] for both profiles, and the smaller profile lies outside the aligned
+range that the larger one fills. The script checks every pair of live slots.
+
+The detector does not pause inside a pass. Between passes it reads nothing,
+which only frees banks. The inverse transform can pause inside a job, which
+only separates two writes, and the rule above is about consecutive clocks
+only. A held word is written in the next clock whether or not another write
+follows, so the end of a job or an occasion needs no flush.
+
+A reset clears the hold register, the registered read and the size table,
+and writes are ignored while ``rst_n`` is low. A word held in the clock of
+the reset belongs to a profile that the reset abandons, because the
+correlator, the combiner and the detector share the reset and the claims are
+cleared with it. The first profile after the reset is written from its
+first beat, and its writes set the table for its blocks before it is
+announced.
+
+The read latency stays two clocks: the request clock, in which the bank and
+row are registered, the macro read, and the bank select on the output in
+the data clock. ``T_CL``, ``C`` and ``C_D`` do not change, because the
+announcement leaves the combiner in the same clock as before and no read
+waits for a write.
+
+``ipr_prof_buf`` gains one input and ``ipr_combiner`` the matching output,
+which ``ipr_corr_path`` connects. No other port changes, and the detector
+ports stay as they are.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 20 50
+
+   * - Port
+     - Width
+     - Driven by
+     - Function
+   * - ``fin_wr_log2n``
+     - 4
+     - ``ipr_combiner``
+     - log2 of the transform size of the job whose word is on
+       ``fin_wr_data``, valid with ``fin_wr_en``.
+
+The bound checker of the profile buffer (``ipr_corr_profile_chk``) gains
+these assertions:
+
+* Reads in consecutive clocks go to different banks, and so do final writes
+  in consecutive clocks.
+* The bank of a held word is not read in the clock after it was held, and a
+  final write to the bank being read finds the hold register empty or
+  being written in that clock. This is the assertion that no clash happens.
+* No bank sees two accesses in one clock.
+* No read addresses the held word or the final write of its own clock.
+* Every read goes to the bank and row that its address was last written to,
+  kept in a shadow array of 2,048 entries, so a wrong entry in the size table
+  fails.
+
+Cover points record a held word at every size, a held word at the last beat
+of a job and a reset with a word held. The ``combiner``, ``corr_path_*``
+and ``correlator_slow_detector`` tests check the words at the detector port
+bit-exactly against the model, and they must pass on the new unit, as must
+the top-level tests.
 
 Transform delay lines
 ---------------------
@@ -692,6 +862,10 @@ same way as the present bank maps.
    * - ``ipr_ram_line`` (``ipr_ram_line_chk``)
      - The position steps by one at every advance or restarts at 0, and
        every word written since the last restart returns H advances later.
+   * - ``ipr_prof_buf`` (``ipr_corr_profile_chk``)
+     - Reads and final writes change bank every clock, a held word is
+       written in the next clock, no read finds its word unwritten and every
+       read uses the bank and row of its last write.
    * - ``ipr_detector``
      - No owner map, list, piece or peak bank sees a read and a write in one
        clock.
@@ -724,9 +898,9 @@ Totals
    * - Profile buffer
      - 524,288
      - 64
-     - 40
-     - ``256x128``, ``fakeregfile_128x64``
-     - 20,225
+     - 16
+     - ``256x128``
+     - 22,472
    * - Forward delay lines
      - 306,432
      - 51
@@ -778,15 +952,16 @@ Totals
    * - Total
      - 7,442,032
      - 1,348 (1,331 at the top)
-     - 296
+     - 272
      -
-     - 718,708
+     - 720,955
 
-The macro outline is 446,344 um2 now and 718,708 um2 in the new
-organization, 61% more. The growth comes from macros that are only partly
+The macro outline is 446,344 um2 now and 720,955 um2 in the new
+organization, 62% more. The growth comes from macros that are only partly
 filled: the ring (237,899 um2 more, half the depth and 160 of 195 bits
 used), the spectrum store (36,994 um2 more) and the delay lines (28,370 um2
-more). With the shared ring the total would be 515,490 um2. The detector saves
+more). The final profiles fill their macros but take 2,247 um2 more than on
+register files. With the shared ring the total would be 517,737 um2. The detector saves
 25,702 um2. The result store (8,320 bits) and the context headers (3,328
 bits) move into flip-flops.
 
@@ -809,7 +984,8 @@ the constants of :doc:`timing`.
      - ``T_CL`` unchanged, the address is given one stage earlier.
    * - Final profiles (``pb_rd``)
      - 0
-     - Detector ``C`` unchanged.
+     - ``T_CL``, ``C`` and ``C_D`` unchanged. A write reaches its bank at
+       most one clock late, before the profile is announced.
    * - Root table
      - 1 a root
      - ``C`` unchanged if root generation still runs ahead of the

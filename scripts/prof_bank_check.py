@@ -6,6 +6,8 @@ accesses of consecutive clocks change bank, the largest number of words that
 wait in the write buffer and the longest wait, both by an exhaustive search
 over every bank sequence without a repeat and by simulation of the real
 sequences, and whether live profiles of different sizes share a location.
+The search is repeated with writes that may repeat a bank, where the bound
+must fail, to show that the search can find a fault.
 Exits 1 if any check fails.
 """
 import random
@@ -78,7 +80,7 @@ def step(waiting, read_bank, arrival_bank):
     return tuple(kept), longest
 
 
-def exhaustive():
+def exhaustive(writes_repeat=False):
     """Reads and writes take any bank, or none, but never one bank twice in a row."""
     choices = [None] + list(range(BANKS))
     start = (None, None, ())
@@ -93,7 +95,8 @@ def exhaustive():
                 if read_bank is not None and read_bank == last_read:
                     continue
                 for arrival_bank in choices:
-                    if arrival_bank is not None and arrival_bank == last_write:
+                    if (not writes_repeat and arrival_bank is not None
+                            and arrival_bank == last_write):
                         continue
                     kept, wait = step(waiting, read_bank, arrival_bank)
                     most_words = max(most_words, len(kept))
@@ -202,6 +205,11 @@ def main():
     failures += not passed
     print(f"any sequences without a repeated bank ({states} states): at most {most_words} "
           f"word waiting, longest wait {longest} clock {'ok' if passed else 'FAILED'}")
+    most_words, _, _ = exhaustive(writes_repeat=True)
+    passed = most_words > 1
+    failures += not passed
+    print(f"writes that may repeat a bank: {most_words} words held before the search stops "
+          f"{'ok, the bound needs the write order' if passed else 'FAILED, the search is blind'}")
     failures += simulation_checks()
     failures += map_checks()
     print(f"{failures} checks failed")
