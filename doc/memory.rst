@@ -513,7 +513,8 @@ every word reaches its bank in the clock of its ``fin_wr_en`` or the next.
 Two banks can be written in one clock, the held word into one and the new
 word into another, and no bank ever sees two accesses in one clock.
 
-``scripts/prof_bank_check.py`` works this through. It checks the bank
+``python3 scripts/prof_bank_check.py`` works this through and ends with the
+number of failed checks, which is 0 for the map above. It checks the bank
 order of both sides for every pair of sizes in sequence, searches every
 sequence of reads and writes in which neither side repeats a bank, and
 simulates the real orders, back to back and with random gaps, for the nine
