@@ -39,6 +39,7 @@ module ipr_combiner #(
     // final profiles
     output reg            fin_wr_en,
     output reg [  AW-1:0] fin_wr_addr,
+    output reg [     3:0] fin_wr_log2n,
     output reg [4*PW-1:0] fin_wr_data,
 
     // profile announcements
@@ -268,11 +269,12 @@ module ipr_combiner #(
   end
 
   always @(posedge clk) begin
-    c6_reg      <= c5_reg;
-    acc_wr_addr <= c5_reg[C_SUM_ADDR+:AW];
-    acc_wr_data <= sum_word;
-    fin_wr_addr <= c5_reg[C_ADDR+:AW];
-    fin_wr_data <= sum_word;
+    c6_reg       <= c5_reg;
+    acc_wr_addr  <= c5_reg[C_SUM_ADDR+:AW];
+    acc_wr_data  <= sum_word;
+    fin_wr_addr  <= c5_reg[C_ADDR+:AW];
+    fin_wr_log2n <= c5_reg[C_LOG2N+:4];
+    fin_wr_data  <= sum_word;
   end
 
   // first-pass sum over the final words, lower halves one stage ahead of the upper halves

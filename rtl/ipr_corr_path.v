@@ -109,6 +109,7 @@ module ipr_corr_path #(
   wire [     4*PW-1:0] acc_wr_data;
   wire                 fin_wr_en;
   wire [  PADDR_W-1:0] fin_wr_addr;
+  wire [          3:0] fin_wr_log2n;
   wire [     4*PW-1:0] fin_wr_data;
   wire                 rsv_valid;
   wire [         31:0] rsv_mask;
@@ -254,6 +255,7 @@ module ipr_corr_path #(
       .acc_wr_data    (acc_wr_data),
       .fin_wr_en      (fin_wr_en),
       .fin_wr_addr    (fin_wr_addr),
+      .fin_wr_log2n   (fin_wr_log2n),
       .fin_wr_data    (fin_wr_data),
       .pf_valid       (pf_valid),
       .pf_ready       (pf_ready),
@@ -271,24 +273,25 @@ module ipr_corr_path #(
       .PW(PW),
       .AW(PADDR_W)
   ) u_prof_buf (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .acc_rd_en  (acc_rd_en),
-      .acc_rd_addr(acc_rd_addr),
-      .acc_rd_data(acc_rd_data),
-      .acc_wr_en  (acc_wr_en),
-      .acc_wr_addr(acc_wr_addr),
-      .acc_wr_data(acc_wr_data),
-      .fin_wr_en  (fin_wr_en),
-      .fin_wr_addr(fin_wr_addr),
-      .fin_wr_data(fin_wr_data),
-      .pb_rd_en   (pb_rd_en),
-      .pb_rd_addr (pb_rd_addr),
-      .pb_rd_data (pb_rd_data),
-      .rsv_valid  (rsv_valid),
-      .rsv_mask   (rsv_mask),
-      .pf_done    (pf_done),
-      .pb_busy    (pb_busy)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .acc_rd_en   (acc_rd_en),
+      .acc_rd_addr (acc_rd_addr),
+      .acc_rd_data (acc_rd_data),
+      .acc_wr_en   (acc_wr_en),
+      .acc_wr_addr (acc_wr_addr),
+      .acc_wr_data (acc_wr_data),
+      .fin_wr_en   (fin_wr_en),
+      .fin_wr_addr (fin_wr_addr),
+      .fin_wr_log2n(fin_wr_log2n),
+      .fin_wr_data (fin_wr_data),
+      .pb_rd_en    (pb_rd_en),
+      .pb_rd_addr  (pb_rd_addr),
+      .pb_rd_data  (pb_rd_data),
+      .rsv_valid   (rsv_valid),
+      .rsv_mask    (rsv_mask),
+      .pf_done     (pf_done),
+      .pb_busy     (pb_busy)
   );
 
 endmodule

@@ -18,6 +18,7 @@ module ipr_prof_buf #(
     // final profiles
     input wire            fin_wr_en,
     input wire [  AW-1:0] fin_wr_addr,
+    input wire [     3:0] fin_wr_log2n,
     input wire [4*PW-1:0] fin_wr_data,
 
     // detector reads, two-cycle latency
@@ -57,35 +58,159 @@ module ipr_prof_buf #(
       .rd_data (acc_rd_data)
   );
 
-  // The final profiles are written in the transform's bit-reversed column
-  // order and read in natural order, so they keep a two-port array.
-  reg          pb_rd_en_reg;
-  reg [AW-1:0] pb_rd_addr_reg;
+  // final profiles on four one-port banks
+  localparam BANKS = 4;
+  localparam BANK_W = 2;
+  localparam ROW_W = AW - BANK_W;
+  localparam WORD_W = 4 * PW;
+  localparam BLOCK_W = AW - 6;
+  localparam BLOCKS = 1 << BLOCK_W;
+  localparam SIZE_W = 2;
+  localparam [SIZE_W-1:0] SIZE_256 = 2'd0;
+  localparam [SIZE_W-1:0] SIZE_1024 = 2'd1;
+  localparam [SIZE_W-1:0] SIZE_2048 = 2'd2;
+
+  function [SIZE_W-1:0] size_code;
+    input [3:0] log2n;
+    begin
+      case (log2n)
+        4'd10:   size_code = SIZE_1024;
+        4'd11:   size_code = SIZE_2048;
+        default: size_code = SIZE_256;
+      endcase
+    end
+  endfunction
+
+  // word A of a profile of 2^l words sits in bank {A[l-1], A[0]}
+  function [BANK_W-1:0] word_bank;
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [AW-1:0] addr;
+    /* verilator lint_on UNUSEDSIGNAL */
+    input [SIZE_W-1:0] size;
+    begin
+      case (size)
+        SIZE_1024: word_bank = {addr[7], addr[0]};
+        SIZE_2048: word_bank = {addr[8], addr[0]};
+        default:   word_bank = {addr[5], addr[0]};
+      endcase
+    end
+  endfunction
+
+  // and at row {A[10:l], A[l-2:1]}
+  function [ROW_W-1:0] word_row;
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [AW-1:0] addr;
+    /* verilator lint_on UNUSEDSIGNAL */
+    input [SIZE_W-1:0] size;
+    begin
+      case (size)
+        SIZE_1024: word_row = {addr[AW-1:8], addr[6:1]};
+        SIZE_2048: word_row = {addr[AW-1:9], addr[7:1]};
+        default:   word_row = {addr[AW-1:6], addr[4:1]};
+      endcase
+    end
+  endfunction
+
+  // size of every 64-word block, set by its final writes
+  reg  [BLOCKS*SIZE_W-1:0] block_size_reg;
+  wire [       SIZE_W-1:0] write_size = size_code(fin_wr_log2n);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pb_rd_en_reg <= 1'b0;
+      block_size_reg <= {BLOCKS{SIZE_256}};
+    end else if (fin_wr_en) begin
+      block_size_reg[fin_wr_addr[AW-1:6]*SIZE_W+:SIZE_W] <= write_size;
+    end
+  end
+
+  // read request, bank and row registered with the address
+  wire [SIZE_W-1:0] read_size = block_size_reg[pb_rd_addr[AW-1:6]*SIZE_W+:SIZE_W];
+  wire [BANK_W-1:0] read_bank = word_bank(pb_rd_addr[AW-1:0], read_size);
+  reg  [ BANKS-1:0] read_sel_reg;
+  reg  [ BANKS-1:0] data_sel_reg;
+  reg  [ ROW_W-1:0] read_row_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_sel_reg <= {BANKS{1'b0}};
+      data_sel_reg <= {BANKS{1'b0}};
     end else begin
-      pb_rd_en_reg <= pb_rd_en;
+      read_sel_reg <= pb_rd_en ? ({{(BANKS - 1) {1'b0}}, 1'b1} << read_bank) : {BANKS{1'b0}};
+      data_sel_reg <= read_sel_reg;
     end
   end
 
   always @(posedge clk) begin
-    pb_rd_addr_reg <= pb_rd_addr[AW-1:0];
+    read_row_reg <= word_row(pb_rd_addr[AW-1:0], read_size);
   end
 
-  ipr_ram_dp #(
-      .DEPTH(DEPTH),
-      .WIDTH(4 * PW)
-  ) u_final (
-      .clk    (clk),
-      .wr_en  (fin_wr_en),
-      .wr_addr(fin_wr_addr),
-      .wr_data(fin_wr_data),
-      .rd_en  (pb_rd_en_reg),
-      .rd_addr(pb_rd_addr_reg),
-      .rd_data(pb_rd_data)
-  );
+  // final write, held one clock when its bank is being read
+  wire [BANK_W-1:0] write_bank = word_bank(fin_wr_addr, write_size);
+  wire [ROW_W-1:0] write_row = word_row(fin_wr_addr, write_size);
+  wire [  BANKS-1:0] write_sel = (fin_wr_en && rst_n) ?
+                                 ({{(BANKS - 1) {1'b0}}, 1'b1} << write_bank) : {BANKS{1'b0}};
+  wire [BANKS-1:0] clash_sel = write_sel & read_sel_reg;
+
+  // one select a bank, so that no single hold flag fans out to every bank
+  reg [BANKS-1:0] hold_sel_reg;
+  reg [ROW_W-1:0] hold_row_reg;
+  reg [WORD_W-1:0] hold_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_sel_reg <= {BANKS{1'b0}};
+    end else begin
+      hold_sel_reg <= clash_sel;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|clash_sel) begin
+      hold_row_reg  <= write_row;
+      hold_data_reg <= fin_wr_data;
+    end
+  end
+
+  // bank ports, the read first, then the held word, then the new write
+  wire [       BANKS-1:0] bank_en = read_sel_reg | hold_sel_reg | write_sel;
+  wire [       BANKS-1:0] bank_we = ~read_sel_reg;
+  wire [ BANKS*ROW_W-1:0] bank_addr;
+  wire [BANKS*WORD_W-1:0] bank_wdata;
+  wire [BANKS*WORD_W-1:0] bank_rdata;
+  reg  [      WORD_W-1:0] final_rdata;
+  genvar b;
+  integer r;
+
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : g_bank
+      assign bank_addr[b*ROW_W+:ROW_W] = read_sel_reg[b] ? read_row_reg :
+                                         (hold_sel_reg[b] ? hold_row_reg : write_row);
+      assign bank_wdata[b*WORD_W+:WORD_W] = hold_sel_reg[b] ? hold_data_reg : fin_wr_data;
+
+      ipr_ram_sp #(
+          .DEPTH(DEPTH / BANKS),
+          .WIDTH(WORD_W),
+          .SHAPE("256x128")
+      ) u_final (
+          .clk  (clk),
+          .en   (bank_en[b]),
+          .we   (bank_we[b]),
+          .addr (bank_addr[b*ROW_W+:ROW_W]),
+          .wdata(bank_wdata[b*WORD_W+:WORD_W]),
+          .rdata(bank_rdata[b*WORD_W+:WORD_W])
+      );
+    end
+  endgenerate
+
+  // macro output, valid in the data clock only
+  always @(*) begin
+    final_rdata = {WORD_W{1'b0}};
+    for (r = 0; r < BANKS; r = r + 1) begin
+      final_rdata = final_rdata | (data_sel_reg[r] ? bank_rdata[r*WORD_W+:WORD_W] : {WORD_W{1'b0}});
+    end
+  end
+
+  assign pb_rd_data = final_rdata;
 
   // blocks held until the detector is done with them
   reg  [31:0] busy_reg;
