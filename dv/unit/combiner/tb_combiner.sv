@@ -33,6 +33,7 @@ module tb_combiner;
   wire [ 127:0] acc_wr_data;
   wire          fin_wr_en;
   wire [  10:0] fin_wr_addr;
+  wire [   3:0] fin_wr_log2n;
   wire [ 127:0] fin_wr_data;
   reg           rsv_valid = 1'b0;
   reg  [  31:0] rsv_mask;
@@ -78,6 +79,7 @@ module tb_combiner;
       .acc_wr_data    (acc_wr_data),
       .fin_wr_en      (fin_wr_en),
       .fin_wr_addr    (fin_wr_addr),
+      .fin_wr_log2n   (fin_wr_log2n),
       .fin_wr_data    (fin_wr_data),
       .pf_valid       (pf_valid),
       .pf_ready       (pf_ready),
@@ -92,24 +94,25 @@ module tb_combiner;
   );
 
   ipr_prof_buf u_prof_buf (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .acc_rd_en  (acc_rd_en),
-      .acc_rd_addr(acc_rd_addr),
-      .acc_rd_data(acc_rd_data),
-      .acc_wr_en  (acc_wr_en),
-      .acc_wr_addr(acc_wr_addr),
-      .acc_wr_data(acc_wr_data),
-      .fin_wr_en  (fin_wr_en),
-      .fin_wr_addr(fin_wr_addr),
-      .fin_wr_data(fin_wr_data),
-      .pb_rd_en   (pb_rd_en),
-      .pb_rd_addr (pb_rd_addr),
-      .pb_rd_data (pb_rd_data),
-      .rsv_valid  (rsv_valid),
-      .rsv_mask   (rsv_mask),
-      .pf_done    (pf_done),
-      .pb_busy    (pb_busy)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .acc_rd_en   (acc_rd_en),
+      .acc_rd_addr (acc_rd_addr),
+      .acc_rd_data (acc_rd_data),
+      .acc_wr_en   (acc_wr_en),
+      .acc_wr_addr (acc_wr_addr),
+      .acc_wr_data (acc_wr_data),
+      .fin_wr_en   (fin_wr_en),
+      .fin_wr_addr (fin_wr_addr),
+      .fin_wr_log2n(fin_wr_log2n),
+      .fin_wr_data (fin_wr_data),
+      .pb_rd_en    (pb_rd_en),
+      .pb_rd_addr  (pb_rd_addr),
+      .pb_rd_data  (pb_rd_data),
+      .rsv_valid   (rsv_valid),
+      .rsv_mask    (rsv_mask),
+      .pf_done     (pf_done),
+      .pb_busy     (pb_busy)
   );
 
   // expected final profiles in announcement order

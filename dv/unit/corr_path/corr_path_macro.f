@@ -1,0 +1,27 @@
++incdir+rtl
++define+IPR_MACROS
+syn/pnr/macro_models.v
+rtl/ipr_fifo.v
+rtl/ipr_ram_sp.v
+rtl/ipr_ram_dp.v
+rtl/ipr_sc_extract.v
+rtl/ipr_spec_store.v
+rtl/ipr_corr_cmul.v
+rtl/ipr_corr_seq.v
+rtl/ipr_corr_read.v
+rtl/ipr_correlator.v
+rtl/ipr_combiner.v
+rtl/ipr_ram_pair.v
+rtl/ipr_prof_buf.v
+rtl/ipr_corr_path.v
+dv/unit/corr/corr_tb_pkg.sv
+dv/unit/corr/ipr_fft_core_stub.sv
+dv/unit/corr_path/tb_corr_path.sv
+dv/checkers/ipr_ctrl_fifo_chk.sv
+dv/checkers/ipr_corr_store_chk.sv
+dv/checkers/ipr_corr_store_bind.sv
+dv/checkers/ipr_corr_extract_chk.sv
+dv/checkers/ipr_corr_correlator_chk.sv
+dv/checkers/ipr_corr_combiner_chk.sv
+dv/checkers/ipr_corr_profile_chk.sv
+dv/checkers/ipr_ram_pair_chk.sv
