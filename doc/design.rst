@@ -160,7 +160,14 @@ outermost and the root inner. The detector reads words ``pf_base`` to
 ``pf_base + M/4 - 1`` with ``pb_rd_en`` and ``pb_rd_addr``, M being the
 inverse transform size. Word w returns the bins w, w + M/4, w + M/2 and
 w + 3M/4 (bin q·M/4 + w in bits ``[32q+31:32q]``) two cycles later, which is
-the order in which the inverse transform delivers them. The
+the order in which the inverse transform delivers them. ``pb_rd_data`` is
+valid in that cycle only. Reads in consecutive cycles go to the next word of
+the profile or, after its last word, to word 0 of a new profile. Gaps
+between reads are allowed, but a read is never repeated, because the final
+profiles are one-port banks that the reads share with the final writes,
+which come at most one a cycle in transform order.
+``pb_rd_addr`` is 12 bits wide and addresses below 2,048 hold the final
+profiles. The
 detector pulses ``pf_done`` once per announced profile, in order, when it no
 longer reads it, and the storage may be reused after that.
 

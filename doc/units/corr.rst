@@ -272,11 +272,27 @@ macros, with a read latency of two cycles. The combiner keeps the sum of a
 column at its beat number within the job, so the transform's bit-reversed
 column order becomes an ascending run of M/4 words for both the read and
 the write, and the reads and writes alternate on the port. The final
-profiles are a one-read, one-write RAM, written in column order and read by
-the detector in natural order. Because the final pass writes into its own
-array, a group may accumulate while the detector still reads the profiles
-of the previous group, which is what the alternating halves of a single
-array would otherwise provide.
+profiles are written in column order and read by the detector in natural
+order. They sit in four one-port banks of 512 words, where word A of a
+profile of 2^l words is placed in bank {A[l - 1], A[0]}, so that neither
+side uses one bank in two consecutive clocks. A final write to the bank
+being read waits one clock in a register of one word. The combiner gives
+the job's ``log2n`` with every final word (``fin_wr_log2n``), and a table of
+the size of every 64-word block gives the read side its map. The map, the
+write buffer and their checks are described in :doc:`../memory`, section
+Profile buffer. Because the final pass writes into its own array, a group
+may accumulate while the detector still reads the profiles of the previous
+group, which is what the alternating halves of a single array would
+otherwise provide.
+
+The detector port has these rules. Reads in consecutive clocks go to the
+next word of the profile or, after its last word, to word 0 of a new
+profile. Gaps are allowed and a read is never repeated. The combiner writes
+at most one final word a clock, in transform order, and may pause.
+``pb_rd_addr`` is
+12 bits wide and every read stays below word 2,048. ``pb_rd_data`` is valid
+only in the clock two clocks after the request, because a macro's output
+changes at its next access.
 
 The final array is claimed in blocks of 64 words. The correlator issues a
 last-stream job only when every block of its slot is free, and claims them in
@@ -357,6 +373,10 @@ instead, and the model then takes the core's own reference
    * - ``corr_path_reset``
      - Reset in the middle of an occasion, then the back-to-back sizes
        scenario.
+   * - ``combiner_macro``, ``corr_path_*_macro``
+     - The ``combiner`` test and the five ``corr_path`` tests above with
+       ``IPR_MACROS`` and the macro models, so that the profile buffer's
+       read data is valid for one clock only.
    * - ``corr_path_core_basic``, ``_latency``, ``_sizes``
      - The whole path with the real inverse transform core, bit-exact at
        the detector's port. The latency case requires its 256 jobs to run
@@ -371,7 +391,11 @@ and core input are held until taken, that the product queue cannot
 overflow, that final storage is claimed only when free and written only when
 claimed, that the detector reads only claimed blocks, that rg_last falls on
 the last beat, and that no running sum is read while its update is in
-flight.
+flight. The profile buffer's checker also holds the detector port to its
+rules, computes the bank and row of every final write and read, asserts
+that each word reaches its bank in its clock or the next with no bank
+accessed twice in a clock, and compares every read with the last word
+written to its address.
 
 At the top level the checker ``ipr_corr_stage_chk`` holds T_FE, T_FL, T_CS
 and T_CL of :doc:`../timing` to their limits, each where its start condition
