@@ -575,6 +575,26 @@ module corr_path_bench #(
       expected.delete();
       checking = 1'b1;
       setup_scenario(2);
+    end else if (SCENARIO == 6) begin
+      // reset in a clock in which a final word waits for its bank
+      bit held;
+      checking = 1'b0;
+      held = 1'b0;
+      setup_scenario(2);
+      fork
+        run_occasions();
+        begin
+          repeat (2000) @(posedge clk);
+          wait (dut.u_prof_buf.hold_sel_reg != 4'd0);
+          held = 1'b1;
+        end
+      join_any
+      disable fork;
+      reset_dut(3);
+      expected.delete();
+      checking = 1'b1;
+      check(held, "no final word held before the reset");
+      setup_scenario(2);
     end else begin
       setup_scenario(SCENARIO);
     end
@@ -644,6 +664,13 @@ module tb_corr_path_reset;
   corr_path_bench #(
       .SCENARIO(5),
       .SEED(15)
+  ) bench ();
+endmodule
+
+module tb_corr_path_reset_held;
+  corr_path_bench #(
+      .SCENARIO(6),
+      .SEED(16)
   ) bench ();
 endmodule
 
