@@ -2,26 +2,26 @@ module ipr_corr_profile_chk #(
     parameter int PW = 32,
     parameter int AW = 11
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      fin_wr_en,
-    input logic [          AW-1:0]   fin_wr_addr,
-    input logic [             3:0]   fin_wr_log2n,
-    input logic [        4*PW-1:0]   fin_wr_data,
-    input logic                      pb_rd_en,
-    input logic [            11:0]   pb_rd_addr,
-    input logic [        4*PW-1:0]   pb_rd_data,
-    input logic [             3:0]   read_sel_reg,
-    input logic [             3:0]   hold_sel_reg,
-    input logic [             3:0]   bank_en,
-    input logic [             3:0]   bank_we,
-    input logic [    4*(AW-2)-1:0]   bank_addr,
-    input logic [      4*4*PW-1:0]   bank_wdata,
-    input logic                      rsv_valid,
-    input logic [            31:0]   rsv_mask,
-    input logic                      pf_done,
-    input logic                      rsv_head_valid,
-    input logic [            31:0]   busy_reg
+    input logic                clk,
+    input logic                rst_n,
+    input logic                fin_wr_en,
+    input logic [      AW-1:0] fin_wr_addr,
+    input logic [         3:0] fin_wr_log2n,
+    input logic [    4*PW-1:0] fin_wr_data,
+    input logic                pb_rd_en,
+    input logic [        11:0] pb_rd_addr,
+    input logic [    4*PW-1:0] pb_rd_data,
+    input logic [         3:0] read_sel_reg,
+    input logic [         3:0] hold_sel_reg,
+    input logic [         3:0] bank_en,
+    input logic [         3:0] bank_we,
+    input logic [4*(AW-2)-1:0] bank_addr,
+    input logic [  4*4*PW-1:0] bank_wdata,
+    input logic                rsv_valid,
+    input logic [        31:0] rsv_mask,
+    input logic                pf_done,
+    input logic                rsv_head_valid,
+    input logic [        31:0] busy_reg
 );
 
   localparam int BANKS = 4;
@@ -126,9 +126,9 @@ module ipr_corr_profile_chk #(
         pend_last <= (int'(fin_wr_addr) % (1 << write_bits)) == (1 << write_bits) - 1;
       end
       issue_valid <= pb_rd_en;
-      issue_addr  <= request_addr;
-      issue_bank  <= bank_of(int'(request_addr), request_bits);
-      issue_row   <= row_of(int'(request_addr), request_bits);
+      issue_addr <= request_addr;
+      issue_bank <= bank_of(int'(request_addr), request_bits);
+      issue_row <= row_of(int'(request_addr), request_bits);
       expect_valid <= {expect_valid[0], pb_rd_en};
       expect_data[0] <= shadow_data[request_addr];
       expect_data[1] <= expect_data[0];
@@ -158,72 +158,69 @@ module ipr_corr_profile_chk #(
   // port rules
   a_write_size :
   assert property (fin_wr_en |-> fin_wr_log2n inside {4'd8, 4'd10, 4'd11})
-  else $error("final write of size code log2n %0d", fin_wr_log2n);
+  else $error("final write with log2n %0d", $sampled(fin_wr_log2n));
   a_read_range :
   assert property (pb_rd_en |-> !pb_rd_addr[11])
-  else $error("detector reads word %0d, past the final profiles", pb_rd_addr);
+  else $error("read of word %0d, past the final profiles", $sampled(pb_rd_addr));
   a_read_written :
   assert property (pb_rd_en |-> request_bits > 0)
-  else $error("detector reads word %0d, not written since reset", request_addr);
+  else $error("read of word %0d, not written since reset", $sampled(request_addr));
   a_read_order :
   assert property (pb_rd_en && prev_read_valid |->
       (!prev_read_last && request_addr == prev_read_addr + 1'b1) ||
       (prev_read_last && request_first))
-  else $error("read of word %0d after word %0d, neither the next word nor a new profile",
-              request_addr, prev_read_addr);
+  else $error("read of word %0d after word %0d", $sampled(request_addr), $sampled(prev_read_addr));
   a_write_bank_changes :
   assert property (fin_wr_en && prev_write_valid |-> write_bank != prev_write_bank)
-  else $error("final writes in consecutive clocks to bank %0d", write_bank);
+  else $error("final writes in consecutive clocks to bank %0d", $sampled(write_bank));
 
   // every write made in its clock or the next, at its own bank, row and data
   a_write_lands :
   assert property (pend_valid |-> landed_pend)
-  else $error("final word %0d not written to bank %0d row %0d in the clock after its write",
-              pend_addr, pend_bank, pend_row);
+  else $error("final word %0d not written a clock late", $sampled(pend_addr));
   a_read_issued :
   assert property (issue_valid |-> bank_en[issue_bank] && !bank_we[issue_bank] &&
       bank_addr[issue_bank*ROW_W+:ROW_W] == issue_row)
-  else $error("read of word %0d not issued to bank %0d row %0d", issue_addr, issue_bank,
-              issue_row);
+  else $error("read of word %0d not issued to its bank and row", $sampled(issue_addr));
   a_no_stray_write :
   assert property ((bank_en & bank_we) == explained_write)
-  else $error("bank write %b without a final word, expected %b", bank_en & bank_we,
-              explained_write);
+  else
+    $error("bank writes %b, expected %b", $sampled(bank_en & bank_we), $sampled(explained_write));
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     a_one_access :
     assert property (access_count[b] <= 1)
-    else $error("bank %0d sees %0d accesses in one clock", b, access_count[b]);
+    else $error("bank %0d sees %0d accesses in one clock", b, $sampled(access_count[b]));
   end
 
   // the hold register
   a_held_bank_free :
   assert property ((hold_sel_reg & read_sel_reg) == 4'd0)
-  else $error("held word's bank %b read in the clock after it was held", hold_sel_reg);
+  else $error("held word's bank %b read", $sampled(hold_sel_reg));
   a_hold_single :
   assert property ($onehot0(hold_sel_reg));
   a_clash_finds_room :
   assert property (write_now && issue_valid && issue_bank == write_bank |->
       !pend_valid || landed_pend)
-  else $error("final word %0d meets a full hold register", fin_wr_addr);
+  else $error("final word %0d meets a full hold register", $sampled(fin_wr_addr));
   a_read_not_held :
   assert property (pb_rd_en && pend_valid |-> request_addr != pend_addr)
-  else $error("detector reads held word %0d", pend_addr);
+  else $error("read of held word %0d", $sampled(pend_addr));
   a_read_not_written :
   assert property (pb_rd_en && fin_wr_en |-> request_addr != fin_wr_addr)
-  else $error("detector reads word %0d in the clock of its write", fin_wr_addr);
+  else $error("read of word %0d in the clock of its write", $sampled(fin_wr_addr));
 
   // the last word written to the address, in the data clock
   a_read_data :
   assert property (expect_valid[1] |-> pb_rd_data == expect_data[1])
-  else $error("profile word %h, expected %h", pb_rd_data, expect_data[1]);
+  else $error("profile word %h, expected %h", $sampled(pb_rd_data), $sampled(expect_data[1]));
 
   // final words go only to claimed blocks, and the detector reads only those
   a_final_claimed :
   assert property (fin_wr_en |-> busy_reg[fin_wr_addr[AW-1:6]])
-  else $error("final word %0d written outside a claimed block", fin_wr_addr);
+  else $error("final word %0d written outside a claimed block", $sampled(fin_wr_addr));
   a_detector_claimed :
   assert property (issue_valid |-> busy_reg[issue_addr[AW-1:6]])
-  else $error("detector reads word %0d of a released block", issue_addr);
+  else $error("detector reads word %0d of a released block", $sampled(issue_addr));
 
   // a block is claimed once at a time, and done follows a claim
   a_single_claim :
@@ -255,9 +252,9 @@ module ipr_corr_profile_chk #(
 
   always @(posedge clk) begin
     if (rst_n) running <= 1'b1;
-    if (held_now) begin
-      held_count[(fin_wr_log2n == 4'd8) ? 0 : (fin_wr_log2n == 4'd10) ? 1 : 2]++;
-    end
+    if (held_now && fin_wr_log2n == 4'd8) held_count[0]++;
+    if (held_now && fin_wr_log2n == 4'd10) held_count[1]++;
+    if (held_now && fin_wr_log2n == 4'd11) held_count[2]++;
     if (rst_n && pend_valid) begin
       held_last_count += int'(pend_last);
       held_pause_count += int'(!pend_last && !fin_wr_en);
@@ -268,9 +265,13 @@ module ipr_corr_profile_chk #(
   end
 
   final begin
-    $display("MEASURE prof_buf held words %0d %0d %0d (M 256, 1024, 2048), at a last beat %0d, before a write pause %0d, in a reader gap %0d, at a reset %0d, size changes between final writes of consecutive clocks %0d",
-             held_count[0], held_count[1], held_count[2], held_last_count, held_pause_count,
-             held_gap_count, held_reset_count, size_change_count);
+    $display("MEASURE prof_buf held words M=256 %0d M=1024 %0d M=2048 %0d", held_count[0],
+             held_count[1], held_count[2]);
+    $display(
+        "MEASURE prof_buf held at a last beat %0d, before a write pause %0d, in a reader gap %0d, at a reset %0d",
+        held_last_count, held_pause_count, held_gap_count, held_reset_count);
+    $display("MEASURE prof_buf size changes between final writes of consecutive clocks %0d",
+             size_change_count);
   end
 
 endmodule
