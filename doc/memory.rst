@@ -13,9 +13,8 @@ The organization given here replaces the present tiling. It places 272
 macros instead of 1,348, most of them one-port macros with sparse pins.
 The counts are taken from the tiling rules of the wrappers. For the units
 built so far, ``make synth-units`` places the same numbers of macros. The
-``ipr_prof_buf`` row is the built unit, whose final profiles are still on 32
-``fakeregfile_128x64``. The one-port final profiles of `Profile buffer`_
-are not built yet and take it to 16 macros.
+profile buffer is built with one-port final profiles (`Profile buffer`_) and
+places 16 macros, eight for each array.
 
 .. list-table::
    :header-rows: 1
@@ -34,17 +33,17 @@ are not built yet and take it to 16 macros.
      - 813
      - 2,676
    * - ``ipr_prof_buf``
-     - 40
-     - 251
-     - 9,293
+     - 16
+     - 270
+     - 10,196
    * - ``ipr_fft``
      - 21
      - 26
      - 193,856
    * - ``ipr_corr_path``
-     - 116
-     - 58
-     - 223,868
+     - 92
+     - 52
+     - 223,737
 
 Macros
 ------
@@ -53,9 +52,9 @@ The platform's macros have all their signal pins on one long edge. The
 router faults of the units with ``fakeregfile`` macros sit in front of pins
 that are 0.144 um apart (:doc:`units/pnr`). The table gives the closest pin
 spacing of every shape, measured on the LEF views. Shapes with pins 0.288 um
-apart or more are used. The 0.288 um shapes have not yet been laid out, so a
-layout of one ``fakeram_256x128`` in a small block must route clean before the
-RTL change is built on them. Area is the LEF outline.
+apart or more are used. ``ipr_prof_buf``, with 16 ``fakeram_256x128``, is
+laid out by ``make pnr`` with no router or rule-check fault. Area is the LEF
+outline.
 
 .. list-table::
    :header-rows: 1
@@ -465,28 +464,37 @@ A profile of M points fills 2^l words, with l = log2(M/4), from a base that
 is a multiple of 2^l. Word A of the array (A = base + a, where a is the word
 within the profile) is placed in bank {A[l - 1], A[0]} at row
 {A[10:l], A[l - 2:1]}. Each bank is an ``ipr_ram_sp`` of 512 words with
-``SHAPE`` 256x128.
+``SHAPE`` 256x128, so the array takes eight ``fakeram_256x128``. Row bit 8
+is A[10] at every size and selects the macro within the bank.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 14 18 22 30
+   :widths: 12 10 12 12 18 20 16
 
    * - M
+     - ``log2n``
+     - Size code
      - Words
      - Bank
      - Row
      - Blocks of 64 words
    * - 256
+     - 8
+     - 0
      - 64
      - {A[5], A[0]}
      - {A[10:6], A[4:1]}
      - 1
    * - 1,024
+     - 10
+     - 1
      - 256
      - {A[7], A[0]}
      - {A[10:8], A[6:1]}
      - 4
    * - 2,048
+     - 11
+     - 2
      - 512
      - {A[8], A[0]}
      - {A[10:9], A[7:1]}
@@ -494,70 +502,119 @@ within the profile) is placed in bank {A[l - 1], A[0]} at row
 
 The combiner writes word a = br_l(t) at beat t of a job, so bit l - 1 of a is
 bit 0 of t and changes at every beat. The detector reads word a in clock a
-of its pass, so bit 0 changes at every read. Final writes in
-consecutive clocks therefore never go to the same bank, and neither do reads
-in consecutive clocks. This also holds from one profile to the next and at a
-change of size, because a job starts at beat 0 after a beat with bit 0 set,
-and a pass starts at word 0 after word 2^l - 1. No single bank bit can
-change at every step of both orders, which is why four banks are used and
-not two.
+of its pass, so bit 0 changes at every read. Final writes in consecutive
+clocks therefore never go to the same bank, and neither do reads in
+consecutive clocks. This also holds from one profile to the next and at a
+change of size, because a job starts at beat 0 (bank 0) after a last beat in
+bank 3, and a pass starts at word 0 after word 2^l - 1. No single bank bit
+can change at every step of both orders, which is why four banks are used
+and not two.
 
-The read always takes its bank. A final write to any other bank is made in
-its own clock. A write to the bank being read is held in a register of one
-word with its bank and row (``hold_valid_reg`` and the other ``hold_*_reg``)
-and written in the next clock. In that clock the reader is idle or on
-another bank, and the next final write, if there is one, goes to a bank
-other than the held word's, so the register is free again by the end of the
-clock and no write meets a full register. One word of buffer is enough, and
-every word reaches its bank in the clock of its ``fin_wr_en`` or the next.
-Two banks can be written in one clock, the held word into one and the new
-word into another, and no bank ever sees two accesses in one clock.
+Port rules
+^^^^^^^^^^
+
+The bank argument holds only while both sides keep to their order, so the
+port carries these rules, which the bound checker asserts:
+
+* Reads in consecutive clocks go to the next word of the same profile or,
+  after the last word of a profile, to word 0 of a new profile. Gaps
+  between reads are allowed, and a read after a gap may go to any word of an
+  announced profile. A read is never repeated. A reader that stalls by
+  repeating its address reads one bank in two consecutive clocks, and a word
+  held for that bank could not be written.
+* Final writes come at most one a clock, in transform order, and may pause.
+* ``pb_rd_addr`` is 12 bits wide, of which the unit uses the lower 11. Every
+  read stays below word 2,048.
+* ``pb_rd_data`` is valid in exactly one clock, two clocks after the request.
+  With macros the output changes when the bank is next read or written, so
+  a reader must take the word in that clock. The flip-flop model keeps it
+  longer, and no reader may rely on that.
+
+The detector (``ipr_det_scan``) reads a pass at one word a clock without a
+pause and takes the data in its ``r2`` stage, two clocks after the request.
+The reader stubs of the ``combiner`` and ``corr_path_*`` benches step to the
+next word at every read and leave random gaps, so they follow the rules
+unchanged. The ``correlator_slow_detector`` bench has no profile buffer and
+issues no reads.
+
+Write buffer
+^^^^^^^^^^^^
+
+The read always takes its bank. The read request is registered with its bank
+as a one-hot select (``read_sel_reg``) and its row, and issued to the macros
+in the next clock. A final write is compared with ``read_sel_reg``, the bank
+of the read being issued in the clock of the write, not with the bank of
+``pb_rd_addr`` in that clock. A write to any other bank is made in its own
+clock. A write to the bank being read is kept with its row and data in a
+register of one word (``hold_sel_reg``, one bit a bank, ``hold_row_reg`` and
+``hold_data_reg``) and written in the next clock. One select bit a bank
+drives each bank's port directly, so no single hold flag fans out to all
+four banks. A bank port takes the read first, then the held word, then the
+new write.
+
+In the clock after a word is held, the reader is idle or on another bank,
+and the next final write, if there is one, goes to a bank other than the
+held word's. The register is therefore free again by the end of the clock,
+and no write meets a full register. Every word reaches its bank in the clock
+of its ``fin_wr_en`` or the next, and no bank sees two accesses in one clock.
+A held word is written in the next clock whether or not another write
+follows, so the end of a job or an occasion needs no flush.
 
 ``python3 scripts/prof_bank_check.py`` works this through and ends with the
 number of failed checks, which is 0 for the map above. It checks the bank
 order of both sides for every pair of sizes in sequence, searches every
 sequence of reads and writes in which neither side repeats a bank, and
 simulates the real orders, back to back and with random gaps, for the nine
-pairs of writer and reader sizes.
+pairs of writer and reader sizes. The last column gives the largest number
+of words that waited one clock in a run of four jobs against four passes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 18 18 18
+   :widths: 34 22 22 22
 
    * - Case
      - Words held at most
      - Longest wait (clocks)
-     - Words held over four jobs back to back
+     - Words held over four jobs
    * - Any sequences without a repeated bank (25 states)
      - 1
      - 1
      -
-   * - Writer and reader of 64 words
+   * - Writer of 64 words, reader of 64, 256, 512
      - 1
      - 1
-     - 116 of 256
-   * - Writer and reader of 512 words
+     - 116, 64, 64 of 256
+   * - Writer of 256 words, reader of 64, 256, 512
      - 1
      - 1
-     - 1,012 of 2,048
-   * - Other seven pairs of sizes
+     - 67, 500, 256 of 1,024
+   * - Writer of 512 words, reader of 64, 256, 512
      - 1
      - 1
-     - up to 258
+     - 80, 258, 1,012 of 2,048
 
-When the two sides run in step, every second word waits one clock. The
-same search with writes that may repeat a bank reaches five held words,
-where it stops, so the bound rests on the write order.
+When the two sides run in step, every second word waits one clock. The same
+search with writes that may repeat a bank reaches five held words, where it
+stops, so the bound rests on the write order.
 
-The size of a write comes with it on a new input ``fin_wr_log2n``, the
-job's ``log2n`` (8, 10 or 11), which the combiner registers from its ``c5``
-stage together with ``fin_wr_addr``. The read side keeps the size of every
-64-word block in a table of 32 entries of two bits, which every final write
-sets for its own block. The detector reads only the blocks of announced
-profiles, and every word of such a profile has been written with its size,
-so the table gives each read the size of its profile. The table is read with
-``pb_rd_addr`` in the clock of the request, and the bank and row are
-registered with the address.
+``python3 scripts/prof_hold_model.py`` models the unit clock by clock with
+claims, resets, announcement delay and a data shadow, for one size, changing
+sizes, a slow reader and resets in traffic. It injects a reader that repeats
+addresses and a dropped held word, and fails unless both are detected. It
+exits 0 when every check passes.
+
+Size table
+^^^^^^^^^^
+
+The size of a write comes with it on the input ``fin_wr_log2n``, the job's
+``log2n``, which the combiner registers from its ``c5`` stage together with
+``fin_wr_addr``. The write's bank and row are computed from it. The read
+side keeps the size code of every 64-word block in a table of 32 entries of
+two bits (``block_size_reg``), which every final write sets for its own
+block. The detector reads only the blocks of announced profiles, and every
+word of such a profile has been written with its size, so the table gives
+each read the size of its profile. The table is read with ``pb_rd_addr`` in
+the clock of the request.
 
 A word never has to be read from the hold register. The detector reads a
 profile only after its announcement, which leaves the combiner five clocks
@@ -574,11 +631,11 @@ location. For the larger size l2, the top 11 - l2 bits of the row are
 A[10:l2] for both profiles, and the smaller profile lies outside the aligned
 range that the larger one fills. The script checks every pair of live slots.
 
-The detector does not pause inside a pass. Between passes it reads nothing,
-which only frees banks. The inverse transform can pause inside a job, which
-only separates two writes, and the rule above is about consecutive clocks
-only. A held word is written in the next clock whether or not another write
-follows, so the end of a job or an occasion needs no flush.
+A size change can put the last beat of one job and the first beat of the
+next in consecutive clocks. This was counted once in each of
+``corr_path_sizes`` and ``corr_path_reset``, whose behavioural transform has
+no gap between sizes, and never with the real transform core. The bank
+order holds across it, as stated above.
 
 A reset clears the hold register, the registered read and the size table,
 and writes are ignored while ``rst_n`` is low. A word held in the clock of
@@ -588,15 +645,17 @@ cleared with it. The first profile after the reset is written from its
 first beat, and its writes set the table for its blocks before it is
 announced.
 
+Latency and ports
+^^^^^^^^^^^^^^^^^
+
 The read latency stays two clocks: the request clock, in which the bank and
 row are registered, the macro read, and the bank select on the output in
 the data clock. ``T_CL``, ``C`` and ``C_D`` do not change, because the
 announcement leaves the combiner in the same clock as before and no read
 waits for a write.
 
-``ipr_prof_buf`` gains one input and ``ipr_combiner`` the matching output,
-which ``ipr_corr_path`` connects. No other port changes, and the detector
-ports stay as they are.
+``ipr_prof_buf`` has one new input and ``ipr_combiner`` the matching output,
+which ``ipr_corr_path`` connects. No other port changes.
 
 .. list-table::
    :header-rows: 1
@@ -610,27 +669,59 @@ ports stay as they are.
      - 4
      - ``ipr_combiner``
      - log2 of the transform size of the job whose word is on
-       ``fin_wr_data``, valid with ``fin_wr_en``.
+       ``fin_wr_data``, valid with ``fin_wr_en``. Only 8, 10 and 11 occur.
 
-The bound checker of the profile buffer (``ipr_corr_profile_chk``) gains
-these assertions:
+Checks
+^^^^^^
 
-* Reads in consecutive clocks go to different banks, and so do final writes
-  in consecutive clocks.
-* The bank of a held word is not read in the clock after it was held, and a
-  final write to the bank being read finds the hold register empty or
-  being written in that clock. This is the assertion that no clash happens.
-* No bank sees two accesses in one clock.
+The bound checker of the profile buffer (``ipr_corr_profile_chk``) computes
+the bank and row of every request itself, from ``fin_wr_addr`` and
+``fin_wr_log2n`` for a write and from a size kept for every written word
+for a read. It asserts:
+
+* The port rules above, including ``fin_wr_log2n`` of 8, 10 or 11 with
+  every ``fin_wr_en``, reads below word 2,048 and reads of written words
+  only.
+* Final writes in consecutive clocks go to different banks.
+* The macro write of each final word, at its computed bank, row and data,
+  happens in the clock of its ``fin_wr_en`` or the next. Every macro write
+  is such a write, and every read is issued to its computed bank and row in
+  the clock after its request.
+* No bank sees more than one access in a clock, counted from the computed
+  reads and the computed banks of the writes made in that clock.
+* The bank of a held word is not read in the clock after it was held, at
+  most one word is held, and a write to the bank being read finds the hold
+  register empty or being written.
 * No read addresses the held word or the final write of its own clock.
-* Every read goes to the bank and row that its address was last written to,
-  kept in a shadow array of 2,048 entries, so a wrong entry in the size table
-  fails.
+* Every read returns, in its data clock, the last word written to its
+  address, kept in a shadow array of 2,048 words, so a dropped write or a
+  wrong entry of the size table fails.
 
-Cover points record a held word at every size, a held word at the last beat
-of a job and a reset with a word held. The ``combiner``, ``corr_path_*``
-and ``correlator_slow_detector`` tests check the words at the detector port
-bit-exactly against the model, and they must pass on the new unit, as must
-the top-level tests.
+Cover points count held words at every size, at the last beat of a job,
+before a pause of the writes, during a gap of the reader and at a reset.
+Every bench prints the counts in a ``MEASURE`` line. The ``combiner``,
+``corr_path_*`` and ``correlator_slow_detector`` tests check the words at
+the detector port bit-exactly against the model. The ``combiner`` and
+``corr_path_*`` tests without the core also run with ``IPR_MACROS`` and the
+macro models (names ending in ``_macro``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Seen in
+   * - Held word, M = 256, 1,024 and 2,048
+     - ``combiner``, ``corr_path_sizes``, ``corr_path_core_sizes``
+   * - Held word at the last beat of a job
+     - Every test with a profile buffer
+   * - Held word before a pause of the writes
+     - ``combiner`` only, whose stimulus pauses inside a job
+   * - Held word during a reader gap
+     - Every test with a profile buffer
+   * - Reset with a word held
+     - None. ``corr_path_reset`` resets once, with no word held.
+
 
 Transform delay lines
 ---------------------
@@ -865,8 +956,8 @@ same way as the present bank maps.
        every word written since the last restart returns H advances later.
    * - ``ipr_prof_buf`` (``ipr_corr_profile_chk``)
      - Reads and final writes change bank every clock, a held word is
-       written in the next clock, no read finds its word unwritten and every
-       read uses the bank and row of its last write.
+       written in the next clock, no bank sees two accesses in a clock and
+       every read returns the last word written to its address.
    * - ``ipr_detector``
      - No owner map, list, piece or peak bank sees a read and a write in one
        clock.
