@@ -632,9 +632,10 @@ A[10:l2] for both profiles, and the smaller profile lies outside the aligned
 range that the larger one fills. The script checks every pair of live slots.
 
 A size change can put the last beat of one job and the first beat of the
-next in consecutive clocks. This was counted once in each of
-``corr_path_sizes`` and ``corr_path_reset``, whose behavioural transform has
-no gap between sizes, and never with the real transform core. The bank
+next in consecutive clocks. This was counted once in each run of the sizes
+scenario with the behavioural transform (``corr_path_sizes``,
+``corr_path_reset`` and ``corr_path_reset_held``), and never with the real
+transform core (``corr_path_core_sizes`` and the top-level tests). The bank
 order holds across it, as stated above.
 
 A reset clears the hold register, the registered read and the size table,
@@ -712,16 +713,19 @@ macro models (names ending in ``_macro``).
    * - Cover point
      - Seen in
    * - Held word, M = 256, 1,024 and 2,048
-     - ``combiner``, ``corr_path_sizes``, ``corr_path_core_sizes``
+     - ``combiner``, ``corr_path_sizes``, ``corr_path_reset``,
+       ``corr_path_core_sizes``, ``top_random_modes_1``
    * - Held word at the last beat of a job
-     - Every test with a profile buffer
+     - Every unit test with a profile buffer, ``top_latency_long``,
+       ``top_many_windows``, ``top_data_independence``
    * - Held word before a pause of the writes
-     - ``combiner`` only, whose stimulus pauses inside a job
+     - ``combiner``, ``corr_path_core_sizes``
    * - Held word during a reader gap
-     - Every test with a profile buffer
+     - Every unit test with a profile buffer, ``top_many_windows``,
+       ``top_data_independence``
    * - Reset with a word held
-     - None. ``corr_path_reset`` resets once, with no word held.
-
+     - ``corr_path_reset_held``, which resets in the first clock with a held
+       word after the first 2,000 clocks of the sizes scenario
 
 Transform delay lines
 ---------------------

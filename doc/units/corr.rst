@@ -373,8 +373,12 @@ instead, and the model then takes the core's own reference
    * - ``corr_path_reset``
      - Reset in the middle of an occasion, then the back-to-back sizes
        scenario.
+   * - ``corr_path_reset_held``
+     - Reset in the first clock, after 2,000 clocks of the sizes scenario,
+       in which a final word waits in the profile buffer's hold register,
+       then the sizes scenario again.
    * - ``combiner_macro``, ``corr_path_*_macro``
-     - The ``combiner`` test and the five ``corr_path`` tests above with
+     - The ``combiner`` test and the six ``corr_path`` tests above with
        ``IPR_MACROS`` and the macro models, so that the profile buffer's
        read data is valid for one clock only.
    * - ``corr_path_core_basic``, ``_latency``, ``_sizes``
