@@ -47,7 +47,9 @@
 #define IPR_NSTREAM             8u
 
 /* reset values */
-#define IPR_ID_VALUE            0x49505201u
+#define IPR_ID_VALUE            0x49505210u
+#define IPR_ID_MAJOR(v)         (((v) >> 4) & 0xFu)
+#define IPR_ID_MINOR(v)         ((v) & 0xFu)
 #define IPR_ALPHA_RESET         0x0300u
 #define IPR_BETA_RESET          0x0A00u
 #define IPR_LIMIT_SHORT_RESET   24576u

@@ -104,7 +104,7 @@ module ipr_csr (
   localparam C_STROBE_ERR = 7;
 
   // reset values
-  localparam [31:0] ID_VALUE = 32'h4950_5201;
+  localparam [31:0] ID_VALUE = 32'h4950_5210;
   localparam [15:0] RST_ALPHA = 16'h0300;
   localparam [15:0] RST_BETA = 16'h0A00;
   localparam [19:0] RST_LIM_SHORT = 20'd24576;
