@@ -34,39 +34,54 @@ module tb_ram_sp_case #(
   bit known[DEPTH];
   bit exp_valid = 0;
   logic [WIDTH-1:0] exp_word;
+  int error_count = 0;
+  int compare_count = 0;
 
+  assign errors   = error_count;
+  assign compared = compare_count;
+
+  // drive on the falling edge
   initial begin
-    errors = 0;
-    compared = 0;
     done = 0;
     for (int i = 0; i < DEPTH; i++) known[i] = 0;
     for (int n = 0; n < OPS; n++) begin
+      logic [WIDTH+31:0] fill;
       logic [WIDTH-1:0] w;
-      for (int i = 0; i < WIDTH; i += 32) w[i+:32] = $urandom;
+      // Draw into a word with room for the last 32 bits. Verilator keeps the
+      // bits that a part-select writes past the end of a word, and the
+      // model's word then differs from a clean read of the same value.
+      for (int i = 0; i < WIDTH; i += 32) fill[i+:32] = $urandom;
+      w = fill[WIDTH-1:0];
+      @(negedge clk);
       en <= ($urandom % 4) != 0;
       we <= ($urandom % 2) == 0;
       addr <= AW'($urandom % DEPTH);
       wdata <= w;
-      @(posedge clk);
-      // read data is valid in the clock after the read only, because a
-      // macro write also changes its output
-      if (exp_valid) begin
-        compared++;
-        if (rdata !== exp_word) begin
-          errors++;
-          if (errors < 10) $error("%m: read %h, expected %h", rdata, exp_word);
-        end
-      end
-      exp_valid = en && !we && known[addr];
-      exp_word  = model[addr];
-      if (en && we) begin
-        model[addr] = wdata;
-        known[addr] = 1;
+    end
+    @(negedge clk);
+    en <= 0;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    done = 1;
+  end
+
+  // compare the read of the clock before, then take this clock's request
+  always @(posedge clk) begin
+    // read data is valid in the clock after the read only, because a
+    // macro write also changes its output
+    if (exp_valid) begin
+      compare_count++;
+      if (rdata !== exp_word) begin
+        error_count++;
+        if (error_count < 10) $error("%m: read %h, expected %h", rdata, exp_word);
       end
     end
-    en <= 0;
-    @(posedge clk);
-    done = 1;
+    exp_valid = en && !we && known[addr];
+    exp_word  = model[addr];
+    if (en && we) begin
+      model[addr] = wdata;
+      known[addr] = 1;
+    end
   end
 endmodule
 
@@ -109,50 +124,65 @@ module tb_ram_dp_case #(
   bit exp_valid = 0;
   logic [WIDTH-1:0] exp_word;
   logic [NB-1:0] exp_known;
+  int error_count = 0;
+  int compare_count = 0;
 
+  assign errors   = error_count;
+  assign compared = compare_count;
+
+  // drive on the falling edge
   initial begin
-    errors = 0;
-    compared = 0;
     done = 0;
     for (int i = 0; i < DEPTH; i++) known[i] = '0;
     for (int n = 0; n < OPS; n++) begin
+      logic [WIDTH+31:0] fill;
       logic [WIDTH-1:0] w;
-      for (int i = 0; i < WIDTH; i += 32) w[i+:32] = $urandom;
+      // Draw into a word with room for the last 32 bits. Verilator keeps the
+      // bits that a part-select writes past the end of a word, and the
+      // model's word then differs from a clean read of the same value.
+      for (int i = 0; i < WIDTH; i += 32) fill[i+:32] = $urandom;
+      w = fill[WIDTH-1:0];
+      @(negedge clk);
       wr_en <= ($urandom % 3 == 0) ? '0 : NB'($urandom);
       wr_addr <= AW'($urandom % DEPTH);
       wr_data <= w;
       rd_en <= ($urandom % 3) != 0;
       rd_addr <= AW'($urandom % DEPTH);
-      @(posedge clk);
-      if (exp_valid) begin
-        for (int b = 0; b < NB; b++) begin
-          if (exp_known[b]) begin
-            compared++;
-            if (rd_data[8*b+:8] !== exp_word[8*b+:8]) begin
-              errors++;
-              if (errors < 10) $error("%m: byte %0d read %h, expected %h", b, rd_data[8*b+:8],
-                                      exp_word[8*b+:8]);
-            end
+    end
+    @(negedge clk);
+    wr_en <= '0;
+    rd_en <= 0;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    done = 1;
+  end
+
+  // compare the last read, then take this clock's requests
+  always @(posedge clk) begin
+    if (exp_valid) begin
+      for (int b = 0; b < NB; b++) begin
+        if (exp_known[b]) begin
+          compare_count++;
+          if (rd_data[8*b+:8] !== exp_word[8*b+:8]) begin
+            error_count++;
+            if (error_count < 10)
+              $error("%m: byte %0d read %h, expected %h", b, rd_data[8*b+:8], exp_word[8*b+:8]);
           end
         end
       end
-      // a read in the clock of a write to its word returns the old word
-      if (rd_en) begin
-        exp_valid = 1;
-        exp_word  = model[rd_addr];
-        exp_known = known[rd_addr];
-      end
-      for (int b = 0; b < NB; b++) begin
-        if (wr_en[b]) begin
-          model[wr_addr][8*b+:8] = wr_data[8*b+:8];
-          known[wr_addr][b] = 1;
-        end
+    end
+    // a read in the clock of a write to its word returns the old word
+    if (rd_en) begin
+      exp_valid = 1;
+      exp_word  = model[rd_addr];
+      exp_known = known[rd_addr];
+    end
+    for (int b = 0; b < NB; b++) begin
+      if (wr_en[b]) begin
+        model[wr_addr][8*b+:8] = wr_data[8*b+:8];
+        known[wr_addr][b] = 1;
       end
     end
-    wr_en <= '0;
-    rd_en <= 0;
-    @(posedge clk);
-    done = 1;
   end
 endmodule
 
