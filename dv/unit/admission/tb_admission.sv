@@ -64,9 +64,11 @@ module tb_admission;
   logic rt_we;
   logic [9:0] rt_addr;
   logic [15:0] rt_data;
+  logic rt_flush;
   logic pt_we;
   logic [9:0] pt_addr;
   logic [63:0] pt_data;
+  logic pt_flush;
   logic tok_valid;
   logic tok_ready;
   logic [`IPR_TK_W-1:0] tok_data;
@@ -103,9 +105,11 @@ module tb_admission;
       .rt_we         (rt_we),
       .rt_addr       (rt_addr),
       .rt_data       (rt_data),
+      .rt_flush      (rt_flush),
       .pt_we         (pt_we),
       .pt_addr       (pt_addr),
       .pt_data       (pt_data),
+      .pt_flush      (pt_flush),
       .tok_valid     (tok_valid),
       .tok_ready     (tok_ready),
       .tok_data      (tok_data),
@@ -257,6 +261,87 @@ module tb_admission;
         if (busy[ctx_tag]) fail("context allocated twice");
         busy[ctx_tag] <= 1'b1;
         release_at[ctx_tag] <= cycle + 40 + $urandom_range(0, 1500);
+      end
+    end
+  end
+
+  // table runs and flushes
+  // A descriptor writes its used entries in slot order from slot 0 into one
+  // context, or nothing when it passes without a context. A run of odd length
+  // is closed by a flush alone in the clock after its last write, and no other
+  // clock carries a flush.
+  int rt_run = 0;
+  int pt_run = 0;
+  logic [3:0] rt_run_tag;
+  logic [3:0] pt_run_tag;
+  bit rt_flush_due = 1'b0;
+  bit pt_flush_due = 1'b0;
+  int rt_flushes = 0;
+  int pt_flushes = 0;
+  int rt_even_runs = 0;
+  int pt_even_runs = 0;
+
+  function automatic int used_entries(input int field);
+    return field > 64 ? 64 : field;
+  endfunction
+
+  task automatic table_run_end(input string name, input int d, input int run, input int used,
+                               input bit accepted);
+    compares++;
+    if (accepted ? run != used : (run != 0 && run != used))
+      fail($sformatf("descriptor %0d wrote %0d %s table entries of %0d", d, run, name, used));
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rt_run = 0;
+      pt_run = 0;
+      rt_flush_due = 1'b0;
+      pt_flush_due = 1'b0;
+    end else begin
+      int d;
+      int used;
+      d = n_done;
+
+      compares++;
+      if (rt_flush !== rt_flush_due)
+        fail($sformatf("root table flush %b, expected %b", rt_flush, rt_flush_due));
+      if (rt_flush) rt_flushes++;
+      rt_flush_due = 1'b0;
+      if (rt_we) begin
+        used = used_entries(int'(dmem[d][1][6:0]));
+        if (rt_flush) fail("root table flush with a write");
+        if (rt_run == 0) rt_run_tag = rt_addr[9:6];
+        check("root table slot", rt_addr[5:0], rt_run);
+        check("root table run tag", rt_addr[9:6], rt_run_tag);
+        rt_run++;
+        rt_flush_due = (rt_run == used) && (used % 2 == 1);
+      end
+
+      compares++;
+      if (pt_flush !== pt_flush_due)
+        fail($sformatf("preamble table flush %b, expected %b", pt_flush, pt_flush_due));
+      if (pt_flush) pt_flushes++;
+      pt_flush_due = 1'b0;
+      if (pt_we) begin
+        used = used_entries(int'(dmem[d][1][14:8]));
+        if (pt_flush) fail("preamble table flush with a write");
+        if (pt_run == 0) pt_run_tag = pt_addr[9:6];
+        check("preamble table slot", pt_addr[5:0], pt_run);
+        check("preamble table run tag", pt_addr[9:6], pt_run_tag);
+        pt_run++;
+        pt_flush_due = (pt_run == used) && (used % 2 == 1);
+      end
+
+      if (tok_valid) begin
+        bit accepted;
+        accepted = tok_data[`IPR_TK_ACCEPT];
+        table_run_end("root", d, rt_run, used_entries(int'(dmem[d][1][6:0])), accepted);
+        table_run_end("preamble", d, pt_run, used_entries(int'(dmem[d][1][14:8])), accepted);
+        if (rt_run != 0 && rt_run % 2 == 0) rt_even_runs++;
+        if (pt_run != 0 && pt_run % 2 == 0) pt_even_runs++;
+        rt_run = 0;
+        pt_run = 0;
       end
     end
   end
@@ -1396,6 +1481,11 @@ module tb_admission;
       if (reason_seen[r] == 0) fail($sformatf("reason %0d never seen", r));
     end
     if (n_done != n_built) fail("not every descriptor produced a token");
+    compares++;
+    $display("table runs: root %0d flushed %0d even, preamble %0d flushed %0d even", rt_flushes,
+             rt_even_runs, pt_flushes, pt_even_runs);
+    if (rt_flushes == 0 || rt_even_runs == 0 || pt_flushes == 0 || pt_even_runs == 0)
+      fail("table runs of odd and even length not both seen");
     compares++;
 
     if (errors == 0 && compares > 0) $display("TEST PASSED (%0d comparisons, %0d cycles)", compares, cycle);
