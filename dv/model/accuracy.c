@@ -126,19 +126,6 @@ static double ue_power(const unsigned desc[256], int length)
     return NOISE_DBFS + band + rho_db - 10.0 * log10(length * nrep);
 }
 
-/* u0 near L/2 gives one root to two slots, whose preambles then detect each other */
-static int distinct_roots(const unsigned desc[256], int roots)
-{
-    int a;
-    int b;
-
-    for (a = 0; a < roots; a++)
-        for (b = 0; b < a; b++)
-            if (((desc[16 + a / 2] >> (16 * (a % 2))) & 0x7ffu) == ((desc[16 + b / 2] >> (16 * (b % 2))) & 0x7ffu))
-                return 0;
-    return roots > 0;
-}
-
 static void run_mode(int c, int s, run_t *run)
 {
     static unsigned desc[256];
@@ -181,7 +168,9 @@ static void run_mode(int c, int s, run_t *run)
         ipr_desc_set_nco(desc, (int)((uniform() - 0.5) * 0.3 * 4294967296.0));
         for (f = 0; f < (1 << fdm_log2); f++)
             ipr_desc_set_bin(desc, f, -length + f * length);
-        while (!distinct_roots(desc, ipr_desc_set_preambles(desc, pick(1, length - 1), mc->ncs, 64)))
+        /* u0 near L/2 gives one root to two slots, whose preambles then detect each other */
+        while (ipr_desc_set_preambles(desc, pick(1, length - 1), mc->ncs, 64) < 1 ||
+               !ipr_desc_roots_distinct(desc))
             ;
 
         ipr_gen_reset(1000 * (c * STREAM_COUNTS + s) + occ);

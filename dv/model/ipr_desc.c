@@ -447,6 +447,22 @@ int ipr_desc_set_preambles(unsigned int desc[256], int u0, int ncs, int npre)
     return slot + 1;
 }
 
+int ipr_desc_roots_distinct(const unsigned int desc[256])
+{
+    int nroot = bits(desc[1], 6, 0);
+    int a;
+    int b;
+
+    if (nroot < 1 || nroot > 64)
+        return 0;
+    for (a = 1; a < nroot; a++)
+        for (b = 0; b < a; b++)
+            if (bits(desc[16 + a / 2] >> (16 * (a % 2)), 10, 0) ==
+                bits(desc[16 + b / 2] >> (16 * (b % 2)), 10, 0))
+                return 0;
+    return 1;
+}
+
 int ipr_desc_field(const unsigned int desc[256], const char *name)
 {
     static const struct {

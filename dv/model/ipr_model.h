@@ -88,9 +88,17 @@ int ipr_desc_set_preamble(unsigned int desc[256], int p, int root_slot,
 /* Fills npre preambles of the unrestricted set, C_v = v * ncs (one per root
  * when ncs is 0), taking roots u0, L - u0, u0 + 1, L - u0 - 1 and so on as
  * each root runs out of shifts. Sets NROOT and NPRE. Returns the number of
- * roots used or a negative error. */
+ * roots used or a negative error. With u0 near L/2 the sequence gives one
+ * root to two slots (u0 = 69 at L = 139), which admission accepts but whose
+ * preambles then detect each other's UEs. */
 int ipr_desc_set_preambles(unsigned int desc[256], int u0, int ncs,
                            int npre);
+
+/* descriptor check: distinct roots */
+/* 1 when NROOT is 1 to 64 and no root is held by two of the used root
+ * table slots. Random descriptors whose detections are scored draw again
+ * until it holds. */
+int ipr_desc_roots_distinct(const unsigned int desc[256]);
 
 /* descriptor field read */
 /* Named fields: "SCS", "LCODE", "WIDE", "FDM_LOG2", "NREP", "SMASK",

@@ -1233,9 +1233,48 @@ static void test_detector(void)
     }
 }
 
+/* repeated roots in the root table */
+static void test_roots(void)
+{
+    unsigned int d[256];
+    int u0;
+    int repeats = 0;
+
+    memset(d, 0, sizeof(d));
+    ipr_desc_build(d, 4, 3, 0, 0, 0, 1, 0x77);
+    ipr_desc_set_root(d, 0, 5);
+    ipr_desc_set_root(d, 1, 7);
+    ipr_desc_set_root(d, 2, 5);
+    ipr_desc_set_root(d, 3, 5);
+    set_counts(d, 3, 3);
+    expect("root repeated in slot 2", ipr_desc_roots_distinct(d), 0);
+    ipr_desc_set_root(d, 2, 9);
+    expect("roots 5, 7, 9 with 5 again above NROOT", ipr_desc_roots_distinct(d), 1);
+    set_counts(d, 0, 3);
+    expect("NROOT 0", ipr_desc_roots_distinct(d), 0);
+    set_counts(d, 65, 3);
+    expect("NROOT 65", ipr_desc_roots_distinct(d), 0);
+
+    /* four roots u0, 139 - u0, u0 + 1, 138 - u0 wrapped into 1 to 138 repeat
+     * one only for u0 = 69 and u0 = 138 */
+    for (u0 = 1; u0 < 139; u0++) {
+        int distinct;
+        expect("roots of u0", ipr_desc_set_preambles(d, u0, 34, 16), 4);
+        distinct = ipr_desc_roots_distinct(d);
+        if (!distinct)
+            repeats++;
+        if (u0 == 69 || u0 == 138)
+            expect("repeated root at u0 69 and 138", distinct, 0);
+        else if (!distinct)
+            expect("repeated root at another u0", u0, 0);
+    }
+    expect("u0 with a repeated root", repeats, 2);
+}
+
 int main(void)
 {
     test_prefix();
+    test_roots();
     test_bound();
     test_schedule();
     test_reasons();
