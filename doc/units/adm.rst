@@ -293,7 +293,10 @@ Time jumps are raised in the first cycle of a count, as the slot timer
 raises them. A C reference written from
 :doc:`../interface` and :doc:`../timing` computes every verdict, time and
 bound over DPI, and the testbench compares every token, arm entry, context
-header and table entry with it. The reference also checks itself against the
+header and table entry with it. The testbench also checks that each table is
+written in slot order from slot 0 with all used entries or none, and that
+``rt_flush`` and ``pt_flush`` come alone in the clock after the last write of
+an odd count and in no other clock. The reference also checks itself against the
 worked numbers of :doc:`../timing`. The checker ``ipr_adm_chk`` covers the
 descriptor handshake, one token per descriptor, tokens and arm entries, and
 the context write. The checker ``ipr_adm_windows_chk`` covers the window
