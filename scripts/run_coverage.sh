@@ -13,6 +13,12 @@ only=" $* "
 cd "$root" || exit 1
 start_all=$(date +%s)
 
+# the run times of the last run here set the start order of this one
+declare -A last_secs
+for result in "$build"/runs/*.result; do
+    [ -f "$result" ] || continue
+    read -r _ _ secs < "$result" && last_secs[$(basename "$result" .result)]="$secs"
+done
 rm -rf "$build/data" "$build/runs" "$build/annotated" "$build/obj"
 mkdir -p "$build/obj" "$build/data" "$build/runs"
 
@@ -125,9 +131,12 @@ keys=$(for key in "${!flist_of[@]}"; do
 done | sort | cut -d' ' -f2)
 for key in $keys; do rm -f "$build/obj/$key/build.rc"; done
 pending_keys=($keys)
+# longest first within each group, by the last run's time or else the list's
+# time-out, so that a long test does not start last and set the end
 pending_tests=($(for name in "${tests[@]}"; do
-    if grep -qx 'rtl/ipr_top.v' "${flist_of[${build_of[$name]}]}"; then echo "0 $name"; else echo "1 $name"; fi
-done | sort -s -k1,1 | cut -d' ' -f2))
+    if grep -qx 'rtl/ipr_top.v' "${flist_of[${build_of[$name]}]}"; then group=0; else group=1; fi
+    echo "$group ${last_secs[$name]:-${tmo_of[$name]}} $name"
+done | sort -s -k1,1n -k2,2nr | cut -d' ' -f3))
 while [ ${#pending_keys[@]} -gt 0 ] || [ ${#pending_tests[@]} -gt 0 ]; do
     if [ "$(jobs -rp | wc -l)" -lt "$jobs" ]; then
         # a test whose build is done goes ahead of the next build
