@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. A second set of cases was raised against
 the plan later. Each row gives the failing case, its severity, the change made
-(or the reason for none) and the test or run that covers it.
+(or the reason for none) and the test or run that covers it. The last column
+names tests of ``dv/lists``, make targets and formal jobs of ``dv/formal``,
+and a row that no passing test or run covers says so.
 
 First review
 ------------
@@ -79,8 +81,9 @@ First review
      - high
      - A bias-correction table for each (L, N_IFFT) follows the three-point
        estimate.
-     - ``model_accuracy`` (known failure on a few noisy peaks, see
-       :doc:`known_issues`), ``det_model``, ``det_rtl``
+     - ``det_model`` (format 0 at 64 delays on clean input), ``det_rtl``.
+       ``model_accuracy`` measures the delay error and is a known failure,
+       because five modes miss ±2 samples (:doc:`known_issues`).
    * - 8
      - L = 571 or 1151 at FDM 4, four roots and eight streams need 32,768 or
        65,536 correlator clocks, over the short limit.
@@ -202,7 +205,7 @@ built, and each changed the plan. They were not put to a separate review.
      - The bound starts the next job no earlier than the previous job's
        free time plus T_FL of its size when the size changes. The order rule
        keeps every allowed sequence clear of the term.
-     - ``adm_main`` (unit), ``top_size_change``, model tests
+     - ``adm_main`` (unit), ``top_size_change``, ``model_test``
    * - C2
      - After a time jump admission dropped its order reference, so a new
        occasion could arm inside the window of an occasion still taking
@@ -213,7 +216,7 @@ built, and each changed the plan. They were not put to a separate review.
      - high
      - After a jump the reference is the end of the latest armed occasion,
        and a reference that the count has passed rejects nothing.
-     - ``adm_main`` (unit), ``top_jump_inflight``, model tests
+     - ``adm_main`` (unit), ``top_jump_inflight``, ``model_test``
    * - C3
      - A read error arriving in the cycle in which the fetch chose its next
        burst let one more request out, and a queue reset kept a descriptor
@@ -221,7 +224,8 @@ built, and each changed the plan. They were not put to a separate review.
      - medium
      - An error beat blocks the next request in its own cycle, and a queue
        reset flushes every descriptor of which admission has taken no beat.
-     - ``desc_fetch``, ``desc_fetch_spec`` (formal), ``fetch_err`` (unit)
+     - Formal jobs ``desc_fetch`` and ``desc_fetch_spec``, ``fetch_err``
+       (unit)
    * - C4
      - L = 139 at 15 kHz (N = 4,096, M = 256), FDM 8, 8 streams, 4 roots of
        16 preambles. The bound with the old constants was C_end = 20,368,
@@ -236,7 +240,8 @@ built, and each changed the plan. They were not put to a separate review.
        their own (:doc:`timing`). The old bound counted the last pass as
        one correlator job after T_CL, which hid about M/4 + 36 clocks in the
        T_CL margin. The bound is now 23,876 at 15 kHz and 22,852 at 30 kHz.
-     - ``top_lat_*`` (14 tests), ``top_latency_short``, ``adm_main``, ``ipr_corr_stage_chk``
+     - ``top_lat_*`` (14 tests), ``top_latency_short``, ``adm_main``,
+       ``ipr_corr_stage_chk`` in every top-level test
    * - C5
      - The detector's mask stage read back only the windows that had found a
        local maximum, and its noise divider was skipped when no bin was
@@ -292,7 +297,8 @@ specification and the plan.
      - medium
      - A layout of the detector decides them. If it does not route clean,
        the end maps need a one-port organization.
-     - ``make pnr`` (``ipr_detector``)
+     - Not covered. ``make pnr`` has not laid out ``ipr_detector`` on the
+       present RTL (:doc:`known_issues`).
    * - M3
      - The owner maps are 512 x 8, exactly 4,096 bits, which the wrapper
        rule keeps in registers, so the plan's 12 macros would have been
@@ -317,7 +323,7 @@ specification and the plan.
      - A read in the clock of a write of the same context returns the new
        header, and the allocation clears the armed state that the mark
        needs.
-     - ``ctx_lifecycle``, ``ctx_header_read`` (formal)
+     - ``ctx_lifecycle``, formal job ``ctx_table`` (``ctx_header_read``)
    * - M6
      - The preamble table's two extra read clocks were charged to T_DL,
        although the walk comes before the pass.
@@ -327,6 +333,8 @@ specification and the plan.
    * - M7
      - The descriptor buffer kept two ``fakeregfile_128x64`` for area alone.
      - low
-     - Kept as the one exception for area, because the unit routes clean
-       with them. The reason is given in :doc:`memory`.
-     - ``make pnr`` (``ipr_desc_fetch``)
+     - Kept as the one exception for area, because the unit routed clean
+       with them on an earlier netlist. The reason is given in
+       :doc:`memory`.
+     - Not covered. ``make pnr`` leaves 411 router faults at the pins of one
+       of the two macros of ``ipr_desc_fetch`` (:doc:`known_issues`).
