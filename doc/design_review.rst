@@ -333,8 +333,6 @@ specification and the plan.
    * - M7
      - The descriptor buffer kept two ``fakeregfile_128x64`` for area alone.
      - low
-     - Kept as the one exception for area, because the unit routed clean
-       with them on an earlier netlist. The reason is given in
-       :doc:`memory`.
-     - Not covered. ``make pnr`` leaves 411 router faults at the pins of one
-       of the two macros of ``ipr_desc_fetch`` (:doc:`known_issues`).
+     - Kept as the one exception for area, because the unit routes clean
+       with them. The reason is given in :doc:`memory`.
+     - ``make pnr`` (``ipr_desc_fetch``, :doc:`units/pnr`)
