@@ -24,8 +24,8 @@ built so far, ``make synth-units`` places the same numbers of macros.
      - Cells
    * - ``ipr_cp_window``
      - 120
-     - 2
-     - 35,151
+     - 72
+     - 37,738
    * - ``ipr_spec_store``
      - 64
      - 813
@@ -157,7 +157,7 @@ and the accesses it sees in the worst clock.
    * - Input ring (``ipr_cpw_stream``, ``u_bank``), 24 banks
      - 1,024 x 160
      - 3,932,160
-     - Word operations (read, add, write two clocks later) at one word per
+     - Word operations (read, add, write three clocks later) at one word per
        4 samples of a stream, transform reads at one word a clock of one
        stream. One access per bank.
      - 480 ``256x32``
@@ -793,9 +793,9 @@ bits) move into flip-flops.
 Latency
 -------
 
-The ring, the spectrum store, the delay lines and the detector banks keep
-their read latency. The changes that add clocks are listed below against
-the constants of :doc:`timing`.
+The ring, the delay lines and the detector banks keep their read latency.
+The changes that add clocks are listed below against the constants of
+:doc:`timing`.
 
 .. list-table::
    :header-rows: 1
@@ -821,6 +821,11 @@ the constants of :doc:`timing`.
    * - Report buffer
      - 1 a record
      - ``T_REC`` grows from 48 to 49.
+   * - Spectrum store
+     - 3
+     - ``T_CS`` unchanged at 112, measured 102 at worst. The store's
+       request and data stages for its layout (:doc:`units/corr`) take the
+       read latency from two to five clocks.
 
 The latency bound in :doc:`timing` is checked by ``top_latency_short`` and
 ``top_latency_long``, which must be rerun on the new RTL.
