@@ -297,8 +297,9 @@ specification and the plan.
      - medium
      - A layout of the detector decides them. If it does not route clean,
        the end maps need a one-port organization.
-     - Not covered. ``make pnr`` has not laid out ``ipr_detector`` on the
-       present RTL (:doc:`known_issues`).
+     - ``make pnr`` (``ipr_detector``): the six register files route clean
+       and the unit is proved equal, and it misses hold at BC by 3.9 ps
+       (:doc:`known_issues`).
    * - M3
      - The owner maps are 512 x 8, exactly 4,096 bits, which the wrapper
        rule keeps in registers, so the plan's 12 macros would have been
@@ -336,3 +337,114 @@ specification and the plan.
      - Kept as the one exception for area, because the unit routes clean
        with them. The reason is given in :doc:`memory`.
      - ``make pnr`` (``ipr_desc_fetch``, :doc:`units/pnr`)
+
+Review of the one-port final profiles
+-------------------------------------
+
+The move of the final profiles from 32 ``fakeregfile_128x64`` to four
+one-port banks of 512 x 128 with a one-word hold register (:doc:`memory`)
+was reviewed before it was built by a reviewer who read only the
+requirements, the specification and the plan. The reviewer also ran a
+clock-by-clock model of the plan (``scripts/prof_hold_model.py``) with size
+changes, transform pauses and resets, in which two injected faults were seen.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Change
+     - Covered by
+   * - P1
+     - A buffer that let the read win and dropped the clashing write passed
+       every proposed clash assertion, because only bank and row were
+       shadowed.
+     - medium
+     - The profile checker keeps a 2,048-word data shadow, computes the bank
+       and row of each write itself, and requires the macro write in that
+       clock or the next.
+     - ``combiner``, ``corr_path_*`` and their ``_macro`` runs
+       (``a_write_lands``, ``a_read_data``)
+   * - P2
+     - A reader that stalls by repeating its address reads one bank in two
+       consecutive clocks, so a held word cannot drain.
+     - medium
+     - Port rule: reads in consecutive clocks go to the next word or to
+       word 0 of a new profile, and repeats are not allowed. Asserted.
+     - ``corr_path_*`` (``a_read_order``)
+   * - P3
+     - Macro read data is valid only in the clock after the read, while the
+       flip-flop model holds it, so a late consumer passes in RTL and fails
+       on macros.
+     - medium
+     - The rule is stated for ``pb_rd_data``, and the path tests also run
+       with the macro models.
+     - ``combiner_macro``, ``corr_path_*_macro``
+   * - P4
+     - The plan's results table gave a wrong occupancy for two pairs of
+       sizes.
+     - low
+     - Corrected from the script's output.
+     - ``scripts/prof_bank_check.py``
+   * - P5
+     - The code of the profile size on ``fin_wr_log2n`` was not given.
+     - low
+     - Codes 0, 1 and 2 for log2n of 8, 10 and 11, and any other value is
+       asserted against while a final word is written.
+     - ``corr_path_sizes`` (``a_write_size``)
+   * - P6
+     - A hold compare against the bank of the request clock would meet the
+       macro read of the previous request.
+     - low
+     - The compare uses the registered read bank ``read_sel_reg``.
+     - ``corr_path_*`` (``a_held_bank_free``)
+   * - P7
+     - Reads at 2,048 and above were not defined.
+     - low
+     - ``pb_rd_addr`` is 12 bits and reads are asserted below 2,048.
+     - ``corr_path_*`` (``a_read_range``)
+
+Layout and timing changes
+-------------------------
+
+These cases were found in layout and tests this release and changed the
+design without a separate review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Change
+     - Covered by
+   * - L1
+     - The router left hundreds to thousands of faults at the edge pins of
+       the register-file macros where it reached a pin by a via from M5.
+     - high
+     - V4 is blocked over the pin edges of the ``fakeregfile`` macros.
+     - ``make pnr`` (``ipr_desc_fetch``, ``ipr_prof_buf``, ``ipr_detector``)
+   * - L2
+     - If the spectrum store's write path had fewer request stages than its
+       read path, a read one clock after a write of the same word would
+       return the old word.
+     - high
+     - Writes and reads pass the same two request stages.
+     - ``spec_store``, ``spec_store_pipe_macro``
+   * - L3
+     - The spectrum store and the CP window selected among their banks
+       across the core in one clock and missed setup by up to 2,957 ps.
+     - high
+     - Registered bank commands and read data, with the read latency of
+       the store at 5 clocks and 5 to 6 clocks more in the CP window.
+     - ``make pnr`` (``ipr_spec_store``, ``ipr_cp_window``), ``top_lat_*``
+   * - L4
+     - A descriptor already late whose token then waited 2^31 samples saw
+       the sign of its arm test turn back and was accepted.
+     - medium
+     - Admission holds a late verdict seen while the token waits.
+     - ``adm_main``
+

@@ -56,13 +56,6 @@ Targets and checks not met
        master's writes were moved out of its tasks (the model with every
        test had 19,536 event flags against 618 with one test), and its
        longest run is ``top_data_independence``.
-   * - ``ram_tiles_macro`` in the coverage build (known failure there)
-     - The bench drives its inputs from an initial block after a clock edge
-       and compares the read data in the same time step in which the macro
-       model updates it. Verilator 5.052 orders the two the other way, so the
-       test fails in the coverage build while it passes in the simulator. The
-       bench is due to drive on the falling edge, as the other unit benches
-       do.
    * - Mutant M13
      - Waived (``dv/mutants/waived.tsv``). The equivalence proof needs the
        timing, bound and state machine of admission unmatched, so each of
@@ -138,9 +131,6 @@ Weaknesses
      - The position pipeline of ``ipr_ram_line`` is not reset, so after
        power-up one word can be written to a wrong row. It carries no valid
        sample.
-   * - Table flush in the admission bench
-     - The admission unit bench does not check ``rt_flush`` and
-       ``pt_flush``. The context table bench and the top-level tests do.
    * - Via blockage of the register-file macros
      - The V4 blockage over the edge pins of the ``fakeregfile`` macros is
        kept in the layout database but not written to ``6_final.def``, so a
@@ -158,9 +148,11 @@ Weaknesses
        at one register of the unit, not the earliest, so they can be off by
        the tree skew (up to 46 ps seen at WC).
    * - Duplicate roots in random descriptors
-     - The model's descriptor helper allows one root in two root slots,
-       which gives a false delay error in a scoring run. The accuracy run
-       draws again in that case. Other random tests can still draw it.
+     - Random top-level tests can put one root into two root slots (first
+       root 69 or 138 at L = 139 with four roots). It is legal input, and
+       these tests compare records bit-exactly with the model and score no
+       delay, so it gives no false error. The accuracy run draws distinct
+       roots.
    * - Seeds across simulators
      - A list seed gives different random stimulus in the simulator and in
        the coverage build, so a random test covers other cases in each and a
