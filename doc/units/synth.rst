@@ -48,41 +48,14 @@ Results
 -------
 
 The table rows are from ``make synth`` (``ipr_top``) and ``make
-synth-units`` (the other modules) on the RTL before the last two timing
-fixes, when ``ipr_combiner`` missed 2,035 ps by 20 ps (``c7_pair_high_reg``
-to ``c8_beat_reg``) and the top missed it by 20 ps in the third filter of band
-extraction. The fixes split the combiner's wide adds across their registers
-and decode the filter's row select one stage early, with no added stage.
-Synthesis run again after them gives the slacks below. Cells and area of
-these runs were not recorded, and the other rows were not run again. The
-row of ``ipr_cp_window`` and its worst path are from ``make synth-units`` on
-its present RTL, which registers the commands and the read data of the ring
-banks (:doc:`fft`).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 40
-
-   * - Module
-     - Slack (ps)
-     - Worst path
-   * - ``ipr_top`` (``make synth``)
-     - 18
-     - In ``ipr_cp_window`` before its bank registers,
-       ``acc_read_third_reg`` to ``sum_data_reg``
-   * - ``ipr_combiner``
-     - 9
-     - Squares, c1 to c2
-   * - ``ipr_band_extract``
-     - 5
-     -
-   * - ``ipr_corr_path``
-     - 0
-     - Inverse transform
+synth-units`` (the other modules), both run on the release RTL. The worst
+path of the top is in the third filter of band extraction, from the pair
+select ``u_hb.e2_select_reg`` through the add to a partial sum
+(``u_hb.g_acc[5].acc_reg``), with 38 ps of slack.
 
 The slack of a few picoseconds is expected, because synthesis trades every
 spare picosecond for area. The unbuffered figure is negative in several
-units, by up to 1,068 ps at the top and 1,152 ps in ``ipr_corr_path``, on nets
+units, by up to 744 ps at the top and 320 ps in ``ipr_band_extract``, on nets
 of high fan-out that layout buffers. Which of the two figures layout
 confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
 
@@ -97,17 +70,17 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - Macros
      - Unbuffered (ps)
    * - ``ipr_top``
-     - -20
-     - 963,471
-     - 851,084
-     - 296
-     - -1,068
+     - 38
+     - 970,423
+     - 855,286
+     - 272
+     - -744
    * - ``ipr_csr``
-     - 29
-     - 4,511
-     - 594
+     - 80
+     - 4,396
+     - 592
      - 0
-     - 11
+     - 41
    * - ``ipr_desc_fetch``
      - 88
      - 3,452
@@ -115,11 +88,11 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 2
      - -23
    * - ``ipr_admission``
-     - 27
-     - 13,227
-     - 1,968
+     - 17
+     - 13,336
+     - 1,988
      - 0
-     - -172
+     - 40
    * - ``ipr_ctx_table``
      - 68
      - 19,879
@@ -139,11 +112,11 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 0
      - 373
    * - ``ipr_band_extract``
-     - 9
-     - 221,989
-     - 32,586
+     - 5
+     - 220,049
+     - 32,717
      - 0
-     - -257
+     - -320
    * - ``ipr_cp_window``
      - 72
      - 37,738
@@ -181,11 +154,11 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 0
      - 982
    * - ``ipr_corr_path``
-     - 1
-     - 227,013
-     - 284,056
-     - 116
-     - -1,152
+     - 60
+     - 226,478
+     - 286,666
+     - 92
+     - -300
    * - ``ipr_sc_extract``
      - 6
      - 5,653
@@ -193,28 +166,28 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 0
      - 26
    * - ``ipr_spec_store``
-     - 813
-     - 2,676
-     - 214,989
+     - 685
+     - 6,122
+     - 215,605
      - 64
-     - 773
+     - 905
    * - ``ipr_correlator``
-     - 4
-     - 183,113
-     - 43,345
+     - 9
+     - 185,182
+     - 43,604
      - 12
-     - -190
+     - -236
    * - ``ipr_combiner``
-     - -20
-     - 20,075
-     - 2,979
+     - 3
+     - 20,243
+     - 3,003
      - 0
-     - -161
+     - -151
    * - ``ipr_prof_buf``
-     - 251
-     - 9,293
-     - 21,176
-     - 40
+     - 270
+     - 10,196
+     - 23,486
+     - 16
      - -3
    * - ``ipr_detector``
      - 9
@@ -235,9 +208,9 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 0
      - 917
 
-The top contains 194,739 registers and 296 macros, which take 710,674 um2 of
+The top contains 200,031 registers and 272 macros, which take 712,875 um2 of
 its area by their Liberty views. The standard cells take the remaining
-140,410 um2.
+142,411 um2.
 
 .. list-table::
    :header-rows: 1
@@ -250,14 +223,13 @@ its area by their Liberty views. The standard cells take the remaining
      - 184
      - ``ipr_cp_window`` (120), ``ipr_spec_store`` in ``ipr_corr_path`` (64)
    * - ``fakeram_256x128``
-     - 58
-     - ``ipr_fft`` (21), ``ipr_correlator`` (12) and ``ipr_prof_buf`` (8) in
+     - 66
+     - ``ipr_fft`` (21), ``ipr_correlator`` (12) and ``ipr_prof_buf`` (16) in
        ``ipr_corr_path``, ``ipr_detector`` (13), ``ipr_ctx_table`` (2),
        ``ipr_report_writer`` (2)
    * - ``fakeregfile_128x64``
-     - 40
-     - ``ipr_prof_buf`` in ``ipr_corr_path`` (32), ``ipr_detector`` (6),
-       ``ipr_desc_fetch`` (2)
+     - 8
+     - ``ipr_detector`` (6), ``ipr_desc_fetch`` (2)
    * - ``fakeram_512x8``
      - 12
      - ``ipr_detector``
@@ -275,26 +247,26 @@ Worst paths
    * - Module
      - Latest path
    * - ``ipr_top``
-     - Decimation-by-3 filter of band extraction,
-       ``u_band_extract.u_d3.e2_pair_reg`` through the partial sum add to
-       its accumulator rows ``g_acc[4].acc_reg``.
+     - Third filter of band extraction, ``u_band_extract.u_hb.e2_select_reg``
+       through the partial sum add to its accumulator rows
+       ``g_acc[5].acc_reg``.
    * - ``ipr_cp_window``
      - Context header input ``ctx_rd_hdr`` through the lane decoding to the
        sample registers of a stream (``gather_reg``).
    * - ``ipr_fft_core``
      - Twiddle register ``tw_cos_reg`` to the partial products of the
-       complex multiplier.
+       complex multiplier (``g_product[2].high_reg``).
    * - ``ipr_corr_path``
-     - Complex products of the correlator, ``u_cmul.p4_root_reg`` to
-       ``u_cmul.p5_products_reg``.
+     - Butterfly register of the inverse transform's second stage to the
+       partial products of its complex multiplier.
    * - ``ipr_root_gen``
-     - Root table read data ``rt_rd_data`` to the modular multiplier
-       register ``x1_reg``.
+     - Length code ``lcode_reg`` to the modular product ``prod1_reg``.
    * - ``ipr_band_extract``
-     - Pair select ``e2_pair_reg`` of the third filter (``u_hb``) through the
+     - Pair select ``u_hb.e2_select_reg`` of the third filter through the
        partial sum add to its accumulator rows.
    * - ``ipr_combiner``
-     - ``c7_pair_high_reg`` to ``c8_beat_reg``, 20 ps short.
+     - Input ``ix_first`` to the output ``acc_rd_addr``, between the port
+       budgets.
    * - ``ipr_detector``
      - Peak token ``u_peak.token_reg`` to ``u_peak.m5_high_reg``.
 
