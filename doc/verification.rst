@@ -428,14 +428,14 @@ Properties
      - ``ipr_desc_fetch``
      - smtbmc bitwuzla
      - bounded, 20 cycles
-     - fail
+     - pass
      - 
    * - ``df_qreset_flush``: a descriptor of which admission has taken no beat
        when ``QRESET`` is seen is not delivered
      - ``ipr_desc_fetch``
      - smtbmc bitwuzla
      - bounded, 60 cycles
-     - fail
+     - pass
      - 
    * - ``rw_record_order``, ``rw_record_known``: record headers carry the
        token index, the frequency occasion and ``FDM_LOG2`` in token order,
@@ -482,7 +482,7 @@ the followed entry. The helpers of the report writer proofs are checked there
 as well, against the checker's own list of pushed tokens. The tests of ``dv/lists/formal.list`` run them. The
 progress bound of the report writer is not checked in simulation, because
 the unit tests apply back-pressure. Neither are ``df_halt_no_request`` and
-``df_qreset_flush``, which the unit does not meet. The fetch checker keeps
+``df_qreset_flush``, which the ``desc_fetch_spec`` job checks to its depth. The fetch checker keeps
 all 44 beats of every descriptor and compares every beat at the output.
 The ``df_cons_prod`` check is made when a descriptor completes, because the
 unit testbench keeps the old ``DESC_PROD`` for one cycle after a reset.
