@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. A second set of cases was raised against
 the plan later. Each row gives the failing case, its severity, the change made
-(or the reason for none) and the test or run that covers it.
+(or the reason for none) and the test or run that covers it. The last column
+names tests of ``dv/lists``, make targets and formal jobs of ``dv/formal``,
+and a row that no passing test or run covers says so.
 
 First review
 ------------
@@ -79,8 +81,9 @@ First review
      - high
      - A bias-correction table for each (L, N_IFFT) follows the three-point
        estimate.
-     - ``model_accuracy`` (known failure on a few noisy peaks, see
-       :doc:`known_issues`), ``det_model``, ``det_rtl``
+     - ``det_model`` (format 0 at 64 delays on clean input), ``det_rtl``.
+       ``model_accuracy`` measures the delay error and is a known failure,
+       because five modes miss ±2 samples (:doc:`known_issues`).
    * - 8
      - L = 571 or 1151 at FDM 4, four roots and eight streams need 32,768 or
        65,536 correlator clocks, over the short limit.
@@ -202,7 +205,7 @@ built, and each changed the plan. They were not put to a separate review.
      - The bound starts the next job no earlier than the previous job's
        free time plus T_FL of its size when the size changes. The order rule
        keeps every allowed sequence clear of the term.
-     - ``adm_main`` (unit), ``top_size_change``, model tests
+     - ``adm_main`` (unit), ``top_size_change``, ``model_test``
    * - C2
      - After a time jump admission dropped its order reference, so a new
        occasion could arm inside the window of an occasion still taking
@@ -213,7 +216,7 @@ built, and each changed the plan. They were not put to a separate review.
      - high
      - After a jump the reference is the end of the latest armed occasion,
        and a reference that the count has passed rejects nothing.
-     - ``adm_main`` (unit), ``top_jump_inflight``, model tests
+     - ``adm_main`` (unit), ``top_jump_inflight``, ``model_test``
    * - C3
      - A read error arriving in the cycle in which the fetch chose its next
        burst let one more request out, and a queue reset kept a descriptor
@@ -221,7 +224,8 @@ built, and each changed the plan. They were not put to a separate review.
      - medium
      - An error beat blocks the next request in its own cycle, and a queue
        reset flushes every descriptor of which admission has taken no beat.
-     - ``desc_fetch``, ``desc_fetch_spec`` (formal), ``fetch_err`` (unit)
+     - Formal jobs ``desc_fetch`` and ``desc_fetch_spec``, ``fetch_err``
+       (unit)
    * - C4
      - L = 139 at 15 kHz (N = 4,096, M = 256), FDM 8, 8 streams, 4 roots of
        16 preambles. The bound with the old constants was C_end = 20,368,
@@ -236,7 +240,8 @@ built, and each changed the plan. They were not put to a separate review.
        their own (:doc:`timing`). The old bound counted the last pass as
        one correlator job after T_CL, which hid about M/4 + 36 clocks in the
        T_CL margin. The bound is now 23,876 at 15 kHz and 22,852 at 30 kHz.
-     - ``top_lat_*`` (14 tests), ``top_latency_short``, ``adm_main``, ``ipr_corr_stage_chk``
+     - ``top_lat_*`` (14 tests), ``top_latency_short``, ``adm_main``,
+       ``ipr_corr_stage_chk`` in every top-level test
    * - C5
      - The detector's mask stage read back only the windows that had found a
        local maximum, and its noise divider was skipped when no bin was
@@ -292,7 +297,9 @@ specification and the plan.
      - medium
      - A layout of the detector decides them. If it does not route clean,
        the end maps need a one-port organization.
-     - ``make pnr`` (``ipr_detector``)
+     - ``make pnr`` (``ipr_detector``): the six register files route clean
+       and the unit is proved equal, and it misses hold at BC by 3.9 ps
+       (:doc:`known_issues`).
    * - M3
      - The owner maps are 512 x 8, exactly 4,096 bits, which the wrapper
        rule keeps in registers, so the plan's 12 macros would have been
@@ -317,7 +324,7 @@ specification and the plan.
      - A read in the clock of a write of the same context returns the new
        header, and the allocation clears the armed state that the mark
        needs.
-     - ``ctx_lifecycle``, ``ctx_header_read`` (formal)
+     - ``ctx_lifecycle``, formal job ``ctx_table`` (``ctx_header_read``)
    * - M6
      - The preamble table's two extra read clocks were charged to T_DL,
        although the walk comes before the pass.
@@ -329,4 +336,115 @@ specification and the plan.
      - low
      - Kept as the one exception for area, because the unit routes clean
        with them. The reason is given in :doc:`memory`.
-     - ``make pnr`` (``ipr_desc_fetch``)
+     - ``make pnr`` (``ipr_desc_fetch``, :doc:`units/pnr`)
+
+Review of the one-port final profiles
+-------------------------------------
+
+The move of the final profiles from 32 ``fakeregfile_128x64`` to four
+one-port banks of 512 x 128 with a one-word hold register (:doc:`memory`)
+was reviewed before it was built by a reviewer who read only the
+requirements, the specification and the plan. The reviewer also ran a
+clock-by-clock model of the plan (``scripts/prof_hold_model.py``) with size
+changes, transform pauses and resets, in which two injected faults were seen.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Change
+     - Covered by
+   * - P1
+     - A buffer that let the read win and dropped the clashing write passed
+       every proposed clash assertion, because only bank and row were
+       shadowed.
+     - medium
+     - The profile checker keeps a 2,048-word data shadow, computes the bank
+       and row of each write itself, and requires the macro write in that
+       clock or the next.
+     - ``combiner``, ``corr_path_*`` and their ``_macro`` runs
+       (``a_write_lands``, ``a_read_data``)
+   * - P2
+     - A reader that stalls by repeating its address reads one bank in two
+       consecutive clocks, so a held word cannot drain.
+     - medium
+     - Port rule: reads in consecutive clocks go to the next word or to
+       word 0 of a new profile, and repeats are not allowed. Asserted.
+     - ``corr_path_*`` (``a_read_order``)
+   * - P3
+     - Macro read data is valid only in the clock after the read, while the
+       flip-flop model holds it, so a late consumer passes in RTL and fails
+       on macros.
+     - medium
+     - The rule is stated for ``pb_rd_data``, and the path tests also run
+       with the macro models.
+     - ``combiner_macro``, ``corr_path_*_macro``
+   * - P4
+     - The plan's results table gave a wrong occupancy for two pairs of
+       sizes.
+     - low
+     - Corrected from the script's output.
+     - ``scripts/prof_bank_check.py``
+   * - P5
+     - The code of the profile size on ``fin_wr_log2n`` was not given.
+     - low
+     - Codes 0, 1 and 2 for log2n of 8, 10 and 11, and any other value is
+       asserted against while a final word is written.
+     - ``corr_path_sizes`` (``a_write_size``)
+   * - P6
+     - A hold compare against the bank of the request clock would meet the
+       macro read of the previous request.
+     - low
+     - The compare uses the registered read bank ``read_sel_reg``.
+     - ``corr_path_*`` (``a_held_bank_free``)
+   * - P7
+     - Reads at 2,048 and above were not defined.
+     - low
+     - ``pb_rd_addr`` is 12 bits and reads are asserted below 2,048.
+     - ``corr_path_*`` (``a_read_range``)
+
+Layout and timing changes
+-------------------------
+
+These cases were found in layout and tests this release and changed the
+design without a separate review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Change
+     - Covered by
+   * - L1
+     - The router left hundreds to thousands of faults at the edge pins of
+       the register-file macros where it reached a pin by a via from M5.
+     - high
+     - V4 is blocked over the pin edges of the ``fakeregfile`` macros.
+     - ``make pnr`` (``ipr_desc_fetch``, ``ipr_prof_buf``, ``ipr_detector``)
+   * - L2
+     - If the spectrum store's write path had fewer request stages than its
+       read path, a read one clock after a write of the same word would
+       return the old word.
+     - high
+     - Writes and reads pass the same two request stages.
+     - ``spec_store``, ``spec_store_pipe_macro``
+   * - L3
+     - The spectrum store and the CP window selected among their banks
+       across the core in one clock and missed setup by up to 2,957 ps.
+     - high
+     - Registered bank commands and read data, with the read latency of
+       the store at 5 clocks and 5 to 6 clocks more in the CP window.
+     - ``make pnr`` (``ipr_spec_store``, ``ipr_cp_window``), ``top_lat_*``
+   * - L4
+     - A descriptor already late whose token then waited 2^31 samples saw
+       the sign of its arm test turn back and was accepted.
+     - medium
+     - Admission holds a late verdict seen while the token waits.
+     - ``adm_main``
+

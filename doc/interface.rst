@@ -175,8 +175,9 @@ write are handled at a time.
    * - 0x000
      - ``ID``
      - RO
-     - 0x49505201
-     - Block identity and version.
+     - 0x49505210
+     - [31:8] ``IPR`` in ASCII (0x495052). [7:4] major version. [3:0] minor
+       version. This release is 1.0.
    * - 0x004
      - ``CTRL``
      - RW
@@ -691,7 +692,7 @@ reason:
    * - ``LATE`` (3)
      - The arm point is not at least 64 samples after the current count when
        the descriptor is checked, or it passes while admission waits for a
-       free context, or the counter is not locked, or the frame difference
+       free context or for space in the token queue, or the counter is not locked, or the frame difference
        is 512 or more. The frame difference d is ``SFN`` minus the SFN label
        of the count, modulo 1,024. For d below 512, frame_start(SFN) is d
        frames of 1,228,800 samples after the start of the count's current

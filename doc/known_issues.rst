@@ -28,22 +28,17 @@ Targets and checks not met
        precision). With eight streams only formats 0 to 2 (bound 2.59) and
        L = 139 at 15 kHz (1.30) still miss. Decisions agree on 100 % of
        52,992.
-   * - Layout of ``ipr_desc_fetch`` (``make pnr``)
-     - 411 router faults after two attempts (2 um and 5 um macro halo), all
-       at the edge pins of one ``fakeregfile_128x64`` placed at the edge of
-       the core. The unit routed clean on an earlier netlist, which is why
-       the memory organization kept its two register-file macros.
-   * - Layout of ``ipr_prof_buf`` (``make pnr``)
-     - 3,599 router faults after one attempt, 3,589 of them at the 32
-       ``fakeregfile_128x64`` of the final profiles. The final profiles are
-       written in the transform's bit-reversed order and read in natural
-       order, so they were kept on a two-port array (:doc:`memory`). They
-       need a one-port organization.
-   * - Layout of ``ipr_spec_store`` (``make pnr``)
-     - Routes clean, is proved equal and meets hold, but misses setup by
-       2,957 ps at WC and 967 ps at BC after one attempt, on the read
-       selection across 64 banks of ``fakeram7_2048x39`` in a 699 um core.
-       The read selection needs pipeline stages near the banks.
+   * - Layout of ``ipr_cp_window`` (``make pnr``)
+     - Misses hold at BC by 4.6 ps on three paths from a bank register to a
+       macro pin after two attempts, and meets every other check. The hold
+       repair after global routing kept 20 ps of margin, and the extracted
+       wires took 20 to 25 ps of it away. A larger margin or a hold repair
+       after detailed routing was not tried.
+   * - Layout of ``ipr_detector`` (``make pnr``)
+     - Misses hold at BC by 3.9 ps at one write-data pin of a window-list
+       macro after two attempts, and meets every other check. The repair
+       sees these nets through the global-route estimate, which put their
+       wire delay about 28 ps above the extracted value.
    * - Units not laid out on the present RTL (``make pnr``)
      - ``ipr_correlator``, ``ipr_cp_window``, ``ipr_fft`` and ``ipr_detector``
        were not laid out after their memories were rebuilt, for lack of
@@ -61,13 +56,6 @@ Targets and checks not met
        master's writes were moved out of its tasks (the model with every
        test had 19,536 event flags against 618 with one test), and its
        longest run is ``top_data_independence``.
-   * - ``ram_tiles_macro`` in the coverage build (known failure there)
-     - The bench drives its inputs from an initial block after a clock edge
-       and compares the read data in the same time step in which the macro
-       model updates it. Verilator 5.052 orders the two the other way, so the
-       test fails in the coverage build while it passes in the simulator. The
-       bench is due to drive on the falling edge, as the other unit benches
-       do.
    * - Mutant M13
      - Waived (``dv/mutants/waived.tsv``). The equivalence proof needs the
        timing, bound and state machine of admission unmatched, so each of
@@ -143,17 +131,28 @@ Weaknesses
      - The position pipeline of ``ipr_ram_line`` is not reset, so after
        power-up one word can be written to a wrong row. It carries no valid
        sample.
-   * - Table flush in the admission bench
-     - The admission unit bench does not check ``rt_flush`` and
-       ``pt_flush``. The context table bench and the top-level tests do.
+   * - Via blockage of the register-file macros
+     - The V4 blockage over the edge pins of the ``fakeregfile`` macros is
+       kept in the layout database but not written to ``6_final.def``, so a
+       flow that reloads a layout from DEF does not see it.
+   * - Slew limits in the layout checks
+     - The pass rules of ``make pnr`` do not check maximum slew. The second
+       layout of ``ipr_cp_window`` has hold buffers up to 439 ps against the
+       320 ps limit at WC and one violation at BC.
+   * - Decimation 3 front end
+     - ``T_FE`` at decimation 3 was measured (204 clocks) before the ring
+       banks of the CP window were registered, which added 5 to 6 clocks at
+       the other decimations, and not since. The limit is 1,152.
    * - Layout port delays
      - The minimum port delays of the layout count from the clock's arrival
        at one register of the unit, not the earliest, so they can be off by
        the tree skew (up to 46 ps seen at WC).
    * - Duplicate roots in random descriptors
-     - The model's descriptor helper allows one root in two root slots,
-       which gives a false delay error in a scoring run. The accuracy run
-       draws again in that case. Other random tests can still draw it.
+     - Random top-level tests can put one root into two root slots (first
+       root 69 or 138 at L = 139 with four roots). It is legal input, and
+       these tests compare records bit-exactly with the model and score no
+       delay, so it gives no false error. The accuracy run draws distinct
+       roots.
    * - Seeds across simulators
      - A list seed gives different random stimulus in the simulator and in
        the coverage build, so a random test covers other cases in each and a
@@ -164,10 +163,6 @@ Weaknesses
        its first hit and to miss a violation of ``[*0:$]``. The checkers
        run in both simulators, but a checker with these operators may stay
        silent in the coverage build.
-   * - Late verdict after a very long wait
-     - A descriptor that has a context and is already late, then waits more
-       than 2^31 samples (17.5 s) for space in the token queue, sees the sign
-       of its late test turn back and can be accepted (:doc:`units/adm`).
    * - Schedule after a time jump
      - Occasions cancelled at a time jump keep their place in the latency
        schedule, so a new occasion placed inside a cancelled occasion's

@@ -9,10 +9,12 @@ read and one write port) wrapper, and with ``IPR_MACROS`` defined the
 wrappers tile every array over 4,096 bits with macros of the ASAP7 platform.
 Arrays of 4,096 bits or less are registers.
 
-The organization given here replaces the present tiling. It places 296
+The organization given here replaces the present tiling. It places 272
 macros instead of 1,348, most of them one-port macros with sparse pins.
 The counts are taken from the tiling rules of the wrappers. For the units
-built so far, ``make synth-units`` places the same numbers of macros.
+built so far, ``make synth-units`` places the same numbers of macros. The
+profile buffer is built with one-port final profiles (`Profile buffer`_) and
+places 16 macros, eight for each array.
 
 .. list-table::
    :header-rows: 1
@@ -24,24 +26,24 @@ built so far, ``make synth-units`` places the same numbers of macros.
      - Cells
    * - ``ipr_cp_window``
      - 120
-     - 2
-     - 35,151
+     - 72
+     - 37,738
    * - ``ipr_spec_store``
      - 64
      - 813
      - 2,676
    * - ``ipr_prof_buf``
-     - 40
-     - 251
-     - 9,293
+     - 16
+     - 270
+     - 10,196
    * - ``ipr_fft``
      - 21
      - 26
      - 193,856
    * - ``ipr_corr_path``
-     - 116
-     - 58
-     - 223,868
+     - 92
+     - 52
+     - 223,737
 
 Macros
 ------
@@ -50,9 +52,9 @@ The platform's macros have all their signal pins on one long edge. The
 router faults of the units with ``fakeregfile`` macros sit in front of pins
 that are 0.144 um apart (:doc:`units/pnr`). The table gives the closest pin
 spacing of every shape, measured on the LEF views. Shapes with pins 0.288 um
-apart or more are used. The 0.288 um shapes have not yet been laid out, so a
-layout of one ``fakeram_256x128`` in a small block must route clean before the
-RTL change is built on them. Area is the LEF outline.
+apart or more are used. ``ipr_prof_buf``, with 16 ``fakeram_256x128``, is
+laid out by ``make pnr`` with no router or rule-check fault. Area is the LEF
+outline.
 
 .. list-table::
    :header-rows: 1
@@ -122,7 +124,7 @@ RTL change is built on them. Area is the LEF outline.
      - 8.36 x 33.60
      - 281
      - 0.144
-     - Final profiles, descriptor buffer, detector end maps
+     - Descriptor buffer, detector end maps
    * - ``fakeregfile_64x64``, ``fakeregfile_32x46``
      - 8.36 x 28.00, 6.08 x 16.80
      - 234, 102
@@ -157,7 +159,7 @@ and the accesses it sees in the worst clock.
    * - Input ring (``ipr_cpw_stream``, ``u_bank``), 24 banks
      - 1,024 x 160
      - 3,932,160
-     - Word operations (read, add, write two clocks later) at one word per
+     - Word operations (read, add, write three clocks later) at one word per
        4 samples of a stream, transform reads at one word a clock of one
        stream. One access per bank.
      - 480 ``256x32``
@@ -448,18 +450,282 @@ order. The detector reads a final profile in natural order.
   from a base that is a multiple of 64. A word is read again on the next
   stream's pass, M/4 clocks or more after its read, and its update is
   written six clocks after its read.
-* Final profiles. The array keeps ``ipr_ram_dp`` on 32
-  ``fakeregfile_128x64``. It is written in column order, which is
-  bit-reversed, and read in natural order, so the two words of a row would
-  arrive M/8 clocks apart on the write side. A one-port array would need
-  one row access a clock for the reads and one every second clock for the
-  writes.
+* Final profiles. Four one-port banks of 512 x 128 bits, each on two
+  ``fakeram_256x128``, with a write buffer of one word (`Final profiles`_).
 
 The combiner gives the running-sum address from its ``c0`` stage, two
 clocks ahead of its use, so the sums keep their timing and ``T_CL`` does not
-change. The detector port is unchanged. The unit's ports do not change. The
-two arrays take 40 macros instead of 64. The final profiles would fit a
-one-port array if the detector read a profile in the order it is written.
+change. The two arrays take 16 macros instead of 64.
+
+Final profiles
+~~~~~~~~~~~~~~
+
+A profile of M points fills 2^l words, with l = log2(M/4), from a base that
+is a multiple of 2^l. Word A of the array (A = base + a, where a is the word
+within the profile) is placed in bank {A[l - 1], A[0]} at row
+{A[10:l], A[l - 2:1]}. Each bank is an ``ipr_ram_sp`` of 512 words with
+``SHAPE`` 256x128, so the array takes eight ``fakeram_256x128``. Row bit 8
+is A[10] at every size and selects the macro within the bank.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 12 12 18 20 16
+
+   * - M
+     - ``log2n``
+     - Size code
+     - Words
+     - Bank
+     - Row
+     - Blocks of 64 words
+   * - 256
+     - 8
+     - 0
+     - 64
+     - {A[5], A[0]}
+     - {A[10:6], A[4:1]}
+     - 1
+   * - 1,024
+     - 10
+     - 1
+     - 256
+     - {A[7], A[0]}
+     - {A[10:8], A[6:1]}
+     - 4
+   * - 2,048
+     - 11
+     - 2
+     - 512
+     - {A[8], A[0]}
+     - {A[10:9], A[7:1]}
+     - 8
+
+The combiner writes word a = br_l(t) at beat t of a job, so bit l - 1 of a is
+bit 0 of t and changes at every beat. The detector reads word a in clock a
+of its pass, so bit 0 changes at every read. Final writes in consecutive
+clocks therefore never go to the same bank, and neither do reads in
+consecutive clocks. This also holds from one profile to the next and at a
+change of size, because a job starts at beat 0 (bank 0) after a last beat in
+bank 3, and a pass starts at word 0 after word 2^l - 1. No single bank bit
+can change at every step of both orders, which is why four banks are used
+and not two.
+
+Port rules
+^^^^^^^^^^
+
+The bank argument holds only while both sides keep to their order, so the
+port carries these rules, which the bound checker asserts:
+
+* Reads in consecutive clocks go to the next word of the same profile or,
+  after the last word of a profile, to word 0 of a new profile. Gaps
+  between reads are allowed, and a read after a gap may go to any word of an
+  announced profile. A read is never repeated. A reader that stalls by
+  repeating its address reads one bank in two consecutive clocks, and a word
+  held for that bank could not be written.
+* Final writes come at most one a clock, in transform order, and may pause.
+* ``pb_rd_addr`` is 12 bits wide, of which the unit uses the lower 11. Every
+  read stays below word 2,048.
+* ``pb_rd_data`` is valid in exactly one clock, two clocks after the request.
+  With macros the output changes when the bank is next read or written, so
+  a reader must take the word in that clock. The flip-flop model keeps it
+  longer, and no reader may rely on that.
+
+The detector (``ipr_det_scan``) reads a pass at one word a clock without a
+pause and takes the data in its ``r2`` stage, two clocks after the request.
+The reader stubs of the ``combiner`` and ``corr_path_*`` benches step to the
+next word at every read and leave random gaps, so they follow the rules
+unchanged. The ``correlator_slow_detector`` bench has no profile buffer and
+issues no reads.
+
+Write buffer
+^^^^^^^^^^^^
+
+The read always takes its bank. The read request is registered with its bank
+as a one-hot select (``read_sel_reg``) and its row, and issued to the macros
+in the next clock. A final write is compared with ``read_sel_reg``, the bank
+of the read being issued in the clock of the write, not with the bank of
+``pb_rd_addr`` in that clock. A write to any other bank is made in its own
+clock. A write to the bank being read is kept with its row and data in a
+register of one word (``hold_sel_reg``, one bit a bank, ``hold_row_reg`` and
+``hold_data_reg``) and written in the next clock. One select bit a bank
+drives each bank's port directly, so no single hold flag fans out to all
+four banks. A bank port takes the read first, then the held word, then the
+new write.
+
+In the clock after a word is held, the reader is idle or on another bank,
+and the next final write, if there is one, goes to a bank other than the
+held word's. The register is therefore free again by the end of the clock,
+and no write meets a full register. Every word reaches its bank in the clock
+of its ``fin_wr_en`` or the next, and no bank sees two accesses in one clock.
+A held word is written in the next clock whether or not another write
+follows, so the end of a job or an occasion needs no flush.
+
+``python3 scripts/prof_bank_check.py`` works this through and ends with the
+number of failed checks, which is 0 for the map above. It checks the bank
+order of both sides for every pair of sizes in sequence, searches every
+sequence of reads and writes in which neither side repeats a bank, and
+simulates the real orders, back to back and with random gaps, for the nine
+pairs of writer and reader sizes. The last column gives the largest number
+of words that waited one clock in a run of four jobs against four passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Case
+     - Words held at most
+     - Longest wait (clocks)
+     - Words held over four jobs
+   * - Any sequences without a repeated bank (25 states)
+     - 1
+     - 1
+     -
+   * - Writer of 64 words, reader of 64, 256, 512
+     - 1
+     - 1
+     - 116, 64, 64 of 256
+   * - Writer of 256 words, reader of 64, 256, 512
+     - 1
+     - 1
+     - 67, 500, 256 of 1,024
+   * - Writer of 512 words, reader of 64, 256, 512
+     - 1
+     - 1
+     - 80, 258, 1,012 of 2,048
+
+When the two sides run in step, every second word waits one clock. The same
+search with writes that may repeat a bank reaches five held words, where it
+stops, so the bound rests on the write order.
+
+``python3 scripts/prof_hold_model.py`` models the unit clock by clock with
+claims, resets, announcement delay and a data shadow, for one size, changing
+sizes, a slow reader and resets in traffic. It injects a reader that repeats
+addresses and a dropped held word, and fails unless both are detected. It
+exits 0 when every check passes.
+
+Size table
+^^^^^^^^^^
+
+The size of a write comes with it on the input ``fin_wr_log2n``, the job's
+``log2n``, which the combiner registers from its ``c5`` stage together with
+``fin_wr_addr``. The write's bank and row are computed from it. The read
+side keeps the size code of every 64-word block in a table of 32 entries of
+two bits (``block_size_reg``), which every final write sets for its own
+block. The detector reads only the blocks of announced profiles, and every
+word of such a profile has been written with its size, so the table gives
+each read the size of its profile. The table is read with ``pb_rd_addr`` in
+the clock of the request.
+
+A word never has to be read from the hold register. The detector reads a
+profile only after its announcement, which leaves the combiner five clocks
+after the last final write of the profile at the earliest (``c6`` to the
+output of the announcement queue), so every word is in its bank before the
+first read of its profile. While a word is held, the detector can only be
+reading another profile, in other claimed blocks. No forwarding path is
+built.
+
+Profiles of different sizes can be live together, for example the last
+profile of an occasion that the detector still reads and the first profile
+of the next occasion that the combiner writes. Their words never share a
+location. For the larger size l2, the top 11 - l2 bits of the row are
+A[10:l2] for both profiles, and the smaller profile lies outside the aligned
+range that the larger one fills. The script checks every pair of live slots.
+
+A size change can put the last beat of one job and the first beat of the
+next in consecutive clocks. This was counted once in each run of the sizes
+scenario with the behavioural transform (``corr_path_sizes``,
+``corr_path_reset`` and ``corr_path_reset_held``), and never with the real
+transform core (``corr_path_core_sizes`` and the top-level tests). The bank
+order holds across it, as stated above.
+
+A reset clears the hold register, the registered read and the size table,
+and writes are ignored while ``rst_n`` is low. A word held in the clock of
+the reset belongs to a profile that the reset abandons, because the
+correlator, the combiner and the detector share the reset and the claims are
+cleared with it. The first profile after the reset is written from its
+first beat, and its writes set the table for its blocks before it is
+announced.
+
+Latency and ports
+^^^^^^^^^^^^^^^^^
+
+The read latency stays two clocks: the request clock, in which the bank and
+row are registered, the macro read, and the bank select on the output in
+the data clock. ``T_CL``, ``C`` and ``C_D`` do not change, because the
+announcement leaves the combiner in the same clock as before and no read
+waits for a write.
+
+``ipr_prof_buf`` has one new input and ``ipr_combiner`` the matching output,
+which ``ipr_corr_path`` connects. No other port changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 20 50
+
+   * - Port
+     - Width
+     - Driven by
+     - Function
+   * - ``fin_wr_log2n``
+     - 4
+     - ``ipr_combiner``
+     - log2 of the transform size of the job whose word is on
+       ``fin_wr_data``, valid with ``fin_wr_en``. Only 8, 10 and 11 occur.
+
+Checks
+^^^^^^
+
+The bound checker of the profile buffer (``ipr_corr_profile_chk``) computes
+the bank and row of every request itself, from ``fin_wr_addr`` and
+``fin_wr_log2n`` for a write and from a size kept for every written word
+for a read. It asserts:
+
+* The port rules above, including ``fin_wr_log2n`` of 8, 10 or 11 with
+  every ``fin_wr_en``, reads below word 2,048 and reads of written words
+  only.
+* Final writes in consecutive clocks go to different banks.
+* The macro write of each final word, at its computed bank, row and data,
+  happens in the clock of its ``fin_wr_en`` or the next. Every macro write
+  is such a write, and every read is issued to its computed bank and row in
+  the clock after its request.
+* No bank sees more than one access in a clock, counted from the computed
+  reads and the computed banks of the writes made in that clock.
+* The bank of a held word is not read in the clock after it was held, at
+  most one word is held, and a write to the bank being read finds the hold
+  register empty or being written.
+* No read addresses the held word or the final write of its own clock.
+* Every read returns, in its data clock, the last word written to its
+  address, kept in a shadow array of 2,048 words, so a dropped write or a
+  wrong entry of the size table fails.
+
+Cover points count held words at every size, at the last beat of a job,
+before a pause of the writes, during a gap of the reader and at a reset.
+Every bench prints the counts in a ``MEASURE`` line. The ``combiner``,
+``corr_path_*`` and ``correlator_slow_detector`` tests check the words at
+the detector port bit-exactly against the model. The ``combiner`` and
+``corr_path_*`` tests without the core also run with ``IPR_MACROS`` and the
+macro models (names ending in ``_macro``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Seen in
+   * - Held word, M = 256, 1,024 and 2,048
+     - ``combiner``, ``corr_path_sizes``, ``corr_path_reset``,
+       ``corr_path_core_sizes``, ``top_random_modes_1``
+   * - Held word at the last beat of a job
+     - Every unit test with a profile buffer, ``top_latency_long``,
+       ``top_many_windows``, ``top_data_independence``
+   * - Held word before a pause of the writes
+     - ``combiner``, ``corr_path_core_sizes``
+   * - Held word during a reader gap
+     - Every unit test with a profile buffer, ``top_many_windows``,
+       ``top_data_independence``
+   * - Reset with a word held
+     - ``corr_path_reset_held``, which resets in the first clock with a held
+       word after the first 2,000 clocks of the sizes scenario
 
 Transform delay lines
 ---------------------
@@ -692,6 +958,10 @@ same way as the present bank maps.
    * - ``ipr_ram_line`` (``ipr_ram_line_chk``)
      - The position steps by one at every advance or restarts at 0, and
        every word written since the last restart returns H advances later.
+   * - ``ipr_prof_buf`` (``ipr_corr_profile_chk``)
+     - Reads and final writes change bank every clock, a held word is
+       written in the next clock, no bank sees two accesses in a clock and
+       every read returns the last word written to its address.
    * - ``ipr_detector``
      - No owner map, list, piece or peak bank sees a read and a write in one
        clock.
@@ -724,9 +994,9 @@ Totals
    * - Profile buffer
      - 524,288
      - 64
-     - 40
-     - ``256x128``, ``fakeregfile_128x64``
-     - 20,225
+     - 16
+     - ``256x128``
+     - 22,472
    * - Forward delay lines
      - 306,432
      - 51
@@ -778,24 +1048,25 @@ Totals
    * - Total
      - 7,442,032
      - 1,348 (1,331 at the top)
-     - 296
+     - 272
      -
-     - 718,708
+     - 720,955
 
-The macro outline is 446,344 um2 now and 718,708 um2 in the new
-organization, 61% more. The growth comes from macros that are only partly
+The macro outline is 446,344 um2 now and 720,955 um2 in the new
+organization, 62% more. The growth comes from macros that are only partly
 filled: the ring (237,899 um2 more, half the depth and 160 of 195 bits
 used), the spectrum store (36,994 um2 more) and the delay lines (28,370 um2
-more). With the shared ring the total would be 515,490 um2. The detector saves
+more). The final profiles fill their macros but take 2,247 um2 more than on
+register files. With the shared ring the total would be 517,737 um2. The detector saves
 25,702 um2. The result store (8,320 bits) and the context headers (3,328
 bits) move into flip-flops.
 
 Latency
 -------
 
-The ring, the spectrum store, the delay lines and the detector banks keep
-their read latency. The changes that add clocks are listed below against
-the constants of :doc:`timing`.
+The ring, the delay lines and the detector banks keep their read latency.
+The changes that add clocks are listed below against the constants of
+:doc:`timing`.
 
 .. list-table::
    :header-rows: 1
@@ -809,7 +1080,8 @@ the constants of :doc:`timing`.
      - ``T_CL`` unchanged, the address is given one stage earlier.
    * - Final profiles (``pb_rd``)
      - 0
-     - Detector ``C`` unchanged.
+     - ``T_CL``, ``C`` and ``C_D`` unchanged. A write reaches its bank at
+       most one clock late, before the profile is announced.
    * - Root table
      - 1 a root
      - ``C`` unchanged if root generation still runs ahead of the
@@ -821,6 +1093,11 @@ the constants of :doc:`timing`.
    * - Report buffer
      - 1 a record
      - ``T_REC`` grows from 48 to 49.
+   * - Spectrum store
+     - 3
+     - ``T_CS`` unchanged at 112, measured 102 at worst. The store's
+       request and data stages for its layout (:doc:`units/corr`) take the
+       read latency from two to five clocks.
 
 The latency bound in :doc:`timing` is checked by ``top_latency_short`` and
 ``top_latency_long``, which must be rerun on the new RTL.

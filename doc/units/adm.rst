@@ -262,11 +262,13 @@ count. A reference left from before an idle period of 2^31 samples (17.5 s)
 or more therefore never rejects the next descriptor.
 
 The arm point of a descriptor is fixed when its timing is computed and is
-compared with the live count for ``LATE``. A descriptor whose arm point has
-passed and whose token then waits more than 2^31 samples for ``tok_ready``
-would see the sign of that difference turn and could be accepted. The design
-does not guard against this, because it needs the token queue to stall for
-17.5 s.
+compared with the live count for ``LATE``. Once the decision is ready, a
+``LATE`` verdict seen while the token waits for ``tok_ready`` is held in
+``late_wait_reg`` until the push, and a time jump clears it. Without it, a
+token that waited more than 2^31 samples (17.5 s) would see the sign of the
+difference turn back and could be accepted. The admission bench runs the
+count on by more than 2^31 samples during such a wait and expects ``LATE``
+from the reference model at the count where the arm point had passed.
 
 Outputs
 -------
@@ -293,7 +295,10 @@ Time jumps are raised in the first cycle of a count, as the slot timer
 raises them. A C reference written from
 :doc:`../interface` and :doc:`../timing` computes every verdict, time and
 bound over DPI, and the testbench compares every token, arm entry, context
-header and table entry with it. The reference also checks itself against the
+header and table entry with it. The testbench also checks that each table is
+written in slot order from slot 0 with all used entries or none, and that
+``rt_flush`` and ``pt_flush`` come alone in the clock after the last write of
+an odd count and in no other clock. The reference also checks itself against the
 worked numbers of :doc:`../timing`. The checker ``ipr_adm_chk`` covers the
 descriptor handshake, one token per descriptor, tokens and arm entries, and
 the context write. The checker ``ipr_adm_windows_chk`` covers the window
