@@ -127,6 +127,11 @@ module can be laid out at parameters of its own.
      - Hold repair margin 15 ps (``HOLD_SLACK_MARGIN``)
      - Second attempt, after the first missed hold at BC by 6.9 ps at the
        window-list macros.
+   * - ``ipr_fft``
+     - Equivalence wall budget 7,200 s (``EQUIVALENCE_WALL``)
+     - The proof from any power-up state ended without an answer after the
+       default hour on a loaded machine, and passed in 72 minutes (9 GB) on
+       the same layout. Its registers cannot be matched one to one.
    * - ``ipr_band_extract``
      - Equivalence from the end of a reset (``EQUIVALENCE_RESET``)
      - The filter rows and data stages hold no reset, so the routed netlist
@@ -807,12 +812,9 @@ netlist without the fault took 56 minutes.
 Not run
 -------
 
-* ``ipr_correlator``, ``ipr_cp_window``, ``ipr_fft`` and ``ipr_detector``
-  were not laid out on their present RTL, which holds the memory
-  organization. Their earlier layouts do not apply to it.
-* ``ipr_combiner`` was not laid out on its present RTL, which misses the
-  clock in synthesis (see :doc:`synth`).
-* ``ipr_spec_store`` and ``ipr_prof_buf`` had one layout attempt each.
+* No third layout attempt was made at ``ipr_cp_window`` or
+  ``ipr_detector``, and no hold repair after detailed routing was tried.
+* Maximum slew is not among the pass rules.
 * Only ``top_main_path`` runs on the netlist, and no routed netlist was
   simulated. The netlist runs have no timing.
 * Only the rule check of the router was run. There is no DRC or LVS deck for
