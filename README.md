@@ -33,8 +33,9 @@ one 491.52 MHz clock on ASAP7.
   single-peak rule across window edges and sub-bin delay interpolation.
 - Record times that follow the descriptors alone, never the samples, within
   a bound that admission computes for every occasion.
-- Memories on one-port macros in their largest usable shapes (296 macros in
-  all), with the plan and its bank maps in `doc/memory.rst`.
+- Memories on one-port macros in their largest usable shapes (272 macros in
+  all, eight of them register files), with the plan and its bank maps in
+  `doc/memory.rst`.
 - Shadow settings switched at slot strobes, soft reset that drains the AXI
   master, interrupt with enables and counters. The register header for
   software is `include/ipr_regs.h`.
