@@ -71,18 +71,27 @@ failing tests kept in the suite and open weaknesses are listed in
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Short formats A1, A2, A3, B1, B4, C0 and C2 at 15 and 30 kHz (L = 139, FDM 8, 8 streams, 4 roots, closest spacing, 8 to 48 occasions): worst record time after the last sample | 24,576 clocks | 19,591 clocks (C0, 15 kHz), bound 23,867 at 15 kHz and 22,843 at 30 kHz, nothing dropped | `make unit T="top_lat_a1_15k ... top_lat_c2_30k"` |
-| Long format 0, FDM 1, 8 streams, 8 roots | 73,728 clocks | 22,572 clocks, bound 27,116 | `make unit T=top_latency_long` |
+| Short formats A1, A2, A3, B1, B4, C0 and C2 at 15 and 30 kHz (L = 139, FDM 8, 8 streams, 4 roots, closest spacing, 8 to 48 occasions): worst record time after the last sample | 24,576 clocks | 19,616 clocks (C2, 15 kHz), bound 23,867 at 15 kHz and 22,843 at 30 kHz, nothing dropped | `make unit T="top_lat_a1_15k ... top_lat_c2_30k"` |
+| Long format 0, FDM 1, 8 streams, 8 roots | 73,728 clocks | 22,554 clocks, bound 27,116 | `make unit T=top_latency_long` |
 | Latency independent of the data (noise, strong multipath, clipped input) | equal record times | 28 of 28 records equal | `make unit T=top_data_independence` |
 | Fixed-point against double-precision decisions | 99% | 100% of 52,992 | `make model-accuracy` |
 | Delay error, peaks 6 dB above threshold, at least 210 peaks a mode over 1, 4 and 8 streams | ±2 samples | within 1.00 sample in four modes; five modes miss, at the Cramér-Rao bound (`doc/known_issues.rst`) | `make model-accuracy` |
-| Records equal to the model, top level | every record | 50 top-level tests pass with every unit checker bound | `make test` |
-| Line and branch coverage of the RTL | 90% | 98.9% and 98.8%, 39 of 39 cover points | `make coverage` |
-| Formal proofs | | FIFO, context table, arm queue, queue of ends and descriptor fetch proven; report writer record order and releases proven with 4 tokens and checked to 44 cycles with 32 | `make formal` |
+| Records equal to the model, top level | every record | 50 top-level tests pass with every unit checker bound; 137 tests in all | `make test` |
+| Line and branch coverage of the RTL | 90% | @COV@ | `make coverage` |
+| Formal proofs | | 7 jobs pass: FIFO, context table, arm queue, queue of ends and descriptor fetch proven; report writer record order and releases proven with 4 tokens and checked to 44 cycles with 32 | `make formal` |
 | Mutants (deliberate test bugs) | 30 | 25 killed, 4 proven equivalent, 1 waived | `make mutants` |
-| Synthesis at the slow corner, 2,035 ps | met | 18 ps estimated slack; 963,471 cells, 851,084 µm² and 296 macros on the RTL before the last timing fix | `make synth` |
-| Layout, unit by unit, both corners | clean | 17 of 25 units clean and proven equal to their RTL; 3 fail and 5 not laid out on the present RTL | `make pnr` |
-| Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check and `top_main_path` passed on an earlier netlist; `top_main_path` fails, as it must, with one planted fault | `make pnr-gls`, `make pnr-gls-fault` |
+| Synthesis at the slow corner, 2,035 ps | met | 38 ps estimated slack; 970,423 cells, 855,286 µm² and 272 macros | `make synth` |
+| Layout, unit by unit, both corners | clean | @PNR@ | `make pnr` |
+| Synthesized netlist of the top, from unknown state | reset and one top-level test | @GLS@ | `make pnr-gls` |
+
+## Release 1.0
+
+Release 1.0 contains every feature listed above in RTL, wired at the top and
+tested there. The `ID` register reads 0x49505210. The figures above were
+measured on the release RTL. Missed targets, such as the delay accuracy of
+five modes, hold at the fast corner in two units and the CI run time, and
+the open weaknesses are listed with their figures in `doc/known_issues.rst`.
+None of them is a known data corruption or hang.
 
 ## Repository
 
