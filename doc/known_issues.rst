@@ -39,13 +39,11 @@ Targets and checks not met
        macro after two attempts, and meets every other check. The repair
        sees these nets through the global-route estimate, which put their
        wire delay about 28 ps above the extracted value.
-   * - Units not laid out on the present RTL (``make pnr``)
-     - ``ipr_correlator``, ``ipr_cp_window``, ``ipr_fft`` and ``ipr_detector``
-       were not laid out after their memories were rebuilt, for lack of
-       time, and ``ipr_combiner`` was not laid out because it missed the
-       clock in synthesis until the last change. The whole of ``ipr_top`` was not laid out. 17 of
-       the 25 units of ``syn/pnr/units.list`` pass every check
-       (:doc:`units/pnr`).
+   * - Layout of the top (``make pnr``)
+     - Every unit of ``syn/pnr/units.list`` is laid out, and the logic of
+       ``ipr_top`` and ``ipr_corr_path`` that joins the units is not. The
+       whole top, at 970,423 cells and 272 macros, is far past what one run
+       of the flow takes on the machines of the project.
    * - CI run time
      - A run of ``.ci/run`` on 8 cores took about 65 minutes, against the
        half hour aimed at: test 947 s, formal 332 s, mutants 314 s and
