@@ -45,15 +45,16 @@ Targets and checks not met
        whole top, at 970,423 cells and 272 macros, is far past what one run
        of the flow takes on the machines of the project.
    * - CI run time
-     - A run of ``.ci/run`` on 8 cores took about 65 minutes, against the
-       half hour aimed at: test 947 s, formal 332 s, mutants 314 s and
-       coverage 2,315 s. The test step runs ``model_accuracy``, which takes 8
-       to 10 minutes since it scores at least 210 peaks a mode, and the
-       longer latency tests. The coverage step now builds the top-level
-       testbench once with every test in it (9 minutes), after the bus
-       master's writes were moved out of its tasks (the model with every
-       test had 19,536 event flags against 618 with one test), and its
-       longest run is ``top_data_independence``.
+     - The run of ``.ci/run`` on the release RTL took 81 minutes on 8 cores,
+       against the half hour aimed at: test 1,081 s, formal 416 s, mutants
+       412 s and coverage 2,960 s, on a machine shared with layout and
+       gate-level runs (an earlier run on a quieter machine took about 65
+       minutes). The test step runs ``model_accuracy``, which scores at
+       least 210 peaks a mode. The coverage step has 73 Verilator builds,
+       one of the top-level testbench for 50 tests and 72 of unit benches
+       whose runs take seconds. Compiling the unit builds without
+       optimization and sharing one build among the benches of one file
+       list were proposed and not done.
    * - Mutant M13
      - Waived (``dv/mutants/waived.tsv``). The equivalence proof needs the
        timing, bound and state machine of admission unmatched, so each of

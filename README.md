@@ -77,7 +77,7 @@ failing tests kept in the suite and open weaknesses are listed in
 | Fixed-point against double-precision decisions | 99% | 100% of 52,992 | `make model-accuracy` |
 | Delay error, peaks 6 dB above threshold, at least 210 peaks a mode over 1, 4 and 8 streams | ±2 samples | within 1.00 sample in four modes; five modes miss, at the Cramér-Rao bound (`doc/known_issues.rst`) | `make model-accuracy` |
 | Records equal to the model, top level | every record | 50 top-level tests pass with every unit checker bound; 137 tests in all | `make test` |
-| Line and branch coverage of the RTL | 90% | @COV@ | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 99.0% and 98.9%, 39 of 39 cover points | `make coverage` |
 | Formal proofs | | 7 jobs pass: FIFO, context table, arm queue, queue of ends and descriptor fetch proven; report writer record order and releases proven with 4 tokens and checked to 44 cycles with 32 | `make formal` |
 | Mutants (deliberate test bugs) | 30 | 25 killed, 4 proven equivalent, 1 waived | `make mutants` |
 | Synthesis at the slow corner, 2,035 ps | met | 38 ps estimated slack; 970,423 cells, 855,286 µm² and 272 macros | `make synth` |
