@@ -797,12 +797,12 @@ with the model: a C0 and an A1 occasion at 30 kHz, with one preamble each,
 give two records, and the warm-up slot takes the first 248,379 cycles. It
 passes on the same rule as every simulation.
 
-The simulator runs this netlist at about 135 cycles a second, with one
-thread as with four, so the test takes 55 minutes and the whole step,
-with synthesis, 61 minutes. Its two-state mode
-with a random start and Verilator were tried and are not faster on a netlist
-of this size. Both grew past 8 GB, and the Verilator build was stopped
-after 26 minutes, before its model was written.
+The simulator ran the netlist of an earlier release candidate at about 135
+cycles a second, with one thread as with four, so the test took 55 minutes
+and the whole step, with synthesis, 61 minutes. Its two-state mode with a
+random start and Verilator were tried and are not faster on a netlist of
+this size. Both grew past 8 GB, and the Verilator build was stopped after
+26 minutes, before its model was written.
 
 .. list-table::
    :header-rows: 1
@@ -814,19 +814,20 @@ after 26 minutes, before its model was written.
      - Wall time
      - Result
    * - Reset check
-     - 909,316 cells, 1,331 macros
+     - 970,423 cells, 272 macros
      - 80
-     - 7 s
+     - 14 s
      - pass, 95 checks
    * - ``top_main_path``
-     - 909,316 cells, 1,331 macros
-     - 428,061
-     - 56 min
-     - pass, 2 records compared
+     - 970,423 cells, 272 macros
+     - @GLSCYC@
+     - @GLSTIME@
+     - @GLSRES@
 
-The netlist in the table is the one of ``make synth`` on the final RTL,
-given to the step by ``PNR_GLS_NETLIST``. On the netlist the test compares both records word by word with the model
-and measures the same worst latency as on the RTL, 2,050 clocks.
+The netlist in the table is the one of ``make synth`` on the release RTL,
+given to the step by ``PNR_GLS_NETLIST``. On the netlist the test compares
+both records word by word with the model and measures the same worst
+latency as on the RTL, 2,086 clocks.
 
 Planted fault
 ~~~~~~~~~~~~~
@@ -846,8 +847,9 @@ The default fault ties the data pin of the register
 ``top_main_path`` have one detection, so each should be written with
 ``NDET`` = 0 and differ from the model.
 
-The run below used the netlist of ``make synth`` on the RTL before the
-correlator, report writer and detector splits (909,316 cells, 1,331 macros),
+The run below was not repeated on the release netlist. It used the netlist
+of ``make synth`` on the RTL before the correlator, report writer and
+detector splits (909,316 cells, 1,331 macros),
 in which the register was ``u_report_writer.gen_hdr0_reg[16]``. The copy
 differs from that netlist in this one pin. The netlist without the fault was
 not simulated again, and the passing run above was on a netlist of the same
