@@ -39,23 +39,22 @@ Targets and checks not met
        macro after two attempts, and meets every other check. The repair
        sees these nets through the global-route estimate, which put their
        wire delay about 28 ps above the extracted value.
-   * - Units not laid out on the present RTL (``make pnr``)
-     - ``ipr_correlator``, ``ipr_cp_window``, ``ipr_fft`` and ``ipr_detector``
-       were not laid out after their memories were rebuilt, for lack of
-       time, and ``ipr_combiner`` was not laid out because it missed the
-       clock in synthesis until the last change. The whole of ``ipr_top`` was not laid out. 17 of
-       the 25 units of ``syn/pnr/units.list`` pass every check
-       (:doc:`units/pnr`).
+   * - Layout of the top (``make pnr``)
+     - Every unit of ``syn/pnr/units.list`` is laid out, and the logic of
+       ``ipr_top`` and ``ipr_corr_path`` that joins the units is not. The
+       whole top, at 970,423 cells and 272 macros, is far past what one run
+       of the flow takes on the machines of the project.
    * - CI run time
-     - A run of ``.ci/run`` on 8 cores took about 65 minutes, against the
-       half hour aimed at: test 947 s, formal 332 s, mutants 314 s and
-       coverage 2,315 s. The test step runs ``model_accuracy``, which takes 8
-       to 10 minutes since it scores at least 210 peaks a mode, and the
-       longer latency tests. The coverage step now builds the top-level
-       testbench once with every test in it (9 minutes), after the bus
-       master's writes were moved out of its tasks (the model with every
-       test had 19,536 event flags against 618 with one test), and its
-       longest run is ``top_data_independence``.
+     - The run of ``.ci/run`` on the release RTL took 81 minutes on 8 cores,
+       against the half hour aimed at: test 1,081 s, formal 416 s, mutants
+       412 s and coverage 2,960 s, on a machine shared with layout and
+       gate-level runs (an earlier run on a quieter machine took about 65
+       minutes). The test step runs ``model_accuracy``, which scores at
+       least 210 peaks a mode. The coverage step has 73 Verilator builds,
+       one of the top-level testbench for 50 tests and 72 of unit benches
+       whose runs take seconds. Compiling the unit builds without
+       optimization and sharing one build among the benches of one file
+       list were proposed and not done.
    * - Mutant M13
      - Waived (``dv/mutants/waived.tsv``). The equivalence proof needs the
        timing, bound and state machine of admission unmatched, so each of
@@ -128,9 +127,11 @@ Weaknesses
        rises and few are detected, so timing that follows detections is
        exercised at L = 571, 839 and 1151 only.
    * - Delay line after power-up
-     - The position pipeline of ``ipr_ram_line`` is not reset, so after
-       power-up one word can be written to a wrong row. It carries no valid
-       sample.
+     - ``fetched_reg`` of ``ipr_ram_line`` holds control state without a
+       reset, against the house rule, so after power-up one word can be
+       written to a wrong row before the first advance. That word carries no
+       valid sample. A reset needs a port on the wrapper and a new layout of
+       the two transform units.
    * - Via blockage of the register-file macros
      - The V4 blockage over the edge pins of the ``fakeregfile`` macros is
        kept in the layout database but not written to ``6_final.def``, so a

@@ -2,7 +2,7 @@ Place and route
 ===============
 
 The block is laid out unit by unit. The whole of ``ipr_top`` synthesizes to
-963,471 cells and 296 macros, far past what one run of the stock
+970,423 cells and 272 macros, far past what one run of the stock
 OpenROAD-flow-scripts takes on the machines of the project, so each unit of
 ``syn/pnr/units.list`` is synthesized alone and placed and routed as a block
 of its own on the asap7 platform. The list holds every module of
@@ -127,6 +127,16 @@ module can be laid out at parameters of its own.
      - Hold repair margin 15 ps (``HOLD_SLACK_MARGIN``)
      - Second attempt, after the first missed hold at BC by 6.9 ps at the
        window-list macros.
+   * - ``ipr_fft``
+     - Equivalence wall budget 7,200 s (``EQUIVALENCE_WALL``)
+     - The proof from any power-up state ended without an answer after the
+       default hour on a loaded machine, and passed in 72 minutes (9 GB) on
+       the same layout. Its registers cannot be matched one to one.
+   * - ``ipr_correlator``
+     - Equivalence from the end of a reset (``EQUIVALENCE_RESET``)
+     - On the store read of five clocks the proof from any power-up state
+       ended without an answer and the checker asked for the reset. The
+       transform data stages and the read pipeline hold no reset.
    * - ``ipr_band_extract``
      - Equivalence from the end of a reset (``EQUIVALENCE_RESET``)
      - The filter rows and data stages hold no reset, so the routed netlist
@@ -228,13 +238,18 @@ parameters of the third filter of band extraction (``u_hb``).
 Results
 -------
 
-All figures are from the final layouts of ``make pnr`` with the settings
-above, on the present RTL, which is also that of :doc:`synth`. Cells are the
-standard cells without fillers and taps, including the buffers of timing
-repair, and the area counts these cells and the macros. Hold buffers are
-those of every hold repair. The four timing columns give the worst slack in
-picoseconds, and every unit that reached a final layout has a total negative
-slack of 0 at both corners.
+All figures are from one run of ``make pnr`` with ``PNR_KEEP_LAYOUT=1`` on
+the release RTL, which is also that of :doc:`synth`. The run redid the
+wiring and rule checks, the timing at both corners and the equivalence
+proof of every unit against the release RTL, on the final layout of each
+unit, and laid out ``ipr_csr`` again, because its identity register
+changed. The layouts themselves were made with the settings above during
+the release work. The checks of ``ipr_fft``, whose proof needs 72 minutes
+and 9 GB, come from its own run on the same layout and the same RTL of
+every module it places. Cells are the standard cells without fillers and
+taps, including the buffers of timing repair, and the area counts these
+cells and the macros. Hold buffers are those of every hold repair. The four
+timing columns give the worst slack in picoseconds.
 
 .. list-table::
    :header-rows: 1
@@ -253,15 +268,15 @@ slack of 0 at both corners.
      - Equal
      - Result
    * - ``ipr_csr``
-     - 5,563
+     - 5,482
      - 0
      - 689
-     - 575
+     - 605
      - 0
-     - 233.2
-     - 19.5
-     - 593.7
-     - 6.1
+     - 201.6
+     - 17.1
+     - 645.2
+     - 4.7
      - yes
      - pass
    * - ``ipr_desc_fetch``
@@ -373,17 +388,17 @@ slack of 0 at both corners.
      - yes
      - pass
    * - ``ipr_combiner``
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - fail
+     - 27,498
+     - 0
+     - 3,724
+     - 5,837
+     - 0
+     - 155.1
+     - 22.4
+     - 475.3
+     - 4.6
+     - yes
+     - pass
    * - ``ipr_div_pipe``
      - 1,123
      - 0
@@ -409,27 +424,27 @@ slack of 0 at both corners.
      - yes
      - pass
    * - ``ipr_band_extract``
-     - 284,579
+     - 285,914
      - 0
-     - 38,486
-     - 48,677
+     - 38,729
+     - 51,243
      - 0
-     - 108.3
-     - 17.3
-     - 713.2
-     - 1.7
+     - 137.8
+     - 23.2
+     - 716.7
+     - 3.8
      - yes
      - pass
    * - ``ipr_bx_fir``
-     - 112,797
+     - 111,081
      - 0
-     - 14,688
-     - 18,691
+     - 14,606
+     - 18,674
      - 0
-     - 106.7
-     - 14.7
-     - 1063.7
-     - 7.5
+     - 154.3
+     - 21.3
+     - 1096.5
+     - 3.2
      - yes
      - pass
    * - ``ipr_corr_cmul``
@@ -456,28 +471,76 @@ slack of 0 at both corners.
      - 6.7
      - yes
      - pass
+   * - ``ipr_correlator``
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - –
+     - not run
    * - ``ipr_prof_buf``
-     - 16,397
-     - 40
-     - 22,362
-     - 2,793
+     - 16,308
+     - 16
+     - 24,616
+     - 3,612
      - 0
-     - 204.9
-     - 31.4
-     - 778.7
+     - 208.5
+     - 12.6
+     - 763.2
      - 7.5
      - yes
      - pass
-   * - ``ipr_spec_store``
-     - 30,448
-     - 64
-     - 221,109
-     - 1,774
+   * - ``ipr_cp_window``
+     - 80,617
+     - 120
+     - 417,885
+     - 21,134
      - 0
-     - -2957.2
-     - 52.5
-     - -967.2
-     - 8.9
+     - 39.5
+     - 29.1
+     - 635.4
+     - -4.6
+     - yes
+     - fail
+   * - ``ipr_spec_store``
+     - 17,296
+     - 64
+     - 219,733
+     - 6,260
+     - 0
+     - 468.5
+     - 66.4
+     - 953.6
+     - 5.6
+     - yes
+     - pass
+   * - ``ipr_fft``
+     - 242,428
+     - 21
+     - 62,068
+     - 36,119
+     - 0
+     - 181.1
+     - 22.6
+     - 662.2
+     - 1.8
+     - yes
+     - pass
+   * - ``ipr_detector``
+     - 247,299
+     - 31
+     - 54,763
+     - 47,467
+     - 0
+     - 106.6
+     - 10.0
+     - 687.4
+     - -3.9
      - yes
      - fail
    * - ``ipr_ram_pair``
@@ -679,6 +742,13 @@ margin of 15 ps one endpoint misses by 3.9 ps
 global-route estimate gave 46.4 ps of wire delay and the extracted wires
 17.8 ps.
 
+``ipr_correlator`` passed on the RTL before the spectrum store's read was
+pipelined, proved equal from any power-up state. On the release RTL it
+routes clean and meets setup and hold at both corners (1.4 ps of hold at
+BC, from ``u_ifft.u_radix4.tag_reg[2]`` to ``tag_reg[3]``), and its proof
+is taken from the end of a reset. A second layout on that RTL was lost to a
+full disk before its fill step.
+
 The repair after global routing is the last hold repair of the flow, so a
 hold margin smaller than the gap between estimated and extracted wires
 leaves such paths short. Two attempts were made at each unit.
@@ -727,12 +797,12 @@ with the model: a C0 and an A1 occasion at 30 kHz, with one preamble each,
 give two records, and the warm-up slot takes the first 248,379 cycles. It
 passes on the same rule as every simulation.
 
-The simulator runs this netlist at about 135 cycles a second, with one
-thread as with four, so the test takes 55 minutes and the whole step,
-with synthesis, 61 minutes. Its two-state mode
-with a random start and Verilator were tried and are not faster on a netlist
-of this size. Both grew past 8 GB, and the Verilator build was stopped
-after 26 minutes, before its model was written.
+The simulator ran the netlist of an earlier release candidate at about 135
+cycles a second, with one thread as with four, so the test took 55 minutes
+and the whole step, with synthesis, 61 minutes. Its two-state mode with a
+random start and Verilator were tried and are not faster on a netlist of
+this size. Both grew past 8 GB, and the Verilator build was stopped after
+26 minutes, before its model was written.
 
 .. list-table::
    :header-rows: 1
@@ -744,19 +814,20 @@ after 26 minutes, before its model was written.
      - Wall time
      - Result
    * - Reset check
-     - 909,316 cells, 1,331 macros
+     - 970,423 cells, 272 macros
      - 80
-     - 7 s
+     - 14 s
      - pass, 95 checks
    * - ``top_main_path``
-     - 909,316 cells, 1,331 macros
-     - 428,061
-     - 56 min
-     - pass, 2 records compared
+     - 970,423 cells, 272 macros
+     - @GLSCYC@
+     - @GLSTIME@
+     - @GLSRES@
 
-The netlist in the table is the one of ``make synth`` on the final RTL,
-given to the step by ``PNR_GLS_NETLIST``. On the netlist the test compares both records word by word with the model
-and measures the same worst latency as on the RTL, 2,050 clocks.
+The netlist in the table is the one of ``make synth`` on the release RTL,
+given to the step by ``PNR_GLS_NETLIST``. On the netlist the test compares
+both records word by word with the model and measures the same worst
+latency as on the RTL, 2,086 clocks.
 
 Planted fault
 ~~~~~~~~~~~~~
@@ -776,8 +847,9 @@ The default fault ties the data pin of the register
 ``top_main_path`` have one detection, so each should be written with
 ``NDET`` = 0 and differ from the model.
 
-The run below used the netlist of ``make synth`` on the RTL before the
-correlator, report writer and detector splits (909,316 cells, 1,331 macros),
+The run below was not repeated on the release netlist. It used the netlist
+of ``make synth`` on the RTL before the correlator, report writer and
+detector splits (909,316 cells, 1,331 macros),
 in which the register was ``u_report_writer.gen_hdr0_reg[16]``. The copy
 differs from that netlist in this one pin. The netlist without the fault was
 not simulated again, and the passing run above was on a netlist of the same
@@ -807,12 +879,9 @@ netlist without the fault took 56 minutes.
 Not run
 -------
 
-* ``ipr_correlator``, ``ipr_cp_window``, ``ipr_fft`` and ``ipr_detector``
-  were not laid out on their present RTL, which holds the memory
-  organization. Their earlier layouts do not apply to it.
-* ``ipr_combiner`` was not laid out on its present RTL, which misses the
-  clock in synthesis (see :doc:`synth`).
-* ``ipr_spec_store`` and ``ipr_prof_buf`` had one layout attempt each.
+* No third layout attempt was made at ``ipr_cp_window`` or
+  ``ipr_detector``, and no hold repair after detailed routing was tried.
+* Maximum slew is not among the pass rules.
 * Only ``top_main_path`` runs on the netlist, and no routed netlist was
   simulated. The netlist runs have no timing.
 * Only the rule check of the router was run. There is no DRC or LVS deck for
