@@ -243,7 +243,8 @@ the release RTL, which is also that of :doc:`synth`. The run redid the
 wiring and rule checks, the timing at both corners and the equivalence
 proof of every unit against the release RTL, on the final layout of each
 unit, and laid out ``ipr_csr`` again, because its identity register
-changed. The layouts themselves were made with the settings above during
+changed. ``ipr_correlator`` was checked in a folder of its own with the
+setting of its unit file. The layouts themselves were made with the settings above during
 the release work. The checks of ``ipr_fft``, whose proof needs 72 minutes
 and 9 GB, come from its own run on the same layout and the same RTL of
 every module it places. Cells are the standard cells without fillers and
@@ -472,17 +473,17 @@ timing columns give the worst slack in picoseconds.
      - yes
      - pass
    * - ``ipr_correlator``
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - –
-     - not run
+     - 236,372
+     - 12
+     - 48,489
+     - 40,234
+     - 0
+     - 103.2
+     - 29.4
+     - 990.1
+     - 1.4
+     - no
+     - fail
    * - ``ipr_prof_buf``
      - 16,308
      - 16
@@ -745,9 +746,11 @@ global-route estimate gave 46.4 ps of wire delay and the extracted wires
 ``ipr_correlator`` passed on the RTL before the spectrum store's read was
 pipelined, proved equal from any power-up state. On the release RTL it
 routes clean and meets setup and hold at both corners (1.4 ps of hold at
-BC, from ``u_ifft.u_radix4.tag_reg[2]`` to ``tag_reg[3]``), and its proof
-is taken from the end of a reset. A second layout on that RTL was lost to a
-full disk before its fill step.
+BC, from ``u_ifft.u_radix4.tag_reg[2]`` to ``tag_reg[3]``), but its
+equivalence proof ended without an answer, both from any power-up state
+(about 32 minutes) and from the end of a reset (the hour of its budget), so
+the unit fails. A second layout on that RTL was lost to a full disk before
+its fill step.
 
 The repair after global routing is the last hold repair of the flow, so a
 hold margin smaller than the gap between estimated and extracted wires

@@ -81,7 +81,7 @@ failing tests kept in the suite and open weaknesses are listed in
 | Formal proofs | | 7 jobs pass: FIFO, context table, arm queue, queue of ends and descriptor fetch proven; report writer record order and releases proven with 4 tokens and checked to 44 cycles with 32 | `make formal` |
 | Mutants (deliberate test bugs) | 30 | 25 killed, 4 proven equivalent, 1 waived | `make mutants` |
 | Synthesis at the slow corner, 2,035 ps | met | 38 ps estimated slack; 970,423 cells, 855,286 µm² and 272 macros | `make synth` |
-| Layout, unit by unit, both corners | clean | 23 of 25 units pass every check and are proven equal to their RTL; `ipr_cp_window` and `ipr_detector` route clean and are proven equal but miss hold at BC by 4.6 and 3.9 ps after two attempts | `make pnr` |
+| Layout, unit by unit, both corners | clean | 22 of 25 units pass every check and are proven equal to their RTL; `ipr_cp_window` and `ipr_detector` route clean and are proven equal but miss hold at BC by 4.6 and 3.9 ps after two attempts; `ipr_correlator` routes clean and meets timing but its proof gave no answer in an hour | `make pnr` |
 | Synthesized netlist of the top, from unknown state | reset and one top-level test | @GLS@ | `make pnr-gls` |
 
 ## Release 1.0
@@ -89,7 +89,8 @@ failing tests kept in the suite and open weaknesses are listed in
 Release 1.0 contains every feature listed above in RTL, wired at the top and
 tested there. The `ID` register reads 0x49505210. The figures above were
 measured on the release RTL. Missed targets, such as the delay accuracy of
-five modes, hold at the fast corner in two units and the CI run time, and
+five modes, hold at the fast corner in two units, the equivalence proof of
+the correlator and the CI run time, and
 the open weaknesses are listed with their figures in `doc/known_issues.rst`.
 None of them is a known data corruption or hang.
 
