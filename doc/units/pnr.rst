@@ -823,9 +823,9 @@ this size. Both grew past 8 GB, and the Verilator build was stopped after
      - pass, 95 checks
    * - ``top_main_path``
      - 970,423 cells, 272 macros
-     - @GLSCYC@
-     - @GLSTIME@
-     - @GLSRES@
+     - not printed
+     - 63 min
+     - pass, 2 records compared
 
 The netlist in the table is the one of ``make synth`` on the release RTL,
 given to the step by ``PNR_GLS_NETLIST``. On the netlist the test compares

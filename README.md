@@ -82,7 +82,7 @@ failing tests kept in the suite and open weaknesses are listed in
 | Mutants (deliberate test bugs) | 30 | 25 killed, 4 proven equivalent, 1 waived | `make mutants` |
 | Synthesis at the slow corner, 2,035 ps | met | 38 ps estimated slack; 970,423 cells, 855,286 µm² and 272 macros | `make synth` |
 | Layout, unit by unit, both corners | clean | 22 of 25 units pass every check and are proven equal to their RTL; `ipr_cp_window` and `ipr_detector` route clean and are proven equal but miss hold at BC by 4.6 and 3.9 ps after two attempts; `ipr_correlator` routes clean and meets timing but its proof gave no answer in an hour | `make pnr` |
-| Synthesized netlist of the top, from unknown state | reset and one top-level test | @GLS@ | `make pnr-gls` |
+| Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check (95 checks) and `top_main_path` (2 records equal to the model) pass on the release netlist; the planted-fault run of `make pnr-gls-fault` was on an earlier netlist | `make pnr-gls` |
 
 ## Release 1.0
 
