@@ -1,7 +1,9 @@
 #!/usr/bin/env bash
 # Line and branch coverage of the RTL with Verilator over the simulation tests
 # of dv/lists (all of them, or the names given), then "N passed, N failed"
-# counting every test and both goals.
+# counting every test and both goals. Each run is also a full test: it starts
+# from a random register state drawn from the test's seed, and it passes only
+# on its bench's verdict with no assertion failure.
 set -u
 root="$(cd "$(dirname "$0")/.." && pwd)"
 build="$(cd "$root" && realpath -m "${BUILD_DIR:-$root/build}")/coverage"
@@ -67,33 +69,63 @@ for src in $(for key in "${!csrc_of[@]}"; do echo "${csrc_of[$key]//,/ }"; done 
     fi
 done
 
-build_options="OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1"
+# unit benches run for seconds, so their models compile without optimisation
+unit_options="OPT_SLOW=-O0 OPT_FAST=-O0 OPT_GLOBAL=-O0"
+# the full-chip model runs for minutes a test: its start-up code compiles
+# without optimisation, and the evaluation code at -O1, which runs as fast as -Os
+top_options="OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1"
+verilator_options="--cc --exe --main --timing --coverage-line --coverage-user -Wno-fatal --prefix Vtb -o sim"
+
+# the objects of Verilator's run-time library that a model of the given folder links
+global_objects() {
+    awk '/^VM_GLOBAL_(FAST|SLOW) \+=/ { g = 1; next } g && /^ *$/ { g = 0 } g && $1 != "\\" { print $1 ".o" }' "$1/Vtb_classes.mk"
+}
+
+# the run-time library is compiled once for each set of options, from a model
+# that only finishes; each build takes a copy, which make sees as up to date
+build_globals() {
+    local variant="$1" options="$2" dir="$build/obj/global/$1" global
+    mkdir -p "$dir/model"
+    echo 'module ipr_cov_global; initial $finish; endmodule' > "$dir/model/ipr_cov_global.v"
+    {
+        verilator $verilator_options --build --build-jobs "$jobs" "$dir/model/ipr_cov_global.v" "$vlt" \
+            --top-module ipr_cov_global --Mdir "$dir/model" -MAKEFLAGS "$options" \
+            && for global in $(global_objects "$dir/model"); do cp "$dir/model/$global" "$dir/" || exit 1; done
+    } > "$dir/build.log" 2>&1 || { echo "note: each $variant build compiles its own run-time library (see $dir/build.log)"; rm -f "$dir"/*.o; }
+}
+
 build_one() {
     local key="$1" obj="$build/obj/$1" flist="${flist_of[$1]}" top="${top_of[$1]}"
-    local csrcs="${csrc_of[$1]}" extra="" objs="" src rc compile_jobs=1
+    local csrcs="${csrc_of[$1]}" extra="" objs="" src rc compile_jobs=1 start
+    local options="$unit_options" variant=unit global
+    start=$(date +%s)
     # the full-chip build holds every top-level test and its runs are the longest,
     # so it goes first and compiles on every job
     if grep -qx 'rtl/ipr_top.v' "$flist"; then
         extra="dv/checkers/ipr_cov_points.sv"
         compile_jobs="$jobs"
+        options="$top_options"
+        variant=top
     fi
 
     # every build starts afresh: make does not see a change of options, and the
     # objects of the last build were deleted after linking
     rm -rf "$obj"
     mkdir -p "$obj"
-    echo "$build_options" > "$obj/options"
+    echo "$options" > "$obj/options"
     if [ "$csrcs" != "-" ]; then
         for src in ${csrcs//,/ }; do
             objs="$objs $csrc_dir/$(echo "${src%.c}" | tr / _).o"
         done
     fi
     {
-        # the C++ of a full-chip build is large: its start-up code compiles without
-        # optimisation, and the evaluation code at -O1, which runs as fast as -Os
-        verilator --binary --timing --coverage-line --coverage-user -Wno-fatal \
-            -f "$flist" $extra "$vlt" --top-module "$top" --prefix Vtb -o sim \
-            --Mdir "$obj" -j "$compile_jobs" -MAKEFLAGS "$build_options" -LDFLAGS "$objs -lm"
+        # verilate, take the run-time library compiled once, then compile
+        verilator $verilator_options -f "$flist" $extra "$vlt" --top-module "$top" \
+            --Mdir "$obj" -LDFLAGS "$objs -lm" \
+            && for global in $(global_objects "$obj"); do
+                   if [ -f "$build/obj/global/$variant/$global" ]; then cp "$build/obj/global/$variant/$global" "$obj/"; fi
+               done \
+            && make -s -C "$obj" -f Vtb.mk -j "$compile_jobs" $options
     } > "$obj/build.log" 2>&1
     rc=$?
     # a full-chip build leaves some 250 MB of generated C++ and objects: only
@@ -101,15 +133,15 @@ build_one() {
     if [ $rc -eq 0 ]; then
         find "$obj" -maxdepth 1 \( -name '*.o' -o -name '*.a' -o -name '*.cpp' -o -name '*.h' -o -name '*.d' -o -name '*.gch' \) -delete
     fi
-    echo "$rc" > "$obj/build.rc"
+    echo "$rc $(( $(date +%s) - start ))" > "$obj/build.rc.new" && mv "$obj/build.rc.new" "$obj/build.rc"
 }
 
 run_one() {
     local name="$1" key="${build_of[$1]}" log="$build/runs/$1.log" rc ok=0 start
     start=$(date +%s)
-    if [ "$(cat "$build/obj/$key/build.rc" 2>/dev/null)" = "0" ]; then
+    if [ "$(cut -d' ' -f1 "$build/obj/$key/build.rc" 2>/dev/null)" = "0" ]; then
         (cd "$build/runs" && timeout "$(( ${tmo_of[$name]} * timeout_scale ))" "$build/obj/$key/sim" \
-            +verilator+seed+"${seed_of[$name]}" +verilator+error+limit+100000 "+IPR_TEST=$name" \
+            +verilator+seed+"${seed_of[$name]}" +verilator+rand+reset+2 +verilator+error+limit+100000 "+IPR_TEST=$name" \
             +verilator+coverage+file+"$build/runs/$name.dat") > "$log" 2>&1
         rc=$?
         # an assertion failure leaves the exit code at 0 with the raised error limit
@@ -121,8 +153,12 @@ run_one() {
         rc=254
         echo "build of $key failed, see $build/obj/$key/build.log" > "$log"
     fi
-    echo "$ok $rc $(( $(date +%s) - start ))" > "$build/runs/$name.result"
+    echo "$ok $rc $(( $(date +%s) - start ))" > "$build/runs/$name.result.new" && mv "$build/runs/$name.result.new" "$build/runs/$name.result"
 }
+
+build_globals unit "$unit_options" &
+build_globals top "$top_options" &
+wait
 
 # full-chip builds first, and each test as soon as its build is done,
 # top-level tests first as they run longest
@@ -160,8 +196,11 @@ while [ ${#pending_keys[@]} -gt 0 ] || [ ${#pending_tests[@]} -gt 0 ]; do
     sleep 1
 done
 wait
+build_secs=0
 for key in $keys; do
-    if [ "$(cat "$build/obj/$key/build.rc" 2>/dev/null)" != "0" ]; then
+    read -r brc bsecs < "$build/obj/$key/build.rc" 2>/dev/null || { brc=255; bsecs=0; }
+    build_secs=$((build_secs + bsecs))
+    if [ "$brc" != "0" ]; then
         echo "BUILD FAILED  $key (log $build/obj/$key/build.log)"
         grep -m 5 '%Error' "$build/obj/$key/build.log" | sed 's/^/      /'
         tail -n 3 "$build/obj/$key/build.log" | sed 's/^/      /'
@@ -222,6 +261,11 @@ goal_pass=$(grep -c '^PASS ' "$build/summary.txt")
 goal_fail=$(( 2 - goal_pass ))
 
 echo "annotated sources in $build/annotated, uncovered lines in $build/uncovered.txt"
+run_secs=0
+for name in "${tests[@]}"; do
+    read -r _ _ secs < "$build/runs/$name.result" 2>/dev/null && run_secs=$((run_secs + secs))
+done
+echo "$(echo $keys | wc -w) builds took $build_secs s and ${#tests[@]} runs $run_secs s, added up"
 echo "run time $(( $(date +%s) - start_all ))s on $jobs jobs"
 echo "known failures: $kfail"
 pass=$((pass + goal_pass)); fail=$((fail + goal_fail))

@@ -3,6 +3,7 @@
 # The simulator command comes from the make include: SIM, SIM_SEED_OPT,
 # SIM_RANDINIT_OPT (with @SEED@ and @DUT@ placeholders). Every simulation gets
 # the plusarg +IPR_TEST=<name>, by which a bench that serves several tests picks one.
+# TEST_KINDS (default "sim command") selects simulation tests, command tests or both.
 set -u
 list="$1"; shift
 only=" $* "
@@ -10,6 +11,7 @@ root="$(cd "$(dirname "$0")/.." && pwd)"
 known="$root/dv/known_failing.list"
 build="${BUILD_DIR:-$root/build}/tests"
 jobs="${JOBS:-$(nproc)}"
+kinds=" ${TEST_KINDS:-sim command} "
 mkdir -p "$build"
 
 run_one() {
@@ -41,6 +43,8 @@ names=()
 while read -r name flist top dut seed csrcs tmo; do
     case "$name" in ''|\#*) continue ;; esac
     if [ -n "${*:-}" ] && [[ "$only" != *" $name "* ]]; then continue; fi
+    if [ "$flist" = "!" ]; then kind=command; else kind=sim; fi
+    [[ "$kinds" == *" $kind "* ]] || continue
     names+=("$name")
     rm -f "$build/$name.result"
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 0.5; done
