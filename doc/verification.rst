@@ -630,15 +630,25 @@ list seeds, and the data of the passing runs is merged with
 ``verilator_coverage``. The top-level testbench holds every top-level test
 and picks one by ``+IPR_TEST``, so it is built once. That build starts first
 and compiles on every job, and its tests start as soon as it is done. The C
-models are compiled once and linked into each build. The script prints the figures of every file in
-``rtl/`` and the totals, and ends with ``N passed, N failed``, in which each
-test and each of the two goals counts. A goal is 90% of lines and 90% of
-branches, and the run fails below it. The command tests of the model are not
-run. A test passes by the same rule as with the simulator, and a ``%Error``
-line in its log (a failed assertion, say) fails it as well. Tests listed in
-``dv/known_failing.list`` are shown as known failures and do not count.
-Verilator starts every variable at zero, where the simulator starts the unit
-under test from a random state. The two simulators draw different random
+models are compiled once and linked into each build, and so is Verilator's
+run-time library, once for each set of compiler options. Unit benches run
+for seconds, so their models compile without optimization. The full-chip
+model compiles its evaluation code at ``-O1``. The script prints the figures
+of every file in ``rtl/`` and the totals, and ends with ``N passed, N
+failed``, in which each test and each of the two goals counts. A goal is 90%
+of lines and 90% of branches, and the run fails below it. The command tests
+of the model are not run.
+
+Each coverage run is a complete test. It starts from a random state of every
+variable, drawn from the test's list seed (``+verilator+rand+reset+2``), and
+it passes by the same rule as with the simulator. A ``%Error`` line in its
+log (a failed assertion, say) fails it as well. Tests listed in
+``dv/known_failing.list`` are shown as known failures and do not count. Tests
+that pass in the simulator and fail only in this build are listed in
+``dv/coverage/known_failing.list`` (empty at present) and run in the
+simulator as well in CI, so that their verdict is still checked. The
+simulator randomizes the state of the unit under test alone, and Verilator
+that of the testbench as well. The two simulators draw different random
 numbers from the same seed, so a random test covers other stimulus in each.
 
 Benches drive the inputs of the unit under test from tasks on the falling

@@ -8,6 +8,18 @@ set -u
 root="$(cd "$(dirname "$0")/.." && pwd)"
 build="$(cd "$root" && realpath -m "${BUILD_DIR:-$root/build}")/coverage"
 jobs="${JOBS:-$(nproc)}"
+# a caller that runs other steps beside this one can hold some of the jobs:
+# the number in JOBS_FILE, while that file exists, caps them below JOBS
+jobs_now() {
+    local cap="$jobs"
+    if [ -n "${JOBS_FILE:-}" ] && [ -s "$JOBS_FILE" ]; then
+        read -r cap < "$JOBS_FILE" 2>/dev/null || cap="$jobs"
+        case "$cap" in ''|*[!0-9]*) cap="$jobs" ;; esac
+        [ "$cap" -gt "$jobs" ] && cap="$jobs"
+        [ "$cap" -lt 1 ] && cap=1
+    fi
+    echo "$cap"
+}
 goal="${COVERAGE_GOAL:-90}"
 # unoptimised models run slower than the simulator the list timeouts were set for
 timeout_scale="${COVERAGE_TIMEOUT_SCALE:-2}"
@@ -69,11 +81,10 @@ for src in $(for key in "${!csrc_of[@]}"; do echo "${csrc_of[$key]//,/ }"; done 
     fi
 done
 
-# unit benches run for seconds, so their models compile without optimisation
-unit_options="OPT_SLOW=-O0 OPT_FAST=-O0 OPT_GLOBAL=-O0"
-# the full-chip model runs for minutes a test: its start-up code compiles
-# without optimisation, and the evaluation code at -O1, which runs as fast as -Os
-top_options="OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1"
+# start-up code compiles without optimisation, and the evaluation code at -O1,
+# which runs as fast as -Os; unit models built at -O0 ran four to eight times
+# slower, which cost more than it saved in their builds
+build_options="OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1"
 verilator_options="--cc --exe --main --timing --coverage-line --coverage-user -Wno-fatal --prefix Vtb -o sim"
 
 # the objects of Verilator's run-time library that a model of the given folder links
@@ -81,38 +92,42 @@ global_objects() {
     awk '/^VM_GLOBAL_(FAST|SLOW) \+=/ { g = 1; next } g && /^ *$/ { g = 0 } g && $1 != "\\" { print $1 ".o" }' "$1/Vtb_classes.mk"
 }
 
-# the run-time library is compiled once for each set of options, from a model
-# that only finishes; each build takes a copy, which make sees as up to date
+# the run-time library is compiled once, from a model that only finishes;
+# each build takes a copy, which make sees as up to date
 build_globals() {
-    local variant="$1" options="$2" dir="$build/obj/global/$1" global
+    local dir="$build/obj/global" global
     mkdir -p "$dir/model"
     echo 'module ipr_cov_global; initial $finish; endmodule' > "$dir/model/ipr_cov_global.v"
-    {
-        verilator $verilator_options --build --build-jobs "$jobs" "$dir/model/ipr_cov_global.v" "$vlt" \
-            --top-module ipr_cov_global --Mdir "$dir/model" -MAKEFLAGS "$options" \
-            && for global in $(global_objects "$dir/model"); do cp "$dir/model/$global" "$dir/" || exit 1; done
-    } > "$dir/build.log" 2>&1 || { echo "note: each $variant build compiles its own run-time library (see $dir/build.log)"; rm -f "$dir"/*.o; }
+    local copied=0
+    if verilator $verilator_options --build --build-jobs "$jobs" "$dir/model/ipr_cov_global.v" "$vlt" \
+        --top-module ipr_cov_global --Mdir "$dir/model" -MAKEFLAGS "$build_options" > "$dir/build.log" 2>&1; then
+        copied=1
+        for global in $(global_objects "$dir/model"); do
+            cp "$dir/model/$global" "$dir/" || { copied=0; break; }
+        done
+    fi
+    if [ $copied -eq 0 ]; then
+        echo "note: each build compiles its own run-time library (see $dir/build.log)"
+        rm -f "$dir"/*.o
+    fi
 }
 
 build_one() {
     local key="$1" obj="$build/obj/$1" flist="${flist_of[$1]}" top="${top_of[$1]}"
-    local csrcs="${csrc_of[$1]}" extra="" objs="" src rc compile_jobs=1 start
-    local options="$unit_options" variant=unit global
+    local csrcs="${csrc_of[$1]}" extra="" objs="" src rc compile_jobs=1 start global
     start=$(date +%s)
     # the full-chip build holds every top-level test and its runs are the longest,
     # so it goes first and compiles on every job
     if grep -qx 'rtl/ipr_top.v' "$flist"; then
         extra="dv/checkers/ipr_cov_points.sv"
-        compile_jobs="$jobs"
-        options="$top_options"
-        variant=top
+        compile_jobs="$(jobs_now)"
     fi
 
     # every build starts afresh: make does not see a change of options, and the
     # objects of the last build were deleted after linking
     rm -rf "$obj"
     mkdir -p "$obj"
-    echo "$options" > "$obj/options"
+    echo "$build_options" > "$obj/options"
     if [ "$csrcs" != "-" ]; then
         for src in ${csrcs//,/ }; do
             objs="$objs $csrc_dir/$(echo "${src%.c}" | tr / _).o"
@@ -123,9 +138,9 @@ build_one() {
         verilator $verilator_options -f "$flist" $extra "$vlt" --top-module "$top" \
             --Mdir "$obj" -LDFLAGS "$objs -lm" \
             && for global in $(global_objects "$obj"); do
-                   if [ -f "$build/obj/global/$variant/$global" ]; then cp "$build/obj/global/$variant/$global" "$obj/"; fi
+                   if [ -f "$build/obj/global/$global" ]; then cp "$build/obj/global/$global" "$obj/"; fi
                done \
-            && make -s -C "$obj" -f Vtb.mk -j "$compile_jobs" $options
+            && make -s -C "$obj" -f Vtb.mk -j "$compile_jobs" $build_options
     } > "$obj/build.log" 2>&1
     rc=$?
     # a full-chip build leaves some 250 MB of generated C++ and objects: only
@@ -156,9 +171,7 @@ run_one() {
     echo "$ok $rc $(( $(date +%s) - start ))" > "$build/runs/$name.result.new" && mv "$build/runs/$name.result.new" "$build/runs/$name.result"
 }
 
-build_globals unit "$unit_options" &
-build_globals top "$top_options" &
-wait
+build_globals
 
 # full-chip builds first, and each test as soon as its build is done,
 # top-level tests first as they run longest
@@ -174,7 +187,7 @@ pending_tests=($(for name in "${tests[@]}"; do
     echo "$group ${last_secs[$name]:-${tmo_of[$name]}} $name"
 done | sort -s -k1,1n -k2,2nr | cut -d' ' -f3))
 while [ ${#pending_keys[@]} -gt 0 ] || [ ${#pending_tests[@]} -gt 0 ]; do
-    if [ "$(jobs -rp | wc -l)" -lt "$jobs" ]; then
+    if [ "$(jobs -rp | wc -l)" -lt "$(jobs_now)" ]; then
         # a test whose build is done goes ahead of the next build
         launched=0
         for i in "${!pending_tests[@]}"; do

@@ -3,7 +3,9 @@
 # The simulator command comes from the make include: SIM, SIM_SEED_OPT,
 # SIM_RANDINIT_OPT (with @SEED@ and @DUT@ placeholders). Every simulation gets
 # the plusarg +IPR_TEST=<name>, by which a bench that serves several tests picks one.
-# TEST_KINDS (default "sim command") selects simulation tests, command tests or both.
+# TEST_KINDS (default "sim command") selects simulation tests, command tests or
+# both; the kind "coverage-known" adds the simulation tests of
+# dv/coverage/known_failing.list, whose verdict the coverage step does not give.
 set -u
 list="$1"; shift
 only=" $* "
@@ -12,6 +14,16 @@ known="$root/dv/known_failing.list"
 build="${BUILD_DIR:-$root/build}/tests"
 jobs="${JOBS:-$(nproc)}"
 kinds=" ${TEST_KINDS:-sim command} "
+for kind in $kinds; do
+    case "$kind" in
+        sim|command|coverage-known) ;;
+        *) echo "error: unknown test kind $kind"; echo "0 passed, 1 failed"; exit 1 ;;
+    esac
+done
+coverage_known=""
+if [ -f "$root/dv/coverage/known_failing.list" ]; then
+    coverage_known=" $(sed 's/[[:space:]]*#.*//' "$root/dv/coverage/known_failing.list" | tr '\n' ' ') "
+fi
 mkdir -p "$build"
 
 run_one() {
@@ -44,13 +56,20 @@ while read -r name flist top dut seed csrcs tmo; do
     case "$name" in ''|\#*) continue ;; esac
     if [ -n "${*:-}" ] && [[ "$only" != *" $name "* ]]; then continue; fi
     if [ "$flist" = "!" ]; then kind=command; else kind=sim; fi
-    [[ "$kinds" == *" $kind "* ]] || continue
+    if [[ "$kinds" != *" $kind "* ]]; then
+        [ "$kind" = sim ] && [[ "$kinds" == *" coverage-known "* ]] && [[ "$coverage_known" == *" $name "* ]] || continue
+    fi
     names+=("$name")
     rm -f "$build/$name.result"
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 0.5; done
     run_one "$name" "$flist" "$top" "$dut" "$seed" "$csrcs" "$tmo" &
 done < "$list"
 wait
+if [ ${#names[@]} -eq 0 ]; then
+    echo "error: no test selected"
+    echo "0 passed, 1 failed"
+    exit 1
+fi
 
 pass=0; fail=0; kfail=0
 failed_names=""
