@@ -1,9 +1,6 @@
 `include "ipr_defs.vh"
 
-module corr_path_bench #(
-    parameter int SCENARIO = 0,
-    parameter int SEED = 1
-);
+module corr_path_bench;
   import corr_tb_pkg::*;
 
   localparam int TW = `IPR_TAG_W;
@@ -133,7 +130,7 @@ module corr_path_bench #(
     for (int f = 0; f < 8; f++) o.first_bins[f] = first_bin + f * spacing;
     void'(corr_ref_setup(
         tag,
-        SEED * 131 + tag,
+        seed * 131 + tag,
         lcode,
         fdm_log2,
         log2n,
@@ -551,18 +548,45 @@ module corr_path_bench #(
     end
   end
 
+  // scenario and seed of each test, by name; a macro build runs the same
+  int scenario;
+  int seed;
+
+  function automatic void pick_test();
+    string name;
+    if (!$value$plusargs("IPR_TEST=%s", name)) name = "";
+    if (name.len() > 6 && name.substr(name.len() - 6, name.len() - 1) == "_macro")
+      name = name.substr(0, name.len() - 7);
+    case (name)
+      "corr_path_basic": begin scenario = 0; seed = 11; end
+      "corr_path_latency": begin scenario = 1; seed = 12; end
+      "corr_path_sizes": begin scenario = 2; seed = 13; end
+      "corr_path_fdm": begin scenario = 3; seed = 14; end
+      "corr_path_reset": begin scenario = 5; seed = 15; end
+      "corr_path_reset_held": begin scenario = 6; seed = 16; end
+      "corr_path_core_basic": begin scenario = 0; seed = 31; end
+      "corr_path_core_latency": begin scenario = 1; seed = 32; end
+      "corr_path_core_sizes": begin scenario = 2; seed = 33; end
+      default: begin
+        $display("TEST FAILED: no scenario for test '%s'", name);
+        $fatal(1, "unknown test");
+      end
+    endcase
+  endfunction
+
   initial begin
     int total;
+    pick_test();
     cycles = 0;
     cl_worst = 0;
     profiles_checked = 0;
-    if (SCENARIO == 1) begin
+    if (scenario == 1) begin
       rg_stall = 0;
       core_refuse = 0;
     end
     reset_dut(5);
 
-    if (SCENARIO == 5) begin
+    if (scenario == 5) begin
       // reset in the middle of an occasion, then a clean run
       checking = 1'b0;
       setup_scenario(4);
@@ -575,7 +599,7 @@ module corr_path_bench #(
       expected.delete();
       checking = 1'b1;
       setup_scenario(2);
-    end else if (SCENARIO == 6) begin
+    end else if (scenario == 6) begin
       // reset in a clock in which a final word waits for its bank
       bit held;
       checking = 1'b0;
@@ -596,7 +620,7 @@ module corr_path_bench #(
       check(held, "no final word held before the reset");
       setup_scenario(2);
     end else begin
-      setup_scenario(SCENARIO);
+      setup_scenario(scenario);
     end
     total = expected.size();
     run_occasions();
@@ -615,7 +639,7 @@ module corr_path_bench #(
             )
             ));
     end
-    if (SCENARIO == 1) begin
+    if (scenario == 1) begin
       longint span;
       span = last_end - first_start + 1;
       $display("transform span %0d clocks for %0d jobs of 64 beats", span,
@@ -632,56 +656,6 @@ module corr_path_bench #(
 
 endmodule
 
-module tb_corr_path_basic;
-  corr_path_bench #(
-      .SCENARIO(0),
-      .SEED(11)
-  ) bench ();
-endmodule
-
-module tb_corr_path_latency;
-  corr_path_bench #(
-      .SCENARIO(1),
-      .SEED(12)
-  ) bench ();
-endmodule
-
-module tb_corr_path_sizes;
-  corr_path_bench #(
-      .SCENARIO(2),
-      .SEED(13)
-  ) bench ();
-endmodule
-
-module tb_corr_path_fdm;
-  corr_path_bench #(
-      .SCENARIO(3),
-      .SEED(14)
-  ) bench ();
-endmodule
-
-module tb_corr_path_reset;
-  corr_path_bench #(
-      .SCENARIO(5),
-      .SEED(15)
-  ) bench ();
-endmodule
-
-module tb_corr_path_reset_held;
-  corr_path_bench #(
-      .SCENARIO(6),
-      .SEED(16)
-  ) bench ();
-endmodule
-
-module tb_corr_path_core_basic;
-  corr_path_bench #(.SCENARIO(0), .SEED(31)) bench ();
-endmodule
-
-module tb_corr_path_core_latency;
-  corr_path_bench #(.SCENARIO(1), .SEED(32)) bench ();
-endmodule
-
-module tb_corr_path_core_sizes;
-  corr_path_bench #(.SCENARIO(2), .SEED(33)) bench ();
+module tb_corr_path;
+  corr_path_bench bench ();
 endmodule
