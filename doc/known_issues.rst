@@ -52,17 +52,6 @@ Targets and checks not met
        ``ipr_top`` and ``ipr_corr_path`` that joins the units is not. The
        whole top, at 970,423 cells and 272 macros, is far past what one run
        of the flow takes on the machines of the project.
-   * - CI run time
-     - The run of ``.ci/run`` on the release RTL took 81 minutes on 8 cores,
-       against the half hour aimed at: test 1,081 s, formal 416 s, mutants
-       412 s and coverage 2,960 s, on a machine shared with layout and
-       gate-level runs (an earlier run on a quieter machine took about 65
-       minutes). The test step runs ``model_accuracy``, which scores at
-       least 210 peaks a mode. The coverage step has 73 Verilator builds,
-       one of the top-level testbench for 50 tests and 72 of unit benches
-       whose runs take seconds. Compiling the unit builds without
-       optimization and sharing one build among the benches of one file
-       list were proposed and not done.
    * - Mutant M13
      - Waived (``dv/mutants/waived.tsv``). The equivalence proof needs the
        timing, bound and state machine of admission unmatched, so each of
@@ -78,6 +67,12 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Simulator runs in CI
+     - CI runs every simulation test once, in the Verilator coverage build,
+       so that the run gives both the verdict and the coverage. The
+       simulator runs them only under ``make test`` and ``make unit``, and
+       in CI only for the mutants, so a fault that shows in the simulator's
+       four-state semantics alone is not found by CI.
    * - Stream loss inside the fill band
      - With jitter of ±8 samples, a loss or insertion of up to about 11
        samples keeps the fill level inside its band and is found only at the

@@ -781,21 +781,15 @@ Results
    * - ``make coverage``
      - Result
    * - Tests run
-     - 88, all passing under Verilator
+     - 135, all passing under Verilator from a random start state
    * - Lines
-     - 98.9% (4,143 of 4,191)
+     - 99.2% (4,601 of 4,638)
    * - Branches
-     - 98.7% (1,580 of 1,601)
+     - 99.6% (1,780 of 1,788)
    * - Cover points hit
      - 39 of 39
    * - Run time on 8 jobs
-     - 1,374 s, in a CI run on a machine shared with a netlist simulation
-
-These figures are those of the last complete run, which still built the
-top-level testbench once a test. The run with one top-level build was
-started with ``JOBS=4`` at low priority on a machine loaded with other work
-and was not complete at the time of writing. There, its top-level build took
-57 minutes, and ``top_main_path`` took 46 s of processor time in its model.
+     - 1,522 s, in a CI run beside the test, formal and mutant steps
 
 .. list-table::
    :header-rows: 1
@@ -804,33 +798,37 @@ and was not complete at the time of writing. There, its top-level build took
    * - Module
      - Lines
      - Branches
-     - Missed, and the tests that reach it
-   * - ``ipr_fft_radix4``
-     - 100%
-     - 50.0%
-     - Held stages while ``advance`` is low, which only the unit tests of
-       the core apply (``fft_core_*``).
-   * - ``ipr_fft_cmul``
-     - 100%
-     - 66.7%
-     - Held products while ``enable`` is low (``fft_core_*``).
-   * - ``ipr_corr_cmul``
-     - 88.2%
-     - 71.4%
-     - Saturation of the rounded and scaled products (``corr_path_*``).
-   * - ``ipr_fft_sdf_stage``
-     - 100%
-     - 76.9%
-     - Held stages while ``advance`` is low (``fft_core_*``).
-   * - ``ipr_combiner``
-     - 100%
-     - 87.5%
-     - Saturation of the sums and of the exponent (``combiner``).
+     - Missed
    * - ``ipr_adm_bound``
      - 100%
-     - 89.5%
-     - The carry arm of the record free time and the saturation of the
-       pending sum, which no test reaches.
+     - 96.6%
+     - The saturation of the pending sum of a rejected occasion.
+   * - ``ipr_corr_cmul``
+     - 97.1%
+     - 92.9%
+     - Saturation of a rounded product at the negative limit.
+   * - ``ipr_corr_seq``
+     - 98.4%
+     - 98.0%
+     - The clamp of an input exponent above the field's range.
+   * - ``ipr_ing_stream``
+     - 94.9%
+     - 96.7%
+     - A write into a full stream buffer while the stream is still good.
+   * - ``ipr_rg_inv``, ``ipr_rg_modmul``, ``ipr_root_gen``
+     - 90.6% to 94.1%
+     - 98.2% to 100%
+     - Constant functions, which run at elaboration only, and the default
+       arm of the inverse's state machine.
+   * - ``ipr_slot_timer``
+     - 94.2%
+     - 90.3%
+     - The frame and SFN wrap of the free-running time, and the saturation
+       of the strobe period.
+
+Every other module with coverage points reaches 100% of its lines and
+branches. The figures are those of the CI run of the Continuous integration
+section.
 
 Mutant tests
 ------------
@@ -854,6 +852,49 @@ waived, because no sequential proof of it could be completed: its argument
 follows the timing and bound pipelines and the descriptor state machine, so
 they must all stay unmatched, and then every output partition holds both
 complete admission units.
+
+Continuous integration
+----------------------
+
+``bash .ci/run`` is the CI command. It runs lint and the elaboration check,
+then the four counted steps, and ends with one line ``N passed, N failed``
+that adds up the summary lines of the steps. A step without a summary line
+counts as a failure. Every simulation test runs once, in the coverage step,
+whose run gives its verdict as well as its coverage (see Coverage). The test
+step runs the command tests of the reference model (``TEST_KINDS=command``)
+and any test listed in ``dv/coverage/known_failing.list``. ``make test``
+still runs every test in the simulator.
+
+The number of jobs is ``JOBS``, or the number of cores. With six jobs or
+more the coverage step starts at once and holds half of them, through a
+jobs file that it reads before it starts each build or run. The command
+tests and formal share the other half, then the mutants take it, and when
+they end coverage takes every job. With fewer jobs the steps run one after
+the other. In both cases no more processes run than there are jobs, apart
+from the two workers of ``model_accuracy``. Each step writes only into its
+own folder under ``build/ci``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - ``bash .ci/run``
+     - Result
+   * - Passed, failed
+     - 179 passed, 0 failed (lint 2, elab 1, test 2 with
+       ``model_accuracy`` a known failure, formal 7, mutants 30, coverage
+       137)
+   * - Run time on 8 cores, otherwise idle
+     - 1,532 s (25.5 minutes)
+   * - Processor time
+     - 10,884 s
+   * - Steps on 8 cores
+     - Lint and elab 9 s. Beside coverage: test 251 s and formal 300 s
+       (3 jobs), then mutants 339 s (4 jobs). Coverage 1,522 s, with 83
+       builds (2,649 s added up) and 135 runs (5,839 s added up).
+
+These figures come from a run before the correlation path bench was built
+once a file list, which took its builds from 83 to 71.
 
 Delay accuracy
 --------------

@@ -57,7 +57,10 @@ one 491.52 MHz clock on ASAP7.
 | `make model-test`, `make model-check`, `make model-accuracy` | Reference model checks, NumPy cross-checks and the accuracy run |
 
 The CI test command is `bash .ci/run`, which runs lint, elab, test, formal,
-mutants and coverage and ends with a line `N passed, N failed`. It installs
+mutants and coverage and ends with a line `N passed, N failed`. In CI every
+simulation test runs once, in the coverage build, which gives its verdict
+and its coverage, and the test step runs the reference model's checks
+(`doc/verification.rst`, Continuous integration). It installs
 what it needs from the distribution's packages where they are missing. The
 simulator, synthesis, layout and equivalence tools must be installed on the
 machine. Which tool runs each step,
@@ -77,9 +80,10 @@ failing tests kept in the suite and open weaknesses are listed in
 | Fixed-point against double-precision decisions | 99% | 100% of 52,992 | `make model-accuracy` |
 | Delay error, peaks 6 dB above threshold, at least 210 peaks a mode over 1, 4 and 8 streams | ±2 samples | within 1.00 sample in four modes; five modes miss, at the Cramér-Rao bound (`doc/known_issues.rst`) | `make model-accuracy` |
 | Records equal to the model, top level | every record | 50 top-level tests pass with every unit checker bound; 137 tests in all | `make test` |
-| Line and branch coverage of the RTL | 90% | 99.0% and 98.9%, 39 of 39 cover points | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 99.2% and 99.6%, 39 of 39 cover points | `make coverage` |
 | Formal proofs | | 7 jobs pass: FIFO, context table, arm queue, queue of ends and descriptor fetch proven; report writer record order and releases proven with 4 tokens and checked to 44 cycles with 32 | `make formal` |
 | Mutants (deliberate test bugs) | 30 | 25 killed, 4 proven equivalent, 1 waived | `make mutants` |
+| CI run on 8 cores | 30 minutes | 25.5 minutes (1,532 s, 10,884 s of processor time), 179 passed, 0 failed | `bash .ci/run` |
 | Synthesis at the slow corner, 2,035 ps | met | 38 ps estimated slack; 970,423 cells, 855,286 µm² and 272 macros | `make synth` |
 | Layout, unit by unit, both corners | clean | 22 of 25 units pass every check and are proven equal to their RTL; `ipr_cp_window` and `ipr_detector` route clean and are proven equal but miss hold at BC by 4.6 and 3.9 ps after two attempts; `ipr_correlator` routes clean and meets timing but its proof gave no answer in an hour | `make pnr` |
 | Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check (95 checks) and `top_main_path` (2 records equal to the model) pass on the release netlist; the planted-fault run of `make pnr-gls-fault` was on an earlier netlist | `make pnr-gls` |
@@ -89,9 +93,8 @@ failing tests kept in the suite and open weaknesses are listed in
 Release 1.0 contains every feature listed above in RTL, wired at the top and
 tested there. The `ID` register reads 0x49505210. The figures above were
 measured on the release RTL. Missed targets, such as the delay accuracy of
-five modes, hold at the fast corner in two units, the equivalence proof of
-the correlator and the CI run time, and
-the open weaknesses are listed with their figures in `doc/known_issues.rst`.
+five modes, hold at the fast corner in two units and the equivalence proof
+of the correlator, and the open weaknesses are listed with their figures in `doc/known_issues.rst`.
 None of them is a known data corruption or hang.
 
 ## Repository
