@@ -68,11 +68,11 @@ Weaknesses
    * - Item
      - Reason
    * - Simulator runs in CI
-     - CI runs every simulation test once, in the Verilator coverage build,
-       so that the run gives both the verdict and the coverage. The
-       simulator runs them only under ``make test`` and ``make unit``, and
-       in CI only for the mutants, so a fault that shows in the simulator's
-       four-state semantics alone is not found by CI.
+     - CI takes the verdict of every simulation test from the Verilator
+       coverage build. The simulator runs them under ``make test`` and
+       ``make unit``, and in CI only for the mutants and for the tests of
+       ``dv/coverage/known_failing.list``. A fault that shows in the
+       simulator alone is not found by CI.
    * - Stream loss inside the fill band
      - With jitter of ±8 samples, a loss or insertion of up to about 11
        samples keeps the fill level inside its band and is found only at the

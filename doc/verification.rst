@@ -631,9 +631,8 @@ list seeds, and the data of the passing runs is merged with
 and picks one by ``+IPR_TEST``, so it is built once. That build starts first
 and compiles on every job, and its tests start as soon as it is done. The C
 models are compiled once and linked into each build, and so is Verilator's
-run-time library, once for each set of compiler options. Unit benches run
-for seconds, so their models compile without optimization. The full-chip
-model compiles its evaluation code at ``-O1``. The script prints the figures
+run-time library. Every model compiles its start-up code without
+optimization and its evaluation code at ``-O1``. The script prints the figures
 of every file in ``rtl/`` and the totals, and ends with ``N passed, N
 failed``, in which each test and each of the two goals counts. A goal is 90%
 of lines and 90% of branches, and the run fails below it. The command tests
@@ -642,7 +641,8 @@ of the model are not run.
 Each coverage run is a complete test. It starts from a random state of every
 variable, drawn from the test's list seed (``+verilator+rand+reset+2``), and
 it passes by the same rule as with the simulator. A ``%Error`` line in its
-log (a failed assertion, say) fails it as well. Tests listed in
+log (a failed assertion, say) or an empty coverage file fails it as well,
+and its time-out is twice the list's. Tests listed in
 ``dv/known_failing.list`` are shown as known failures and do not count. Tests
 that pass in the simulator and fail only in this build are listed in
 ``dv/coverage/known_failing.list`` (empty at present) and run in the
@@ -858,21 +858,24 @@ Continuous integration
 
 ``bash .ci/run`` is the CI command. It runs lint and the elaboration check,
 then the four counted steps, and ends with one line ``N passed, N failed``
-that adds up the summary lines of the steps. A step without a summary line
-counts as a failure. Every simulation test runs once, in the coverage step,
+that adds the summary lines of the counted steps to one count each for the
+two lint runs and elab. A step without a summary line counts as a
+failure. Every simulation test runs once, in the coverage step,
 whose run gives its verdict as well as its coverage (see Coverage). The test
-step runs the command tests of the reference model (``TEST_KINDS=command``)
-and any test listed in ``dv/coverage/known_failing.list``. ``make test``
-still runs every test in the simulator.
+step runs the command tests of the reference model and any test listed in
+``dv/coverage/known_failing.list`` (``TEST_KINDS="command
+coverage-known"``). ``make test`` runs every simulation test in the
+simulator, and the command tests.
 
 The number of jobs is ``JOBS``, or the number of cores. With six jobs or
 more the coverage step starts at once and holds half of them, through a
 jobs file that it reads before it starts each build or run. The command
 tests and formal share the other half, then the mutants take it, and when
 they end coverage takes every job. With fewer jobs the steps run one after
-the other. In both cases no more processes run than there are jobs, apart
-from the two workers of ``model_accuracy``. Each step writes only into its
-own folder under ``build/ci``.
+the other. Apart from the full-chip build, which compiles on every job
+that coverage holds, and the two workers of ``model_accuracy``, no more
+processes run than there are jobs. The steps write into folders of their
+own under ``build/ci``.
 
 .. list-table::
    :header-rows: 1

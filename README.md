@@ -58,9 +58,10 @@ one 491.52 MHz clock on ASAP7.
 
 The CI test command is `bash .ci/run`, which runs lint, elab, test, formal,
 mutants and coverage and ends with a line `N passed, N failed`. In CI every
-simulation test runs once, in the coverage build, which gives its verdict
-and its coverage, and the test step runs the reference model's checks
-(`doc/verification.rst`, Continuous integration). It installs
+simulation test runs once, in the coverage step, which gives its verdict
+and its coverage. The test step runs the reference model's checks and any
+test listed in `dv/coverage/known_failing.list` (`doc/verification.rst`,
+Continuous integration). It installs
 what it needs from the distribution's packages where they are missing. The
 simulator, synthesis, layout and equivalence tools must be installed on the
 machine. Which tool runs each step,
@@ -92,9 +93,10 @@ failing tests kept in the suite and open weaknesses are listed in
 
 Release 1.0 contains every feature listed above in RTL, wired at the top and
 tested there. The `ID` register reads 0x49505210. The figures above were
-measured on the release RTL. Missed targets, such as the delay accuracy of
-five modes, hold at the fast corner in two units and the equivalence proof
-of the correlator, and the open weaknesses are listed with their figures in `doc/known_issues.rst`.
+measured on the release RTL. The missed targets (the delay accuracy of
+five modes, hold at the fast corner in two units and the correlator's
+equivalence proof) and the open weaknesses are listed with their figures in
+`doc/known_issues.rst`.
 None of them is a known data corruption or hang.
 
 ## Repository
