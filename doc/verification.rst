@@ -895,9 +895,15 @@ own under ``build/ci``.
      - Lint and elab 9 s. Beside coverage: test 251 s and formal 300 s
        (3 jobs), then mutants 339 s (4 jobs). Coverage 1,522 s, with 83
        builds (2,649 s added up) and 135 runs (5,839 s added up).
+   * - Run time on 2 cores (``taskset -c 0,1``, ``JOBS=2``)
+     - 4,771 s (79.5 minutes), 8,974 s of processor time, 179 passed,
+       0 failed. Lint and elab 7 s, test 168 s, formal 259 s, mutants
+       605 s, coverage 3,732 s with 71 builds.
 
-These figures come from a run before the correlation path bench was built
-once a file list, which took its builds from 83 to 71.
+The 8-core figures come from a run before the correlation path bench was
+built once a file list, which took its builds from 83 to 71. The 2-core
+run is of the later scripts. For its first 31 minutes another CI run used
+the other six cores of the machine.
 
 Delay accuracy
 --------------

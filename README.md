@@ -84,7 +84,7 @@ failing tests kept in the suite and open weaknesses are listed in
 | Line and branch coverage of the RTL | 90% | 99.2% and 99.6%, 39 of 39 cover points | `make coverage` |
 | Formal proofs | | 7 jobs pass: FIFO, context table, arm queue, queue of ends and descriptor fetch proven; report writer record order and releases proven with 4 tokens and checked to 44 cycles with 32 | `make formal` |
 | Mutants (deliberate test bugs) | 30 | 25 killed, 4 proven equivalent, 1 waived | `make mutants` |
-| CI run on 8 cores | 30 minutes | 25.5 minutes (1,532 s, 10,884 s of processor time), 179 passed, 0 failed | `bash .ci/run` |
+| CI run on 8 cores | 30 minutes | 25.5 minutes (1,532 s, 10,884 s of processor time), 179 passed, 0 failed; on 2 cores 79.5 minutes | `bash .ci/run` |
 | Synthesis at the slow corner, 2,035 ps | met | 38 ps estimated slack; 970,423 cells, 855,286 µm² and 272 macros | `make synth` |
 | Layout, unit by unit, both corners | clean | 22 of 25 units pass every check and are proven equal to their RTL; `ipr_cp_window` and `ipr_detector` route clean and are proven equal but miss hold at BC by 4.6 and 3.9 ps after two attempts; `ipr_correlator` routes clean and meets timing but its proof gave no answer in an hour | `make pnr` |
 | Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check (95 checks) and `top_main_path` (2 records equal to the model) pass on the release netlist; the planted-fault run of `make pnr-gls-fault` was on an earlier netlist | `make pnr-gls` |
