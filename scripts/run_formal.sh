@@ -44,10 +44,13 @@ run_task() {
     name="$(basename "$sby" .sby)"
     dir="$(dirname "$sby")"
     start=$(date +%s)
+    # every task has a work folder of its own, and with it a status database
+    # of its own: tasks that shared one database failed at random when one of
+    # them removed or locked it while the others were starting
     if [ "$task" = "-" ]; then
-        (cd "$dir" && timeout 900 sby -f -j 1 --prefix "$build/$name" "$name.sby") > "$build/$name.tasks/-.log" 2>&1
+        (cd "$dir" && timeout 900 sby -f -j 1 -d "$build/$name.tasks/work" "$name.sby") > "$build/$name.tasks/-.log" 2>&1
     else
-        (cd "$dir" && timeout 900 sby -f -j 1 --prefix "$build/$name" "$name.sby" "$task") > "$build/$name.tasks/$task.log" 2>&1
+        (cd "$dir" && timeout 900 sby -f -j 1 -d "$build/$name.tasks/$task.work" "$name.sby" "$task") > "$build/$name.tasks/$task.log" 2>&1
     fi
     rc=$?
     echo "$rc $(( $(date +%s) - start ))" > "$build/$name.tasks/$task.result.new"
