@@ -11,7 +11,11 @@ checked with SymbiYosys.
 ``scripts/run_formal.sh`` and ends with ``N passed, N failed``. A job passes
 only when every task of it reports PASS, so an undecided induction, an
 unreached cover point, an error or a time-out counts as a failure. The tasks
-of a job run in parallel. Logs and traces are placed in ``build/formal/``.
+of a job run in parallel, each in a work folder of its own
+(``build/formal/<job>.tasks/<task>.work``) with its own status database.
+Tasks that shared the database of their job were seen to fail at random
+with a disk I/O error from it while the others started. Logs and traces are
+placed in ``build/formal/``.
 ``BUILD_DIR`` must be an absolute path when it is set, because the jobs run
 from their own folders.
 
@@ -577,8 +581,10 @@ netlist has no unit modules.
      - ``ipr_formal_armq_chk``
    * - ``ipr_fifo`` (every instance)
      - ``ipr_ctrl_fifo_chk``, ``ipr_formal_fifo_chk``
-   * - ``ipr_ram_line``, ``ipr_ram_pair`` (every instance)
-     - ``ipr_ram_line_chk``, ``ipr_ram_pair_chk``
+   * - ``ipr_ram_sp``, ``ipr_ram_dp``, ``ipr_ram_line``, ``ipr_ram_pair``
+       (every instance)
+     - ``ipr_ram_sp_chk``, ``ipr_ram_dp_chk``, ``ipr_ram_line_chk``,
+       ``ipr_ram_pair_chk``
    * - ``ipr_top``
      - ``ipr_corr_stage_chk``
 
