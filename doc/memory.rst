@@ -398,6 +398,20 @@ The wrappers are tested by the unit tests of ``dv/lists/ram.list`` with
 directed and random traffic against array models, with and without the
 macro models.
 
+Every access that a wrapper is given must have an address below its
+``DEPTH``. The arrays of ``DEPTH`` words that are not a power of two (the
+spectrum store's 844) would otherwise alias into another tile of the macro
+build or return unknown data. The bound checker of every wrapper asserts the
+rule on every enabled read and write (``ipr_ram_sp_chk``, ``ipr_ram_dp_chk``,
+and ``ipr_ram_pair_chk`` on both ports). ``ipr_ram_sp`` and ``ipr_ram_dp``
+have no reset, so their checkers apply the rule from the second clock edge
+on, once the reset registers of the unit that drives them have left their
+power-up state. The address of ``ipr_ram_line`` is its position, whose
+``LOG2H`` bits name exactly its ``2^LOG2H`` words, and its array is an
+``ipr_ram_sp`` with the checker above. The flop model of ``ipr_ram_sp`` that
+simulation and the elaboration check read holds ``2^AW`` words, so that no
+read of it passes the end of the array.
+
 Input ring
 ----------
 
@@ -952,9 +966,13 @@ same way as the present bank maps.
 
    * - Checker of
      - Assertion
+   * - ``ipr_ram_sp`` (``ipr_ram_sp_chk``), ``ipr_ram_dp``
+       (``ipr_ram_dp_chk``)
+     - Every enabled access has an address below ``DEPTH``.
    * - ``ipr_ram_pair`` (``ipr_ram_pair_chk``)
-     - The access rules above, no completed row waiting while the next row
-       completes, and every read returning the last value written.
+     - The access rules above, addresses below ``DEPTH`` on both ports, no
+       completed row waiting while the next row completes, and every read
+       returning the last value written.
    * - ``ipr_ram_line`` (``ipr_ram_line_chk``)
      - The position steps by one at every advance or restarts at 0, and
        every word written since the last restart returns H advances later.

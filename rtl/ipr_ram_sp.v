@@ -124,7 +124,12 @@ module ipr_ram_sp #(
     end
   endgenerate
 `else
-  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  // The model holds every word that the address can name, so that a read
+  // never passes the end of the array. Accesses at or above DEPTH are flagged
+  // by the wrapper's checker.
+  localparam MODEL_DEPTH = 1 << AW;
+
+  reg [WIDTH-1:0] mem[0:MODEL_DEPTH-1];
   reg [WIDTH-1:0] rdata_reg;
 
   always @(posedge clk) begin

@@ -82,6 +82,20 @@ module ipr_ram_pair_chk #(
     $error("flush_alone");
   end
 
+  write_address_in_range :
+  assert property (wr_en |-> int'(wr_addr) < DEPTH)
+  else begin
+    failures++;
+    $error("write_address_in_range: address %0d of depth %0d", $sampled(wr_addr), DEPTH);
+  end
+
+  read_address_in_range :
+  assert property (rd_en |-> int'(rd_addr) < DEPTH)
+  else begin
+    failures++;
+    $error("read_address_in_range: address %0d of depth %0d", $sampled(rd_addr), DEPTH);
+  end
+
   odd_write_continues_run :
   assert property (wr_en && wr_addr[0] |-> open_valid && open_row == wr_addr[AW-1:1])
   else begin

@@ -1,3 +1,5 @@
+dv/checkers/ipr_ram_sp_chk.sv
+dv/checkers/ipr_ram_dp_chk.sv
 dv/checkers/ipr_ram_line_chk.sv
 dv/checkers/ipr_ram_pair_chk.sv
 dv/checkers/ipr_front_chk.sv

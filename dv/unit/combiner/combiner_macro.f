@@ -3,8 +3,10 @@
 syn/pnr/macro_models.v
 rtl/ipr_fifo.v
 rtl/ipr_ram_dp.v
+dv/checkers/ipr_ram_dp_chk.sv
 rtl/ipr_combiner.v
 rtl/ipr_ram_sp.v
+dv/checkers/ipr_ram_sp_chk.sv
 rtl/ipr_ram_pair.v
 rtl/ipr_prof_buf.v
 dv/unit/corr/corr_tb_pkg.sv

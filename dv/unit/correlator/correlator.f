@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/ipr_fifo.v
 rtl/ipr_ram_sp.v
+dv/checkers/ipr_ram_sp_chk.sv
 rtl/ipr_sc_extract.v
 rtl/ipr_spec_store.v
 rtl/ipr_corr_cmul.v

@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/ipr_ram_sp.v
+dv/checkers/ipr_ram_sp_chk.sv
 rtl/ipr_cpw_stream.v
 rtl/ipr_cp_window.v
 dv/checkers/ipr_cpw_checker.sv

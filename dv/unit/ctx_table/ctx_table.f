@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/ipr_ram_sp.v
+dv/checkers/ipr_ram_sp_chk.sv
 rtl/ipr_ram_pair.v
 rtl/ipr_ctx_table.v
 dv/checkers/ipr_ram_pair_chk.sv

@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/ipr_ram_dp.v
+dv/checkers/ipr_ram_dp_chk.sv
 rtl/ipr_fifo.v
 dv/checkers/ipr_ctrl_fifo_chk.sv
 rtl/ipr_desc_fetch.v

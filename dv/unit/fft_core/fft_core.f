@@ -1,10 +1,12 @@
 +incdir+rtl
 rtl/ipr_ram_dp.v
+dv/checkers/ipr_ram_dp_chk.sv
 rtl/ipr_fft_twiddle_octant.v
 rtl/ipr_fft_twiddle.v
 rtl/ipr_fft_cmul.v
 rtl/ipr_fft_half_add.v
 rtl/ipr_ram_sp.v
+dv/checkers/ipr_ram_sp_chk.sv
 rtl/ipr_ram_line.v
 rtl/ipr_fft_sdf_stage.v
 rtl/ipr_fft_radix4.v

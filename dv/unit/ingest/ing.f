@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/ipr_ram_dp.v
+dv/checkers/ipr_ram_dp_chk.sv
 rtl/ipr_ing_stream.v
 rtl/ipr_stream_ingest.v
 rtl/ipr_tm_arm_queue.v

@@ -2,6 +2,7 @@
 +define+IPR_MACROS
 syn/pnr/macro_models.v
 rtl/ipr_ram_sp.v
+dv/checkers/ipr_ram_sp_chk.sv
 rtl/ipr_sc_extract.v
 rtl/ipr_spec_store.v
 dv/unit/corr/corr_tb_pkg.sv

@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/ipr_ram_sp.v
+dv/checkers/ipr_ram_sp_chk.sv
 rtl/ipr_sc_extract.v
 rtl/ipr_spec_store.v
 dv/unit/corr/corr_tb_pkg.sv

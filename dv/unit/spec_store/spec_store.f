@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/ipr_ram_sp.v
+dv/checkers/ipr_ram_sp_chk.sv
 rtl/ipr_spec_store.v
 dv/checkers/ipr_corr_store_chk.sv
 dv/checkers/ipr_spec_store_chk.sv
