@@ -220,4 +220,72 @@
 `define IPR_DELAY_W          24
 `define IPR_POWER_W          32
 
+// correlation path quantities
+
+// axi control fields
+`define IPR_AXI_LEN_W        8
+`define IPR_AXI_SIZE_W       3
+`define IPR_AXI_BURST_W      2
+`define IPR_AXI_CACHE_W      4
+`define IPR_AXI_PROT_W       3
+`define IPR_AXI_QOS_W        4
+`define IPR_AXI_RESP_W       2
+
+// rings and tables
+`define IPR_RING_INDEX_W     16
+`define IPR_RING_LOG2_W      4
+`define IPR_DESC_WORD_W      32
+`define IPR_RT_W             16
+`define IPR_RT_ADDR_W        10
+`define IPR_PT_ADDR_W        10
+`define IPR_RBUF_ADDR_W      9
+`define IPR_REASON_W         4
+`define IPR_STATUS_W         4
+
+// time base
+`define IPR_SFN_W            10
+`define IPR_SUBFRAME_W       4
+`define IPR_SLOT_W           5
+`define IPR_SLOT_SAMPLE_W    16
+`define IPR_FRAME_SAMPLE_W   21
+`define IPR_PHASE_W          2
+`define IPR_NLANE            2
+`define IPR_LSYM_W           5
+
+// occasion fields
+`define IPR_LCODE_W          2
+`define IPR_DEC_W            2
+`define IPR_FFT_LOG2_W       4
+`define IPR_FDM_LOG2_W       2
+`define IPR_NREP_W           4
+`define IPR_SMASK_W          8
+`define IPR_NROOT_W          7
+`define IPR_NPRE_W           7
+`define IPR_ROOT_SLOT_W      6
+`define IPR_PRE_INDEX_W      6
+`define IPR_SEQ_LEN_W        11
+`define IPR_KEPT_W           20
+`define IPR_STREAM_W         3
+`define IPR_FO_W             3
+
+// shadow set and bound
+`define IPR_FACTOR_W         16
+`define IPR_LIMIT_W          20
+`define IPR_TOFFSET_W        18
+`define IPR_FABRIC_W         16
+`define IPR_TABLE_WINDOWS_W  9
+`define IPR_CYCLE_W          34
+`define IPR_BOUND_W          20
+
+// profiles and noise
+`define IPR_NPROF            32
+`define IPR_PB_SLOT_W        5
+`define IPR_PB_ADDR_W        12
+`define IPR_PROF_SUM_W       48
+`define IPR_LEVEL_W          40
+`define IPR_NOISE_SUM_W      43
+`define IPR_NOISE_COUNT_W    12
+
+// detector quantities
+
 `endif
