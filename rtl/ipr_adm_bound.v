@@ -1,35 +1,35 @@
 `include "ipr_defs.vh"
 
 module ipr_adm_bound (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   clear,
-    input  wire                   start,
-    input  wire [`IPR_TIME_W-1:0] last_time,
-    input  wire [            1:0] dec,
-    input  wire [            3:0] fft_log2,
-    input  wire [            3:0] ifft_log2,
-    input  wire [            1:0] fdm_log2,
-    input  wire [            6:0] nroot,
-    input  wire [            7:0] smask,
-    input  wire                   long_class,
-    input  wire [           19:0] limit_short,
-    input  wire [           19:0] limit_long,
-    input  wire [           15:0] fabric_allow,
-    input  wire [`IPR_TIME_W-1:0] tm_count,
-    input  wire [            8:0] last_windows,
-    input  wire [            8:0] most_windows,
-    input  wire                   windows_final,
-    input  wire                   commit,
-    input  wire                   reject,
-    output reg                    header_done,
-    output wire                   done,
-    output reg  [           33:0] bound,
-    output reg                    over
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire                            clear,
+    input  wire                            start,
+    input  wire [         `IPR_TIME_W-1:0] last_time,
+    input  wire [          `IPR_DEC_W-1:0] dec,
+    input  wire [     `IPR_FFT_LOG2_W-1:0] fft_log2,
+    input  wire [     `IPR_FFT_LOG2_W-1:0] ifft_log2,
+    input  wire [     `IPR_FDM_LOG2_W-1:0] fdm_log2,
+    input  wire [        `IPR_NROOT_W-1:0] nroot,
+    input  wire [        `IPR_SMASK_W-1:0] smask,
+    input  wire                            long_class,
+    input  wire [        `IPR_LIMIT_W-1:0] limit_short,
+    input  wire [        `IPR_LIMIT_W-1:0] limit_long,
+    input  wire [       `IPR_FABRIC_W-1:0] fabric_allow,
+    input  wire [         `IPR_TIME_W-1:0] tm_count,
+    input  wire [`IPR_TABLE_WINDOWS_W-1:0] last_windows,
+    input  wire [`IPR_TABLE_WINDOWS_W-1:0] most_windows,
+    input  wire                            windows_final,
+    input  wire                            commit,
+    input  wire                            reject,
+    output reg                             header_done,
+    output wire                            done,
+    output reg  [        `IPR_CYCLE_W-1:0] bound,
+    output reg                             over
 );
 
   localparam STAGES = 16;
-  localparam CW = 34;
+  localparam CW = `IPR_CYCLE_W;
   localparam DW = 24;
   localparam [CW-1:0] FE_SHORT = 34'd192;
   localparam [CW-1:0] FE_LONG = 34'd1152;
@@ -47,7 +47,7 @@ module ipr_adm_bound (
   localparam [LW-1:0] DET_BASE = 10'd104;
   localparam TAIL_STAGES = 13;
   localparam [DW-1:0] PEND_MAX = {DW{1'b1}};
-  localparam [3:0] FFT_LOG2_MAX = 4'd13;
+  localparam [`IPR_FFT_LOG2_W-1:0] FFT_LOG2_MAX = 4'd13;
 
   function [CW-1:0] later;
     input [CW-1:0] a;
@@ -62,7 +62,7 @@ module ipr_adm_bound (
   // committed schedule
   reg [CW-1:0] fft_free_reg;
   reg [CW-1:0] fft_drain_reg;
-  reg [3:0] fft_size_reg;
+  reg [`IPR_FFT_LOG2_W-1:0] fft_size_reg;
   reg [CW-1:0] corr_free_reg;
   reg [CW-1:0] det_free_reg;
   reg [CW-1:0] rec_free_reg;
@@ -146,7 +146,7 @@ module ipr_adm_bound (
   reg [WW-1:0] excess_reg;
   reg [WW-1:0] start_extra_reg;
   reg [WW-1:0] start_extra_q_reg;
-  reg [8:0] tail_windows_reg;
+  reg [`IPR_TABLE_WINDOWS_W-1:0] tail_windows_reg;
   reg [WW+6:0] root_excess_reg;
   reg [DW-1:0] pass_excess_reg;
 

@@ -3,34 +3,34 @@
 // reserved descriptor bits and fields checked elsewhere arrive with the words
 /* verilator lint_off UNUSEDSIGNAL */
 module ipr_adm_timing (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   start,
-    input  wire [           31:0] word0,
-    input  wire [           31:0] word1,
-    input  wire [           31:0] word2,
-    input  wire [           31:0] word3,
-    input  wire [           31:0] word4,
-    input  wire [          127:0] bin_words,
-    input  wire [           17:0] timing_offset,
-    input  wire [`IPR_TIME_W-1:0] tm_count,
-    input  wire [            9:0] tm_sfn,
-    input  wire [           20:0] tm_fsample,
-    output reg                    done,
-    output reg                    invalid,
-    output reg                    frame_past,
-    output reg                    region_fail,
-    output reg                    long_class,
-    output reg  [            1:0] dec,
-    output reg  [            3:0] fft_log2,
-    output reg  [            3:0] ifft_log2,
-    output reg  [           10:0] seq_len,
-    output reg  [            4:0] lsym,
-    output reg  [           19:0] kept,
-    output reg  [`IPR_TIME_W-1:0] arm_time,
-    output reg  [`IPR_TIME_W-1:0] seq_time,
-    output reg  [`IPR_TIME_W-1:0] last_time,
-    output reg  [`IPR_TIME_W-1:0] order_end
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           start,
+    input  wire [   `IPR_DESC_WORD_W-1:0] word0,
+    input  wire [   `IPR_DESC_WORD_W-1:0] word1,
+    input  wire [   `IPR_DESC_WORD_W-1:0] word2,
+    input  wire [   `IPR_DESC_WORD_W-1:0] word3,
+    input  wire [   `IPR_DESC_WORD_W-1:0] word4,
+    input  wire [ 4*`IPR_DESC_WORD_W-1:0] bin_words,
+    input  wire [     `IPR_TOFFSET_W-1:0] timing_offset,
+    input  wire [        `IPR_TIME_W-1:0] tm_count,
+    input  wire [         `IPR_SFN_W-1:0] tm_sfn,
+    input  wire [`IPR_FRAME_SAMPLE_W-1:0] tm_fsample,
+    output reg                            done,
+    output reg                            invalid,
+    output reg                            frame_past,
+    output reg                            region_fail,
+    output reg                            long_class,
+    output reg  [         `IPR_DEC_W-1:0] dec,
+    output reg  [    `IPR_FFT_LOG2_W-1:0] fft_log2,
+    output reg  [    `IPR_FFT_LOG2_W-1:0] ifft_log2,
+    output reg  [     `IPR_SEQ_LEN_W-1:0] seq_len,
+    output reg  [        `IPR_LSYM_W-1:0] lsym,
+    output reg  [        `IPR_KEPT_W-1:0] kept,
+    output reg  [        `IPR_TIME_W-1:0] arm_time,
+    output reg  [        `IPR_TIME_W-1:0] seq_time,
+    output reg  [        `IPR_TIME_W-1:0] last_time,
+    output reg  [        `IPR_TIME_W-1:0] order_end
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -40,32 +40,32 @@ module ipr_adm_timing (
   localparam [16:0] SUBFRAME_LEN = 17'd122880;
 
   // descriptor fields
-  wire [ 1:0] scs = word0[`IPR_D0_SCS];
-  wire [ 1:0] lcode = word0[`IPR_D0_LCODE];
-  wire        wide = word0[`IPR_D0_WIDE];
-  wire [ 1:0] fdm_log2 = word0[`IPR_D0_FDM_LOG2];
-  wire [ 3:0] nrep = word0[`IPR_D0_NREP];
-  wire [ 7:0] smask = word0[`IPR_D0_SMASK];
-  wire [ 6:0] nroot = word1[`IPR_D1_NROOT];
-  wire [ 6:0] npre = word1[`IPR_D1_NPRE];
-  wire [ 9:0] sfn = word2[`IPR_D2_SFN];
-  wire [ 3:0] subframe = word2[`IPR_D2_SUBFRAME];
-  wire        nslot = word2[`IPR_D2_NSLOT];
-  wire [ 3:0] l0 = word2[`IPR_D2_L0];
-  wire [ 2:0] nt = word2[`IPR_D2_NT];
-  wire [ 3:0] ndur = word2[`IPR_D2_NDUR];
-  wire [16:0] cp = word3[`IPR_D3_CP];
-  wire [16:0] nu = word4[`IPR_D4_NU];
+  wire [                1:0] scs = word0[`IPR_D0_SCS];
+  wire [   `IPR_LCODE_W-1:0] lcode = word0[`IPR_D0_LCODE];
+  wire                       wide = word0[`IPR_D0_WIDE];
+  wire [`IPR_FDM_LOG2_W-1:0] fdm_log2 = word0[`IPR_D0_FDM_LOG2];
+  wire [    `IPR_NREP_W-1:0] nrep = word0[`IPR_D0_NREP];
+  wire [   `IPR_SMASK_W-1:0] smask = word0[`IPR_D0_SMASK];
+  wire [   `IPR_NROOT_W-1:0] nroot = word1[`IPR_D1_NROOT];
+  wire [    `IPR_NPRE_W-1:0] npre = word1[`IPR_D1_NPRE];
+  wire [     `IPR_SFN_W-1:0] sfn = word2[`IPR_D2_SFN];
+  wire [`IPR_SUBFRAME_W-1:0] subframe = word2[`IPR_D2_SUBFRAME];
+  wire                       nslot = word2[`IPR_D2_NSLOT];
+  wire [                3:0] l0 = word2[`IPR_D2_L0];
+  wire [                2:0] nt = word2[`IPR_D2_NT];
+  wire [                3:0] ndur = word2[`IPR_D2_NDUR];
+  wire [               16:0] cp = word3[`IPR_D3_CP];
+  wire [               16:0] nu = word4[`IPR_D4_NU];
 
   // mode table
-  reg         mode_ok;
-  reg         mode_long;
-  reg         mode_mu;
-  reg  [ 1:0] mode_dec;
-  reg  [ 3:0] mode_fft;
-  reg  [ 3:0] mode_ifft;
-  reg  [16:0] mode_nu;
-  reg  [10:0] mode_len;
+  reg                        mode_ok;
+  reg                        mode_long;
+  reg                        mode_mu;
+  reg  [     `IPR_DEC_W-1:0] mode_dec;
+  reg  [`IPR_FFT_LOG2_W-1:0] mode_fft;
+  reg  [`IPR_FFT_LOG2_W-1:0] mode_ifft;
+  reg  [               16:0] mode_nu;
+  reg  [ `IPR_SEQ_LEN_W-1:0] mode_len;
 
   always @(*) begin
     mode_ok   = 1'b1;
@@ -136,7 +136,7 @@ module ipr_adm_timing (
 
   // stage 1: mode, symbol and frame base
   reg [TW-1:0] base_reg;
-  reg [9:0] frame_diff_reg;
+  reg [`IPR_SFN_W-1:0] frame_diff_reg;
   reg [7:0] lsym_reg;
   reg mu_reg;
   reg short_reg;
@@ -148,13 +148,13 @@ module ipr_adm_timing (
   wire [20:0] nrep3 = {17'd0, nrep} + {16'd0, nrep, 1'b0};
 
   reg [TW-1:0] count_in_reg;
-  reg [20:0] fsample_in_reg;
+  reg [`IPR_FRAME_SAMPLE_W-1:0] fsample_in_reg;
 
   // the frame base is taken from registered labels one stage later, because
   // the count ports arrive late in the clock
   always @(posedge clk) begin
     if (start) begin
-      count_in_reg <= tm_count;
+      count_in_reg   <= tm_count;
       fsample_in_reg <= tm_fsample;
       frame_diff_reg <= sfn - tm_sfn;
     end

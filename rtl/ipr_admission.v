@@ -1,48 +1,48 @@
 `include "ipr_defs.vh"
 
 module ipr_admission (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   soft_stop,
-    input  wire                   desc_valid,
-    output wire                   desc_ready,
-    input  wire [`IPR_AXI_DW-1:0] desc_data,
-    input  wire                   desc_last,
-    input  wire [           15:0] desc_index,
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           soft_stop,
+    input  wire                           desc_valid,
+    output wire                           desc_ready,
+    input  wire [        `IPR_AXI_DW-1:0] desc_data,
+    input  wire                           desc_last,
+    input  wire [  `IPR_RING_INDEX_W-1:0] desc_index,
     // alpha and beta of the shadow set are taken at the arm point instead
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [  `IPR_SH_W-1:0] shadow_act,
+    input  wire [          `IPR_SH_W-1:0] shadow_act,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                   tm_locked,
-    input  wire                   tm_jump,
-    input  wire [`IPR_TIME_W-1:0] tm_count,
-    input  wire [            9:0] tm_sfn,
-    input  wire [           20:0] tm_fsample,
-    input  wire                   ctx_free_valid,
-    input  wire [ `IPR_TAG_W-1:0] ctx_free_tag,
-    output reg                    ctx_wr,
-    output reg  [ `IPR_TAG_W-1:0] ctx_tag,
-    output reg  [  `IPR_CX_W-1:0] ctx_hdr,
-    output reg                    rt_we,
-    output reg  [            9:0] rt_addr,
-    output reg  [           15:0] rt_data,
-    output reg                    rt_flush,
-    output reg                    pt_we,
-    output reg  [            9:0] pt_addr,
-    output reg  [  `IPR_PT_W-1:0] pt_data,
-    output reg                    pt_flush,
-    output wire                   tok_valid,
-    input  wire                   tok_ready,
-    output wire [  `IPR_TK_W-1:0] tok_data,
-    output wire                   arm_valid,
-    input  wire                   arm_ready,
-    output wire [ `IPR_TAG_W-1:0] arm_tag,
-    output wire [`IPR_TIME_W-1:0] arm_time,
-    input  wire                   arm_fire,
-    input  wire                   cancel_valid,
-    output reg                    ev_accept,
-    output reg                    ev_reject,
-    output wire                   adm_idle
+    input  wire                           tm_locked,
+    input  wire                           tm_jump,
+    input  wire [        `IPR_TIME_W-1:0] tm_count,
+    input  wire [         `IPR_SFN_W-1:0] tm_sfn,
+    input  wire [`IPR_FRAME_SAMPLE_W-1:0] tm_fsample,
+    input  wire                           ctx_free_valid,
+    input  wire [         `IPR_TAG_W-1:0] ctx_free_tag,
+    output reg                            ctx_wr,
+    output reg  [         `IPR_TAG_W-1:0] ctx_tag,
+    output reg  [          `IPR_CX_W-1:0] ctx_hdr,
+    output reg                            rt_we,
+    output reg  [     `IPR_RT_ADDR_W-1:0] rt_addr,
+    output reg  [          `IPR_RT_W-1:0] rt_data,
+    output reg                            rt_flush,
+    output reg                            pt_we,
+    output reg  [     `IPR_PT_ADDR_W-1:0] pt_addr,
+    output reg  [          `IPR_PT_W-1:0] pt_data,
+    output reg                            pt_flush,
+    output wire                           tok_valid,
+    input  wire                           tok_ready,
+    output wire [          `IPR_TK_W-1:0] tok_data,
+    output wire                           arm_valid,
+    input  wire                           arm_ready,
+    output wire [         `IPR_TAG_W-1:0] arm_tag,
+    output wire [        `IPR_TIME_W-1:0] arm_time,
+    input  wire                           arm_fire,
+    input  wire                           cancel_valid,
+    output reg                            ev_accept,
+    output reg                            ev_reject,
+    output wire                           adm_idle
 );
 
   localparam TW = `IPR_TIME_W;
@@ -60,25 +60,25 @@ module ipr_admission (
   localparam END_PTR_W = 5;
 
   // shadow values
-  wire [17:0] timing_offset = shadow_act[`IPR_SH_TOFFSET];
-  wire [19:0] limit_short = shadow_act[`IPR_SH_LIM_SHORT];
-  wire [19:0] limit_long = shadow_act[`IPR_SH_LIM_LONG];
-  wire [15:0] fabric_allow = shadow_act[`IPR_SH_FABRIC];
+  wire [`IPR_TOFFSET_W-1:0] timing_offset = shadow_act[`IPR_SH_TOFFSET];
+  wire [`IPR_LIMIT_W-1:0] limit_short = shadow_act[`IPR_SH_LIM_SHORT];
+  wire [`IPR_LIMIT_W-1:0] limit_long = shadow_act[`IPR_SH_LIM_LONG];
+  wire [`IPR_FABRIC_W-1:0] fabric_allow = shadow_act[`IPR_SH_FABRIC];
 
   reg [2:0] state_reg;
   reg [5:0] beat_reg;
-  reg [31:0] word0_reg;
-  reg [31:0] word1_reg;
-  reg [31:0] word2_reg;
-  reg [31:0] word3_reg;
-  reg [31:0] word4_reg;
-  reg [31:0] nco_reg;
-  reg [127:0] bin_reg;
-  reg [15:0] index_reg;
+  reg [`IPR_DESC_WORD_W-1:0] word0_reg;
+  reg [`IPR_DESC_WORD_W-1:0] word1_reg;
+  reg [`IPR_DESC_WORD_W-1:0] word2_reg;
+  reg [`IPR_DESC_WORD_W-1:0] word3_reg;
+  reg [`IPR_DESC_WORD_W-1:0] word4_reg;
+  reg [`IPR_DESC_WORD_W-1:0] nco_reg;
+  reg [4*`IPR_DESC_WORD_W-1:0] bin_reg;
+  reg [`IPR_RING_INDEX_W-1:0] index_reg;
   reg header_loaded_reg;
   reg jump_reg;
 
-  reg [127:0] unpack_reg;
+  reg [`IPR_AXI_DW-1:0] unpack_reg;
   reg [3:0] unpack_left_reg;
   reg [5:0] unpack_slot_reg;
   reg unpack_pre_reg;
@@ -87,8 +87,8 @@ module ipr_admission (
   reg entry_valid_reg;
   reg entry_pre_reg;
   reg [5:0] entry_slot_reg;
-  reg [63:0] entry_reg;
-  reg [5:0] prev_root_reg;
+  reg [`IPR_PT_W-1:0] entry_reg;
+  reg [`IPR_ROOT_SLOT_W-1:0] prev_root_reg;
   reg table_bad_reg;
   reg write_en_reg;
   reg [GW-1:0] tag_reg;
@@ -107,9 +107,9 @@ module ipr_admission (
   wire beat_fire = desc_valid && desc_ready;
 
   // header fields
-  wire [1:0] fdm_log2 = word0_reg[`IPR_D0_FDM_LOG2];
-  wire [6:0] nroot = word1_reg[`IPR_D1_NROOT];
-  wire [6:0] npre = word1_reg[`IPR_D1_NPRE];
+  wire [`IPR_FDM_LOG2_W-1:0] fdm_log2 = word0_reg[`IPR_D0_FDM_LOG2];
+  wire [`IPR_NROOT_W-1:0] nroot = word1_reg[`IPR_D1_NROOT];
+  wire [`IPR_NPRE_W-1:0] npre = word1_reg[`IPR_D1_NPRE];
 
   // occasion timing
   wire timing_start = (beat_fire && state_reg == ST_HEAD && beat_reg == 6'd2) ||
@@ -119,12 +119,12 @@ module ipr_admission (
   wire timing_past;
   wire timing_region;
   wire long_class;
-  wire [1:0] dec;
-  wire [3:0] fft_log2;
-  wire [3:0] ifft_log2;
-  wire [10:0] seq_len;
-  wire [4:0] lsym;
-  wire [19:0] kept;
+  wire [`IPR_DEC_W-1:0] dec;
+  wire [`IPR_FFT_LOG2_W-1:0] fft_log2;
+  wire [`IPR_FFT_LOG2_W-1:0] ifft_log2;
+  wire [`IPR_SEQ_LEN_W-1:0] seq_len;
+  wire [`IPR_LSYM_W-1:0] lsym;
+  wire [`IPR_KEPT_W-1:0] kept;
   wire [TW-1:0] occ_arm;
   wire [TW-1:0] occ_seq;
   wire [TW-1:0] occ_last;
@@ -163,15 +163,15 @@ module ipr_admission (
 
   // latency bound
   reg timing_done_reg;
-  reg [8:0] last_windows_reg;
-  reg [8:0] root_windows_reg;
-  reg [8:0] most_windows_reg;
+  reg [`IPR_TABLE_WINDOWS_W-1:0] last_windows_reg;
+  reg [`IPR_TABLE_WINDOWS_W-1:0] root_windows_reg;
+  reg [`IPR_TABLE_WINDOWS_W-1:0] most_windows_reg;
   wire windows_final;
   wire bound_start = timing_done && !timing_done_reg;
   wire bound_header_done;
   wire bound_done;
   wire bound_over;
-  wire [33:0] bound;
+  wire [`IPR_CYCLE_W-1:0] bound;
   wire push;
   wire accept;
 
@@ -213,11 +213,11 @@ module ipr_admission (
 
 
   // used entries of a table beat
-  wire [5:0] root_base = {beat_reg[2:0] - 3'd4, 3'd0};
-  wire [5:0] pre_base = {beat_reg[4:0] - 5'd12, 1'b0};
-  wire [6:0] root_rest = nroot - {1'b0, root_base};
-  wire [6:0] pre_rest = npre - {1'b0, pre_base};
-  reg  [3:0] beat_used;
+  wire [`IPR_ROOT_SLOT_W-1:0] root_base = {beat_reg[2:0] - 3'd4, 3'd0};
+  wire [`IPR_PRE_INDEX_W-1:0] pre_base = {beat_reg[4:0] - 5'd12, 1'b0};
+  wire [`IPR_NROOT_W-1:0] root_rest = nroot - {1'b0, root_base};
+  wire [`IPR_NPRE_W-1:0] pre_rest = npre - {1'b0, pre_base};
+  reg [3:0] beat_used;
 
   always @(*) begin
     if (beat_reg < BEAT_PRE) begin
@@ -334,13 +334,13 @@ module ipr_admission (
   end
 
   // table checks
-  wire [10:0] entry_u = entry_reg[`IPR_RT_U];
-  wire [5:0] entry_root = entry_reg[`IPR_PT_ROOT];
-  wire [10:0] entry_cv = entry_reg[`IPR_PT_CV];
-  wire [10:0] entry_ncs = entry_reg[`IPR_PT_NCS];
+  wire [`IPR_SEQ_LEN_W-1:0] entry_u = entry_reg[`IPR_RT_U];
+  wire [`IPR_ROOT_SLOT_W-1:0] entry_root = entry_reg[`IPR_PT_ROOT];
+  wire [`IPR_SEQ_LEN_W-1:0] entry_cv = entry_reg[`IPR_PT_CV];
+  wire [`IPR_SEQ_LEN_W-1:0] entry_ncs = entry_reg[`IPR_PT_NCS];
   wire [1:0] entry_nalias = entry_reg[`IPR_PT_NALIAS];
-  wire [10:0] entry_alias0 = entry_reg[`IPR_PT_ALIAS0];
-  wire [10:0] entry_alias1 = entry_reg[`IPR_PT_ALIAS1];
+  wire [`IPR_SEQ_LEN_W-1:0] entry_alias0 = entry_reg[`IPR_PT_ALIAS0];
+  wire [`IPR_SEQ_LEN_W-1:0] entry_alias1 = entry_reg[`IPR_PT_ALIAS1];
 
   wire root_bad = entry_u == 11'd0 || entry_u >= seq_len;
   wire pre_bad = {1'b0, entry_root} >= nroot ||
@@ -361,8 +361,8 @@ module ipr_admission (
   end
 
   // windows of the last root
-  reg [6:0] last_root_reg;
-  wire [8:0] entry_windows = 9'd1 + {7'd0, entry_nalias};
+  reg [`IPR_NROOT_W-1:0] last_root_reg;
+  wire [`IPR_TABLE_WINDOWS_W-1:0] entry_windows = 9'd1 + {7'd0, entry_nalias};
   wire entry_last_root = entry_valid_reg && entry_pre_reg && {1'b0, entry_root} == last_root_reg;
 
   always @(posedge clk) begin
@@ -380,7 +380,7 @@ module ipr_admission (
   // the table check rejects a table whose roots are not in order, so a run
   // of one root slot holds all its windows
   wire entry_same_root = entry_slot_reg != 6'd0 && entry_root == prev_root_reg;
-  wire [8:0] root_windows_next = (entry_same_root ? root_windows_reg : 9'd0) + entry_windows;
+  wire [`IPR_TABLE_WINDOWS_W-1:0] root_windows_next = (entry_same_root ? root_windows_reg : 9'd0) + entry_windows;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -486,7 +486,7 @@ module ipr_admission (
   end
 
   // decision
-  reg [3:0] reason;
+  reg [`IPR_REASON_W-1:0] reason;
 
   always @(*) begin
     if (timing_invalid || table_bad_reg) reason = `IPR_RR_INVALID;
