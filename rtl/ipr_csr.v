@@ -1,65 +1,65 @@
 `include "ipr_defs.vh"
 
 module ipr_csr (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire [  `IPR_AXIL_AW-1:0] s_axil_awaddr,
-    input  wire [               2:0] s_axil_awprot,
-    input  wire                      s_axil_awvalid,
-    output wire                      s_axil_awready,
-    input  wire [  `IPR_AXIL_DW-1:0] s_axil_wdata,
-    input  wire [`IPR_AXIL_DW/8-1:0] s_axil_wstrb,
-    input  wire                      s_axil_wvalid,
-    output wire                      s_axil_wready,
-    output wire [               1:0] s_axil_bresp,
-    output wire                      s_axil_bvalid,
-    input  wire                      s_axil_bready,
-    input  wire [  `IPR_AXIL_AW-1:0] s_axil_araddr,
-    input  wire [               2:0] s_axil_arprot,
-    input  wire                      s_axil_arvalid,
-    output wire                      s_axil_arready,
-    output wire [  `IPR_AXIL_DW-1:0] s_axil_rdata,
-    output wire [               1:0] s_axil_rresp,
-    output wire                      s_axil_rvalid,
-    input  wire                      s_axil_rready,
-    output wire                      irq,
-    output wire                      core_rst_n,
-    output wire                      soft_stop,
-    input  wire                      axi_idle,
-    input  wire                      commit_idle,
-    input  wire                      tm_strobe,
-    output wire                      cfg_enable,
-    output wire [   `IPR_AXI_AW-1:0] cfg_desc_base,
-    output wire [               3:0] cfg_desc_size_log2,
-    output wire [              15:0] cfg_desc_prod,
-    output wire                      cfg_qreset,
-    output wire [   `IPR_AXI_AW-1:0] cfg_rpt_base,
-    output wire [               3:0] cfg_rpt_size_log2,
-    output wire [              15:0] cfg_rpt_cons,
-    output wire [     `IPR_SH_W-1:0] shadow_act,
-    input  wire [              15:0] st_desc_cons,
-    input  wire                      st_desc_halt,
-    input  wire [              15:0] st_rpt_prod,
-    input  wire                      st_rpt_wait,
-    input  wire                      st_locked,
-    input  wire                      ev_record,
-    input  wire                      ev_desc_err,
-    input  wire                      ev_write_err,
-    input  wire [  `IPR_NSTREAM-1:0] ev_stream_err,
-    input  wire [  `IPR_NSTREAM-1:0] ev_slip,
-    input  wire                      ev_drop,
-    input  wire                      ev_accept,
-    input  wire                      ev_reject,
-    input  wire                      ev_timejump,
-    input  wire                      ev_strobe_err
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire [     `IPR_AXIL_AW-1:0] s_axil_awaddr,
+    input  wire [  `IPR_AXI_PROT_W-1:0] s_axil_awprot,
+    input  wire                         s_axil_awvalid,
+    output wire                         s_axil_awready,
+    input  wire [     `IPR_AXIL_DW-1:0] s_axil_wdata,
+    input  wire [   `IPR_AXIL_DW/8-1:0] s_axil_wstrb,
+    input  wire                         s_axil_wvalid,
+    output wire                         s_axil_wready,
+    output wire [  `IPR_AXI_RESP_W-1:0] s_axil_bresp,
+    output wire                         s_axil_bvalid,
+    input  wire                         s_axil_bready,
+    input  wire [     `IPR_AXIL_AW-1:0] s_axil_araddr,
+    input  wire [  `IPR_AXI_PROT_W-1:0] s_axil_arprot,
+    input  wire                         s_axil_arvalid,
+    output wire                         s_axil_arready,
+    output wire [     `IPR_AXIL_DW-1:0] s_axil_rdata,
+    output wire [  `IPR_AXI_RESP_W-1:0] s_axil_rresp,
+    output wire                         s_axil_rvalid,
+    input  wire                         s_axil_rready,
+    output wire                         irq,
+    output wire                         core_rst_n,
+    output wire                         soft_stop,
+    input  wire                         axi_idle,
+    input  wire                         commit_idle,
+    input  wire                         tm_strobe,
+    output wire                         cfg_enable,
+    output wire [      `IPR_AXI_AW-1:0] cfg_desc_base,
+    output wire [ `IPR_RING_LOG2_W-1:0] cfg_desc_size_log2,
+    output wire [`IPR_RING_INDEX_W-1:0] cfg_desc_prod,
+    output wire                         cfg_qreset,
+    output wire [      `IPR_AXI_AW-1:0] cfg_rpt_base,
+    output wire [ `IPR_RING_LOG2_W-1:0] cfg_rpt_size_log2,
+    output wire [`IPR_RING_INDEX_W-1:0] cfg_rpt_cons,
+    output wire [        `IPR_SH_W-1:0] shadow_act,
+    input  wire [`IPR_RING_INDEX_W-1:0] st_desc_cons,
+    input  wire                         st_desc_halt,
+    input  wire [`IPR_RING_INDEX_W-1:0] st_rpt_prod,
+    input  wire                         st_rpt_wait,
+    input  wire                         st_locked,
+    input  wire                         ev_record,
+    input  wire                         ev_desc_err,
+    input  wire                         ev_write_err,
+    input  wire [     `IPR_NSTREAM-1:0] ev_stream_err,
+    input  wire [     `IPR_NSTREAM-1:0] ev_slip,
+    input  wire                         ev_drop,
+    input  wire                         ev_accept,
+    input  wire                         ev_reject,
+    input  wire                         ev_timejump,
+    input  wire                         ev_strobe_err
 );
 
   localparam DW = `IPR_AXIL_DW;
   localparam WA = `IPR_AXIL_AW - 2;
   localparam NS = `IPR_NSTREAM;
   localparam NINT = `IPR_INT_W;
-  localparam [1:0] RESP_OKAY = 2'b00;
-  localparam [1:0] RESP_SLVERR = 2'b10;
+  localparam [`IPR_AXI_RESP_W-1:0] RESP_OKAY = 2'b00;
+  localparam [`IPR_AXI_RESP_W-1:0] RESP_SLVERR = 2'b10;
 
   // word addresses
   localparam [WA-1:0] A_ID = 10'h000;
@@ -104,13 +104,13 @@ module ipr_csr (
   localparam C_STROBE_ERR = 7;
 
   // reset values
-  localparam [31:0] ID_VALUE = 32'h4950_5210;
-  localparam [15:0] RST_ALPHA = 16'h0300;
-  localparam [15:0] RST_BETA = 16'h0A00;
-  localparam [19:0] RST_LIM_SHORT = 20'd24576;
-  localparam [19:0] RST_LIM_LONG = 20'd73728;
-  localparam [17:0] RST_TOFFSET = 18'd0;
-  localparam [15:0] RST_FABRIC = 16'd4096;
+  localparam [`IPR_AXIL_DW-1:0] ID_VALUE = 32'h4950_5210;
+  localparam [`IPR_FACTOR_W-1:0] RST_ALPHA = 16'h0300;
+  localparam [`IPR_FACTOR_W-1:0] RST_BETA = 16'h0A00;
+  localparam [`IPR_LIMIT_W-1:0] RST_LIM_SHORT = 20'd24576;
+  localparam [`IPR_LIMIT_W-1:0] RST_LIM_LONG = 20'd73728;
+  localparam [`IPR_TOFFSET_W-1:0] RST_TOFFSET = 18'd0;
+  localparam [`IPR_FABRIC_W-1:0] RST_FABRIC = 16'd4096;
 
   // ctrl and status bits
   localparam B_ENABLE = 0;
@@ -127,14 +127,14 @@ module ipr_csr (
   reg [DW-1:0] w_data_reg;
   reg [DW/8-1:0] w_strb_reg;
   reg bvalid_reg;
-  reg [1:0] bresp_reg;
+  reg [`IPR_AXI_RESP_W-1:0] bresp_reg;
 
   // read channel
   reg rd_pend_reg;
   reg [WA-1:0] rd_addr_reg;
   reg rvalid_reg;
   reg [DW-1:0] rdata_reg;
-  reg [1:0] rresp_reg;
+  reg [`IPR_AXI_RESP_W-1:0] rresp_reg;
 
   // registers
   reg enable_reg;
@@ -149,15 +149,15 @@ module ipr_csr (
   reg irq_reg;
   reg [31:10] desc_base_lo_reg;
   reg [7:0] desc_base_hi_reg;
-  reg [3:0] desc_size_reg;
-  reg [15:0] desc_prod_reg;
+  reg [`IPR_RING_LOG2_W-1:0] desc_size_reg;
+  reg [`IPR_RING_INDEX_W-1:0] desc_prod_reg;
   reg [31:10] rpt_base_lo_reg;
   reg [7:0] rpt_base_hi_reg;
-  reg [3:0] rpt_size_reg;
-  reg [15:0] rpt_cons_reg;
+  reg [`IPR_RING_LOG2_W-1:0] rpt_size_reg;
+  reg [`IPR_RING_INDEX_W-1:0] rpt_cons_reg;
   reg [`IPR_SH_W-1:0] stage_reg;
   reg [`IPR_SH_W-1:0] act_reg;
-  reg [31:0] cnt_reg[0:NCNT-1];
+  reg [`IPR_AXIL_DW-1:0] cnt_reg[0:NCNT-1];
   reg [3:0] slip_count_reg;
 
   // write decode

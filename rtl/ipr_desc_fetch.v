@@ -1,41 +1,41 @@
 `include "ipr_defs.vh"
 
 module ipr_desc_fetch (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    output wire [`IPR_AXI_IDW-1:0] m_axi_arid,
-    output wire [ `IPR_AXI_AW-1:0] m_axi_araddr,
-    output wire [             7:0] m_axi_arlen,
-    output wire [             2:0] m_axi_arsize,
-    output wire [             1:0] m_axi_arburst,
-    output wire                    m_axi_arlock,
-    output wire [             3:0] m_axi_arcache,
-    output wire [             2:0] m_axi_arprot,
-    output wire [             3:0] m_axi_arqos,
-    output wire                    m_axi_arvalid,
-    input  wire                    m_axi_arready,
-    input  wire [`IPR_AXI_IDW-1:0] m_axi_rid,
-    input  wire [ `IPR_AXI_DW-1:0] m_axi_rdata,
-    input  wire [             1:0] m_axi_rresp,
-    input  wire                    m_axi_rlast,
-    input  wire                    m_axi_rvalid,
-    output wire                    m_axi_rready,
-    input  wire                    cfg_enable,
-    input  wire [ `IPR_AXI_AW-1:0] cfg_base,
-    input  wire [             3:0] cfg_size_log2,
-    input  wire [            15:0] cfg_prod,
-    input  wire                    cfg_qreset,
-    input  wire                    soft_stop,
-    output wire [            15:0] st_cons,
-    output wire                    st_halt,
-    output wire                    ev_desc_err,
-    output wire                    axi_idle,
-    output wire                    fetch_idle,
-    output wire                    desc_valid,
-    input  wire                    desc_ready,
-    output wire [ `IPR_AXI_DW-1:0] desc_data,
-    output wire                    desc_last,
-    output wire [            15:0] desc_index
+    input  wire                         clk,
+    input  wire                         rst_n,
+    output wire [     `IPR_AXI_IDW-1:0] m_axi_arid,
+    output wire [      `IPR_AXI_AW-1:0] m_axi_araddr,
+    output wire [   `IPR_AXI_LEN_W-1:0] m_axi_arlen,
+    output wire [  `IPR_AXI_SIZE_W-1:0] m_axi_arsize,
+    output wire [ `IPR_AXI_BURST_W-1:0] m_axi_arburst,
+    output wire                         m_axi_arlock,
+    output wire [ `IPR_AXI_CACHE_W-1:0] m_axi_arcache,
+    output wire [  `IPR_AXI_PROT_W-1:0] m_axi_arprot,
+    output wire [   `IPR_AXI_QOS_W-1:0] m_axi_arqos,
+    output wire                         m_axi_arvalid,
+    input  wire                         m_axi_arready,
+    input  wire [     `IPR_AXI_IDW-1:0] m_axi_rid,
+    input  wire [      `IPR_AXI_DW-1:0] m_axi_rdata,
+    input  wire [  `IPR_AXI_RESP_W-1:0] m_axi_rresp,
+    input  wire                         m_axi_rlast,
+    input  wire                         m_axi_rvalid,
+    output wire                         m_axi_rready,
+    input  wire                         cfg_enable,
+    input  wire [      `IPR_AXI_AW-1:0] cfg_base,
+    input  wire [ `IPR_RING_LOG2_W-1:0] cfg_size_log2,
+    input  wire [`IPR_RING_INDEX_W-1:0] cfg_prod,
+    input  wire                         cfg_qreset,
+    input  wire                         soft_stop,
+    output wire [`IPR_RING_INDEX_W-1:0] st_cons,
+    output wire                         st_halt,
+    output wire                         ev_desc_err,
+    output wire                         axi_idle,
+    output wire                         fetch_idle,
+    output wire                         desc_valid,
+    input  wire                         desc_ready,
+    output wire [      `IPR_AXI_DW-1:0] desc_data,
+    output wire                         desc_last,
+    output wire [`IPR_RING_INDEX_W-1:0] desc_index
 );
 
   localparam DW = `IPR_AXI_DW;
@@ -46,14 +46,14 @@ module ipr_desc_fetch (
   localparam [PW-1:0] ISSUE_LIMIT = DEPTH - BEATS;
   localparam [5:0] LAST_BEAT = BEATS - 1;
   localparam [5:0] DESC_BEATS = BEATS;
-  localparam [7:0] ARLEN = BEATS - 1;
+  localparam [`IPR_AXI_LEN_W-1:0] ARLEN = BEATS - 1;
   localparam OUT_DEPTH = 4;
   localparam OW = DW + 1 + 16;
-  localparam [1:0] RESP_OKAY = 2'b00;
+  localparam [`IPR_AXI_RESP_W-1:0] RESP_OKAY = 2'b00;
 
   // ring and queue state
-  reg [15:0] issue_idx_reg;
-  reg [15:0] cons_reg;
+  reg [`IPR_RING_INDEX_W-1:0] issue_idx_reg;
+  reg [`IPR_RING_INDEX_W-1:0] cons_reg;
   reg halt_reg;
   reg ev_desc_err_reg;
 
@@ -71,10 +71,10 @@ module ipr_desc_fetch (
   reg [1:0] burst_count_reg;
   reg burst_head_reg;
   reg [1:0] burst_drop_reg;
-  reg [15:0] burst_idx_reg[0:1];
+  reg [`IPR_RING_INDEX_W-1:0] burst_idx_reg[0:1];
 
   // indices of complete descriptors in the ram
-  reg [15:0] idx_mem_reg[0:3];
+  reg [`IPR_RING_INDEX_W-1:0] idx_mem_reg[0:3];
   reg [1:0] idx_wr_reg;
   reg [1:0] idx_rd_reg;
   reg [2:0] idx_count_reg;
@@ -83,7 +83,7 @@ module ipr_desc_fetch (
   reg [5:0] rd_beat_reg;
   reg rd_inflight_reg;
   reg rd_last_reg;
-  reg [15:0] rd_index_reg;
+  reg [`IPR_RING_INDEX_W-1:0] rd_index_reg;
 
   // admission side: beats taken of the open descriptor, and beats at the head
   // of the out fifo that a queue reset has flushed
@@ -96,7 +96,7 @@ module ipr_desc_fetch (
   wire out_ready;
 
   // issue decision
-  wire [15:0] size_mask = ~(16'hFFFF << cfg_size_log2);
+  wire [`IPR_RING_INDEX_W-1:0] size_mask = ~(16'hFFFF << cfg_size_log2);
   wire [PW-1:0] reserved = alloc_ptr_reg - rd_ptr_reg;
   wire [29:0] entry_addr = cfg_base[`IPR_AXI_AW-1:10] + {14'd0, issue_idx_reg & size_mask};
 
