@@ -5,68 +5,68 @@ module ipr_slot_timer (
     input wire rst_n,
 
     // slot strobe
-    input wire       slot_strobe,
-    input wire [9:0] slot_sfn,
-    input wire [4:0] slot_num,
+    input wire                   slot_strobe,
+    input wire [ `IPR_SFN_W-1:0] slot_sfn,
+    input wire [`IPR_SLOT_W-1:0] slot_num,
 
     // time base
-    output reg                   tm_locked,
-    output reg                   tm_strobe,
-    output reg                   tm_jump,
-    output reg                   tm_round,
-    output reg [            1:0] tm_phase,
-    output reg [`IPR_TIME_W-1:0] tm_count,
-    output reg [            9:0] tm_sfn,
-    output reg [            4:0] tm_slot,
-    output reg [           15:0] tm_sample,
-    output reg [           20:0] tm_fsample,
-    output reg                   ev_strobe_err,
+    output reg                           tm_locked,
+    output reg                           tm_strobe,
+    output reg                           tm_jump,
+    output reg                           tm_round,
+    output reg [       `IPR_PHASE_W-1:0] tm_phase,
+    output reg [        `IPR_TIME_W-1:0] tm_count,
+    output reg [         `IPR_SFN_W-1:0] tm_sfn,
+    output reg [        `IPR_SLOT_W-1:0] tm_slot,
+    output reg [ `IPR_SLOT_SAMPLE_W-1:0] tm_sample,
+    output reg [`IPR_FRAME_SAMPLE_W-1:0] tm_fsample,
+    output reg                           ev_strobe_err,
 
     // arm queue
-    input  wire                   arm_valid,
-    output wire                   arm_ready,
-    input  wire [ `IPR_TAG_W-1:0] arm_tag,
-    input  wire [`IPR_TIME_W-1:0] arm_time,
-    output wire                   arm_fire,
-    output wire [ `IPR_TAG_W-1:0] arm_fire_tag,
-    output wire                   cancel_valid,
-    output wire [ `IPR_TAG_W-1:0] cancel_tag,
-    output wire [            3:0] cancel_reason
+    input  wire                     arm_valid,
+    output wire                     arm_ready,
+    input  wire [   `IPR_TAG_W-1:0] arm_tag,
+    input  wire [  `IPR_TIME_W-1:0] arm_time,
+    output wire                     arm_fire,
+    output wire [   `IPR_TAG_W-1:0] arm_fire_tag,
+    output wire                     cancel_valid,
+    output wire [   `IPR_TAG_W-1:0] cancel_tag,
+    output wire [`IPR_REASON_W-1:0] cancel_reason
 );
 
   localparam TIME_W = `IPR_TIME_W;
-  localparam [15:0] SLOT_SAMPLES = 16'd61440;
-  localparam [20:0] FRAME_SAMPLES = 21'd1228800;
-  localparam [4:0] SLOTS_PER_FRAME = 5'd20;
+  localparam [`IPR_SLOT_SAMPLE_W-1:0] SLOT_SAMPLES = 16'd61440;
+  localparam [`IPR_FRAME_SAMPLE_W-1:0] FRAME_SAMPLES = 21'd1228800;
+  localparam [`IPR_SLOT_W-1:0] SLOTS_PER_FRAME = 5'd20;
   localparam PERIOD_W = 18;
   localparam [PERIOD_W-1:0] PERIOD_LAST = 18'd245759;
   localparam [PERIOD_W-1:0] PERIOD_MAX = {PERIOD_W{1'b1}};
   localparam WAIT_W = 7;
   // the strobe's slot is consumed from 64 clocks after the strobe
   localparam [WAIT_W-1:0] REALIGN_WAIT = 7'd63;
-  localparam [1:0] PHASE_LAST = 2'd3;
+  localparam [`IPR_PHASE_W-1:0] PHASE_LAST = 2'd3;
 
   // strobe capture
-  reg [9:0] strobe_sfn_reg;
-  reg [4:0] strobe_slot_reg;
+  reg [`IPR_SFN_W-1:0] strobe_sfn_reg;
+  reg [`IPR_SLOT_W-1:0] strobe_slot_reg;
   reg pending_reg;
   reg [WAIT_W-1:0] wait_reg;
   reg pend_jump_reg;
   reg pend_err_reg;
   reg have_prev_reg;
-  reg [9:0] prev_sfn_reg;
-  reg [4:0] prev_slot_reg;
+  reg [`IPR_SFN_W-1:0] prev_sfn_reg;
+  reg [`IPR_SLOT_W-1:0] prev_slot_reg;
   reg [PERIOD_W-1:0] period_reg;
 
   // start count of the announced slot
-  reg [20:0] slot_start_reg;
-  reg [20:0] fsample0_reg;
+  reg [`IPR_FRAME_SAMPLE_W-1:0] slot_start_reg;
+  reg [`IPR_FRAME_SAMPLE_W-1:0] fsample0_reg;
 
   reg [TIME_W-1:0] count_plus1_reg;
 
-  wire [         9:0] succ_sfn = (prev_slot_reg == SLOTS_PER_FRAME - 1'b1) ?
+  wire [`IPR_SFN_W-1:0] succ_sfn = (prev_slot_reg == SLOTS_PER_FRAME - 1'b1) ?
                                    prev_sfn_reg + 1'b1 : prev_sfn_reg;
-  wire [4:0] succ_slot = (prev_slot_reg == SLOTS_PER_FRAME - 1'b1) ? 5'd0 : prev_slot_reg + 1'b1;
+  wire [`IPR_SLOT_W-1:0] succ_slot = (prev_slot_reg == SLOTS_PER_FRAME - 1'b1) ? 5'd0 : prev_slot_reg + 1'b1;
   wire off_period = have_prev_reg & (period_reg != PERIOD_LAST);
   wire not_successor = have_prev_reg & ((slot_sfn != succ_sfn) | (slot_num != succ_slot));
 

@@ -13,21 +13,21 @@ module ipr_stream_ingest (
 
     // time base; rounds are taken from tm_round alone, so the strobe and
     // the phase are not used
-    input wire                   tm_locked,
+    input wire                          tm_locked,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire                   tm_strobe,
-    input wire [            1:0] tm_phase,
+    input wire                          tm_strobe,
+    input wire [      `IPR_PHASE_W-1:0] tm_phase,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire                   tm_round,
-    input wire [`IPR_TIME_W-1:0] tm_count,
-    input wire [           15:0] tm_sample,
+    input wire                          tm_round,
+    input wire [       `IPR_TIME_W-1:0] tm_count,
+    input wire [`IPR_SLOT_SAMPLE_W-1:0] tm_sample,
 
     // lanes
-    output reg                   ing_valid,
-    output reg [            1:0] ing_phase,
-    output reg [2*`IPR_IQ_W-1:0] ing_data,
-    output reg [            1:0] ing_bad,
-    output reg [`IPR_TIME_W-1:0] ing_time,
+    output reg                            ing_valid,
+    output reg [        `IPR_PHASE_W-1:0] ing_phase,
+    output reg [`IPR_NLANE*`IPR_IQ_W-1:0] ing_data,
+    output reg [          `IPR_NLANE-1:0] ing_bad,
+    output reg [         `IPR_TIME_W-1:0] ing_time,
 
     // events
     output wire [`IPR_NSTREAM-1:0] ev_stream_err,

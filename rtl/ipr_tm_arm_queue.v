@@ -19,11 +19,11 @@ module ipr_tm_arm_queue (
     input  wire [`IPR_TIME_W-1:0] arm_time,
 
     // arming and cancelling
-    output reg                  arm_fire,
-    output reg [`IPR_TAG_W-1:0] arm_fire_tag,
-    output reg                  cancel_valid,
-    output reg [`IPR_TAG_W-1:0] cancel_tag,
-    output reg [           3:0] cancel_reason
+    output reg                     arm_fire,
+    output reg [   `IPR_TAG_W-1:0] arm_fire_tag,
+    output reg                     cancel_valid,
+    output reg [   `IPR_TAG_W-1:0] cancel_tag,
+    output reg [`IPR_REASON_W-1:0] cancel_reason
 );
 
   localparam TW = `IPR_TAG_W;
