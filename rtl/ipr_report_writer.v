@@ -3,58 +3,58 @@
 module ipr_report_writer #(
     parameter TOK_LOG2 = 5
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    output wire [ `IPR_AXI_IDW-1:0] m_axi_awid,
-    output wire [  `IPR_AXI_AW-1:0] m_axi_awaddr,
-    output wire [              7:0] m_axi_awlen,
-    output wire [              2:0] m_axi_awsize,
-    output wire [              1:0] m_axi_awburst,
-    output wire                     m_axi_awlock,
-    output wire [              3:0] m_axi_awcache,
-    output wire [              2:0] m_axi_awprot,
-    output wire [              3:0] m_axi_awqos,
-    output wire                     m_axi_awvalid,
-    input  wire                     m_axi_awready,
-    output wire [  `IPR_AXI_DW-1:0] m_axi_wdata,
-    output wire [`IPR_AXI_DW/8-1:0] m_axi_wstrb,
-    output wire                     m_axi_wlast,
-    output wire                     m_axi_wvalid,
-    input  wire                     m_axi_wready,
-    input  wire [ `IPR_AXI_IDW-1:0] m_axi_bid,
-    input  wire [              1:0] m_axi_bresp,
-    input  wire                     m_axi_bvalid,
-    output wire                     m_axi_bready,
-    input  wire [  `IPR_AXI_AW-1:0] cfg_base,
-    input  wire [              3:0] cfg_size_log2,
-    input  wire [             15:0] cfg_cons,
-    input  wire                     soft_stop,
-    input  wire                     tok_valid,
-    output wire                     tok_ready,
-    input  wire [    `IPR_TK_W-1:0] tok_data,
-    input  wire                     dr_valid,
-    input  wire [   `IPR_TAG_W-1:0] dr_tag,
-    input  wire [              2:0] dr_fo,
-    input  wire [              5:0] dr_pre,
-    input  wire                     dr_detect,
-    input  wire [ `IPR_DELAY_W-1:0] dr_delay,
-    input  wire [ `IPR_POWER_W-1:0] dr_power,
-    input  wire                     dr_fo_valid,
-    input  wire [   `IPR_TAG_W-1:0] dr_fo_tag,
-    input  wire [              2:0] dr_fo_index,
-    input  wire [ `IPR_POWER_W-1:0] dr_noise,
-    input  wire [   `IPR_EXP_W-1:0] dr_exp,
-    input  wire [    `IPR_NCTX-1:0] st_ctx_done,
-    input  wire [    `IPR_NCTX-1:0] st_ctx_bad,
-    input  wire [  `IPR_NCTX*4-1:0] st_ctx_reason,
-    output wire                     rel_valid,
-    output wire [   `IPR_TAG_W-1:0] rel_tag,
-    output wire [             15:0] st_prod,
-    output wire                     st_wait,
-    output wire                     ev_record,
-    output wire                     ev_write_err,
-    output wire                     ev_drop,
-    output wire                     axi_idle
+    input  wire                               clk,
+    input  wire                               rst_n,
+    output wire [           `IPR_AXI_IDW-1:0] m_axi_awid,
+    output wire [            `IPR_AXI_AW-1:0] m_axi_awaddr,
+    output wire [         `IPR_AXI_LEN_W-1:0] m_axi_awlen,
+    output wire [        `IPR_AXI_SIZE_W-1:0] m_axi_awsize,
+    output wire [       `IPR_AXI_BURST_W-1:0] m_axi_awburst,
+    output wire                               m_axi_awlock,
+    output wire [       `IPR_AXI_CACHE_W-1:0] m_axi_awcache,
+    output wire [        `IPR_AXI_PROT_W-1:0] m_axi_awprot,
+    output wire [         `IPR_AXI_QOS_W-1:0] m_axi_awqos,
+    output wire                               m_axi_awvalid,
+    input  wire                               m_axi_awready,
+    output wire [            `IPR_AXI_DW-1:0] m_axi_wdata,
+    output wire [          `IPR_AXI_DW/8-1:0] m_axi_wstrb,
+    output wire                               m_axi_wlast,
+    output wire                               m_axi_wvalid,
+    input  wire                               m_axi_wready,
+    input  wire [           `IPR_AXI_IDW-1:0] m_axi_bid,
+    input  wire [        `IPR_AXI_RESP_W-1:0] m_axi_bresp,
+    input  wire                               m_axi_bvalid,
+    output wire                               m_axi_bready,
+    input  wire [            `IPR_AXI_AW-1:0] cfg_base,
+    input  wire [       `IPR_RING_LOG2_W-1:0] cfg_size_log2,
+    input  wire [      `IPR_RING_INDEX_W-1:0] cfg_cons,
+    input  wire                               soft_stop,
+    input  wire                               tok_valid,
+    output wire                               tok_ready,
+    input  wire [              `IPR_TK_W-1:0] tok_data,
+    input  wire                               dr_valid,
+    input  wire [             `IPR_TAG_W-1:0] dr_tag,
+    input  wire [              `IPR_FO_W-1:0] dr_fo,
+    input  wire [       `IPR_PRE_INDEX_W-1:0] dr_pre,
+    input  wire                               dr_detect,
+    input  wire [           `IPR_DELAY_W-1:0] dr_delay,
+    input  wire [           `IPR_POWER_W-1:0] dr_power,
+    input  wire                               dr_fo_valid,
+    input  wire [             `IPR_TAG_W-1:0] dr_fo_tag,
+    input  wire [              `IPR_FO_W-1:0] dr_fo_index,
+    input  wire [           `IPR_POWER_W-1:0] dr_noise,
+    input  wire [             `IPR_EXP_W-1:0] dr_exp,
+    input  wire [              `IPR_NCTX-1:0] st_ctx_done,
+    input  wire [              `IPR_NCTX-1:0] st_ctx_bad,
+    input  wire [`IPR_NCTX*`IPR_REASON_W-1:0] st_ctx_reason,
+    output wire                               rel_valid,
+    output wire [             `IPR_TAG_W-1:0] rel_tag,
+    output wire [      `IPR_RING_INDEX_W-1:0] st_prod,
+    output wire                               st_wait,
+    output wire                               ev_record,
+    output wire                               ev_write_err,
+    output wire                               ev_drop,
+    output wire                               axi_idle
 );
 
   localparam DW = `IPR_AXI_DW;
@@ -62,7 +62,7 @@ module ipr_report_writer #(
   localparam NSLOT = 16;
   localparam SW = 4;
   localparam QW = TOK_LOG2;
-  localparam [7:0] AWLEN = `IPR_REC_BEATS - 1;
+  localparam [`IPR_AXI_LEN_W-1:0] AWLEN = `IPR_REC_BEATS - 1;
 
   // token queue to record store
   wire tok_push;
@@ -73,12 +73,12 @@ module ipr_report_writer #(
 
   // slot lookup for the record header
   wire [TW-1:0] look_tag;
-  wire [2:0] look_fo;
+  wire [`IPR_FO_W-1:0] look_fo;
   wire look_mapped;
   wire look_started;
   wire [SW-1:0] look_slot;
-  wire [6:0] look_npre;
-  wire [6:0] look_ndet;
+  wire [`IPR_NPRE_W-1:0] look_npre;
+  wire [`IPR_NPRE_W-1:0] look_ndet;
   wire [`IPR_POWER_W-1:0] look_noise;
   wire [`IPR_EXP_W-1:0] look_exp;
 
@@ -88,7 +88,7 @@ module ipr_report_writer #(
   wire [DW-1:0] prep_hdr1;
   wire prep_use_buf;
   wire [SW-1:0] prep_slot;
-  wire [6:0] prep_npre;
+  wire [`IPR_NPRE_W-1:0] prep_npre;
   wire prep_free_slot;
   wire prep_credit;
   wire prep_release;
@@ -97,8 +97,8 @@ module ipr_report_writer #(
 
   // buffer reads, slot returns and releases
   wire buf_rd_en;
-  wire [8:0] buf_rd_addr;
-  wire [127:0] buf_rd_data;
+  wire [`IPR_RBUF_ADDR_W-1:0] buf_rd_addr;
+  wire [`IPR_AXI_DW-1:0] buf_rd_data;
   wire slot_return;
   wire [SW-1:0] return_slot;
   wire credit_return;

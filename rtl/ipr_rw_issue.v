@@ -3,66 +3,66 @@
 module ipr_rw_issue #(
     parameter SW = 4
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    output wire [`IPR_AXI_AW-1:0] m_axi_awaddr,
-    output wire                   m_axi_awvalid,
-    input  wire                   m_axi_awready,
-    output wire [`IPR_AXI_DW-1:0] m_axi_wdata,
-    output wire                   m_axi_wlast,
-    output wire                   m_axi_wvalid,
-    input  wire                   m_axi_wready,
-    input  wire [            1:0] m_axi_bresp,
-    input  wire                   m_axi_bvalid,
-    output wire                   m_axi_bready,
-    input  wire [`IPR_AXI_AW-1:0] cfg_base,
-    input  wire [            3:0] cfg_size_log2,
-    input  wire [           15:0] cfg_cons,
-    input  wire                   soft_stop,
-    input  wire                   prep_valid,
-    input  wire [`IPR_AXI_DW-1:0] prep_hdr0,
-    input  wire [`IPR_AXI_DW-1:0] prep_hdr1,
-    input  wire                   prep_use_buf,
-    input  wire [         SW-1:0] prep_slot,
-    input  wire [            6:0] prep_npre,
-    input  wire                   prep_free_slot,
-    input  wire                   prep_credit,
-    input  wire                   prep_release,
-    input  wire [ `IPR_TAG_W-1:0] prep_tag,
-    output wire                   launch,
-    output wire                   buf_rd_en,
-    output wire [            8:0] buf_rd_addr,
-    input  wire [          127:0] buf_rd_data,
-    output wire                   slot_return,
-    output wire [         SW-1:0] return_slot,
-    output wire                   credit_return,
-    output wire                   b_release,
-    output wire [ `IPR_TAG_W-1:0] b_release_tag,
-    output wire [           15:0] st_prod,
-    output wire                   st_wait,
-    output wire                   ev_record,
-    output wire                   ev_write_err,
-    output wire                   axi_idle
+    input  wire                         clk,
+    input  wire                         rst_n,
+    output wire [      `IPR_AXI_AW-1:0] m_axi_awaddr,
+    output wire                         m_axi_awvalid,
+    input  wire                         m_axi_awready,
+    output wire [      `IPR_AXI_DW-1:0] m_axi_wdata,
+    output wire                         m_axi_wlast,
+    output wire                         m_axi_wvalid,
+    input  wire                         m_axi_wready,
+    input  wire [  `IPR_AXI_RESP_W-1:0] m_axi_bresp,
+    input  wire                         m_axi_bvalid,
+    output wire                         m_axi_bready,
+    input  wire [      `IPR_AXI_AW-1:0] cfg_base,
+    input  wire [ `IPR_RING_LOG2_W-1:0] cfg_size_log2,
+    input  wire [`IPR_RING_INDEX_W-1:0] cfg_cons,
+    input  wire                         soft_stop,
+    input  wire                         prep_valid,
+    input  wire [      `IPR_AXI_DW-1:0] prep_hdr0,
+    input  wire [      `IPR_AXI_DW-1:0] prep_hdr1,
+    input  wire                         prep_use_buf,
+    input  wire [               SW-1:0] prep_slot,
+    input  wire [      `IPR_NPRE_W-1:0] prep_npre,
+    input  wire                         prep_free_slot,
+    input  wire                         prep_credit,
+    input  wire                         prep_release,
+    input  wire [       `IPR_TAG_W-1:0] prep_tag,
+    output wire                         launch,
+    output wire                         buf_rd_en,
+    output wire [ `IPR_RBUF_ADDR_W-1:0] buf_rd_addr,
+    input  wire [      `IPR_AXI_DW-1:0] buf_rd_data,
+    output wire                         slot_return,
+    output wire [               SW-1:0] return_slot,
+    output wire                         credit_return,
+    output wire                         b_release,
+    output wire [       `IPR_TAG_W-1:0] b_release_tag,
+    output wire [`IPR_RING_INDEX_W-1:0] st_prod,
+    output wire                         st_wait,
+    output wire                         ev_record,
+    output wire                         ev_write_err,
+    output wire                         axi_idle
 );
 
   localparam DW = `IPR_AXI_DW;
   localparam TW = `IPR_TAG_W;
   localparam [5:0] LAST_BEAT = `IPR_REC_BEATS - 1;
   localparam OUT_DEPTH = 4;
-  localparam [1:0] RESP_OKAY = 2'b00;
+  localparam [`IPR_AXI_RESP_W-1:0] RESP_OKAY = 2'b00;
 
   // record launch: address, ring space and the burst limit
   reg awvalid_reg;
   reg [`IPR_AXI_AW-1:0] awaddr_reg;
-  reg [15:0] issue_idx_reg;
-  reg [15:0] prod_reg;
+  reg [`IPR_RING_INDEX_W-1:0] issue_idx_reg;
+  reg [`IPR_RING_INDEX_W-1:0] prod_reg;
   reg [1:0] out_count_reg;
   reg gen_active_reg;
   reg wait_reg;
 
-  wire [15:0] size_mask = ~(16'hFFFF << cfg_size_log2);
+  wire [`IPR_RING_INDEX_W-1:0] size_mask = ~(16'hFFFF << cfg_size_log2);
   wire [16:0] ring_size = 17'd1 << cfg_size_log2;
-  wire [15:0] ring_used = issue_idx_reg - cfg_cons;
+  wire [`IPR_RING_INDEX_W-1:0] ring_used = issue_idx_reg - cfg_cons;
   reg ring_full_reg;
   wire [29:0] slot_addr = cfg_base[`IPR_AXI_AW-1:10] + {14'd0, issue_idx_reg & size_mask};
 
@@ -138,7 +138,7 @@ module ipr_rw_issue #(
   reg [DW-1:0] gen_hdr1_reg;
   reg gen_use_buf_reg;
   reg [SW-1:0] gen_slot_reg;
-  reg [6:0] gen_npre_reg;
+  reg [`IPR_NPRE_W-1:0] gen_npre_reg;
   reg gen_free_slot_reg;
   reg gen_credit_reg;
   reg beat_valid_reg;

@@ -4,38 +4,38 @@ module ipr_rw_queue #(
     parameter SW = 4,
     parameter QW = 5
 ) (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    input  wire                    tok_valid,
-    output wire                    tok_ready,
-    input  wire [   `IPR_TK_W-1:0] tok_data,
-    output wire                    tok_push,
-    output wire [          QW-1:0] tok_pos,
-    input  wire                    drop_set,
-    input  wire [          QW-1:0] drop_pos,
-    input  wire [   `IPR_NCTX-1:0] ctx_done,
-    input  wire [   `IPR_NCTX-1:0] st_ctx_bad,
-    input  wire [ `IPR_NCTX*4-1:0] st_ctx_reason,
-    output wire [  `IPR_TAG_W-1:0] look_tag,
-    output wire [             2:0] look_fo,
-    input  wire                    look_mapped,
-    input  wire                    look_started,
-    input  wire [          SW-1:0] look_slot,
-    input  wire [             6:0] look_npre,
-    input  wire [             6:0] look_ndet,
-    input  wire [`IPR_POWER_W-1:0] look_noise,
-    input  wire [  `IPR_EXP_W-1:0] look_exp,
-    output wire                    prep_valid,
-    output wire [ `IPR_AXI_DW-1:0] prep_hdr0,
-    output wire [ `IPR_AXI_DW-1:0] prep_hdr1,
-    output wire                    prep_use_buf,
-    output wire [          SW-1:0] prep_slot,
-    output wire [             6:0] prep_npre,
-    output wire                    prep_free_slot,
-    output wire                    prep_credit,
-    output wire                    prep_release,
-    output wire [  `IPR_TAG_W-1:0] prep_tag,
-    input  wire                    launch
+    input  wire                               clk,
+    input  wire                               rst_n,
+    input  wire                               tok_valid,
+    output wire                               tok_ready,
+    input  wire [              `IPR_TK_W-1:0] tok_data,
+    output wire                               tok_push,
+    output wire [                     QW-1:0] tok_pos,
+    input  wire                               drop_set,
+    input  wire [                     QW-1:0] drop_pos,
+    input  wire [              `IPR_NCTX-1:0] ctx_done,
+    input  wire [              `IPR_NCTX-1:0] st_ctx_bad,
+    input  wire [`IPR_NCTX*`IPR_REASON_W-1:0] st_ctx_reason,
+    output wire [             `IPR_TAG_W-1:0] look_tag,
+    output wire [              `IPR_FO_W-1:0] look_fo,
+    input  wire                               look_mapped,
+    input  wire                               look_started,
+    input  wire [                     SW-1:0] look_slot,
+    input  wire [            `IPR_NPRE_W-1:0] look_npre,
+    input  wire [            `IPR_NPRE_W-1:0] look_ndet,
+    input  wire [           `IPR_POWER_W-1:0] look_noise,
+    input  wire [             `IPR_EXP_W-1:0] look_exp,
+    output wire                               prep_valid,
+    output wire [            `IPR_AXI_DW-1:0] prep_hdr0,
+    output wire [            `IPR_AXI_DW-1:0] prep_hdr1,
+    output wire                               prep_use_buf,
+    output wire [                     SW-1:0] prep_slot,
+    output wire [            `IPR_NPRE_W-1:0] prep_npre,
+    output wire                               prep_free_slot,
+    output wire                               prep_credit,
+    output wire                               prep_release,
+    output wire [             `IPR_TAG_W-1:0] prep_tag,
+    input  wire                               launch
 );
 
   localparam DW = `IPR_AXI_DW;
@@ -66,13 +66,13 @@ module ipr_rw_queue #(
   reg [QW-1:0] head_pos_reg;
   reg head_owned_reg;
   reg head_err_reg;
-  reg [3:0] head_reason_reg;
-  reg [2:0] head_fo_reg;
+  reg [`IPR_REASON_W-1:0] head_reason_reg;
+  reg [`IPR_FO_W-1:0] head_fo_reg;
 
   wire [TW-1:0] ht = head_tok_reg[`IPR_TK_TAG];
   wire head_accept = head_tok_reg[`IPR_TK_ACCEPT];
   wire head_dropped = drop_mark_reg[head_pos_reg];
-  wire [2:0] head_fo_last = (3'd1 << head_tok_reg[`IPR_TK_FDM_LOG2]) - 3'd1;
+  wire [`IPR_FO_W-1:0] head_fo_last = (3'd1 << head_tok_reg[`IPR_TK_FDM_LOG2]) - 3'd1;
   wire head_last = (head_fo_reg == head_fo_last);
 
   // prepared record
@@ -81,7 +81,7 @@ module ipr_rw_queue #(
   reg [DW-1:0] prep_hdr1_reg;
   reg prep_use_buf_reg;
   reg [SW-1:0] prep_slot_reg;
-  reg [6:0] prep_npre_reg;
+  reg [`IPR_NPRE_W-1:0] prep_npre_reg;
   reg prep_free_slot_reg;
   reg prep_credit_reg;
   reg prep_release_reg;
@@ -95,11 +95,11 @@ module ipr_rw_queue #(
 
   wire p_mapped = head_owned_reg && look_mapped;
   wire p_use_buf = p_mapped && !head_err_reg;
-  wire [6:0] p_ndet = p_use_buf ? look_ndet : 7'd0;
+  wire [`IPR_NPRE_W-1:0] p_ndet = p_use_buf ? look_ndet : 7'd0;
   wire [`IPR_POWER_W-1:0] p_noise = p_use_buf ? look_noise : {`IPR_POWER_W{1'b0}};
   wire [`IPR_EXP_W-1:0] p_exp = p_use_buf ? look_exp : {`IPR_EXP_W{1'b0}};
-  wire [3:0] p_status = head_err_reg ? `IPR_RS_ERROR : `IPR_RS_OK;
-  wire [3:0] p_reason = head_err_reg ? head_reason_reg : `IPR_RR_NONE;
+  wire [`IPR_STATUS_W-1:0] p_status = head_err_reg ? `IPR_RS_ERROR : `IPR_RS_OK;
+  wire [`IPR_REASON_W-1:0] p_reason = head_err_reg ? head_reason_reg : `IPR_RR_NONE;
 
   wire [31:0] p_word0 = {
     9'd0, p_ndet, 2'd0, head_tok_reg[`IPR_TK_FDM_LOG2], 1'b0, head_fo_reg, p_reason, p_status

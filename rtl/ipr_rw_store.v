@@ -5,49 +5,49 @@ module ipr_rw_store #(
     parameter SW    = 4,
     parameter QW    = 5
 ) (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    input  wire                    tok_push,
-    input  wire [          QW-1:0] tok_pos,
-    input  wire                    tok_accept,
-    input  wire [  `IPR_TAG_W-1:0] tok_tag,
-    input  wire [             1:0] tok_fdm,
-    input  wire                    dr_valid,
-    input  wire [  `IPR_TAG_W-1:0] dr_tag,
-    input  wire [             2:0] dr_fo,
-    input  wire [             5:0] dr_pre,
-    input  wire                    dr_detect,
-    input  wire [`IPR_DELAY_W-1:0] dr_delay,
-    input  wire [`IPR_POWER_W-1:0] dr_power,
-    input  wire                    dr_fo_valid,
-    input  wire [  `IPR_TAG_W-1:0] dr_fo_tag,
-    input  wire [             2:0] dr_fo_index,
-    input  wire [`IPR_POWER_W-1:0] dr_noise,
-    input  wire [  `IPR_EXP_W-1:0] dr_exp,
-    input  wire [   `IPR_NCTX-1:0] st_ctx_done,
-    output wire [   `IPR_NCTX-1:0] ctx_done,
-    output wire                    drop_set,
-    output wire [          QW-1:0] drop_pos,
-    input  wire [  `IPR_TAG_W-1:0] look_tag,
-    input  wire [             2:0] look_fo,
-    output wire                    look_mapped,
-    output wire                    look_started,
-    output wire [          SW-1:0] look_slot,
-    output wire [             6:0] look_npre,
-    output wire [             6:0] look_ndet,
-    output wire [`IPR_POWER_W-1:0] look_noise,
-    output wire [  `IPR_EXP_W-1:0] look_exp,
-    input  wire                    buf_rd_en,
-    input  wire [             8:0] buf_rd_addr,
-    output wire [           127:0] buf_rd_data,
-    input  wire                    slot_return,
-    input  wire [          SW-1:0] return_slot,
-    input  wire                    credit_return,
-    input  wire                    b_release,
-    input  wire [  `IPR_TAG_W-1:0] b_release_tag,
-    output wire                    rel_valid,
-    output wire [  `IPR_TAG_W-1:0] rel_tag,
-    output wire                    ev_drop
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        tok_push,
+    input  wire [              QW-1:0] tok_pos,
+    input  wire                        tok_accept,
+    input  wire [      `IPR_TAG_W-1:0] tok_tag,
+    input  wire [ `IPR_FDM_LOG2_W-1:0] tok_fdm,
+    input  wire                        dr_valid,
+    input  wire [      `IPR_TAG_W-1:0] dr_tag,
+    input  wire [       `IPR_FO_W-1:0] dr_fo,
+    input  wire [`IPR_PRE_INDEX_W-1:0] dr_pre,
+    input  wire                        dr_detect,
+    input  wire [    `IPR_DELAY_W-1:0] dr_delay,
+    input  wire [    `IPR_POWER_W-1:0] dr_power,
+    input  wire                        dr_fo_valid,
+    input  wire [      `IPR_TAG_W-1:0] dr_fo_tag,
+    input  wire [       `IPR_FO_W-1:0] dr_fo_index,
+    input  wire [    `IPR_POWER_W-1:0] dr_noise,
+    input  wire [      `IPR_EXP_W-1:0] dr_exp,
+    input  wire [       `IPR_NCTX-1:0] st_ctx_done,
+    output wire [       `IPR_NCTX-1:0] ctx_done,
+    output wire                        drop_set,
+    output wire [              QW-1:0] drop_pos,
+    input  wire [      `IPR_TAG_W-1:0] look_tag,
+    input  wire [       `IPR_FO_W-1:0] look_fo,
+    output wire                        look_mapped,
+    output wire                        look_started,
+    output wire [              SW-1:0] look_slot,
+    output wire [     `IPR_NPRE_W-1:0] look_npre,
+    output wire [     `IPR_NPRE_W-1:0] look_ndet,
+    output wire [    `IPR_POWER_W-1:0] look_noise,
+    output wire [      `IPR_EXP_W-1:0] look_exp,
+    input  wire                        buf_rd_en,
+    input  wire [`IPR_RBUF_ADDR_W-1:0] buf_rd_addr,
+    output wire [     `IPR_AXI_DW-1:0] buf_rd_data,
+    input  wire                        slot_return,
+    input  wire [              SW-1:0] return_slot,
+    input  wire                        credit_return,
+    input  wire                        b_release,
+    input  wire [      `IPR_TAG_W-1:0] b_release_tag,
+    output wire                        rel_valid,
+    output wire [      `IPR_TAG_W-1:0] rel_tag,
+    output wire                        ev_drop
 );
 
   localparam TW = `IPR_TAG_W;
@@ -56,7 +56,7 @@ module ipr_rw_store #(
   integer i;
 
   // occasion state by tag
-  reg [1:0] tag_fdm_reg[0:NC-1];
+  reg [`IPR_FDM_LOG2_W-1:0] tag_fdm_reg[0:NC-1];
   reg [QW-1:0] tag_seq_reg[0:NC-1];
   reg [NC-1:0] tag_started_reg;
   reg [NC-1:0] tag_dropped_reg;
@@ -64,8 +64,8 @@ module ipr_rw_store #(
   reg [SW-1:0] slot_map_reg[0:NC*8-1];
 
   // record slots of the buffer
-  reg [6:0] slot_npre_reg[0:NSLOT-1];
-  reg [6:0] slot_ndet_reg[0:NSLOT-1];
+  reg [`IPR_NPRE_W-1:0] slot_npre_reg[0:NSLOT-1];
+  reg [`IPR_NPRE_W-1:0] slot_ndet_reg[0:NSLOT-1];
   reg [`IPR_POWER_W-1:0] slot_noise_reg[0:NSLOT-1];
   reg [`IPR_EXP_W-1:0] slot_exp_reg[0:NSLOT-1];
   reg [SW-1:0] free_list_reg[0:NSLOT-1];
@@ -76,14 +76,14 @@ module ipr_rw_store #(
   // registered detector results
   reg r_valid_reg;
   reg [TW-1:0] r_tag_reg;
-  reg [2:0] r_fo_reg;
-  reg [5:0] r_pre_reg;
+  reg [`IPR_FO_W-1:0] r_fo_reg;
+  reg [`IPR_PRE_INDEX_W-1:0] r_pre_reg;
   reg r_detect_reg;
   reg [`IPR_DELAY_W-1:0] r_delay_reg;
   reg [`IPR_POWER_W-1:0] r_power_reg;
   reg f_valid_reg;
   reg [TW-1:0] f_tag_reg;
-  reg [2:0] f_index_reg;
+  reg [`IPR_FO_W-1:0] f_index_reg;
   reg [`IPR_POWER_W-1:0] f_noise_reg;
   reg [`IPR_EXP_W-1:0] f_exp_reg;
   reg [NC-1:0] done_reg;
@@ -103,7 +103,7 @@ module ipr_rw_store #(
   wire r_write = r_open || (r_live && r_mapped);
   wire [SW-1:0] r_slot = r_open ? free_list_reg[free_head_reg] : slot_map_reg[map_index];
   wire [63:0] r_entry = r_detect_reg ? {r_power_reg, r_delay_reg, 7'd0, 1'b1} : 64'd0;
-  wire [8:0] buf_wr_addr = {r_slot, r_pre_reg[5:1]};
+  wire [`IPR_RBUF_ADDR_W-1:0] buf_wr_addr = {r_slot, r_pre_reg[5:1]};
 
   wire f_live = f_valid_reg && tag_started_reg[f_tag_reg] && tag_mapped_reg[f_tag_reg][f_index_reg];
   wire [SW-1:0] f_slot = slot_map_reg[{f_tag_reg, f_index_reg}];
@@ -254,10 +254,10 @@ module ipr_rw_store #(
   // row of the one-port array
   reg pair_valid_reg;
   reg [63:0] pair_entry_reg;
-  reg [8:0] pair_addr_reg;
+  reg [`IPR_RBUF_ADDR_W-1:0] pair_addr_reg;
   reg buf_we_reg;
-  reg [8:0] buf_wr_addr_reg;
-  reg [127:0] buf_wr_data_reg;
+  reg [`IPR_RBUF_ADDR_W-1:0] buf_wr_addr_reg;
+  reg [`IPR_AXI_DW-1:0] buf_wr_data_reg;
   reg fo_end_reg;
   reg fo_flush_reg;
   reg row_open_reg;
