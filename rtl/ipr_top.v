@@ -5,75 +5,75 @@ module ipr_top (
     input wire rst_n,
 
     // register slave
-    input  wire [  `IPR_AXIL_AW-1:0] s_axil_awaddr,
-    input  wire [               2:0] s_axil_awprot,
-    input  wire                      s_axil_awvalid,
-    output wire                      s_axil_awready,
-    input  wire [  `IPR_AXIL_DW-1:0] s_axil_wdata,
-    input  wire [`IPR_AXIL_DW/8-1:0] s_axil_wstrb,
-    input  wire                      s_axil_wvalid,
-    output wire                      s_axil_wready,
-    output wire [               1:0] s_axil_bresp,
-    output wire                      s_axil_bvalid,
-    input  wire                      s_axil_bready,
-    input  wire [  `IPR_AXIL_AW-1:0] s_axil_araddr,
-    input  wire [               2:0] s_axil_arprot,
-    input  wire                      s_axil_arvalid,
-    output wire                      s_axil_arready,
-    output wire [  `IPR_AXIL_DW-1:0] s_axil_rdata,
-    output wire [               1:0] s_axil_rresp,
-    output wire                      s_axil_rvalid,
-    input  wire                      s_axil_rready,
+    input  wire [   `IPR_AXIL_AW-1:0] s_axil_awaddr,
+    input  wire [`IPR_AXI_PROT_W-1:0] s_axil_awprot,
+    input  wire                       s_axil_awvalid,
+    output wire                       s_axil_awready,
+    input  wire [   `IPR_AXIL_DW-1:0] s_axil_wdata,
+    input  wire [ `IPR_AXIL_DW/8-1:0] s_axil_wstrb,
+    input  wire                       s_axil_wvalid,
+    output wire                       s_axil_wready,
+    output wire [`IPR_AXI_RESP_W-1:0] s_axil_bresp,
+    output wire                       s_axil_bvalid,
+    input  wire                       s_axil_bready,
+    input  wire [   `IPR_AXIL_AW-1:0] s_axil_araddr,
+    input  wire [`IPR_AXI_PROT_W-1:0] s_axil_arprot,
+    input  wire                       s_axil_arvalid,
+    output wire                       s_axil_arready,
+    output wire [   `IPR_AXIL_DW-1:0] s_axil_rdata,
+    output wire [`IPR_AXI_RESP_W-1:0] s_axil_rresp,
+    output wire                       s_axil_rvalid,
+    input  wire                       s_axil_rready,
 
     // memory master
-    output wire [ `IPR_AXI_IDW-1:0] m_axi_awid,
-    output wire [  `IPR_AXI_AW-1:0] m_axi_awaddr,
-    output wire [              7:0] m_axi_awlen,
-    output wire [              2:0] m_axi_awsize,
-    output wire [              1:0] m_axi_awburst,
-    output wire                     m_axi_awlock,
-    output wire [              3:0] m_axi_awcache,
-    output wire [              2:0] m_axi_awprot,
-    output wire [              3:0] m_axi_awqos,
-    output wire                     m_axi_awvalid,
-    input  wire                     m_axi_awready,
-    output wire [  `IPR_AXI_DW-1:0] m_axi_wdata,
-    output wire [`IPR_AXI_DW/8-1:0] m_axi_wstrb,
-    output wire                     m_axi_wlast,
-    output wire                     m_axi_wvalid,
-    input  wire                     m_axi_wready,
-    input  wire [ `IPR_AXI_IDW-1:0] m_axi_bid,
-    input  wire [              1:0] m_axi_bresp,
-    input  wire                     m_axi_bvalid,
-    output wire                     m_axi_bready,
-    output wire [ `IPR_AXI_IDW-1:0] m_axi_arid,
-    output wire [  `IPR_AXI_AW-1:0] m_axi_araddr,
-    output wire [              7:0] m_axi_arlen,
-    output wire [              2:0] m_axi_arsize,
-    output wire [              1:0] m_axi_arburst,
-    output wire                     m_axi_arlock,
-    output wire [              3:0] m_axi_arcache,
-    output wire [              2:0] m_axi_arprot,
-    output wire [              3:0] m_axi_arqos,
-    output wire                     m_axi_arvalid,
-    input  wire                     m_axi_arready,
-    input  wire [ `IPR_AXI_IDW-1:0] m_axi_rid,
-    input  wire [  `IPR_AXI_DW-1:0] m_axi_rdata,
-    input  wire [              1:0] m_axi_rresp,
-    input  wire                     m_axi_rlast,
-    input  wire                     m_axi_rvalid,
-    output wire                     m_axi_rready,
+    output wire [    `IPR_AXI_IDW-1:0] m_axi_awid,
+    output wire [     `IPR_AXI_AW-1:0] m_axi_awaddr,
+    output wire [  `IPR_AXI_LEN_W-1:0] m_axi_awlen,
+    output wire [ `IPR_AXI_SIZE_W-1:0] m_axi_awsize,
+    output wire [`IPR_AXI_BURST_W-1:0] m_axi_awburst,
+    output wire                        m_axi_awlock,
+    output wire [`IPR_AXI_CACHE_W-1:0] m_axi_awcache,
+    output wire [ `IPR_AXI_PROT_W-1:0] m_axi_awprot,
+    output wire [  `IPR_AXI_QOS_W-1:0] m_axi_awqos,
+    output wire                        m_axi_awvalid,
+    input  wire                        m_axi_awready,
+    output wire [     `IPR_AXI_DW-1:0] m_axi_wdata,
+    output wire [   `IPR_AXI_DW/8-1:0] m_axi_wstrb,
+    output wire                        m_axi_wlast,
+    output wire                        m_axi_wvalid,
+    input  wire                        m_axi_wready,
+    input  wire [    `IPR_AXI_IDW-1:0] m_axi_bid,
+    input  wire [ `IPR_AXI_RESP_W-1:0] m_axi_bresp,
+    input  wire                        m_axi_bvalid,
+    output wire                        m_axi_bready,
+    output wire [    `IPR_AXI_IDW-1:0] m_axi_arid,
+    output wire [     `IPR_AXI_AW-1:0] m_axi_araddr,
+    output wire [  `IPR_AXI_LEN_W-1:0] m_axi_arlen,
+    output wire [ `IPR_AXI_SIZE_W-1:0] m_axi_arsize,
+    output wire [`IPR_AXI_BURST_W-1:0] m_axi_arburst,
+    output wire                        m_axi_arlock,
+    output wire [`IPR_AXI_CACHE_W-1:0] m_axi_arcache,
+    output wire [ `IPR_AXI_PROT_W-1:0] m_axi_arprot,
+    output wire [  `IPR_AXI_QOS_W-1:0] m_axi_arqos,
+    output wire                        m_axi_arvalid,
+    input  wire                        m_axi_arready,
+    input  wire [    `IPR_AXI_IDW-1:0] m_axi_rid,
+    input  wire [     `IPR_AXI_DW-1:0] m_axi_rdata,
+    input  wire [ `IPR_AXI_RESP_W-1:0] m_axi_rresp,
+    input  wire                        m_axi_rlast,
+    input  wire                        m_axi_rvalid,
+    output wire                        m_axi_rready,
 
     // sample streams, stream s in bits [32*s+31:32*s]
-    input  wire [`IPR_NSTREAM*32-1:0] s_axis_rx_tdata,
+    input  wire [`IPR_NSTREAM*`IPR_IQ_W-1:0] s_axis_rx_tdata,
     input  wire [   `IPR_NSTREAM-1:0] s_axis_rx_tuser,
     input  wire [   `IPR_NSTREAM-1:0] s_axis_rx_tvalid,
     output wire [   `IPR_NSTREAM-1:0] s_axis_rx_tready,
 
     // slot strobe
-    input wire       slot_strobe,
-    input wire [9:0] slot_sfn,
-    input wire [4:0] slot_num,
+    input wire                   slot_strobe,
+    input wire [ `IPR_SFN_W-1:0] slot_sfn,
+    input wire [`IPR_SLOT_W-1:0] slot_num,
 
     output wire irq
 );
@@ -83,191 +83,191 @@ module ipr_top (
   localparam AXW = `IPR_AX_W;
 
   // resets and control
-  wire                        core_rst_n;
-  wire                        soft_stop;
-  wire                        fetch_axi_idle;
-  wire                        writer_axi_idle;
-  wire                        axi_idle = fetch_axi_idle & writer_axi_idle;
-  wire                        commit_idle;
+  wire                                core_rst_n;
+  wire                                soft_stop;
+  wire                                fetch_axi_idle;
+  wire                                writer_axi_idle;
+  wire                                axi_idle = fetch_axi_idle & writer_axi_idle;
+  wire                                commit_idle;
 
   // configuration
-  wire                        cfg_enable;
-  wire [     `IPR_AXI_AW-1:0] cfg_desc_base;
-  wire [                 3:0] cfg_desc_size_log2;
-  wire [                15:0] cfg_desc_prod;
-  wire                        cfg_qreset;
-  wire [     `IPR_AXI_AW-1:0] cfg_rpt_base;
-  wire [                 3:0] cfg_rpt_size_log2;
-  wire [                15:0] cfg_rpt_cons;
-  wire [       `IPR_SH_W-1:0] shadow_act;
+  wire                                cfg_enable;
+  wire [             `IPR_AXI_AW-1:0] cfg_desc_base;
+  wire [        `IPR_RING_LOG2_W-1:0] cfg_desc_size_log2;
+  wire [       `IPR_RING_INDEX_W-1:0] cfg_desc_prod;
+  wire                                cfg_qreset;
+  wire [             `IPR_AXI_AW-1:0] cfg_rpt_base;
+  wire [        `IPR_RING_LOG2_W-1:0] cfg_rpt_size_log2;
+  wire [       `IPR_RING_INDEX_W-1:0] cfg_rpt_cons;
+  wire [               `IPR_SH_W-1:0] shadow_act;
 
   // status and events
-  wire [                15:0] st_desc_cons;
-  wire                        st_desc_halt;
-  wire [                15:0] st_rpt_prod;
-  wire                        st_rpt_wait;
-  wire                        ev_record;
-  wire                        ev_desc_err;
-  wire                        ev_write_err;
-  wire [    `IPR_NSTREAM-1:0] ev_stream_err;
-  wire [    `IPR_NSTREAM-1:0] ev_slip;
-  wire                        ev_drop;
-  wire                        ev_accept;
-  wire                        ev_reject;
-  wire                        ev_strobe_err;
+  wire [       `IPR_RING_INDEX_W-1:0] st_desc_cons;
+  wire                                st_desc_halt;
+  wire [       `IPR_RING_INDEX_W-1:0] st_rpt_prod;
+  wire                                st_rpt_wait;
+  wire                                ev_record;
+  wire                                ev_desc_err;
+  wire                                ev_write_err;
+  wire [            `IPR_NSTREAM-1:0] ev_stream_err;
+  wire [            `IPR_NSTREAM-1:0] ev_slip;
+  wire                                ev_drop;
+  wire                                ev_accept;
+  wire                                ev_reject;
+  wire                                ev_strobe_err;
 
   // time base
-  wire                        tm_locked;
-  wire                        tm_strobe;
-  wire                        tm_jump;
-  wire                        tm_round;
-  wire [                 1:0] tm_phase;
-  wire [     `IPR_TIME_W-1:0] tm_count;
-  wire [                 9:0] tm_sfn;
-  wire [                 4:0] tm_slot;
-  wire [                15:0] tm_sample;
-  wire [                20:0] tm_fsample;
+  wire                                tm_locked;
+  wire                                tm_strobe;
+  wire                                tm_jump;
+  wire                                tm_round;
+  wire [            `IPR_PHASE_W-1:0] tm_phase;
+  wire [             `IPR_TIME_W-1:0] tm_count;
+  wire [              `IPR_SFN_W-1:0] tm_sfn;
+  wire [             `IPR_SLOT_W-1:0] tm_slot;
+  wire [      `IPR_SLOT_SAMPLE_W-1:0] tm_sample;
+  wire [     `IPR_FRAME_SAMPLE_W-1:0] tm_fsample;
 
   // descriptors
-  wire                        desc_valid;
-  wire                        desc_ready;
-  wire [     `IPR_AXI_DW-1:0] desc_data;
-  wire                        desc_last;
-  wire [                15:0] desc_index;
-  wire                        fetch_idle;
+  wire                                desc_valid;
+  wire                                desc_ready;
+  wire [             `IPR_AXI_DW-1:0] desc_data;
+  wire                                desc_last;
+  wire [       `IPR_RING_INDEX_W-1:0] desc_index;
+  wire                                fetch_idle;
 
   // admission to contexts, tokens and arming
-  wire                        ctx_free_valid;
-  wire [              TW-1:0] ctx_free_tag;
-  wire                        ctx_all_free;
-  wire                        adm_ctx_wr;
-  wire [              TW-1:0] adm_ctx_tag;
-  wire [             CXW-1:0] adm_ctx_hdr;
-  wire                        adm_rt_we;
-  wire                        adm_rt_flush;
-  wire [                 9:0] adm_rt_addr;
-  wire [                15:0] adm_rt_data;
-  wire                        adm_pt_we;
-  wire                        adm_pt_flush;
-  wire [                 9:0] adm_pt_addr;
-  wire [       `IPR_PT_W-1:0] adm_pt_data;
-  wire                        adm_idle;
-  wire                        tok_valid;
-  wire                        tok_ready;
-  wire [       `IPR_TK_W-1:0] tok_data;
-  wire                        arm_valid;
-  wire                        arm_ready;
-  wire [              TW-1:0] arm_tag;
-  wire [     `IPR_TIME_W-1:0] arm_time;
-  wire                        arm_fire;
-  wire [              TW-1:0] arm_fire_tag;
-  wire                        cancel_valid;
-  wire [              TW-1:0] cancel_tag;
-  wire [                 3:0] cancel_reason;
+  wire                                ctx_free_valid;
+  wire [                      TW-1:0] ctx_free_tag;
+  wire                                ctx_all_free;
+  wire                                adm_ctx_wr;
+  wire [                      TW-1:0] adm_ctx_tag;
+  wire [                     CXW-1:0] adm_ctx_hdr;
+  wire                                adm_rt_we;
+  wire                                adm_rt_flush;
+  wire [          `IPR_RT_ADDR_W-1:0] adm_rt_addr;
+  wire [               `IPR_RT_W-1:0] adm_rt_data;
+  wire                                adm_pt_we;
+  wire                                adm_pt_flush;
+  wire [          `IPR_PT_ADDR_W-1:0] adm_pt_addr;
+  wire [               `IPR_PT_W-1:0] adm_pt_data;
+  wire                                adm_idle;
+  wire                                tok_valid;
+  wire                                tok_ready;
+  wire [               `IPR_TK_W-1:0] tok_data;
+  wire                                arm_valid;
+  wire                                arm_ready;
+  wire [                      TW-1:0] arm_tag;
+  wire [             `IPR_TIME_W-1:0] arm_time;
+  wire                                arm_fire;
+  wire [                      TW-1:0] arm_fire_tag;
+  wire                                cancel_valid;
+  wire [                      TW-1:0] cancel_tag;
+  wire [           `IPR_REASON_W-1:0] cancel_reason;
 
   // context read ports, each with the fields of its reader
-  wire [              TW-1:0] band_rd_tag;
-  wire [       `IPR_HB_W-1:0] band_rd_hdr;
-  wire [              TW-1:0] window_rd_tag;
-  wire [       `IPR_HW_W-1:0] window_rd_hdr;
-  wire [              TW-1:0] extract_rd_tag;
-  wire [       `IPR_HS_W-1:0] extract_rd_hdr;
-  wire [              TW-1:0] corr_rd_tag;
-  wire [       `IPR_HC_W-1:0] corr_rd_hdr;
-  wire [              TW-1:0] det_rd_tag;
-  wire [       `IPR_HD_W-1:0] det_rd_hdr;
-  wire [             AXW-1:0] det_rd_ax;
-  wire                        bad_set;
-  wire [              TW-1:0] bad_tag;
-  wire [       `IPR_NCTX-1:0] st_ctx_done;
-  wire [       `IPR_NCTX-1:0] st_ctx_bad;
-  wire [     `IPR_NCTX*4-1:0] st_ctx_reason;
-  wire                        rel_valid;
-  wire [              TW-1:0] rel_tag;
-  wire                        rt_rd_en;
-  wire [                 9:0] rt_rd_addr;
-  wire [                15:0] rt_rd_data;
-  wire                        pt_rd_en;
-  wire [                 9:0] pt_rd_addr;
-  wire [       `IPR_PT_W-1:0] pt_rd_data;
+  wire [                      TW-1:0] band_rd_tag;
+  wire [               `IPR_HB_W-1:0] band_rd_hdr;
+  wire [                      TW-1:0] window_rd_tag;
+  wire [               `IPR_HW_W-1:0] window_rd_hdr;
+  wire [                      TW-1:0] extract_rd_tag;
+  wire [               `IPR_HS_W-1:0] extract_rd_hdr;
+  wire [                      TW-1:0] corr_rd_tag;
+  wire [               `IPR_HC_W-1:0] corr_rd_hdr;
+  wire [                      TW-1:0] det_rd_tag;
+  wire [               `IPR_HD_W-1:0] det_rd_hdr;
+  wire [                     AXW-1:0] det_rd_ax;
+  wire                                bad_set;
+  wire [                      TW-1:0] bad_tag;
+  wire [               `IPR_NCTX-1:0] st_ctx_done;
+  wire [               `IPR_NCTX-1:0] st_ctx_bad;
+  wire [ `IPR_NCTX*`IPR_REASON_W-1:0] st_ctx_reason;
+  wire                                rel_valid;
+  wire [                      TW-1:0] rel_tag;
+  wire                                rt_rd_en;
+  wire [          `IPR_RT_ADDR_W-1:0] rt_rd_addr;
+  wire [               `IPR_RT_W-1:0] rt_rd_data;
+  wire                                pt_rd_en;
+  wire [          `IPR_PT_ADDR_W-1:0] pt_rd_addr;
+  wire [               `IPR_PT_W-1:0] pt_rd_data;
 
   // ingest lanes
-  wire                        ing_valid;
-  wire [                 1:0] ing_phase;
-  wire [     2*`IPR_IQ_W-1:0] ing_data;
-  wire [                 1:0] ing_bad;
-  wire [     `IPR_TIME_W-1:0] ing_time;
+  wire                                ing_valid;
+  wire [            `IPR_PHASE_W-1:0] ing_phase;
+  wire [    `IPR_NLANE*`IPR_IQ_W-1:0] ing_data;
+  wire [              `IPR_NLANE-1:0] ing_bad;
+  wire [             `IPR_TIME_W-1:0] ing_time;
 
   // decimated samples
-  wire [                 1:0] bx_valid;
-  wire [                 5:0] bx_stream;
-  wire [     4*`IPR_BX_W-1:0] bx_data;
-  wire [                39:0] bx_index;
-  wire [              TW-1:0] bx_tag;
-  wire                        bx_idle;
+  wire [              `IPR_NLANE-1:0] bx_valid;
+  wire [`IPR_NLANE*`IPR_STREAM_W-1:0] bx_stream;
+  wire [             4*`IPR_BX_W-1:0] bx_data;
+  wire [  `IPR_NLANE*`IPR_KEPT_W-1:0] bx_index;
+  wire [                      TW-1:0] bx_tag;
+  wire                                bx_idle;
 
   // forward transform in and out
-  wire                        fin_valid;
-  wire                        fin_ready;
-  wire [ 8*`IPR_FFT_IN_W-1:0] fin_data;
-  wire                        fin_first;
-  wire                        fin_last;
-  wire [              TW-1:0] fin_tag;
-  wire [                 2:0] fin_stream;
-  wire [                 3:0] fin_log2n;
-  wire [      `IPR_EXP_W-1:0] fin_exp;
-  wire                        fout_valid;
-  wire [8*`IPR_FFT_OUT_W-1:0] fout_data;
-  wire [    4*`IPR_BIN_W-1:0] fout_bin;
-  wire                        fout_first;
-  wire                        fout_last;
-  wire [              TW-1:0] fout_tag;
-  wire [                 2:0] fout_stream;
-  wire [                 3:0] fout_log2n;
-  wire [      `IPR_EXP_W-1:0] fout_exp;
+  wire                                fin_valid;
+  wire                                fin_ready;
+  wire [         8*`IPR_FFT_IN_W-1:0] fin_data;
+  wire                                fin_first;
+  wire                                fin_last;
+  wire [                      TW-1:0] fin_tag;
+  wire [           `IPR_STREAM_W-1:0] fin_stream;
+  wire [         `IPR_FFT_LOG2_W-1:0] fin_log2n;
+  wire [              `IPR_EXP_W-1:0] fin_exp;
+  wire                                fout_valid;
+  wire [        8*`IPR_FFT_OUT_W-1:0] fout_data;
+  wire [            4*`IPR_BIN_W-1:0] fout_bin;
+  wire                                fout_first;
+  wire                                fout_last;
+  wire [                      TW-1:0] fout_tag;
+  wire [           `IPR_STREAM_W-1:0] fout_stream;
+  wire [         `IPR_FFT_LOG2_W-1:0] fout_log2n;
+  wire [              `IPR_EXP_W-1:0] fout_exp;
 
   // root sequences
-  wire                        rg_req_valid;
-  wire                        rg_req_ready;
-  wire [              TW-1:0] rg_req_tag;
-  wire [                 5:0] rg_req_root;
-  wire [                 1:0] rg_req_lcode;
-  wire                        rg_valid;
-  wire                        rg_ready;
-  wire [   8*`IPR_ROOT_W-1:0] rg_data;
-  wire                        rg_last;
+  wire                                rg_req_valid;
+  wire                                rg_req_ready;
+  wire [                      TW-1:0] rg_req_tag;
+  wire [        `IPR_ROOT_SLOT_W-1:0] rg_req_root;
+  wire [            `IPR_LCODE_W-1:0] rg_req_lcode;
+  wire                                rg_valid;
+  wire                                rg_ready;
+  wire [           8*`IPR_ROOT_W-1:0] rg_data;
+  wire                                rg_last;
 
   // profiles
-  wire                        pf_valid;
-  wire                        pf_ready;
-  wire [              TW-1:0] pf_tag;
-  wire [                 2:0] pf_fo;
-  wire [                 5:0] pf_root;
-  wire [                11:0] pf_base;
-  wire [                 3:0] pf_log2n;
-  wire [      `IPR_EXP_W-1:0] pf_exp;
-  wire [                47:0] pf_sum;
-  wire                        pf_last;
-  wire                        pf_done;
-  wire                        pb_rd_en;
-  wire [                11:0] pb_rd_addr;
-  wire [   4*`IPR_PROF_W-1:0] pb_rd_data;
+  wire                                pf_valid;
+  wire                                pf_ready;
+  wire [                      TW-1:0] pf_tag;
+  wire [               `IPR_FO_W-1:0] pf_fo;
+  wire [        `IPR_ROOT_SLOT_W-1:0] pf_root;
+  wire [          `IPR_PB_ADDR_W-1:0] pf_base;
+  wire [         `IPR_FFT_LOG2_W-1:0] pf_log2n;
+  wire [              `IPR_EXP_W-1:0] pf_exp;
+  wire [         `IPR_PROF_SUM_W-1:0] pf_sum;
+  wire                                pf_last;
+  wire                                pf_done;
+  wire                                pb_rd_en;
+  wire [          `IPR_PB_ADDR_W-1:0] pb_rd_addr;
+  wire [           4*`IPR_PROF_W-1:0] pb_rd_data;
 
   // detector results
-  wire                        dr_valid;
-  wire [              TW-1:0] dr_tag;
-  wire [                 2:0] dr_fo;
-  wire [                 5:0] dr_pre;
-  wire                        dr_detect;
-  wire [    `IPR_DELAY_W-1:0] dr_delay;
-  wire [    `IPR_POWER_W-1:0] dr_power;
-  wire                        dr_fo_valid;
-  wire [              TW-1:0] dr_fo_tag;
-  wire [                 2:0] dr_fo_index;
-  wire [    `IPR_POWER_W-1:0] dr_noise;
-  wire [      `IPR_EXP_W-1:0] dr_exp;
-  wire                        dr_occ_done;
-  wire [              TW-1:0] dr_occ_tag;
+  wire                                dr_valid;
+  wire [                      TW-1:0] dr_tag;
+  wire [               `IPR_FO_W-1:0] dr_fo;
+  wire [        `IPR_PRE_INDEX_W-1:0] dr_pre;
+  wire                                dr_detect;
+  wire [            `IPR_DELAY_W-1:0] dr_delay;
+  wire [            `IPR_POWER_W-1:0] dr_power;
+  wire                                dr_fo_valid;
+  wire [                      TW-1:0] dr_fo_tag;
+  wire [               `IPR_FO_W-1:0] dr_fo_index;
+  wire [            `IPR_POWER_W-1:0] dr_noise;
+  wire [              `IPR_EXP_W-1:0] dr_exp;
+  wire                                dr_occ_done;
+  wire [                      TW-1:0] dr_occ_tag;
 
   // The readers index the header layout, so each port is placed back at its
   // header positions and every field a reader does not take is zero.
