@@ -221,6 +221,20 @@
 `define IPR_POWER_W          32
 
 // correlation path quantities
+`define IPR_NCO_W            32
+`define IPR_SINE_INDEX_W     12
+`define IPR_SINE_W           15
+`define IPR_POSITION_W       13
+`define IPR_RING_WORD_W      11
+`define IPR_RING_THIRD_W     2
+`define IPR_RING_MAG_W       19
+`define IPR_TWIDDLE_W        17
+`define IPR_TWIDDLE_INDEX_W  13
+`define IPR_SPEC_ADDR_W      10
+`define IPR_OCC_WORDS_W      9
+`define IPR_SHIFT_W          5
+`define IPR_RESIDUE_W        11
+`define IPR_ROOT_U_W         11
 
 // axi control fields
 `define IPR_AXI_LEN_W        8
