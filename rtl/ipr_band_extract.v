@@ -6,9 +6,9 @@ module ipr_band_extract (
 
     // ingest lanes
     input wire                    ing_valid,
-    input wire [             1:0] ing_phase,
+    input wire [`IPR_PHASE_W-1:0] ing_phase,
     input wire [ 2*`IPR_IQ_W-1:0] ing_data,
-    input wire [             1:0] ing_bad,
+    input wire [  `IPR_NLANE-1:0] ing_bad,
     input wire [ `IPR_TIME_W-1:0] ing_time,
     input wire [`IPR_NSTREAM-1:0] ing_slip,
 
@@ -24,12 +24,12 @@ module ipr_band_extract (
     output reg  [`IPR_TAG_W-1:0] bad_tag,
 
     // decimated samples
-    output reg  [            1:0] bx_valid,
-    output reg  [            5:0] bx_stream,
-    output reg  [4*`IPR_BX_W-1:0] bx_data,
-    output reg  [           39:0] bx_index,
-    output reg  [ `IPR_TAG_W-1:0] bx_tag,
-    output wire                   bx_idle
+    output reg  [              `IPR_NLANE-1:0] bx_valid,
+    output reg  [`IPR_NLANE*`IPR_STREAM_W-1:0] bx_stream,
+    output reg  [             4*`IPR_BX_W-1:0] bx_data,
+    output reg  [  `IPR_NLANE*`IPR_KEPT_W-1:0] bx_index,
+    output reg  [              `IPR_TAG_W-1:0] bx_tag,
+    output wire                                bx_idle
 );
 
   localparam TW = `IPR_TAG_W;
@@ -72,30 +72,30 @@ module ipr_band_extract (
   reg [TW-1:0] load_tag_reg;
   reg pend_valid_reg;
   reg [TW-1:0] pend_tag_reg;
-  reg [1:0] pend_mode_reg;
+  reg [`IPR_DEC_W-1:0] pend_mode_reg;
   reg [NS-1:0] pend_mask_reg;
-  reg [31:0] pend_nco_reg;
-  reg [31:0] pend_init_reg;
+  reg [`IPR_NCO_W-1:0] pend_nco_reg;
+  reg [`IPR_NCO_W-1:0] pend_init_reg;
   reg [TIME_W-1:0] pend_arm_t_reg;
   reg [KEPT_W-1:0] pend_kept_reg;
   reg [KEPT_W+3:0] pend_span_reg;
   reg [WIN_W-1:0] pend_win_last_reg;
 
-  wire [1:0] hdr_mode = ctx_rd_hdr[`IPR_CX_DEC];
-  wire [31:0] hdr_nco = ctx_rd_hdr[`IPR_CX_NCO];
+  wire [`IPR_DEC_W-1:0] hdr_mode = ctx_rd_hdr[`IPR_CX_DEC];
+  wire [`IPR_NCO_W-1:0] hdr_nco = ctx_rd_hdr[`IPR_CX_NCO];
   wire hdr_long = (hdr_mode == `IPR_DEC_3) | (hdr_mode == `IPR_DEC_12);
-  wire [31:0] hdr_lead_phase = hdr_long ? {hdr_nco[20:0], 11'd0} : {hdr_nco[23:0], 8'd0};
+  wire [`IPR_NCO_W-1:0] hdr_lead_phase = hdr_long ? {hdr_nco[20:0], 11'd0} : {hdr_nco[23:0], 8'd0};
   wire [  KEPT_W-1:0] hdr_kept = {{(KEPT_W - 4) {1'b0}}, ctx_rd_hdr[`IPR_CX_NREP]} <<
                                    ctx_rd_hdr[`IPR_CX_FFT_LOG2];
 
   wire arm_match = ing_valid & (ing_phase == 2'd0) & pend_valid_reg & (ing_time == pend_arm_t_reg);
 
   // occasion at the front
-  reg [1:0] occ_mode_reg;
+  reg [`IPR_DEC_W-1:0] occ_mode_reg;
   reg [NS-1:0] occ_mask_reg;
   reg [TW-1:0] occ_tag_reg;
-  reg [31:0] occ_nco_reg;
-  reg [31:0] round_phase_reg;
+  reg [`IPR_NCO_W-1:0] occ_nco_reg;
+  reg [`IPR_NCO_W-1:0] round_phase_reg;
   reg arm_round_reg;
   reg win_open_reg;
   reg [WIN_W-1:0] elapsed_reg;
@@ -106,22 +106,22 @@ module ipr_band_extract (
   reg [TW-1:0] next_tag_reg;
   reg [NS-1:0] next_mask_reg;
   reg [KEPT_W-1:0] next_kept_reg;
-  reg [1:0] next_mode_reg;
+  reg [`IPR_DEC_W-1:0] next_mode_reg;
 
   // front stage
   reg f_valid_reg;
-  reg [1:0] f_pair_reg;
+  reg [`IPR_PHASE_W-1:0] f_pair_reg;
   reg f_arm_reg;
-  reg [1:0] f_mode_reg;
-  reg [1:0] f_bad_reg;
+  reg [`IPR_DEC_W-1:0] f_mode_reg;
+  reg [`IPR_NLANE-1:0] f_bad_reg;
   reg [LW-1:0] f_data_reg;
 
   wire [LW-1:0] mix_data;
   wire [5:0] x_side;
   wire x_valid = x_side[0];
-  wire [1:0] x_pair = x_side[2:1];
+  wire [`IPR_PHASE_W-1:0] x_pair = x_side[2:1];
   wire x_arm = x_side[3];
-  wire [1:0] x_mode = x_side[5:4];
+  wire [`IPR_DEC_W-1:0] x_mode = x_side[5:4];
 
   // sample delay line behind the mixer, taps after 4, 8 and 12 cycles
   wire [LW+5:0] tap4;
@@ -130,33 +130,33 @@ module ipr_band_extract (
 
   // filters
   wire d3_valid;
-  wire [1:0] d3_pair;
+  wire [`IPR_PHASE_W-1:0] d3_pair;
   wire d3_arm;
   wire [LW-1:0] d3_data;
   wire hbs_valid;
-  wire [1:0] hbs_pair;
+  wire [`IPR_PHASE_W-1:0] hbs_pair;
   wire hbs_arm;
   wire [LW-1:0] hbs_data;
   wire hb_valid;
-  wire [1:0] hb_pair;
+  wire [`IPR_PHASE_W-1:0] hb_pair;
   wire hb_arm;
   wire [LW-1:0] hb_data;
   wire [LW+3:0] d3_late;
 
   reg hb_in_valid;
-  reg [1:0] hb_in_pair;
+  reg [`IPR_PHASE_W-1:0] hb_in_pair;
   reg hb_in_arm;
   reg [LW-1:0] hb_in_data;
   reg [1:0] hb_rho0;
 
   reg y_valid;
-  reg [1:0] y_pair;
+  reg [`IPR_PHASE_W-1:0] y_pair;
   reg y_arm;
   reg [LW-1:0] y_data;
 
   // output stages
   reg o_valid_reg;
-  reg [1:0] o_pair_reg;
+  reg [`IPR_PHASE_W-1:0] o_pair_reg;
   reg [LW-1:0] o_data_reg;
   reg [IDX_W-1:0] idx_reg;
   reg out_active_reg;
@@ -167,8 +167,8 @@ module ipr_band_extract (
 
   wire idx_kept = ~idx_reg[IDX_W-1] & (idx_reg < {{(IDX_W - KEPT_W) {1'b0}}, out_kept_reg});
   wire emit = o_valid_reg & out_active_reg & idx_kept;
-  wire [1:0] pair_mask = out_mask_reg[{o_pair_reg, 1'b0}+:2];
-  wire [1:0] occ_pair_mask = occ_mask_reg[{f_pair_reg, 1'b0}+:2];
+  wire [`IPR_NLANE-1:0] pair_mask = out_mask_reg[{o_pair_reg, 1'b0}+:2];
+  wire [`IPR_NLANE-1:0] occ_pair_mask = occ_mask_reg[{f_pair_reg, 1'b0}+:2];
   wire damage = f_valid_reg & win_open_reg & |(f_bad_reg & occ_pair_mask);
   wire damage_mark = damage & ~bad_sent_reg;
   wire win_end = f_valid_reg & (f_pair_reg == 2'd3) & (elapsed_reg == pend_win_last_reg);

@@ -11,15 +11,15 @@ module ipr_bx_fir #(
     // branch of the first input round after an arm
     input wire [1:0] rho0,
 
-    input wire                   in_valid,
-    input wire [            1:0] in_pair,
-    input wire                   in_arm,
-    input wire [2*`IPR_IQ_W-1:0] in_data,
+    input wire                    in_valid,
+    input wire [`IPR_PHASE_W-1:0] in_pair,
+    input wire                    in_arm,
+    input wire [ 2*`IPR_IQ_W-1:0] in_data,
 
-    output reg                   out_valid,
-    output reg [            1:0] out_pair,
-    output reg                   out_arm,
-    output reg [2*`IPR_IQ_W-1:0] out_data
+    output reg                    out_valid,
+    output reg [`IPR_PHASE_W-1:0] out_pair,
+    output reg                    out_arm,
+    output reg [ 2*`IPR_IQ_W-1:0] out_data
 );
 
   localparam SW = `IPR_SAMPLE_W;
@@ -31,47 +31,47 @@ module ipr_bx_fir #(
   localparam signed [ACC_W-SW:0] SAT_MAX = 17'sd32767;
   localparam signed [ACC_W-SW:0] SAT_MIN = -17'sd32768;
 
-  reg        [            1:0] rho_reg;
-  reg                          arm_pend_reg;
-  wire       [            1:0] rho = in_arm ? rho0 : rho_reg;
-  wire                         complete = in_valid & (rho == 2'd0);
+  reg        [             1:0] rho_reg;
+  reg                           arm_pend_reg;
+  wire       [             1:0] rho = in_arm ? rho0 : rho_reg;
+  wire                          complete = in_valid & (rho == 2'd0);
 
-  wire       [    NACC*CW-1:0] coef;
+  wire       [     NACC*CW-1:0] coef;
 
   // input stage
-  reg                          e1_valid_reg;
-  reg        [            1:0] e1_pair_reg;
-  reg                          e1_done_reg;
-  reg                          e1_arm_reg;
-  reg        [    NACC*CW-1:0] e1_coef_reg;
-  reg        [2*`IPR_IQ_W-1:0] e1_data_reg;
+  reg                           e1_valid_reg;
+  reg        [`IPR_PHASE_W-1:0] e1_pair_reg;
+  reg                           e1_done_reg;
+  reg                           e1_arm_reg;
+  reg        [     NACC*CW-1:0] e1_coef_reg;
+  reg        [ 2*`IPR_IQ_W-1:0] e1_data_reg;
 
   // products
-  reg                          e2_valid_reg;
-  reg        [            1:0] e2_pair_reg;
-  reg                          e2_done_reg;
-  reg                          e2_arm_reg;
-  reg        [            3:0] e2_select_reg                       [       0:3];
-  reg        [       NROW-1:0] e2_write_reg;
-  reg signed [      ACC_W-1:0] prod_reg                            [0:4*NACC-1];
+  reg                           e2_valid_reg;
+  reg        [`IPR_PHASE_W-1:0] e2_pair_reg;
+  reg                           e2_done_reg;
+  reg                           e2_arm_reg;
+  reg        [             3:0] e2_select_reg                       [       0:3];
+  reg        [        NROW-1:0] e2_write_reg;
+  reg signed [       ACC_W-1:0] prod_reg                            [0:4*NACC-1];
 
   // accumulation, one row of partial sums for each lane, component and pair
-  wire       [ NACC*ACC_W-1:0] acc_row                             [  0:NROW-1];
-  reg        [ NACC*ACC_W-1:0] acc_sel                             [       0:3];
-  reg        [ NACC*ACC_W-1:0] acc_next                            [       0:3];
-  reg signed [      ACC_W-1:0] sum                                 [0:4*NACC-1];
-  reg                          e3_valid_reg;
-  reg        [            1:0] e3_pair_reg;
-  reg                          e3_arm_reg;
-  reg signed [      ACC_W-1:0] result_reg                          [       0:3];
+  wire       [  NACC*ACC_W-1:0] acc_row                             [  0:NROW-1];
+  reg        [  NACC*ACC_W-1:0] acc_sel                             [       0:3];
+  reg        [  NACC*ACC_W-1:0] acc_next                            [       0:3];
+  reg signed [       ACC_W-1:0] sum                                 [0:4*NACC-1];
+  reg                           e3_valid_reg;
+  reg        [`IPR_PHASE_W-1:0] e3_pair_reg;
+  reg                           e3_arm_reg;
+  reg signed [       ACC_W-1:0] result_reg                          [       0:3];
 
-  reg signed [      ACC_W-1:0] rounded                             [       0:3];
-  reg signed [     ACC_W-SW:0] scaled                              [       0:3];
+  reg signed [       ACC_W-1:0] rounded                             [       0:3];
+  reg signed [      ACC_W-SW:0] scaled                              [       0:3];
 
-  integer                      lane;
-  integer                      comp;
-  integer                      a;
-  integer                      p;
+  integer                       lane;
+  integer                       comp;
+  integer                       a;
+  integer                       p;
 
   generate
     if (FILTER == 0) begin : g_hb

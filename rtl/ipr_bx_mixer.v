@@ -1,10 +1,10 @@
 `include "ipr_defs.vh"
 
 module ipr_bx_mixer (
-    input  wire                     clk,
-    input  wire [             11:0] phase_index,
-    input  wire [  2*`IPR_IQ_W-1:0] in_data,
-    output reg  [2*`IPR_BX_W*2-1:0] out_data
+    input  wire                         clk,
+    input  wire [`IPR_SINE_INDEX_W-1:0] phase_index,
+    input  wire [      2*`IPR_IQ_W-1:0] in_data,
+    output reg  [    2*`IPR_BX_W*2-1:0] out_data
 );
 
   localparam SW = `IPR_SAMPLE_W;
@@ -18,11 +18,11 @@ module ipr_bx_mixer (
   wire       [            9:0] offset = phase_index[9:0];
   wire       [            9:0] sin_addr = quadrant[0] ? ~offset : offset;
   wire       [            9:0] cos_addr = quadrant[0] ? offset : ~offset;
-  wire       [           14:0] sin_mag;
-  wire       [           14:0] cos_mag;
+  wire       [`IPR_SINE_W-1:0] sin_mag;
+  wire       [`IPR_SINE_W-1:0] cos_mag;
 
-  reg        [           14:0] sin_mag_reg;
-  reg        [           14:0] cos_mag_reg;
+  reg        [`IPR_SINE_W-1:0] sin_mag_reg;
+  reg        [`IPR_SINE_W-1:0] cos_mag_reg;
   reg                          sin_neg_reg;
   reg                          cos_neg_reg;
   reg signed [         SW-1:0] sin_reg;

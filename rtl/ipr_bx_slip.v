@@ -6,8 +6,8 @@ module ipr_bx_slip (
 
     // ingest lanes and slips
     input wire                    ing_valid,
-    input wire [             1:0] ing_phase,
-    input wire [             1:0] ing_bad,
+    input wire [`IPR_PHASE_W-1:0] ing_phase,
+    input wire [  `IPR_NLANE-1:0] ing_bad,
     input wire [ `IPR_TIME_W-1:0] ing_time,
     input wire [`IPR_NSTREAM-1:0] ing_slip,
 
