@@ -1,27 +1,27 @@
 `include "ipr_defs.vh"
 
 module ipr_cp_window (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire [                1:0] bx_valid,
-    input  wire [                5:0] bx_stream,
-    input  wire [    4*`IPR_BX_W-1:0] bx_data,
-    input  wire [               39:0] bx_index,
-    input  wire [     `IPR_TAG_W-1:0] bx_tag,
-    output wire [     `IPR_TAG_W-1:0] ctx_rd_tag,
+    input  wire                                clk,
+    input  wire                                rst_n,
+    input  wire [              `IPR_NLANE-1:0] bx_valid,
+    input  wire [`IPR_NLANE*`IPR_STREAM_W-1:0] bx_stream,
+    input  wire [             4*`IPR_BX_W-1:0] bx_data,
+    input  wire [  `IPR_NLANE*`IPR_KEPT_W-1:0] bx_index,
+    input  wire [              `IPR_TAG_W-1:0] bx_tag,
+    output wire [              `IPR_TAG_W-1:0] ctx_rd_tag,
     // only the size, repetition count and stream mask are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [      `IPR_CX_W-1:0] ctx_rd_hdr,
+    input  wire [               `IPR_CX_W-1:0] ctx_rd_hdr,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                       fin_valid,
-    input  wire                       fin_ready,
-    output wire [8*`IPR_FFT_IN_W-1:0] fin_data,
-    output wire                       fin_first,
-    output wire                       fin_last,
-    output wire [     `IPR_TAG_W-1:0] fin_tag,
-    output wire [                2:0] fin_stream,
-    output wire [                3:0] fin_log2n,
-    output wire [     `IPR_EXP_W-1:0] fin_exp
+    output wire                                fin_valid,
+    input  wire                                fin_ready,
+    output wire [         8*`IPR_FFT_IN_W-1:0] fin_data,
+    output wire                                fin_first,
+    output wire                                fin_last,
+    output wire [              `IPR_TAG_W-1:0] fin_tag,
+    output wire [           `IPR_STREAM_W-1:0] fin_stream,
+    output wire [         `IPR_FFT_LOG2_W-1:0] fin_log2n,
+    output wire [              `IPR_EXP_W-1:0] fin_exp
 );
 
   localparam NSTREAM = `IPR_NSTREAM;
@@ -42,11 +42,11 @@ module ipr_cp_window (
   // context read, the header returns with the registered samples
   assign ctx_rd_tag = bx_tag;
 
-  reg [            1:0] bx_valid_reg;
-  reg [            5:0] bx_stream_reg;
-  reg [4*`IPR_BX_W-1:0] bx_data_reg;
-  reg [           39:0] bx_index_reg;
-  reg [         TW-1:0] bx_tag_reg;
+  reg [              `IPR_NLANE-1:0] bx_valid_reg;
+  reg [`IPR_NLANE*`IPR_STREAM_W-1:0] bx_stream_reg;
+  reg [             4*`IPR_BX_W-1:0] bx_data_reg;
+  reg [  `IPR_NLANE*`IPR_KEPT_W-1:0] bx_index_reg;
+  reg [                      TW-1:0] bx_tag_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -60,15 +60,15 @@ module ipr_cp_window (
     bx_tag_reg    <= bx_tag;
   end
 
-  wire [3:0] hdr_log2n = ctx_rd_hdr[`IPR_CX_FFT_LOG2];
-  wire [3:0] hdr_nrep = ctx_rd_hdr[`IPR_CX_NREP];
-  wire [7:0] hdr_smask = ctx_rd_hdr[`IPR_CX_SMASK];
+  wire [`IPR_FFT_LOG2_W-1:0] hdr_log2n = ctx_rd_hdr[`IPR_CX_FFT_LOG2];
+  wire [`IPR_NREP_W-1:0] hdr_nrep = ctx_rd_hdr[`IPR_CX_NREP];
+  wire [`IPR_SMASK_W-1:0] hdr_smask = ctx_rd_hdr[`IPR_CX_SMASK];
 
   // occasion in progress
   reg [TW-1:0] occ_tag_reg;
-  reg [3:0] occ_log2n_reg;
-  reg [7:0] occ_smask_reg;
-  reg [1:0] base_third_reg;
+  reg [`IPR_FFT_LOG2_W-1:0] occ_log2n_reg;
+  reg [`IPR_SMASK_W-1:0] occ_smask_reg;
+  reg [`IPR_RING_THIRD_W-1:0] base_third_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -84,17 +84,17 @@ module ipr_cp_window (
 
   // repetition and position of each lane
   reg [NSTREAM-1:0] lane_hit[0:1];
-  reg [12:0] lane_position[0:1];
-  reg [1:0] lane_first;
-  reg [1:0] lane_last;
-  reg [1:0] lane_end;
+  reg [`IPR_POSITION_W-1:0] lane_position[0:1];
+  reg [`IPR_NLANE-1:0] lane_first;
+  reg [`IPR_NLANE-1:0] lane_last;
+  reg [`IPR_NLANE-1:0] lane_end;
   integer k;
 
   always @(*) begin
     for (k = 0; k < 2; k = k + 1) begin : l_lane
-      reg [19:0] index;
+      reg [`IPR_KEPT_W-1:0] index;
       reg [19:0] rep;
-      index = bx_index_reg[20*k+:20];
+      index = bx_index_reg[`IPR_KEPT_W*k+:`IPR_KEPT_W];
       rep = index >> hdr_log2n;
       lane_first[k] = rep == 20'd0;
       lane_last[k] = rep == {16'd0, hdr_nrep} - 20'd1;
@@ -106,15 +106,15 @@ module ipr_cp_window (
 
   // ring, one slice of three banks per stream
   wire [NSTREAM-1:0] stream_done;
-  wire [19*NSTREAM-1:0] stream_peak;
+  wire [`IPR_RING_MAG_W*NSTREAM-1:0] stream_peak;
   wire [WORD_W-1:0] stream_rd_data[0:NSTREAM-1];
   // observed by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [3*NSTREAM-1:0] bank_clash;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NSTREAM-1:0] rd_en;
-  wire [10:0] rd_word;
-  wire [1:0] rd_base_third;
+  wire [`IPR_RING_WORD_W-1:0] rd_word;
+  wire [`IPR_RING_THIRD_W-1:0] rd_base_third;
 
   genvar s;
   generate
@@ -144,7 +144,7 @@ module ipr_cp_window (
   endgenerate
 
   // the occasion ends with the last word of its highest stream
-  reg [2:0] top_stream;
+  reg [`IPR_STREAM_W-1:0] top_stream;
   integer t;
 
   always @(*) begin
@@ -222,19 +222,19 @@ module ipr_cp_window (
 
   wire [JOB_W-1:0] head = job_reg[job_rd_ptr_reg];
   wire [TW-1:0] head_tag = head[0+:TW];
-  wire [3:0] head_log2n = head[TW+:4];
-  wire [7:0] head_smask = head[TW+4+:8];
-  wire [1:0] head_base = head[TW+12+:2];
+  wire [`IPR_FFT_LOG2_W-1:0] head_log2n = head[TW+:4];
+  wire [`IPR_SMASK_W-1:0] head_smask = head[TW+4+:8];
+  wire [`IPR_RING_THIRD_W-1:0] head_base = head[TW+12+:2];
   wire [5*NSTREAM-1:0] head_bits = head[TW+14+:5*NSTREAM];
 
   // reader walks the streams of the mask in order
   reg reading_reg;
-  reg [2:0] read_stream_reg;
-  reg [10:0] read_word_reg;
+  reg [`IPR_STREAM_W-1:0] read_stream_reg;
+  reg [`IPR_RING_WORD_W-1:0] read_word_reg;
 
-  wire [10:0] last_word = ~(11'h7ff << (head_log2n - 4'd2));
-  reg [2:0] first_stream;
-  reg [2:0] next_stream;
+  wire [`IPR_RING_WORD_W-1:0] last_word = ~(11'h7ff << (head_log2n - 4'd2));
+  reg [`IPR_STREAM_W-1:0] first_stream;
+  reg [`IPR_STREAM_W-1:0] next_stream;
   reg next_exists;
 
   always @(*) begin
@@ -330,11 +330,11 @@ module ipr_cp_window (
   wire [FIELD_W-1:0] read_field = read_field_reg[READ_LATENCY];
   reg ring_valid_reg;
   reg [WORD_W-1:0] ring_word_reg;
-  reg [2:0] ring_stream_reg;
+  reg [`IPR_STREAM_W-1:0] ring_stream_reg;
   reg ring_first_reg;
   reg ring_last_reg;
   reg [TW-1:0] ring_tag_reg;
-  reg [3:0] ring_log2n_reg;
+  reg [`IPR_FFT_LOG2_W-1:0] ring_log2n_reg;
   reg [4:0] ring_bits_reg;
   reg ring_right_reg;
   reg ring_half_reg;
@@ -390,11 +390,11 @@ module ipr_cp_window (
 
   reg norm_valid_reg;
   reg [8*OUT_W-1:0] norm_data_reg;
-  reg [2:0] norm_stream_reg;
+  reg [`IPR_STREAM_W-1:0] norm_stream_reg;
   reg norm_first_reg;
   reg norm_last_reg;
   reg [TW-1:0] norm_tag_reg;
-  reg [3:0] norm_log2n_reg;
+  reg [`IPR_FFT_LOG2_W-1:0] norm_log2n_reg;
   reg [`IPR_EXP_W-1:0] norm_exp_reg;
 
   always @(posedge clk) begin

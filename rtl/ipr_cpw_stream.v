@@ -1,31 +1,33 @@
+`include "ipr_defs.vh"
+
 module ipr_cpw_stream (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         sample_valid,
-    input  wire [ 31:0] sample_data,
-    input  wire [ 12:0] sample_position,
-    input  wire         sample_rep_first,
-    input  wire         sample_rep_last,
-    input  wire         sample_block_end,
-    input  wire [  1:0] base_third,
-    input  wire         rd_en,
-    input  wire [ 10:0] rd_word,
-    input  wire [  1:0] rd_base_third,
-    output wire [159:0] rd_data,
-    output wire [ 18:0] peak,
-    output wire         done,
-    output wire [  2:0] bank_clash
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         sample_valid,
+    input  wire [        `IPR_IQ_W-1:0] sample_data,
+    input  wire [  `IPR_POSITION_W-1:0] sample_position,
+    input  wire                         sample_rep_first,
+    input  wire                         sample_rep_last,
+    input  wire                         sample_block_end,
+    input  wire [`IPR_RING_THIRD_W-1:0] base_third,
+    input  wire                         rd_en,
+    input  wire [ `IPR_RING_WORD_W-1:0] rd_word,
+    input  wire [`IPR_RING_THIRD_W-1:0] rd_base_third,
+    output wire [    8*`IPR_RING_W-1:0] rd_data,
+    output wire [  `IPR_RING_MAG_W-1:0] peak,
+    output wire                         done,
+    output wire [                  2:0] bank_clash
 );
 
-  localparam SAMPLE_W = 16;
-  localparam RING_W = 20;
+  localparam SAMPLE_W = `IPR_SAMPLE_W;
+  localparam RING_W = `IPR_RING_W;
   localparam WORD_W = 8 * RING_W;
   localparam DEPTH = 1024;
   localparam ADDR_W = 10;
   localparam BANKS = 3;
 
-  function [1:0] third_of;
-    input [1:0] base;
+  function [`IPR_RING_THIRD_W-1:0] third_of;
+    input [`IPR_RING_THIRD_W-1:0] base;
     input high;
     reg [2:0] sum;
     begin
@@ -35,9 +37,9 @@ module ipr_cpw_stream (
   endfunction
 
   // gather three samples, the fourth completes the word
-  reg  [31:0] gather_reg                                  [0:2];
-  wire [ 1:0] slot = sample_position[1:0];
-  wire        word_ready = sample_valid && (slot == 2'd3);
+  reg  [`IPR_IQ_W-1:0] gather_reg                                  [0:2];
+  wire [          1:0] slot = sample_position[1:0];
+  wire                 word_ready = sample_valid && (slot == 2'd3);
 
   always @(posedge clk) begin
     if (sample_valid && slot != 2'd3) begin
@@ -59,15 +61,15 @@ module ipr_cpw_stream (
   end
 
   // word operation, held until the next word of the stream
-  reg              op_valid_reg;
-  reg              op_first_reg;
-  reg              op_last_reg;
-  reg              op_end_reg;
-  reg              op_peak_clear_reg;
-  reg [ADDR_W-1:0] op_word_reg;
-  reg [       1:0] op_third_reg;
-  reg [WORD_W-1:0] op_data_reg;
-  reg [ BANKS-1:0] op_pick_reg;
+  reg                         op_valid_reg;
+  reg                         op_first_reg;
+  reg                         op_last_reg;
+  reg                         op_end_reg;
+  reg                         op_peak_clear_reg;
+  reg [           ADDR_W-1:0] op_word_reg;
+  reg [`IPR_RING_THIRD_W-1:0] op_third_reg;
+  reg [           WORD_W-1:0] op_data_reg;
+  reg [            BANKS-1:0] op_pick_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -110,9 +112,9 @@ module ipr_cpw_stream (
   end
 
   // transform read request
-  reg              req_en_reg;
-  reg [ADDR_W-1:0] req_word_reg;
-  reg [       1:0] req_third_reg;
+  reg                         req_en_reg;
+  reg [           ADDR_W-1:0] req_word_reg;
+  reg [`IPR_RING_THIRD_W-1:0] req_third_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -127,10 +129,10 @@ module ipr_cpw_stream (
   end
 
   // transform read on its way through the bank
-  reg             rd_cmd_valid_reg;
-  reg             rd_ram_valid_reg;
-  reg [      1:0] rd_cmd_third_reg;
-  reg [BANKS-1:0] rd_ram_pick_reg;
+  reg                         rd_cmd_valid_reg;
+  reg                         rd_ram_valid_reg;
+  reg [`IPR_RING_THIRD_W-1:0] rd_cmd_third_reg;
+  reg [            BANKS-1:0] rd_ram_pick_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -235,8 +237,8 @@ module ipr_cpw_stream (
   reg final_valid_reg;
   reg final_clear_reg;
   reg final_end_reg;
-  reg [18:0] final_magnitude;
-  reg [18:0] peak_reg;
+  reg [`IPR_RING_MAG_W-1:0] final_magnitude;
+  reg [`IPR_RING_MAG_W-1:0] peak_reg;
   reg done_reg;
 
   always @(posedge clk) begin
