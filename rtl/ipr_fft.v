@@ -9,8 +9,8 @@ module ipr_fft (
     input  wire                        fin_first,
     input  wire                        fin_last,
     input  wire [      `IPR_TAG_W-1:0] fin_tag,
-    input  wire [                 2:0] fin_stream,
-    input  wire [                 3:0] fin_log2n,
+    input  wire [   `IPR_STREAM_W-1:0] fin_stream,
+    input  wire [ `IPR_FFT_LOG2_W-1:0] fin_log2n,
     input  wire [      `IPR_EXP_W-1:0] fin_exp,
     output wire                        fout_valid,
     output wire [8*`IPR_FFT_OUT_W-1:0] fout_data,
@@ -18,12 +18,12 @@ module ipr_fft (
     output wire                        fout_first,
     output wire                        fout_last,
     output wire [      `IPR_TAG_W-1:0] fout_tag,
-    output wire [                 2:0] fout_stream,
-    output wire [                 3:0] fout_log2n,
+    output wire [   `IPR_STREAM_W-1:0] fout_stream,
+    output wire [ `IPR_FFT_LOG2_W-1:0] fout_log2n,
     output wire [      `IPR_EXP_W-1:0] fout_exp
 );
 
-  localparam META_W = `IPR_TAG_W + 3;
+  localparam META_W = `IPR_TAG_W + `IPR_STREAM_W;
 
   wire [META_W-1:0] out_meta;
 
@@ -54,7 +54,7 @@ module ipr_fft (
       .out_exp   (fout_exp)
   );
 
-  assign fout_tag    = out_meta[3+:`IPR_TAG_W];
-  assign fout_stream = out_meta[2:0];
+  assign fout_tag    = out_meta[`IPR_STREAM_W+:`IPR_TAG_W];
+  assign fout_stream = out_meta[`IPR_STREAM_W-1:0];
 
 endmodule

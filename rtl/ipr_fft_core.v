@@ -1,55 +1,57 @@
+`include "ipr_defs.vh"
+
 module ipr_fft_core #(
     parameter DATA_W    = 18,
     parameter META_W    = 8,
     parameter LOG2N_MIN = 8,
     parameter LOG2N_MAX = 13
 ) (
-    input  wire                clk,
-    input  wire                rst_n,
-    input  wire                in_valid,
-    output wire                in_ready,
-    input  wire [8*DATA_W-1:0] in_data,
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       in_valid,
+    output wire                       in_ready,
+    input  wire [       8*DATA_W-1:0] in_data,
     // framing comes from the beat count, the flags are checked by assertions
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire                in_first,
-    input  wire                in_last,
+    input  wire                       in_first,
+    input  wire                       in_last,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [         3:0] in_log2n,
-    input  wire                in_inverse,
-    input  wire [  META_W-1:0] in_meta,
-    input  wire [         7:0] in_exp,
-    output wire                out_valid,
-    output wire [8*DATA_W-1:0] out_data,
-    output wire [    4*13-1:0] out_index,
-    output wire                out_first,
-    output wire                out_last,
-    output wire [         3:0] out_log2n,
-    output wire [  META_W-1:0] out_meta,
-    output wire [         7:0] out_exp
+    input  wire [`IPR_FFT_LOG2_W-1:0] in_log2n,
+    input  wire                       in_inverse,
+    input  wire [         META_W-1:0] in_meta,
+    input  wire [     `IPR_EXP_W-1:0] in_exp,
+    output wire                       out_valid,
+    output wire [       8*DATA_W-1:0] out_data,
+    output wire [   4*`IPR_BIN_W-1:0] out_index,
+    output wire                       out_first,
+    output wire                       out_last,
+    output wire [`IPR_FFT_LOG2_W-1:0] out_log2n,
+    output wire [         META_W-1:0] out_meta,
+    output wire [     `IPR_EXP_W-1:0] out_exp
 );
 
   localparam W = DATA_W + 1;
   localparam NSTAGE = LOG2N_MAX - 2;
   localparam TAG_W = LOG2N_MAX - 2;
-  localparam INDEX_W = 13;
+  localparam INDEX_W = `IPR_BIN_W;
   localparam STAGE_LAT = 5;
   localparam RADIX4_LAT = 8;
   localparam PIPE_LAT = STAGE_LAT * NSTAGE + RADIX4_LAT;
   localparam TIME_W = 14;
   localparam JOB_DEPTH = 4;
   localparam JOB_PTR_W = 2;
-  localparam JOB_W = TIME_W + 4 + 1 + META_W + 8;
+  localparam JOB_W = TIME_W + `IPR_FFT_LOG2_W + 1 + META_W + `IPR_EXP_W;
 
   // job fields
   localparam JOB_EXP_LSB = 0;
-  localparam JOB_META_LSB = JOB_EXP_LSB + 8;
+  localparam JOB_META_LSB = JOB_EXP_LSB + `IPR_EXP_W;
   localparam JOB_INV_BIT = JOB_META_LSB + META_W;
   localparam JOB_LOG2N_LSB = JOB_INV_BIT + 1;
-  localparam JOB_START_LSB = JOB_LOG2N_LSB + 4;
+  localparam JOB_START_LSB = JOB_LOG2N_LSB + `IPR_FFT_LOG2_W;
 
   // size masks
   function [TAG_W-1:0] position_mask;
-    input [3:0] log2n;
+    input [`IPR_FFT_LOG2_W-1:0] log2n;
     begin
       position_mask = ~({TAG_W{1'b1}} << (log2n - 4'd2));
     end
@@ -59,7 +61,7 @@ module ipr_fft_core #(
   reg mid_job_reg;
   reg [TAG_W-1:0] beat_count_reg;
   reg [TAG_W-1:0] tag_reg;
-  reg [3:0] size_reg;
+  reg [`IPR_FFT_LOG2_W-1:0] size_reg;
   reg [TIME_W-1:0] time_reg;
   reg [JOB_PTR_W:0] job_count_reg;
 
@@ -118,7 +120,7 @@ module ipr_fft_core #(
     end
   end
 
-  wire [7:0] job_exp = in_exp + {4'd0, in_log2n} + 8'd1;
+  wire [`IPR_EXP_W-1:0] job_exp = in_exp + {4'd0, in_log2n} + 8'd1;
 
   always @(posedge clk) begin
     if (accept_start) begin
@@ -197,7 +199,7 @@ module ipr_fft_core #(
   // output timing from the job's start time
   wire [JOB_W-1:0] head = job_reg[job_rd_ptr_reg];
   wire [TIME_W-1:0] head_start = head[JOB_START_LSB+:TIME_W];
-  wire [3:0] head_log2n = head[JOB_LOG2N_LSB+:4];
+  wire [`IPR_FFT_LOG2_W-1:0] head_log2n = head[JOB_LOG2N_LSB+:`IPR_FFT_LOG2_W];
   wire [TAG_W-1:0] head_mask = position_mask(head_log2n);
   wire [TIME_W-1:0] head_latency = PIPE_LAT[TIME_W-1:0] + {{(TIME_W - TAG_W) {1'b0}}, head_mask} + 1'b1;
 
@@ -230,9 +232,9 @@ module ipr_fft_core #(
   reg [4*INDEX_W-1:0] out_index_reg;
   reg out_first_reg;
   reg out_last_reg;
-  reg [3:0] out_log2n_reg;
+  reg [`IPR_FFT_LOG2_W-1:0] out_log2n_reg;
   reg [META_W-1:0] out_meta_reg;
-  reg [7:0] out_exp_reg;
+  reg [`IPR_EXP_W-1:0] out_exp_reg;
 
   wire [TAG_W-1:0] out_position = radix4_tag & head_mask;
   reg [TAG_W-1:0] out_reversed;

@@ -1,3 +1,5 @@
+`include "ipr_defs.vh"
+
 module ipr_fft_radix4 #(
     parameter W     = 19,
     parameter TAG_W = 11
@@ -11,8 +13,8 @@ module ipr_fft_radix4 #(
     output wire [TAG_W-1:0] out_tag
 );
 
-  localparam TW_W = 17;
-  localparam TW_INDEX_W = 13;
+  localparam TW_W = `IPR_TWIDDLE_W;
+  localparam TW_INDEX_W = `IPR_TWIDDLE_INDEX_W;
   localparam REV_W = 11;
   localparam CMUL_LAT = 4;
   localparam LAT = CMUL_LAT + 4;

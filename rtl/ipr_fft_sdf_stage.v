@@ -1,3 +1,5 @@
+`include "ipr_defs.vh"
+
 module ipr_fft_sdf_stage #(
     parameter W       = 19,
     parameter LOG2H   = 10,
@@ -14,8 +16,8 @@ module ipr_fft_sdf_stage #(
 );
 
   localparam H = 1 << LOG2H;
-  localparam TW_W = 17;
-  localparam TW_INDEX_W = 13;
+  localparam TW_W = `IPR_TWIDDLE_W;
+  localparam TW_INDEX_W = `IPR_TWIDDLE_INDEX_W;
   localparam LANES = 4;
   localparam LINE_W = 8 * W;
   localparam CMUL_LAT = 4;

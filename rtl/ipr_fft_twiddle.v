@@ -1,18 +1,20 @@
+`include "ipr_defs.vh"
+
 module ipr_fft_twiddle (
-    input  wire [12:0] index,
-    output reg  [16:0] tw_cos,
-    output reg  [16:0] tw_sin
+    input wire [`IPR_TWIDDLE_INDEX_W-1:0] index,
+    output reg [`IPR_TWIDDLE_W-1:0] tw_cos,
+    output reg [`IPR_TWIDDLE_W-1:0] tw_sin
 );
 
-  localparam TW_W = 17;
+  localparam TW_W = `IPR_TWIDDLE_W;
   localparam OCTANT = 1024;
 
-  wire [ 1:0] quadrant = index[12:11];
-  wire [10:0] offset = index[10:0];
-  wire        direct = (offset <= OCTANT);
-  wire [10:0] mirror = 11'd0 - offset;
-  wire [10:0] octant_addr = direct ? offset : mirror;
-  wire [33:0] octant_value;
+  wire [                 1:0] quadrant = index[12:11];
+  wire [                10:0] offset = index[10:0];
+  wire                        direct = (offset <= OCTANT);
+  wire [                10:0] mirror = 11'd0 - offset;
+  wire [                10:0] octant_addr = direct ? offset : mirror;
+  wire [2*`IPR_TWIDDLE_W-1:0] octant_value;
 
   ipr_fft_twiddle_octant u_octant (
       .addr (octant_addr),
