@@ -4,22 +4,22 @@ module ipr_sc_extract #(
     parameter TW      = `IPR_TAG_W,
     parameter CXW     = `IPR_CX_W,
     parameter DW      = `IPR_FFT_OUT_W,
-    parameter ADDR_W  = 10,
-    parameter SHIFT_W = 5
+    parameter ADDR_W  = `IPR_SPEC_ADDR_W,
+    parameter SHIFT_W = `IPR_SHIFT_W
 ) (
     input wire clk,
     input wire rst_n,
 
     // forward transform output
-    input wire                    fout_valid,
-    input wire [        8*DW-1:0] fout_data,
-    input wire [4*`IPR_BIN_W-1:0] fout_bin,
-    input wire                    fout_first,
-    input wire                    fout_last,
-    input wire [          TW-1:0] fout_tag,
-    input wire [             2:0] fout_stream,
-    input wire [             3:0] fout_log2n,
-    input wire [  `IPR_EXP_W-1:0] fout_exp,
+    input wire                       fout_valid,
+    input wire [           8*DW-1:0] fout_data,
+    input wire [   4*`IPR_BIN_W-1:0] fout_bin,
+    input wire                       fout_first,
+    input wire                       fout_last,
+    input wire [             TW-1:0] fout_tag,
+    input wire [  `IPR_STREAM_W-1:0] fout_stream,
+    input wire [`IPR_FFT_LOG2_W-1:0] fout_log2n,
+    input wire [     `IPR_EXP_W-1:0] fout_exp,
 
     // context read
     output wire [ TW-1:0] sc_rd_tag,
@@ -29,21 +29,21 @@ module ipr_sc_extract #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     // spectrum store writes
-    output reg [         3:0] st_wr_en,
-    output reg [         3:0] st_wr_half,
-    output reg [         2:0] st_wr_stream,
-    output reg [4*ADDR_W-1:0] st_wr_addr,
-    output reg [  4*2*DW-1:0] st_wr_data,
+    output reg [              3:0] st_wr_en,
+    output reg [              3:0] st_wr_half,
+    output reg [`IPR_STREAM_W-1:0] st_wr_stream,
+    output reg [     4*ADDR_W-1:0] st_wr_addr,
+    output reg [       4*2*DW-1:0] st_wr_data,
 
     // spectrum complete
-    output reg                  sx_valid,
-    output reg [        TW-1:0] sx_tag,
-    output reg [           2:0] sx_stream,
-    output reg                  sx_half,
-    output reg                  sx_double,
-    output reg                  sx_first,
-    output reg [ 8*SHIFT_W-1:0] sx_shift,
-    output reg [`IPR_EXP_W-1:0] sx_exp,
+    output reg                     sx_valid,
+    output reg [           TW-1:0] sx_tag,
+    output reg [`IPR_STREAM_W-1:0] sx_stream,
+    output reg                     sx_half,
+    output reg                     sx_double,
+    output reg                     sx_first,
+    output reg [    8*SHIFT_W-1:0] sx_shift,
+    output reg [   `IPR_EXP_W-1:0] sx_exp,
 
     // half released by the correlator
     /* verilator lint_off UNUSEDSIGNAL */
@@ -62,15 +62,15 @@ module ipr_sc_extract #(
   localparam HALF_WORDS = 844;
 
   // stage 1: beat with its context
-  reg                  s1_valid_reg;
-  reg [      8*DW-1:0] s1_data_reg;
-  reg [      4*BW-1:0] s1_bin_reg;
-  reg                  s1_first_reg;
-  reg                  s1_last_reg;
-  reg [        TW-1:0] s1_tag_reg;
-  reg [           2:0] s1_stream_reg;
-  reg [           3:0] s1_log2n_reg;
-  reg [`IPR_EXP_W-1:0] s1_exp_reg;
+  reg                       s1_valid_reg;
+  reg [           8*DW-1:0] s1_data_reg;
+  reg [           4*BW-1:0] s1_bin_reg;
+  reg                       s1_first_reg;
+  reg                       s1_last_reg;
+  reg [             TW-1:0] s1_tag_reg;
+  reg [  `IPR_STREAM_W-1:0] s1_stream_reg;
+  reg [`IPR_FFT_LOG2_W-1:0] s1_log2n_reg;
+  reg [     `IPR_EXP_W-1:0] s1_exp_reg;
 
   assign sc_rd_tag = fout_tag;
 
@@ -94,9 +94,9 @@ module ipr_sc_extract #(
   end
 
   // occasion parameters
-  wire [1:0] lcode = sc_rd_hdr[`IPR_CX_LCODE];
-  wire [1:0] fdm_log2 = sc_rd_hdr[`IPR_CX_FDM_LOG2];
-  wire [7:0] smask = sc_rd_hdr[`IPR_CX_SMASK];
+  wire [`IPR_LCODE_W-1:0] lcode = sc_rd_hdr[`IPR_CX_LCODE];
+  wire [`IPR_FDM_LOG2_W-1:0] fdm_log2 = sc_rd_hdr[`IPR_CX_FDM_LOG2];
+  wire [`IPR_SMASK_W-1:0] smask = sc_rd_hdr[`IPR_CX_SMASK];
   wire [3:0] fdm_count = 4'd1 << fdm_log2;
   wire [8*BW-1:0] occ_bins = {
     sc_rd_hdr[`IPR_CX_BIN7],
@@ -109,8 +109,8 @@ module ipr_sc_extract #(
     sc_rd_hdr[`IPR_CX_BIN0]
   };
 
-  reg [10:0] seq_len;
-  reg [8:0] group_words;
+  reg [`IPR_SEQ_LEN_W-1:0] seq_len;
+  reg [`IPR_OCC_WORDS_W-1:0] group_words;
   always @(*) begin
     case (lcode)
       `IPR_L_139: begin
@@ -132,12 +132,12 @@ module ipr_sc_extract #(
     endcase
   end
 
-  wire    [11:0] region_words = group_words * fdm_count;
-  wire           occ_double = (region_words > HALF_WORDS);
+  wire    [             11:0] region_words = group_words * fdm_count;
+  wire                        occ_double = (region_words > HALF_WORDS);
 
   // lowest stream of the mask
-  reg     [ 2:0] first_stream;
-  integer        i;
+  reg     [`IPR_STREAM_W-1:0] first_stream;
+  integer                     i;
   always @(*) begin
     first_stream = 3'd0;
     for (i = 7; i >= 0; i = i - 1) begin
@@ -208,9 +208,9 @@ module ipr_sc_extract #(
   end
 
   // per-occasion word bases
-  reg [8*ADDR_W-1:0] occ_base;
-  reg [         7:0] occ_half;
-  reg [         2:0] f_local;
+  reg [ 8*ADDR_W-1:0] occ_base;
+  reg [          7:0] occ_half;
+  reg [`IPR_FO_W-1:0] f_local;
   always @(*) begin
     for (f = 0; f < 8; f = f + 1) begin
       if (beat_double) begin
@@ -225,24 +225,24 @@ module ipr_sc_extract #(
   end
 
   // stage 2
-  reg                  s2_valid_reg;
-  reg                  s2_first_reg;
-  reg                  s2_last_reg;
-  reg                  s2_occ_first_reg;
-  reg [        TW-1:0] s2_tag_reg;
-  reg [           2:0] s2_stream_reg;
-  reg [`IPR_EXP_W-1:0] s2_exp_reg;
-  reg                  s2_half_reg;
-  reg                  s2_double_reg;
-  reg [      8*DW-1:0] s2_data_reg;
-  reg [  4*8*DIFW-1:0] s2_diff_reg;
-  reg [    4*MAGW-1:0] s2_magnitude_reg;
-  reg [       4*2-1:0] s2_sub_bank_reg;
-  reg [          10:0] s2_seq_len_reg;
-  reg [           3:0] s2_fdm_count_reg;
-  reg [  8*ADDR_W-1:0] s2_base_reg;
-  reg [           7:0] s2_occ_half_reg;
-  reg [       8*2-1:0] s2_offset_reg;
+  reg                      s2_valid_reg;
+  reg                      s2_first_reg;
+  reg                      s2_last_reg;
+  reg                      s2_occ_first_reg;
+  reg [            TW-1:0] s2_tag_reg;
+  reg [ `IPR_STREAM_W-1:0] s2_stream_reg;
+  reg [    `IPR_EXP_W-1:0] s2_exp_reg;
+  reg                      s2_half_reg;
+  reg                      s2_double_reg;
+  reg [          8*DW-1:0] s2_data_reg;
+  reg [      4*8*DIFW-1:0] s2_diff_reg;
+  reg [        4*MAGW-1:0] s2_magnitude_reg;
+  reg [           4*2-1:0] s2_sub_bank_reg;
+  reg [`IPR_SEQ_LEN_W-1:0] s2_seq_len_reg;
+  reg [               3:0] s2_fdm_count_reg;
+  reg [      8*ADDR_W-1:0] s2_base_reg;
+  reg [               7:0] s2_occ_half_reg;
+  reg [           8*2-1:0] s2_offset_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -275,12 +275,12 @@ module ipr_sc_extract #(
   end
 
   // kept bins, lowest occasion first
-  reg [       3:0] kept;
-  reg [   4*3-1:0] kept_occ;
-  reg [4*DIFW-1:0] kept_index;
-  reg [   4*8-1:0] lane_match;
-  reg [  DIFW-1:0] d;
-  reg              hit;
+  reg [            3:0] kept;
+  reg [4*`IPR_FO_W-1:0] kept_occ;
+  reg [     4*DIFW-1:0] kept_index;
+  reg [        4*8-1:0] lane_match;
+  reg [       DIFW-1:0] d;
+  reg                   hit;
   always @(*) begin
     for (q = 0; q < 4; q = q + 1) begin
       kept[q] = 1'b0;
@@ -302,25 +302,25 @@ module ipr_sc_extract #(
   end
 
   // stage 3
-  reg                  s3_valid_reg;
-  reg                  s3_last_reg;
-  reg                  s3_occ_first_reg;
-  reg [        TW-1:0] s3_tag_reg;
-  reg [           2:0] s3_stream_reg;
-  reg [`IPR_EXP_W-1:0] s3_exp_reg;
-  reg                  s3_half_reg;
-  reg                  s3_double_reg;
-  reg [      8*DW-1:0] s3_data_reg;
-  reg [           3:0] s3_kept_reg;
-  reg [  4*ADDR_W-1:0] s3_addr_reg;
-  reg [           3:0] s3_lane_half_reg;
-  reg [       4*2-1:0] s3_sub_bank_reg;
-  reg [    8*MAGW-1:0] s3_or_reg;
+  reg                     s3_valid_reg;
+  reg                     s3_last_reg;
+  reg                     s3_occ_first_reg;
+  reg [           TW-1:0] s3_tag_reg;
+  reg [`IPR_STREAM_W-1:0] s3_stream_reg;
+  reg [   `IPR_EXP_W-1:0] s3_exp_reg;
+  reg                     s3_half_reg;
+  reg                     s3_double_reg;
+  reg [         8*DW-1:0] s3_data_reg;
+  reg [              3:0] s3_kept_reg;
+  reg [     4*ADDR_W-1:0] s3_addr_reg;
+  reg [              3:0] s3_lane_half_reg;
+  reg [          4*2-1:0] s3_sub_bank_reg;
+  reg [       8*MAGW-1:0] s3_or_reg;
 
-  reg [  4*ADDR_W-1:0] lane_addr;
-  reg [           3:0] lane_half;
-  reg [           2:0] occ;
-  reg                  carry;
+  reg [     4*ADDR_W-1:0] lane_addr;
+  reg [              3:0] lane_half;
+  reg [    `IPR_FO_W-1:0] occ;
+  reg                     carry;
   always @(*) begin
     for (q = 0; q < 4; q = q + 1) begin
       occ = kept_occ[q*3+:3];

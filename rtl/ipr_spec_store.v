@@ -3,25 +3,25 @@
 module ipr_spec_store #(
     parameter DATA_W  = 2 * `IPR_FFT_OUT_W,
     parameter DEPTH   = 844,
-    parameter ADDR_W  = 10,
+    parameter ADDR_W  = `IPR_SPEC_ADDR_W,
     parameter NSTREAM = `IPR_NSTREAM
 ) (
     input wire clk,
     input wire rst_n,
 
     // writes, one port per sub-bank
-    input wire [         3:0] wr_en,
-    input wire [         3:0] wr_half,
-    input wire [         2:0] wr_stream,
-    input wire [4*ADDR_W-1:0] wr_addr,
-    input wire [4*DATA_W-1:0] wr_data,
+    input wire [              3:0] wr_en,
+    input wire [              3:0] wr_half,
+    input wire [`IPR_STREAM_W-1:0] wr_stream,
+    input wire [     4*ADDR_W-1:0] wr_addr,
+    input wire [     4*DATA_W-1:0] wr_data,
 
     // reads, one word of every sub-bank, five clocks later
-    input  wire                rd_en,
-    input  wire                rd_half,
-    input  wire [         2:0] rd_stream,
-    input  wire [  ADDR_W-1:0] rd_addr,
-    output reg  [4*DATA_W-1:0] rd_data
+    input  wire                     rd_en,
+    input  wire                     rd_half,
+    input  wire [`IPR_STREAM_W-1:0] rd_stream,
+    input  wire [       ADDR_W-1:0] rd_addr,
+    output reg  [     4*DATA_W-1:0] rd_data
 );
 
   localparam NSUB = 4;
@@ -30,15 +30,15 @@ module ipr_spec_store #(
   localparam NGROUP = 2 * NBLOCK * NSUB;
 
   // port stage
-  reg [       NSUB-1:0] wr_en_reg;
-  reg [       NSUB-1:0] wr_half_reg;
-  reg [            2:0] wr_stream_reg;
-  reg [NSUB*ADDR_W-1:0] wr_addr_reg;
-  reg [NSUB*DATA_W-1:0] wr_data_reg;
-  reg                   rd_en_reg;
-  reg                   rd_half_reg;
-  reg [            2:0] rd_stream_reg;
-  reg [     ADDR_W-1:0] rd_addr_reg;
+  reg [         NSUB-1:0] wr_en_reg;
+  reg [         NSUB-1:0] wr_half_reg;
+  reg [`IPR_STREAM_W-1:0] wr_stream_reg;
+  reg [  NSUB*ADDR_W-1:0] wr_addr_reg;
+  reg [  NSUB*DATA_W-1:0] wr_data_reg;
+  reg                     rd_en_reg;
+  reg                     rd_half_reg;
+  reg [`IPR_STREAM_W-1:0] rd_stream_reg;
+  reg [       ADDR_W-1:0] rd_addr_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
