@@ -10,23 +10,23 @@ module ipr_combiner #(
     input wire rst_n,
 
     // inverse transform output
-    input wire                  ix_valid,
-    input wire [      8*DW-1:0] ix_data,
+    input wire                        ix_valid,
+    input wire [            8*DW-1:0] ix_data,
     /* verilator lint_off UNUSEDSIGNAL */
     // lane 0 gives the column, the other lanes follow from it
-    input wire [      4*13-1:0] ix_index,
+    input wire [    4*`IPR_BIN_W-1:0] ix_index,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire                  ix_first,
-    input wire                  ix_last,
-    input wire [           3:0] ix_log2n,
-    input wire [`IPR_EXP_W-1:0] ix_exp,
-    input wire [        TW-1:0] ix_tag,
-    input wire [           2:0] ix_fo,
-    input wire [           5:0] ix_root,
-    input wire [           4:0] ix_slot,
-    input wire                  ix_first_stream,
-    input wire                  ix_last_stream,
-    input wire                  ix_pf_last,
+    input wire                        ix_first,
+    input wire                        ix_last,
+    input wire [ `IPR_FFT_LOG2_W-1:0] ix_log2n,
+    input wire [      `IPR_EXP_W-1:0] ix_exp,
+    input wire [              TW-1:0] ix_tag,
+    input wire [       `IPR_FO_W-1:0] ix_fo,
+    input wire [`IPR_ROOT_SLOT_W-1:0] ix_root,
+    input wire [  `IPR_PB_SLOT_W-1:0] ix_slot,
+    input wire                        ix_first_stream,
+    input wire                        ix_last_stream,
+    input wire                        ix_pf_last,
 
     // running sums
     output wire            acc_rd_en,
@@ -37,22 +37,22 @@ module ipr_combiner #(
     output reg  [4*PW-1:0] acc_wr_data,
 
     // final profiles
-    output reg            fin_wr_en,
-    output reg [  AW-1:0] fin_wr_addr,
-    output reg [     3:0] fin_wr_log2n,
-    output reg [4*PW-1:0] fin_wr_data,
+    output reg                       fin_wr_en,
+    output reg [             AW-1:0] fin_wr_addr,
+    output reg [`IPR_FFT_LOG2_W-1:0] fin_wr_log2n,
+    output reg [           4*PW-1:0] fin_wr_data,
 
     // profile announcements
-    output wire                  pf_valid,
-    input  wire                  pf_ready,
-    output wire [        TW-1:0] pf_tag,
-    output wire [           2:0] pf_fo,
-    output wire [           5:0] pf_root,
-    output wire [          11:0] pf_base,
-    output wire [           3:0] pf_log2n,
-    output wire [`IPR_EXP_W-1:0] pf_exp,
-    output wire [          47:0] pf_sum,
-    output wire                  pf_last
+    output wire                        pf_valid,
+    input  wire                        pf_ready,
+    output wire [              TW-1:0] pf_tag,
+    output wire [       `IPR_FO_W-1:0] pf_fo,
+    output wire [`IPR_ROOT_SLOT_W-1:0] pf_root,
+    output wire [  `IPR_PB_ADDR_W-1:0] pf_base,
+    output wire [ `IPR_FFT_LOG2_W-1:0] pf_log2n,
+    output wire [      `IPR_EXP_W-1:0] pf_exp,
+    output wire [ `IPR_PROF_SUM_W-1:0] pf_sum,
+    output wire                        pf_last
 );
 
   localparam EW = `IPR_EXP_W;
@@ -279,22 +279,22 @@ module ipr_combiner #(
 
   // first-pass sum over the final words, lower halves one stage ahead of the upper halves
   localparam HW = PW / 2;
-  reg           c7_valid_reg;
-  reg [C_W-1:0] c7_reg;
-  reg [ HW+1:0] c7_half_sum_reg;
-  reg [   HW:0] c7_pair_low_reg;
-  reg [   HW:0] c7_pair_high_reg;
-  reg           c8_valid_reg;
-  reg [C_W-1:0] c8_reg;
-  reg [   33:0] c8_beat_reg;
-  reg [   31:0] sum_low_reg;
-  reg [   15:0] sum_high_reg;
-  reg [    2:0] sum_carry_reg;
-  reg           c9_end_reg;
-  reg [C_W-1:0] c9_reg;
-  reg           c10_end_reg;
-  reg [C_W-1:0] c10_reg;
-  reg [   47:0] c10_sum_reg;
+  reg                       c7_valid_reg;
+  reg [            C_W-1:0] c7_reg;
+  reg [             HW+1:0] c7_half_sum_reg;
+  reg [               HW:0] c7_pair_low_reg;
+  reg [               HW:0] c7_pair_high_reg;
+  reg                       c8_valid_reg;
+  reg [            C_W-1:0] c8_reg;
+  reg [               33:0] c8_beat_reg;
+  reg [               31:0] sum_low_reg;
+  reg [               15:0] sum_high_reg;
+  reg [                2:0] sum_carry_reg;
+  reg                       c9_end_reg;
+  reg [            C_W-1:0] c9_reg;
+  reg                       c10_end_reg;
+  reg [            C_W-1:0] c10_reg;
+  reg [`IPR_PROF_SUM_W-1:0] c10_sum_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -14,8 +14,8 @@ module ipr_corr_path #(
     input wire                        fout_first,
     input wire                        fout_last,
     input wire [              TW-1:0] fout_tag,
-    input wire [                 2:0] fout_stream,
-    input wire [                 3:0] fout_log2n,
+    input wire [   `IPR_STREAM_W-1:0] fout_stream,
+    input wire [ `IPR_FFT_LOG2_W-1:0] fout_log2n,
     input wire [      `IPR_EXP_W-1:0] fout_exp,
 
     // context reads
@@ -25,95 +25,95 @@ module ipr_corr_path #(
     input  wire [CXW-1:0] cr_rd_hdr,
 
     // root sequences
-    output wire                     rg_req_valid,
-    input  wire                     rg_req_ready,
-    output wire [           TW-1:0] rg_req_tag,
-    output wire [              5:0] rg_req_root,
-    output wire [              1:0] rg_req_lcode,
-    input  wire                     rg_valid,
-    output wire                     rg_ready,
-    input  wire [8*`IPR_ROOT_W-1:0] rg_data,
-    input  wire                     rg_last,
+    output wire                        rg_req_valid,
+    input  wire                        rg_req_ready,
+    output wire [              TW-1:0] rg_req_tag,
+    output wire [`IPR_ROOT_SLOT_W-1:0] rg_req_root,
+    output wire [    `IPR_LCODE_W-1:0] rg_req_lcode,
+    input  wire                        rg_valid,
+    output wire                        rg_ready,
+    input  wire [   8*`IPR_ROOT_W-1:0] rg_data,
+    input  wire                        rg_last,
 
     // profiles
-    output wire                     pf_valid,
-    input  wire                     pf_ready,
-    output wire [           TW-1:0] pf_tag,
-    output wire [              2:0] pf_fo,
-    output wire [              5:0] pf_root,
-    output wire [             11:0] pf_base,
-    output wire [              3:0] pf_log2n,
-    output wire [   `IPR_EXP_W-1:0] pf_exp,
-    output wire [             47:0] pf_sum,
-    output wire                     pf_last,
-    input  wire                     pf_done,
-    input  wire                     pb_rd_en,
-    input  wire [             11:0] pb_rd_addr,
-    output wire [4*`IPR_PROF_W-1:0] pb_rd_data
+    output wire                        pf_valid,
+    input  wire                        pf_ready,
+    output wire [              TW-1:0] pf_tag,
+    output wire [       `IPR_FO_W-1:0] pf_fo,
+    output wire [`IPR_ROOT_SLOT_W-1:0] pf_root,
+    output wire [  `IPR_PB_ADDR_W-1:0] pf_base,
+    output wire [ `IPR_FFT_LOG2_W-1:0] pf_log2n,
+    output wire [      `IPR_EXP_W-1:0] pf_exp,
+    output wire [ `IPR_PROF_SUM_W-1:0] pf_sum,
+    output wire                        pf_last,
+    input  wire                        pf_done,
+    input  wire                        pb_rd_en,
+    input  wire [  `IPR_PB_ADDR_W-1:0] pb_rd_addr,
+    output wire [   4*`IPR_PROF_W-1:0] pb_rd_data
 );
 
   localparam DW = `IPR_FFT_OUT_W;
   localparam EW = `IPR_EXP_W;
   localparam PW = `IPR_PROF_W;
-  localparam SADDR_W = 10;
-  localparam SHIFT_W = 5;
+  localparam SADDR_W = `IPR_SPEC_ADDR_W;
+  localparam SHIFT_W = `IPR_SHIFT_W;
   localparam PADDR_W = 11;
 
   // extraction to store
-  wire [          3:0] st_wr_en;
-  wire [          3:0] st_wr_half;
-  wire [          2:0] st_wr_stream;
-  wire [4*SADDR_W-1:0] st_wr_addr;
-  wire [   4*2*DW-1:0] st_wr_data;
-  wire                 st_rd_en;
-  wire                 st_rd_half;
-  wire [          2:0] st_rd_stream;
-  wire [  SADDR_W-1:0] st_rd_addr;
-  wire [   4*2*DW-1:0] st_rd_data;
+  wire [                 3:0] st_wr_en;
+  wire [                 3:0] st_wr_half;
+  wire [   `IPR_STREAM_W-1:0] st_wr_stream;
+  wire [       4*SADDR_W-1:0] st_wr_addr;
+  wire [          4*2*DW-1:0] st_wr_data;
+  wire                        st_rd_en;
+  wire                        st_rd_half;
+  wire [   `IPR_STREAM_W-1:0] st_rd_stream;
+  wire [         SADDR_W-1:0] st_rd_addr;
+  wire [          4*2*DW-1:0] st_rd_data;
 
   // extraction to correlator
-  wire                 sx_valid;
-  wire [       TW-1:0] sx_tag;
-  wire [          2:0] sx_stream;
-  wire                 sx_half;
-  wire                 sx_double;
-  wire                 sx_first;
-  wire [8*SHIFT_W-1:0] sx_shift;
-  wire [       EW-1:0] sx_exp;
-  wire                 rel_valid;
-  wire                 rel_half;
-  wire                 rel_double;
+  wire                        sx_valid;
+  wire [              TW-1:0] sx_tag;
+  wire [   `IPR_STREAM_W-1:0] sx_stream;
+  wire                        sx_half;
+  wire                        sx_double;
+  wire                        sx_first;
+  wire [       8*SHIFT_W-1:0] sx_shift;
+  wire [              EW-1:0] sx_exp;
+  wire                        rel_valid;
+  wire                        rel_half;
+  wire                        rel_double;
 
   // correlator to combiner
-  wire                 ix_valid;
-  wire [     8*DW-1:0] ix_data;
-  wire [     4*13-1:0] ix_index;
-  wire                 ix_first;
-  wire                 ix_last;
-  wire [          3:0] ix_log2n;
-  wire [       EW-1:0] ix_exp;
-  wire [       TW-1:0] ix_tag;
-  wire [          2:0] ix_fo;
-  wire [          5:0] ix_root;
-  wire [          4:0] ix_slot;
-  wire                 ix_first_stream;
-  wire                 ix_last_stream;
-  wire                 ix_pf_last;
+  wire                        ix_valid;
+  wire [            8*DW-1:0] ix_data;
+  wire [    4*`IPR_BIN_W-1:0] ix_index;
+  wire                        ix_first;
+  wire                        ix_last;
+  wire [ `IPR_FFT_LOG2_W-1:0] ix_log2n;
+  wire [              EW-1:0] ix_exp;
+  wire [              TW-1:0] ix_tag;
+  wire [       `IPR_FO_W-1:0] ix_fo;
+  wire [`IPR_ROOT_SLOT_W-1:0] ix_root;
+  wire [  `IPR_PB_SLOT_W-1:0] ix_slot;
+  wire                        ix_first_stream;
+  wire                        ix_last_stream;
+  wire                        ix_pf_last;
 
   // profile storage
-  wire                 acc_rd_en;
-  wire [  PADDR_W-1:0] acc_rd_addr;
-  wire [     4*PW-1:0] acc_rd_data;
-  wire                 acc_wr_en;
-  wire [  PADDR_W-1:0] acc_wr_addr;
-  wire [     4*PW-1:0] acc_wr_data;
-  wire                 fin_wr_en;
-  wire [  PADDR_W-1:0] fin_wr_addr;
-  wire [          3:0] fin_wr_log2n;
-  wire [     4*PW-1:0] fin_wr_data;
-  wire                 rsv_valid;
-  wire [         31:0] rsv_mask;
-  wire [         31:0] pb_busy;
+  wire                        acc_rd_en;
+  wire [         PADDR_W-1:0] acc_rd_addr;
+  wire [            4*PW-1:0] acc_rd_data;
+  wire                        acc_wr_en;
+  wire [         PADDR_W-1:0] acc_wr_addr;
+  wire [            4*PW-1:0] acc_wr_data;
+  wire                        fin_wr_en;
+  wire [         PADDR_W-1:0] fin_wr_addr;
+  wire [ `IPR_FFT_LOG2_W-1:0] fin_wr_log2n;
+  wire [            4*PW-1:0] fin_wr_data;
+  wire                        rsv_valid;
+  wire [      `IPR_NPROF-1:0] rsv_mask;
+  wire [      `IPR_NPROF-1:0] pb_busy;
 
   ipr_sc_extract #(
       .TW     (TW),

@@ -2,26 +2,26 @@
 
 module ipr_corr_read #(
     parameter DW      = `IPR_FFT_OUT_W,
-    parameter ADDR_W  = 10,
-    parameter SHIFT_W = 5
+    parameter ADDR_W  = `IPR_SPEC_ADDR_W,
+    parameter SHIFT_W = `IPR_SHIFT_W
 ) (
     input wire clk,
     input wire rst_n,
 
     // issued profiles
-    input  wire                  pr_valid,
-    output wire                  pr_ready,
-    input  wire                  pr_occ_last,
-    input  wire                  pr_double,
-    input  wire                  pr_half,
-    input  wire [    ADDR_W-1:0] pr_base,
-    input  wire [`IPR_BIN_W-1:0] pr_bin,
-    input  wire [           1:0] pr_offset,
-    input  wire [   SHIFT_W-1:0] pr_shift,
-    input  wire [           2:0] pr_stream,
-    input  wire [          10:0] pr_seq_len,
-    input  wire [           8:0] pr_words,
-    input  wire [           3:0] pr_log2n,
+    input  wire                        pr_valid,
+    output wire                        pr_ready,
+    input  wire                        pr_occ_last,
+    input  wire                        pr_double,
+    input  wire                        pr_half,
+    input  wire [          ADDR_W-1:0] pr_base,
+    input  wire [      `IPR_BIN_W-1:0] pr_bin,
+    input  wire [                 1:0] pr_offset,
+    input  wire [         SHIFT_W-1:0] pr_shift,
+    input  wire [   `IPR_STREAM_W-1:0] pr_stream,
+    input  wire [  `IPR_SEQ_LEN_W-1:0] pr_seq_len,
+    input  wire [`IPR_OCC_WORDS_W-1:0] pr_words,
+    input  wire [ `IPR_FFT_LOG2_W-1:0] pr_log2n,
 
     // room for the profile's transform job
     input wire job_ready,
@@ -32,11 +32,11 @@ module ipr_corr_read #(
     output reg rel_double,
 
     // spectrum store reads, five-cycle latency
-    output reg               st_rd_en,
-    output reg               st_rd_half,
-    output reg  [       2:0] st_rd_stream,
-    output reg  [ADDR_W-1:0] st_rd_addr,
-    input  wire [4*2*DW-1:0] st_rd_data,
+    output reg                      st_rd_en,
+    output reg                      st_rd_half,
+    output reg  [`IPR_STREAM_W-1:0] st_rd_stream,
+    output reg  [       ADDR_W-1:0] st_rd_addr,
+    input  wire [       4*2*DW-1:0] st_rd_data,
 
     // root beats
     input  wire                     rg_valid,
@@ -82,27 +82,27 @@ module ipr_corr_read #(
   );
 
   // read engine
-  reg                rd_active_reg;
-  reg  [        8:0] rd_group_reg;
-  reg  [     BW-1:0] rd_bin_reg;
-  reg  [        4:0] credit_reg;
-  reg  [        3:0] rd_log2n_reg;
-  reg  [        8:0] rd_words_reg;
-  reg  [ ADDR_W-1:0] rd_base_reg;
-  reg                rd_half_reg;
-  reg                rd_double_reg;
-  reg                rd_occ_last_reg;
-  reg  [        2:0] rd_stream_reg;
-  reg  [       10:0] rd_seq_len_reg;
-  reg  [SHIFT_W-1:0] rd_shift_reg;
-  reg  [        1:0] rd_offset_reg;
+  reg rd_active_reg;
+  reg [8:0] rd_group_reg;
+  reg [BW-1:0] rd_bin_reg;
+  reg [4:0] credit_reg;
+  reg [`IPR_FFT_LOG2_W-1:0] rd_log2n_reg;
+  reg [`IPR_OCC_WORDS_W-1:0] rd_words_reg;
+  reg [ADDR_W-1:0] rd_base_reg;
+  reg rd_half_reg;
+  reg rd_double_reg;
+  reg rd_occ_last_reg;
+  reg [`IPR_STREAM_W-1:0] rd_stream_reg;
+  reg [`IPR_SEQ_LEN_W-1:0] rd_seq_len_reg;
+  reg [SHIFT_W-1:0] rd_shift_reg;
+  reg [1:0] rd_offset_reg;
 
-  wire [     BW-1:0] rd_mask = ({{(BW - 1) {1'b0}}, 1'b1} << rd_log2n_reg) - 1'b1;
-  wire               rd_producing = (rd_group_reg != 9'd0);
-  wire               rd_credit_ok = (credit_reg != PROD_DEPTH[4:0]);
-  wire               rd_go = rd_active_reg && (!rd_producing || (rg_head_valid && rd_credit_ok));
-  wire               rd_done = rd_go && (rd_group_reg == rd_words_reg - 9'd1);
-  wire               rd_start = pr_valid && job_ready && (!rd_active_reg || rd_done);
+  wire [BW-1:0] rd_mask = ({{(BW - 1) {1'b0}}, 1'b1} << rd_log2n_reg) - 1'b1;
+  wire rd_producing = (rd_group_reg != 9'd0);
+  wire rd_credit_ok = (credit_reg != PROD_DEPTH[4:0]);
+  wire rd_go = rd_active_reg && (!rd_producing || (rg_head_valid && rd_credit_ok));
+  wire rd_done = rd_go && (rd_group_reg == rd_words_reg - 9'd1);
+  wire rd_start = pr_valid && job_ready && (!rd_active_reg || rd_done);
 
   assign pr_ready = rd_start;
   assign rg_pop   = rd_go && rd_producing;
@@ -227,16 +227,16 @@ module ipr_corr_read #(
   end
 
   // undo the sub-bank rotation, then realign to element groups
-  wire    [       1:0] ar_quarter = ar_word[A_QUARTER+:2];
-  wire    [       1:0] ar_offset = ar_word[A_OFFSET+:2];
-  wire    [      10:0] ar_index = ar_word[A_INDEX+:11];
-  wire    [      10:0] ar_seq_len = ar_word[A_SEQ_LEN+:11];
-  reg     [4*2*DW-1:0] group_data;
-  reg     [4*2*DW-1:0] prev_data_reg;
-  reg     [4*2*DW-1:0] elements;
-  reg     [       2:0] pos;
-  reg     [       1:0] bank;
-  integer              j;
+  wire    [               1:0] ar_quarter = ar_word[A_QUARTER+:2];
+  wire    [               1:0] ar_offset = ar_word[A_OFFSET+:2];
+  wire    [              10:0] ar_index = ar_word[A_INDEX+:11];
+  wire    [`IPR_SEQ_LEN_W-1:0] ar_seq_len = ar_word[A_SEQ_LEN+:11];
+  reg     [        4*2*DW-1:0] group_data;
+  reg     [        4*2*DW-1:0] prev_data_reg;
+  reg     [        4*2*DW-1:0] elements;
+  reg     [               2:0] pos;
+  reg     [               1:0] bank;
+  integer                      j;
   always @(*) begin
     for (j = 0; j < 4; j = j + 1) begin
       bank = j[1:0] + ar_quarter;

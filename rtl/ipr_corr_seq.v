@@ -3,21 +3,21 @@
 module ipr_corr_seq #(
     parameter TW      = `IPR_TAG_W,
     parameter CXW     = `IPR_CX_W,
-    parameter ADDR_W  = 10,
-    parameter SHIFT_W = 5
+    parameter ADDR_W  = `IPR_SPEC_ADDR_W,
+    parameter SHIFT_W = `IPR_SHIFT_W
 ) (
     input wire clk,
     input wire rst_n,
 
     // spectrum complete
-    input wire                  sx_valid,
-    input wire [        TW-1:0] sx_tag,
-    input wire [           2:0] sx_stream,
-    input wire                  sx_half,
-    input wire                  sx_double,
-    input wire                  sx_first,
-    input wire [ 8*SHIFT_W-1:0] sx_shift,
-    input wire [`IPR_EXP_W-1:0] sx_exp,
+    input wire                     sx_valid,
+    input wire [           TW-1:0] sx_tag,
+    input wire [`IPR_STREAM_W-1:0] sx_stream,
+    input wire                     sx_half,
+    input wire                     sx_double,
+    input wire                     sx_first,
+    input wire [    8*SHIFT_W-1:0] sx_shift,
+    input wire [   `IPR_EXP_W-1:0] sx_exp,
 
     // context read
     output wire [ TW-1:0] cr_rd_tag,
@@ -27,39 +27,39 @@ module ipr_corr_seq #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     // root requests
-    output wire          rg_req_valid,
-    input  wire          rg_req_ready,
-    output wire [TW-1:0] rg_req_tag,
-    output wire [   5:0] rg_req_root,
-    output wire [   1:0] rg_req_lcode,
+    output wire                        rg_req_valid,
+    input  wire                        rg_req_ready,
+    output wire [              TW-1:0] rg_req_tag,
+    output wire [`IPR_ROOT_SLOT_W-1:0] rg_req_root,
+    output wire [    `IPR_LCODE_W-1:0] rg_req_lcode,
 
     // final profile storage
-    input  wire [31:0] pb_busy,
-    output reg         rsv_valid,
-    output reg  [31:0] rsv_mask,
+    input  wire [`IPR_NPROF-1:0] pb_busy,
+    output reg                   rsv_valid,
+    output reg  [`IPR_NPROF-1:0] rsv_mask,
 
     // issued profiles
-    output wire                  pr_valid,
-    input  wire                  pr_ready,
-    output wire [        TW-1:0] pr_tag,
-    output wire                  pr_occ_last,
-    output wire                  pr_double,
-    output wire                  pr_half,
-    output wire [    ADDR_W-1:0] pr_base,
-    output wire [`IPR_BIN_W-1:0] pr_bin,
-    output wire [           1:0] pr_offset,
-    output wire [   SHIFT_W-1:0] pr_shift,
-    output wire [`IPR_EXP_W-1:0] pr_exp,
-    output wire                  pr_last_stream,
-    output wire                  pr_first_stream,
-    output wire [           2:0] pr_stream,
-    output wire [           4:0] pr_slot,
-    output wire [           5:0] pr_root,
-    output wire [           2:0] pr_fo,
-    output wire [          10:0] pr_seq_len,
-    output wire [           8:0] pr_words,
-    output wire [           3:0] pr_log2m,
-    output wire [           3:0] pr_log2n
+    output wire                        pr_valid,
+    input  wire                        pr_ready,
+    output wire [              TW-1:0] pr_tag,
+    output wire                        pr_occ_last,
+    output wire                        pr_double,
+    output wire                        pr_half,
+    output wire [          ADDR_W-1:0] pr_base,
+    output wire [      `IPR_BIN_W-1:0] pr_bin,
+    output wire [                 1:0] pr_offset,
+    output wire [         SHIFT_W-1:0] pr_shift,
+    output wire [      `IPR_EXP_W-1:0] pr_exp,
+    output wire                        pr_last_stream,
+    output wire                        pr_first_stream,
+    output wire [   `IPR_STREAM_W-1:0] pr_stream,
+    output wire [  `IPR_PB_SLOT_W-1:0] pr_slot,
+    output wire [`IPR_ROOT_SLOT_W-1:0] pr_root,
+    output wire [       `IPR_FO_W-1:0] pr_fo,
+    output wire [  `IPR_SEQ_LEN_W-1:0] pr_seq_len,
+    output wire [`IPR_OCC_WORDS_W-1:0] pr_words,
+    output wire [ `IPR_FFT_LOG2_W-1:0] pr_log2m,
+    output wire [ `IPR_FFT_LOG2_W-1:0] pr_log2n
 );
 
   localparam BW = `IPR_BIN_W;
@@ -141,31 +141,31 @@ module ipr_corr_seq #(
   );
 
   // sequencer
-  reg [     1:0] lcode_reg;
-  reg [    10:0] seq_len_reg;
-  reg [     8:0] group_words_reg;
-  reg [     3:0] log2m_reg;
-  reg [     3:0] log2n_reg;
-  reg [     1:0] fdm_log2_reg;
-  reg [     6:0] nroot_reg;
-  reg [     7:0] smask_reg;
-  reg [8*BW-1:0] bins_reg;
-  reg            double_reg;
-  reg [     2:0] first_stream_reg;
-  reg [     2:0] last_stream_reg;
-  reg [     2:0] group_f_reg;
-  reg [     5:0] group_r_reg;
-  reg [     2:0] fo_reg;
-  reg [     5:0] root_reg;
-  reg [     4:0] slot_reg;
-  reg [     2:0] stream_reg;
+  reg [    `IPR_LCODE_W-1:0] lcode_reg;
+  reg [  `IPR_SEQ_LEN_W-1:0] seq_len_reg;
+  reg [`IPR_OCC_WORDS_W-1:0] group_words_reg;
+  reg [ `IPR_FFT_LOG2_W-1:0] log2m_reg;
+  reg [ `IPR_FFT_LOG2_W-1:0] log2n_reg;
+  reg [ `IPR_FDM_LOG2_W-1:0] fdm_log2_reg;
+  reg [    `IPR_NROOT_W-1:0] nroot_reg;
+  reg [    `IPR_SMASK_W-1:0] smask_reg;
+  reg [            8*BW-1:0] bins_reg;
+  reg                        double_reg;
+  reg [   `IPR_STREAM_W-1:0] first_stream_reg;
+  reg [   `IPR_STREAM_W-1:0] last_stream_reg;
+  reg [       `IPR_FO_W-1:0] group_f_reg;
+  reg [`IPR_ROOT_SLOT_W-1:0] group_r_reg;
+  reg [       `IPR_FO_W-1:0] fo_reg;
+  reg [`IPR_ROOT_SLOT_W-1:0] root_reg;
+  reg [  `IPR_PB_SLOT_W-1:0] slot_reg;
+  reg [   `IPR_STREAM_W-1:0] stream_reg;
 
   assign cr_rd_tag = ent_tag_reg[cur_entry_reg*TW+:TW];
 
-  wire [1:0] hdr_lcode = cr_rd_hdr[`IPR_CX_LCODE];
-  wire [7:0] hdr_smask = cr_rd_hdr[`IPR_CX_SMASK];
-  reg  [2:0] hdr_first_stream;
-  reg  [2:0] hdr_last_stream;
+  wire [ `IPR_LCODE_W-1:0] hdr_lcode = cr_rd_hdr[`IPR_CX_LCODE];
+  wire [ `IPR_SMASK_W-1:0] hdr_smask = cr_rd_hdr[`IPR_CX_SMASK];
+  reg  [`IPR_STREAM_W-1:0] hdr_first_stream;
+  reg  [`IPR_STREAM_W-1:0] hdr_last_stream;
   always @(*) begin
     hdr_first_stream = 3'd0;
     hdr_last_stream  = 3'd0;
@@ -181,8 +181,8 @@ module ipr_corr_seq #(
     end
   end
 
-  reg [10:0] hdr_seq_len;
-  reg [ 8:0] hdr_group_words;
+  reg [  `IPR_SEQ_LEN_W-1:0] hdr_seq_len;
+  reg [`IPR_OCC_WORDS_W-1:0] hdr_group_words;
   always @(*) begin
     case (hdr_lcode)
       `IPR_L_139: begin
@@ -205,7 +205,7 @@ module ipr_corr_seq #(
   end
 
   // next stream of the mask above the current one
-  reg [2:0] next_stream;
+  reg [`IPR_STREAM_W-1:0] next_stream;
   always @(*) begin
     next_stream = stream_reg;
     for (i = 7; i >= 0; i = i - 1) begin
@@ -226,7 +226,7 @@ module ipr_corr_seq #(
 
   // blocks of 64 words that the slot's final profile covers
   wire [3:0] block_log2 = log2m_reg - 4'd8;
-  wire [31:0] slot_blocks = ((32'd1 << (32'd1 << block_log2)) - 32'd1) << ({27'd0, slot_reg} << block_log2);
+  wire [`IPR_NPROF-1:0] slot_blocks = ((32'd1 << (32'd1 << block_log2)) - 32'd1) << ({27'd0, slot_reg} << block_log2);
 
   // issue one profile
   wire read_queue_ready;
@@ -346,7 +346,7 @@ module ipr_corr_seq #(
   end
 
   // store location of the occasion's spectrum
-  wire [2:0] fo_local = double_reg ? (fo_reg & (fdm_count[3:1] - 3'd1)) : fo_reg;
+  wire [`IPR_FO_W-1:0] fo_local = double_reg ? (fo_reg & (fdm_count[3:1] - 3'd1)) : fo_reg;
   wire fo_half = double_reg ? ((fo_reg >> (fdm_log2_reg - 2'd1)) != 3'd0) : cur_entry_reg;
   wire [ADDR_W-1:0] fo_base = fo_local * group_words_reg;
   wire [BW-1:0] fft_mask = ({{(BW - 1) {1'b0}}, 1'b1} << log2n_reg) - 1'b1;

@@ -4,21 +4,21 @@ module ipr_correlator #(
     parameter TW      = `IPR_TAG_W,
     parameter CXW     = `IPR_CX_W,
     parameter DW      = `IPR_FFT_OUT_W,
-    parameter ADDR_W  = 10,
-    parameter SHIFT_W = 5
+    parameter ADDR_W  = `IPR_SPEC_ADDR_W,
+    parameter SHIFT_W = `IPR_SHIFT_W
 ) (
     input wire clk,
     input wire rst_n,
 
     // spectrum complete
-    input wire                  sx_valid,
-    input wire [        TW-1:0] sx_tag,
-    input wire [           2:0] sx_stream,
-    input wire                  sx_half,
-    input wire                  sx_double,
-    input wire                  sx_first,
-    input wire [ 8*SHIFT_W-1:0] sx_shift,
-    input wire [`IPR_EXP_W-1:0] sx_exp,
+    input wire                     sx_valid,
+    input wire [           TW-1:0] sx_tag,
+    input wire [`IPR_STREAM_W-1:0] sx_stream,
+    input wire                     sx_half,
+    input wire                     sx_double,
+    input wire                     sx_first,
+    input wire [    8*SHIFT_W-1:0] sx_shift,
+    input wire [   `IPR_EXP_W-1:0] sx_exp,
 
     // spectrum half released
     output reg rel_valid,
@@ -33,46 +33,46 @@ module ipr_correlator #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     // spectrum store reads, five-cycle latency
-    output reg               st_rd_en,
-    output reg               st_rd_half,
-    output reg  [       2:0] st_rd_stream,
-    output reg  [ADDR_W-1:0] st_rd_addr,
-    input  wire [4*2*DW-1:0] st_rd_data,
+    output reg                      st_rd_en,
+    output reg                      st_rd_half,
+    output reg  [`IPR_STREAM_W-1:0] st_rd_stream,
+    output reg  [       ADDR_W-1:0] st_rd_addr,
+    input  wire [       4*2*DW-1:0] st_rd_data,
 
     // root sequences
-    output wire                     rg_req_valid,
-    input  wire                     rg_req_ready,
-    output wire [           TW-1:0] rg_req_tag,
-    output wire [              5:0] rg_req_root,
-    output wire [              1:0] rg_req_lcode,
-    input  wire                     rg_valid,
-    output wire                     rg_ready,
-    input  wire [8*`IPR_ROOT_W-1:0] rg_data,
+    output wire                        rg_req_valid,
+    input  wire                        rg_req_ready,
+    output wire [              TW-1:0] rg_req_tag,
+    output wire [`IPR_ROOT_SLOT_W-1:0] rg_req_root,
+    output wire [    `IPR_LCODE_W-1:0] rg_req_lcode,
+    input  wire                        rg_valid,
+    output wire                        rg_ready,
+    input  wire [   8*`IPR_ROOT_W-1:0] rg_data,
     /* verilator lint_off UNUSEDSIGNAL */
     // beats are counted from the length code, and the checker compares rg_last
-    input  wire                     rg_last,
+    input  wire                        rg_last,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // final profile storage
-    input  wire [31:0] pb_busy,
-    output reg         rsv_valid,
-    output reg  [31:0] rsv_mask,
+    input  wire [`IPR_NPROF-1:0] pb_busy,
+    output reg                   rsv_valid,
+    output reg  [`IPR_NPROF-1:0] rsv_mask,
 
     // inverse transform output
-    output wire                  ix_valid,
-    output wire [      8*DW-1:0] ix_data,
-    output wire [      4*13-1:0] ix_index,
-    output wire                  ix_first,
-    output wire                  ix_last,
-    output wire [           3:0] ix_log2n,
-    output wire [`IPR_EXP_W-1:0] ix_exp,
-    output wire [        TW-1:0] ix_tag,
-    output wire [           2:0] ix_fo,
-    output wire [           5:0] ix_root,
-    output wire [           4:0] ix_slot,
-    output wire                  ix_first_stream,
-    output wire                  ix_last_stream,
-    output wire                  ix_pf_last
+    output wire                        ix_valid,
+    output wire [            8*DW-1:0] ix_data,
+    output wire [    4*`IPR_BIN_W-1:0] ix_index,
+    output wire                        ix_first,
+    output wire                        ix_last,
+    output wire [ `IPR_FFT_LOG2_W-1:0] ix_log2n,
+    output wire [      `IPR_EXP_W-1:0] ix_exp,
+    output wire [              TW-1:0] ix_tag,
+    output wire [       `IPR_FO_W-1:0] ix_fo,
+    output wire [`IPR_ROOT_SLOT_W-1:0] ix_root,
+    output wire [  `IPR_PB_SLOT_W-1:0] ix_slot,
+    output wire                        ix_first_stream,
+    output wire                        ix_last_stream,
+    output wire                        ix_pf_last
 );
 
   localparam EW = `IPR_EXP_W;
@@ -80,27 +80,27 @@ module ipr_correlator #(
   localparam META_W = TW + 3 + 6 + 5 + 3;
 
   // issued profiles
-  wire               pr_valid;
-  wire               pr_ready;
-  wire [     TW-1:0] pr_tag;
-  wire               pr_occ_last;
-  wire               pr_double;
-  wire               pr_half;
-  wire [ ADDR_W-1:0] pr_base;
-  wire [     BW-1:0] pr_bin;
-  wire [        1:0] pr_offset;
-  wire [SHIFT_W-1:0] pr_shift;
-  wire [     EW-1:0] pr_exp;
-  wire               pr_last_stream;
-  wire               pr_first_stream;
-  wire [        2:0] pr_stream;
-  wire [        4:0] pr_slot;
-  wire [        5:0] pr_root;
-  wire [        2:0] pr_fo;
-  wire [       10:0] pr_seq_len;
-  wire [        8:0] pr_words;
-  wire [        3:0] pr_log2m;
-  wire [        3:0] pr_log2n;
+  wire                        pr_valid;
+  wire                        pr_ready;
+  wire [              TW-1:0] pr_tag;
+  wire                        pr_occ_last;
+  wire                        pr_double;
+  wire                        pr_half;
+  wire [          ADDR_W-1:0] pr_base;
+  wire [              BW-1:0] pr_bin;
+  wire [                 1:0] pr_offset;
+  wire [         SHIFT_W-1:0] pr_shift;
+  wire [              EW-1:0] pr_exp;
+  wire                        pr_last_stream;
+  wire                        pr_first_stream;
+  wire [   `IPR_STREAM_W-1:0] pr_stream;
+  wire [  `IPR_PB_SLOT_W-1:0] pr_slot;
+  wire [`IPR_ROOT_SLOT_W-1:0] pr_root;
+  wire [       `IPR_FO_W-1:0] pr_fo;
+  wire [  `IPR_SEQ_LEN_W-1:0] pr_seq_len;
+  wire [`IPR_OCC_WORDS_W-1:0] pr_words;
+  wire [ `IPR_FFT_LOG2_W-1:0] pr_log2m;
+  wire [ `IPR_FFT_LOG2_W-1:0] pr_log2n;
 
   ipr_corr_seq #(
       .TW     (TW),
@@ -226,19 +226,19 @@ module ipr_correlator #(
 
 
   // feeder
-  reg               feed_active_reg;
-  reg  [ JOB_W-1:0] feed_job_reg;
-  reg  [       8:0] feed_beat_reg;
-  wire [    EW-1:0] feed_exp = feed_job_reg[JOB_W-1-:EW];
-  wire [       3:0] feed_log2m = feed_job_reg[JOB_W-EW-1-:4];
-  wire [       8:0] feed_data_beats = feed_job_reg[META_W+:9];
-  wire [META_W-1:0] feed_meta = feed_job_reg[META_W-1:0];
-  wire [       8:0] feed_last_beat = (9'd1 << (feed_log2m - 4'd2)) - 9'd1;
-  wire              feed_data_beat = (feed_beat_reg < feed_data_beats);
-  wire              core_in_valid = feed_active_reg && (!feed_data_beat || prod_valid);
-  wire              core_in_ready;
-  wire              feed_take = core_in_valid && core_in_ready;
-  wire              feed_end = feed_take && (feed_beat_reg == feed_last_beat);
+  reg                        feed_active_reg;
+  reg  [          JOB_W-1:0] feed_job_reg;
+  reg  [                8:0] feed_beat_reg;
+  wire [             EW-1:0] feed_exp = feed_job_reg[JOB_W-1-:EW];
+  wire [`IPR_FFT_LOG2_W-1:0] feed_log2m = feed_job_reg[JOB_W-EW-1-:4];
+  wire [                8:0] feed_data_beats = feed_job_reg[META_W+:9];
+  wire [         META_W-1:0] feed_meta = feed_job_reg[META_W-1:0];
+  wire [                8:0] feed_last_beat = (9'd1 << (feed_log2m - 4'd2)) - 9'd1;
+  wire                       feed_data_beat = (feed_beat_reg < feed_data_beats);
+  wire                       core_in_valid = feed_active_reg && (!feed_data_beat || prod_valid);
+  wire                       core_in_ready;
+  wire                       feed_take = core_in_valid && core_in_ready;
+  wire                       feed_end = feed_take && (feed_beat_reg == feed_last_beat);
 
   assign job_pop  = job_valid && (!feed_active_reg || feed_end);
   assign prod_pop = feed_take && feed_data_beat;

@@ -16,24 +16,24 @@ module ipr_prof_buf #(
     input  wire [4*PW-1:0] acc_wr_data,
 
     // final profiles
-    input wire            fin_wr_en,
-    input wire [  AW-1:0] fin_wr_addr,
-    input wire [     3:0] fin_wr_log2n,
-    input wire [4*PW-1:0] fin_wr_data,
+    input wire                       fin_wr_en,
+    input wire [             AW-1:0] fin_wr_addr,
+    input wire [`IPR_FFT_LOG2_W-1:0] fin_wr_log2n,
+    input wire [           4*PW-1:0] fin_wr_data,
 
     // detector reads, two-cycle latency
-    input  wire            pb_rd_en,
+    input  wire                      pb_rd_en,
     /* verilator lint_off UNUSEDSIGNAL */
     // final profiles sit in the lower half of the detector's address space
-    input  wire [    11:0] pb_rd_addr,
+    input  wire [`IPR_PB_ADDR_W-1:0] pb_rd_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [4*PW-1:0] pb_rd_data,
+    output wire [          4*PW-1:0] pb_rd_data,
 
     // storage of final profiles
-    input  wire        rsv_valid,
-    input  wire [31:0] rsv_mask,
-    input  wire        pf_done,
-    output wire [31:0] pb_busy
+    input  wire                  rsv_valid,
+    input  wire [`IPR_NPROF-1:0] rsv_mask,
+    input  wire                  pf_done,
+    output wire [`IPR_NPROF-1:0] pb_busy
 );
 
   localparam DEPTH = 1 << AW;
@@ -71,7 +71,7 @@ module ipr_prof_buf #(
   localparam [SIZE_W-1:0] SIZE_2048 = 2'd2;
 
   function [SIZE_W-1:0] size_code;
-    input [3:0] log2n;
+    input [`IPR_FFT_LOG2_W-1:0] log2n;
     begin
       case (log2n)
         4'd10:   size_code = SIZE_1024;
@@ -213,14 +213,14 @@ module ipr_prof_buf #(
   assign pb_rd_data = final_rdata;
 
   // blocks held until the detector is done with them
-  reg  [31:0] busy_reg;
-  wire [31:0] done_mask;
-  wire        rsv_head_valid;
+  reg  [`IPR_NPROF-1:0] busy_reg;
+  wire [`IPR_NPROF-1:0] done_mask;
+  wire                  rsv_head_valid;
 
   // claims never outnumber the 32 blocks
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        held_ready;
-  wire [ 5:0] held_count;
+  wire                  held_ready;
+  wire [           5:0] held_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   ipr_fifo #(
