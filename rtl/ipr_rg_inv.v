@@ -1,21 +1,23 @@
+`include "ipr_defs.vh"
+
 module ipr_rg_inv #(
     parameter LEN0 = 139,
     parameter LEN1 = 571,
     parameter LEN2 = 839,
     parameter LEN3 = 1151
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        start,
-    input  wire [10:0] start_u,
-    input  wire [ 1:0] start_lcode,
-    output wire        busy,
-    output wire        init_valid,
-    input  wire        init_ready,
-    output wire [ 1:0] init_lcode,
-    output wire [43:0] init_r,
-    output wire [43:0] init_d,
-    output wire [10:0] init_e
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        start,
+    input  wire [   `IPR_ROOT_U_W-1:0] start_u,
+    input  wire [    `IPR_LCODE_W-1:0] start_lcode,
+    output wire                        busy,
+    output wire                        init_valid,
+    input  wire                        init_ready,
+    output wire [    `IPR_LCODE_W-1:0] init_lcode,
+    output wire [4*`IPR_RESIDUE_W-1:0] init_r,
+    output wire [4*`IPR_RESIDUE_W-1:0] init_d,
+    output wire [  `IPR_RESIDUE_W-1:0] init_e
 );
 
   localparam TAG_W = 4;
@@ -62,23 +64,23 @@ module ipr_rg_inv #(
   localparam [3:0] EXP_LAST_CNT = 4'd4;
   localparam [3:0] SETUP_LAST_CNT = 4'd12;
 
-  reg [ 2:0] state_reg;
-  reg [ 3:0] cnt_reg;
-  reg [ 3:0] bit_reg;
-  reg [ 1:0] lcode_reg;
-  reg [10:0] base_reg;
-  reg [10:0] res_reg;
-  reg [10:0] v1_reg;
-  reg [10:0] v3_reg;
-  reg [10:0] r2_reg;
-  reg [10:0] d0_reg;
-  reg [10:0] d1_reg;
-  reg [10:0] d2_reg;
-  reg [10:0] d3_reg;
-  reg [10:0] e_reg;
+  reg [2:0] state_reg;
+  reg [3:0] cnt_reg;
+  reg [3:0] bit_reg;
+  reg [`IPR_LCODE_W-1:0] lcode_reg;
+  reg [`IPR_RESIDUE_W-1:0] base_reg;
+  reg [`IPR_RESIDUE_W-1:0] res_reg;
+  reg [`IPR_RESIDUE_W-1:0] v1_reg;
+  reg [`IPR_RESIDUE_W-1:0] v3_reg;
+  reg [`IPR_RESIDUE_W-1:0] r2_reg;
+  reg [`IPR_RESIDUE_W-1:0] d0_reg;
+  reg [`IPR_RESIDUE_W-1:0] d1_reg;
+  reg [`IPR_RESIDUE_W-1:0] d2_reg;
+  reg [`IPR_RESIDUE_W-1:0] d3_reg;
+  reg [`IPR_RESIDUE_W-1:0] e_reg;
 
-  reg [10:0] len;
-  reg [ 3:0] nbits;
+  reg [`IPR_SEQ_LEN_W-1:0] len;
+  reg [3:0] nbits;
 
   always @(*) begin
     case (lcode_reg)
@@ -101,18 +103,18 @@ module ipr_rg_inv #(
     endcase
   end
 
-  wire [     10:0] exponent = len - 11'd2;
+  wire [              10:0] exponent = len - 11'd2;
   // the exponent is 11 bits wide and bit_reg stops below nbits, the padding
   // only closes the decode
-  wire [     15:0] exponent_pad = {5'd0, exponent};
+  wire [              15:0] exponent_pad = {5'd0, exponent};
 
   // issue schedule
-  reg              mm_valid;
-  reg  [     10:0] mm_a;
-  reg  [     10:0] mm_b;
-  reg  [      1:0] mm_add;
-  reg  [TAG_W-1:0] mm_tag;
-  reg  [      1:0] mm_lcode;
+  reg                       mm_valid;
+  reg  [`IPR_RESIDUE_W-1:0] mm_a;
+  reg  [`IPR_RESIDUE_W-1:0] mm_b;
+  reg  [               1:0] mm_add;
+  reg  [         TAG_W-1:0] mm_tag;
+  reg  [  `IPR_LCODE_W-1:0] mm_lcode;
 
   always @(*) begin
     mm_valid = 1'b0;
@@ -189,9 +191,9 @@ module ipr_rg_inv #(
     endcase
   end
 
-  wire             wb_valid;
-  wire [TAG_W-1:0] wb_tag;
-  wire [     10:0] wb_value;
+  wire                      wb_valid;
+  wire [         TAG_W-1:0] wb_tag;
+  wire [`IPR_RESIDUE_W-1:0] wb_value;
 
   ipr_rg_modmul #(
       .LEN0 (LEN0),
@@ -294,8 +296,8 @@ module ipr_rg_inv #(
   // times (L + 1)/2 mod L
   wire [11:0] v1_odd = {1'b0, v1_reg} + {1'b0, len};
   wire [11:0] v3_odd = {1'b0, v3_reg} + {1'b0, len};
-  wire [10:0] r1 = v1_reg[0] ? v1_odd[11:1] : {1'b0, v1_reg[10:1]};
-  wire [10:0] r3 = v3_reg[0] ? v3_odd[11:1] : {1'b0, v3_reg[10:1]};
+  wire [`IPR_RESIDUE_W-1:0] r1 = v1_reg[0] ? v1_odd[11:1] : {1'b0, v1_reg[10:1]};
+  wire [`IPR_RESIDUE_W-1:0] r3 = v3_reg[0] ? v3_odd[11:1] : {1'b0, v3_reg[10:1]};
 
   assign busy       = (state_reg != ST_IDLE);
   assign init_valid = (state_reg == ST_DONE);

@@ -1,3 +1,5 @@
+`include "ipr_defs.vh"
+
 module ipr_rg_modmul #(
     parameter LEN0  = 139,
     parameter LEN1  = 571,
@@ -5,17 +7,17 @@ module ipr_rg_modmul #(
     parameter LEN3  = 1151,
     parameter TAG_W = 4
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             in_valid,
-    input  wire [      1:0] in_lcode,
-    input  wire [     10:0] in_a,
-    input  wire [     10:0] in_b,
-    input  wire [      1:0] in_add,
-    input  wire [TAG_W-1:0] in_tag,
-    output wire             out_valid,
-    output wire [TAG_W-1:0] out_tag,
-    output wire [     10:0] out_value
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      in_valid,
+    input  wire [  `IPR_LCODE_W-1:0] in_lcode,
+    input  wire [`IPR_RESIDUE_W-1:0] in_a,
+    input  wire [`IPR_RESIDUE_W-1:0] in_b,
+    input  wire [               1:0] in_add,
+    input  wire [         TAG_W-1:0] in_tag,
+    output wire                      out_valid,
+    output wire [         TAG_W-1:0] out_tag,
+    output wire [`IPR_RESIDUE_W-1:0] out_value
 );
 
   localparam PROD_W = 22;
@@ -43,14 +45,14 @@ module ipr_rg_modmul #(
   localparam MU3 = (1 << (2 * N3)) / LEN3;
 
   // valid and tag pipeline
-  reg [      2:0] valid_reg;
-  reg [TAG_W-1:0] tag1_reg;
-  reg [TAG_W-1:0] tag2_reg;
-  reg [TAG_W-1:0] tag3_reg;
-  reg [TAG_W-1:0] tag4_reg;
-  reg             valid4_reg;
-  reg [      1:0] lcode1_reg;
-  reg [      1:0] lcode2_reg;
+  reg [             2:0] valid_reg;
+  reg [       TAG_W-1:0] tag1_reg;
+  reg [       TAG_W-1:0] tag2_reg;
+  reg [       TAG_W-1:0] tag3_reg;
+  reg [       TAG_W-1:0] tag4_reg;
+  reg                    valid4_reg;
+  reg [`IPR_LCODE_W-1:0] lcode1_reg;
+  reg [`IPR_LCODE_W-1:0] lcode2_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -111,11 +113,11 @@ module ipr_rg_modmul #(
   end
 
   // multiple of the length
-  reg [QUOT_W-1:0] t2_shifted;
-  reg [      10:0] len2;
-  reg [      12:0] t3_reg;
-  reg [      12:0] x3_reg;
-  reg [      10:0] len3_reg;
+  reg [        QUOT_W-1:0] t2_shifted;
+  reg [`IPR_SEQ_LEN_W-1:0] len2;
+  reg [              12:0] t3_reg;
+  reg [              12:0] x3_reg;
+  reg [`IPR_SEQ_LEN_W-1:0] len3_reg;
 
   always @(*) begin
     case (lcode2_reg)
@@ -151,7 +153,7 @@ module ipr_rg_modmul #(
   wire [12:0] y0 = x3_reg - t3_reg;
   wire [13:0] y1 = {1'b0, y0} - {3'd0, len3_reg};
   wire [13:0] y2 = {1'b0, y0} - {2'd0, len3_reg, 1'b0};
-  reg  [10:0] value4_reg;
+  reg [`IPR_RESIDUE_W-1:0] value4_reg;
 
   always @(posedge clk) begin
     if (!y2[13]) begin

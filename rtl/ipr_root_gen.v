@@ -6,24 +6,24 @@ module ipr_root_gen #(
     parameter LEN2 = 839,
     parameter LEN3 = 1151
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     req_valid,
-    output wire                     req_ready,
-    input  wire [   `IPR_TAG_W-1:0] req_tag,
-    input  wire [              5:0] req_root,
-    input  wire [              1:0] req_lcode,
-    output wire                     rt_rd_en,
-    output wire [              9:0] rt_rd_addr,
-    input  wire [             15:0] rt_rd_data,
-    output wire                     out_valid,
-    input  wire                     out_ready,
-    output wire [8*`IPR_ROOT_W-1:0] out_data,
-    output wire                     out_last
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        req_valid,
+    output wire                        req_ready,
+    input  wire [      `IPR_TAG_W-1:0] req_tag,
+    input  wire [`IPR_ROOT_SLOT_W-1:0] req_root,
+    input  wire [    `IPR_LCODE_W-1:0] req_lcode,
+    output wire                        rt_rd_en,
+    output wire [  `IPR_RT_ADDR_W-1:0] rt_rd_addr,
+    input  wire [       `IPR_RT_W-1:0] rt_rd_data,
+    output wire                        out_valid,
+    input  wire                        out_ready,
+    output wire [   8*`IPR_ROOT_W-1:0] out_data,
+    output wire                        out_last
 );
 
   localparam LANES = 4;
-  localparam RES_W = 11;
+  localparam RES_W = `IPR_RESIDUE_W;
   localparam PROD_W = 27;
   localparam IDX_W = 12;
   localparam HALF_W = 15;
@@ -62,11 +62,11 @@ module ipr_root_gen #(
   localparam [PROD_W-1:0] RND3 = 1 << (S3_INT - 1);
 
   // request and root fetch, table data two clocks after the read
-  reg        fetch_reg;
-  reg        fetch_data_reg;
-  reg  [1:0] fetch_lcode_reg;
-  wire       inv_busy;
-  wire       req_fire = req_valid & req_ready;
+  reg                     fetch_reg;
+  reg                     fetch_data_reg;
+  reg  [`IPR_LCODE_W-1:0] fetch_lcode_reg;
+  wire                    inv_busy;
+  wire                    req_fire = req_valid & req_ready;
 
   assign req_ready  = ~inv_busy & ~fetch_reg & ~fetch_data_reg;
   assign rt_rd_en   = req_fire;
@@ -89,12 +89,12 @@ module ipr_root_gen #(
   end
 
   // inverse and lane start values
-  wire               init_valid;
-  wire               init_ready;
-  wire [        1:0] init_lcode;
-  wire [4*RES_W-1:0] init_r;
-  wire [4*RES_W-1:0] init_d;
-  wire [  RES_W-1:0] init_e;
+  wire                    init_valid;
+  wire                    init_ready;
+  wire [`IPR_LCODE_W-1:0] init_lcode;
+  wire [     4*RES_W-1:0] init_r;
+  wire [     4*RES_W-1:0] init_d;
+  wire [       RES_W-1:0] init_e;
 
   ipr_rg_inv #(
       .LEN0(LEN0),
@@ -117,19 +117,19 @@ module ipr_root_gen #(
   );
 
   // stream control
-  reg              active_reg;
-  reg  [     11:0] remain_reg;
-  reg  [      1:0] lcode_reg;
-  reg  [RES_W-1:0] r_reg                                                    [0:LANES-1];
-  reg  [RES_W-1:0] d_reg                                                    [0:LANES-1];
-  reg  [RES_W-1:0] e_reg;
-  reg  [     10:0] len;
+  reg                       active_reg;
+  reg  [              11:0] remain_reg;
+  reg  [  `IPR_LCODE_W-1:0] lcode_reg;
+  reg  [         RES_W-1:0] r_reg                                                    [0:LANES-1];
+  reg  [         RES_W-1:0] d_reg                                                    [0:LANES-1];
+  reg  [         RES_W-1:0] e_reg;
+  reg  [`IPR_SEQ_LEN_W-1:0] len;
 
-  reg              out_valid_reg;
-  wire             advance = ~out_valid_reg | out_ready;
-  wire             issue = active_reg & advance;
-  wire             issue_last = issue & (remain_reg <= 12'd4);
-  wire             load = init_valid & advance & (~active_reg | issue_last);
+  reg                       out_valid_reg;
+  wire                      advance = ~out_valid_reg | out_ready;
+  wire                      issue = active_reg & advance;
+  wire                      issue_last = issue & (remain_reg <= 12'd4);
+  wire                      load = init_valid & advance & (~active_reg | issue_last);
 
   assign init_ready = load;
 
@@ -191,17 +191,17 @@ module ipr_root_gen #(
   end
 
   // valid, last and lane mask pipeline
-  reg       valid1_reg;
-  reg       valid2_reg;
-  reg       valid3_reg;
-  reg       last1_reg;
-  reg       last2_reg;
-  reg       last3_reg;
-  reg       out_last_reg;
-  reg [3:0] mask1_reg;
-  reg [3:0] mask2_reg;
-  reg [3:0] mask3_reg;
-  reg [1:0] lcode1_reg;
+  reg                    valid1_reg;
+  reg                    valid2_reg;
+  reg                    valid3_reg;
+  reg                    last1_reg;
+  reg                    last2_reg;
+  reg                    last3_reg;
+  reg                    out_last_reg;
+  reg [             3:0] mask1_reg;
+  reg [             3:0] mask2_reg;
+  reg [             3:0] mask3_reg;
+  reg [`IPR_LCODE_W-1:0] lcode1_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
