@@ -287,5 +287,15 @@
 `define IPR_NOISE_COUNT_W    12
 
 // detector quantities
+`define IPR_PROF_BIN_W       11
+`define IPR_LAG_W            11
+`define IPR_RECIP_W          24
+`define IPR_T256_W           21
+`define IPR_WIN_W            8
+`define IPR_OFFSET_W         8
+`define IPR_INTERP_W         16
+`define IPR_MASK_LEVEL_W     16
+`define IPR_NOISE_W          32
+`define IPR_FO_NOISE_SUM_W   38
 
 `endif
