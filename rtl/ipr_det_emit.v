@@ -1,48 +1,48 @@
 `include "ipr_defs.vh"
 
 module ipr_det_emit (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    input  wire                    open_valid,
-    input  wire [             2:0] open_seq,
-    input  wire                    open_first,
-    input  wire                    open_end,
-    input  wire                    open_last,
-    input  wire [  `IPR_TAG_W-1:0] open_tag,
-    input  wire [             2:0] open_fo,
-    input  wire [             6:0] open_npre,
-    input  wire [  `IPR_EXP_W-1:0] open_exp,
-    input  wire                    noise_valid,
-    input  wire [             2:0] noise_seq,
-    input  wire                    noise_first,
-    input  wire                    noise_end,
-    input  wire [            31:0] noise_value,
-    input  wire [  `IPR_EXP_W-1:0] noise_exp,
-    input  wire                    res_valid,
-    input  wire                    res_last,
-    input  wire                    res_write,
-    input  wire [             2:0] res_seq,
-    input  wire                    res_end,
-    input  wire [             5:0] res_index,
-    input  wire                    res_detect,
-    input  wire [`IPR_DELAY_W-1:0] res_delay,
-    input  wire [`IPR_POWER_W-1:0] res_power,
-    input  wire [  `IPR_EXP_W-1:0] res_exp,
-    output wire [             2:0] emit_seq,
-    output wire                    dr_valid,
-    output wire [  `IPR_TAG_W-1:0] dr_tag,
-    output wire [             2:0] dr_fo,
-    output wire [             5:0] dr_pre,
-    output wire                    dr_detect,
-    output wire [`IPR_DELAY_W-1:0] dr_delay,
-    output wire [`IPR_POWER_W-1:0] dr_power,
-    output wire                    dr_fo_valid,
-    output wire [  `IPR_TAG_W-1:0] dr_fo_tag,
-    output wire [             2:0] dr_fo_index,
-    output wire [`IPR_POWER_W-1:0] dr_noise,
-    output wire [  `IPR_EXP_W-1:0] dr_exp,
-    output wire                    dr_occ_done,
-    output wire [  `IPR_TAG_W-1:0] dr_occ_tag
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        open_valid,
+    input  wire [                 2:0] open_seq,
+    input  wire                        open_first,
+    input  wire                        open_end,
+    input  wire                        open_last,
+    input  wire [      `IPR_TAG_W-1:0] open_tag,
+    input  wire [       `IPR_FO_W-1:0] open_fo,
+    input  wire [     `IPR_NPRE_W-1:0] open_npre,
+    input  wire [      `IPR_EXP_W-1:0] open_exp,
+    input  wire                        noise_valid,
+    input  wire [                 2:0] noise_seq,
+    input  wire                        noise_first,
+    input  wire                        noise_end,
+    input  wire [    `IPR_NOISE_W-1:0] noise_value,
+    input  wire [      `IPR_EXP_W-1:0] noise_exp,
+    input  wire                        res_valid,
+    input  wire                        res_last,
+    input  wire                        res_write,
+    input  wire [                 2:0] res_seq,
+    input  wire                        res_end,
+    input  wire [`IPR_PRE_INDEX_W-1:0] res_index,
+    input  wire                        res_detect,
+    input  wire [    `IPR_DELAY_W-1:0] res_delay,
+    input  wire [    `IPR_POWER_W-1:0] res_power,
+    input  wire [      `IPR_EXP_W-1:0] res_exp,
+    output wire [                 2:0] emit_seq,
+    output wire                        dr_valid,
+    output wire [      `IPR_TAG_W-1:0] dr_tag,
+    output wire [       `IPR_FO_W-1:0] dr_fo,
+    output wire [`IPR_PRE_INDEX_W-1:0] dr_pre,
+    output wire                        dr_detect,
+    output wire [    `IPR_DELAY_W-1:0] dr_delay,
+    output wire [    `IPR_POWER_W-1:0] dr_power,
+    output wire                        dr_fo_valid,
+    output wire [      `IPR_TAG_W-1:0] dr_fo_tag,
+    output wire [       `IPR_FO_W-1:0] dr_fo_index,
+    output wire [    `IPR_POWER_W-1:0] dr_noise,
+    output wire [      `IPR_EXP_W-1:0] dr_exp,
+    output wire                        dr_occ_done,
+    output wire [      `IPR_TAG_W-1:0] dr_occ_tag
 );
 
   localparam TW = `IPR_TAG_W;
@@ -59,23 +59,23 @@ module ipr_det_emit (
   reg [NRING-1:0] noise_ready_reg;
   reg [NRING-1:0] occ_last_reg;
   reg [TW-1:0] tag_reg[0:NRING-1];
-  reg [2:0] fo_reg[0:NRING-1];
-  reg [6:0] npre_reg[0:NRING-1];
+  reg [`IPR_FO_W-1:0] fo_reg[0:NRING-1];
+  reg [`IPR_NPRE_W-1:0] npre_reg[0:NRING-1];
   reg [EW-1:0] exp_reg[0:NRING-1];
-  reg [31:0] noise_reg[0:NRING-1];
-  reg [6:0] bound_reg[0:NRING-1];
+  reg [`IPR_NOISE_W-1:0] noise_reg[0:NRING-1];
+  reg [`IPR_NPRE_W-1:0] bound_reg[0:NRING-1];
   reg [NPRE-1:0] written_reg[0:1];
   reg [NPRE-1:0] detected_reg[0:1];
 
   reg [2:0] seq_reg;
-  reg [6:0] ptr_reg;
+  reg [`IPR_NPRE_W-1:0] ptr_reg;
   reg line_reg;
   reg fo_valid_reg;
   reg occ_done_reg;
   reg o1_valid_reg;
   reg o2_valid_reg;
   wire fo_division_done;
-  wire [31:0] fo_quotient;
+  wire [`IPR_NOISE_W-1:0] fo_quotient;
   reg [2:0] division_seq_reg;
 
   wire [EW-1:0] max_exp = ($signed(
@@ -156,11 +156,11 @@ module ipr_det_emit (
   reg [2:0] acc_step_reg;
   reg acc_end_reg;
   reg [2:0] acc_seq_reg;
-  reg [37:0] fo_sum_reg;
+  reg [`IPR_FO_NOISE_SUM_W-1:0] fo_sum_reg;
   reg [EW-1:0] fo_exp_reg;
-  reg [6:0] fo_count_reg;
-  reg [37:0] acc_old_reg;
-  reg [37:0] acc_new_reg;
+  reg [`IPR_NROOT_W-1:0] fo_count_reg;
+  reg [`IPR_FO_NOISE_SUM_W-1:0] acc_old_reg;
+  reg [`IPR_FO_NOISE_SUM_W-1:0] acc_new_reg;
   reg [19:0] acc_low_reg;
   wire [EW:0] exp_rise = {noise_exp[EW-1], noise_exp} - {fo_exp_reg[EW-1], fo_exp_reg};
   wire [EW:0] exp_fall = -exp_rise;
@@ -213,9 +213,9 @@ module ipr_det_emit (
   wire division_busy;
 
   ipr_div_iter #(
-      .NUM_W(38),
-      .DEN_W(7),
-      .QUO_W(32)
+      .NUM_W(`IPR_FO_NOISE_SUM_W),
+      .DEN_W(`IPR_NROOT_W),
+      .QUO_W(`IPR_NOISE_W)
   ) u_fo_div (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -251,21 +251,21 @@ module ipr_det_emit (
     end
   endgenerate
 
-  reg [5:0] o1_pre_reg;
+  reg [`IPR_PRE_INDEX_W-1:0] o1_pre_reg;
   reg o1_written_reg;
   reg o1_detected_reg;
   reg [EW-1:0] o1_fo_exp_reg;
   reg [TW-1:0] o1_tag_reg;
-  reg [2:0] o1_fo_reg;
-  reg [5:0] o2_pre_reg;
+  reg [`IPR_FO_W-1:0] o1_fo_reg;
+  reg [`IPR_PRE_INDEX_W-1:0] o2_pre_reg;
   reg o2_detect_reg;
   reg [DW-1:0] o2_delay_reg;
   reg [PW-1:0] o2_power_reg;
   reg [TW-1:0] o2_tag_reg;
-  reg [2:0] o2_fo_reg;
+  reg [`IPR_FO_W-1:0] o2_fo_reg;
   reg [TW-1:0] line_tag_reg;
-  reg [2:0] line_fo_reg;
-  reg [31:0] line_noise_reg;
+  reg [`IPR_FO_W-1:0] line_fo_reg;
+  reg [`IPR_NOISE_W-1:0] line_noise_reg;
   reg [EW-1:0] line_exp_reg;
 
   wire [STORE_W-1:0] o1_word = store_rd_data[store_bank_reg];

@@ -1,25 +1,25 @@
 `include "ipr_defs.vh"
 
 module ipr_det_lane #(
-    parameter PIECE_W = 3 * `IPR_PROF_W + 12
+    parameter PIECE_W = 3 * `IPR_PROF_W + `IPR_PROF_BIN_W + 1
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   in_valid,
-    input  wire                   in_first,
-    input  wire                   in_last,
-    input  wire [           10:0] in_bin,
-    input  wire [`IPR_PROF_W-1:0] in_power,
-    input  wire                   in_boundary,
-    input  wire                   in_owned,
-    input  wire [            7:0] in_owner,
-    output wire                   piece_wr_en,
-    output wire [            7:0] piece_wr_id,
-    output wire [    PIECE_W-1:0] piece_wr_data,
-    output wire [    PIECE_W-1:0] head,
-    output wire                   head_at_boundary,
-    output wire [`IPR_PROF_W-1:0] first_power,
-    output wire [`IPR_PROF_W-1:0] last_power
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       in_valid,
+    input  wire                       in_first,
+    input  wire                       in_last,
+    input  wire [`IPR_PROF_BIN_W-1:0] in_bin,
+    input  wire [    `IPR_PROF_W-1:0] in_power,
+    input  wire                       in_boundary,
+    input  wire                       in_owned,
+    input  wire [     `IPR_WIN_W-1:0] in_owner,
+    output wire                       piece_wr_en,
+    output wire [     `IPR_WIN_W-1:0] piece_wr_id,
+    output wire [        PIECE_W-1:0] piece_wr_data,
+    output wire [        PIECE_W-1:0] head,
+    output wire                       head_at_boundary,
+    output wire [    `IPR_PROF_W-1:0] first_power,
+    output wire [    `IPR_PROF_W-1:0] last_power
 );
 
   localparam PW = `IPR_PROF_W;
@@ -29,9 +29,9 @@ module ipr_det_lane #(
   reg pending_reg;
   reg owned_reg;
   reg head_open_reg;
-  reg [7:0] owner_reg;
+  reg [`IPR_WIN_W-1:0] owner_reg;
   reg [PW-1:0] max_reg;
-  reg [10:0] bin_reg;
+  reg [`IPR_PROF_BIN_W-1:0] bin_reg;
   reg [PW-1:0] left_reg;
   reg [PW-1:0] right_reg;
   reg [PW-1:0] prev_reg;

@@ -1,38 +1,38 @@
 `include "ipr_defs.vh"
 
 module ipr_det_marks #(
-    parameter LIST_W = 8 + 8 + 11 + 11 + 21 + 21 + 1
+    parameter LIST_W = 2 * `IPR_WIN_W + 2 * `IPR_PROF_BIN_W + 2 * `IPR_T256_W + 1
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              clear,
-    input  wire [       1:0] clear_set,
-    input  wire [       3:0] mark_log2n,
-    input  wire              mark_valid,
-    input  wire [       1:0] mark_set,
-    input  wire [       7:0] mark_index,
-    input  wire [       7:0] mark_id,
-    input  wire [      10:0] mark_start,
-    input  wire [      10:0] mark_end,
-    input  wire [      20:0] mark_pos,
-    input  wire [      20:0] mark_len,
-    input  wire              mark_wide,
-    input  wire              lane_valid,
-    input  wire [       1:0] lane_set,
-    input  wire [       3:0] lane_log2n,
-    input  wire [       8:0] lane_word,
-    output wire [       3:0] lane_boundary,
-    output wire [       3:0] lane_owned,
-    output wire [      31:0] lane_owner,
-    input  wire              list_rd_en,
-    input  wire [       1:0] list_rd_set,
-    input  wire [       7:0] list_rd_index,
-    output wire [LIST_W-1:0] list_rd_data,
-    input  wire              look_en,
-    input  wire [       1:0] look_set,
-    input  wire [      10:0] look_end,
-    output wire [       7:0] look_target,
-    output wire              look_target_valid
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       clear,
+    input  wire [                1:0] clear_set,
+    input  wire [`IPR_FFT_LOG2_W-1:0] mark_log2n,
+    input  wire                       mark_valid,
+    input  wire [                1:0] mark_set,
+    input  wire [     `IPR_WIN_W-1:0] mark_index,
+    input  wire [     `IPR_WIN_W-1:0] mark_id,
+    input  wire [`IPR_PROF_BIN_W-1:0] mark_start,
+    input  wire [`IPR_PROF_BIN_W-1:0] mark_end,
+    input  wire [    `IPR_T256_W-1:0] mark_pos,
+    input  wire [    `IPR_T256_W-1:0] mark_len,
+    input  wire                       mark_wide,
+    input  wire                       lane_valid,
+    input  wire [                1:0] lane_set,
+    input  wire [`IPR_FFT_LOG2_W-1:0] lane_log2n,
+    input  wire [                8:0] lane_word,
+    output wire [                3:0] lane_boundary,
+    output wire [                3:0] lane_owned,
+    output wire [   4*`IPR_WIN_W-1:0] lane_owner,
+    input  wire                       list_rd_en,
+    input  wire [                1:0] list_rd_set,
+    input  wire [     `IPR_WIN_W-1:0] list_rd_index,
+    output wire [         LIST_W-1:0] list_rd_data,
+    input  wire                       look_en,
+    input  wire [                1:0] look_set,
+    input  wire [`IPR_PROF_BIN_W-1:0] look_end,
+    output wire [     `IPR_WIN_W-1:0] look_target,
+    output wire                       look_target_valid
 );
 
   localparam NBIN = 2048;
@@ -88,20 +88,20 @@ module ipr_det_marks #(
   // a window owns its first bin if no earlier window of the profile starts there
   reg owner_valid_reg;
   reg [1:0] owner_set_reg;
-  reg [7:0] owner_index_reg;
-  reg [7:0] owner_id_reg;
-  reg [10:0] owner_start_reg;
-  reg [10:0] owner_end_reg;
-  reg [20:0] owner_pos_reg;
-  reg [20:0] owner_len_reg;
+  reg [`IPR_WIN_W-1:0] owner_index_reg;
+  reg [`IPR_WIN_W-1:0] owner_id_reg;
+  reg [`IPR_PROF_BIN_W-1:0] owner_start_reg;
+  reg [`IPR_PROF_BIN_W-1:0] owner_end_reg;
+  reg [`IPR_T256_W-1:0] owner_pos_reg;
+  reg [`IPR_T256_W-1:0] owner_len_reg;
   reg owner_wide_reg;
   reg [GROUP-1:0] owner_group_reg;
   reg forward_reg;
-  reg [7:0] forward_id_reg;
+  reg [`IPR_WIN_W-1:0] forward_id_reg;
 
   wire [3:0] mark_shift = mark_log2n - 4'd2;
-  wire [10:0] mark_mask = (11'd1 << mark_shift) - 11'd1;
-  wire [10:0] mark_shifted = owner_start_reg >> mark_shift;
+  wire [`IPR_PROF_BIN_W-1:0] mark_mask = (11'd1 << mark_shift) - 11'd1;
+  wire [`IPR_PROF_BIN_W-1:0] mark_shifted = owner_start_reg >> mark_shift;
   wire [1:0] mark_quarter = mark_shifted[1:0];
   wire [8:0] mark_offset = owner_start_reg[8:0] & mark_mask[8:0];
   wire mark_first = owner_valid_reg && !owner_group_reg[owner_start_reg[5:0]];
@@ -134,15 +134,15 @@ module ipr_det_marks #(
   // and writes its own set in one clock, so these are two-port arrays, with
   // eight bins a word and a byte enable a bin.
   localparam END_WORDS = NBIN / 8;
-  wire [7:0] end_map_data [0:3];
-  reg  [1:0] look_set_reg;
+  wire [`IPR_WIN_W-1:0] end_map_data[0:3];
+  reg [1:0] look_set_reg;
 
   genvar index;
   generate
     for (index = 0; index < NSET; index = index + 1) begin : g_end_map
       wire prep_read = mark_valid && (mark_set == index);
       wire end_read = prep_read || (look_en && look_set == index);
-      wire [10:0] end_bin = prep_read ? mark_start : look_end;
+      wire [`IPR_PROF_BIN_W-1:0] end_bin = prep_read ? mark_start : look_end;
       wire end_write = mark_first && (owner_set_reg == index);
       wire [63:0] end_word;
       reg [2:0] end_byte_reg;
@@ -173,8 +173,8 @@ module ipr_det_marks #(
 
   assign end_map_data[3] = 8'd0;
 
-  wire [7:0] previous_owner = end_map_data[owner_set_reg];
-  wire [7:0] owner = mark_first ? owner_id_reg : forward_reg ? forward_id_reg : previous_owner;
+  wire [`IPR_WIN_W-1:0] previous_owner = end_map_data[owner_set_reg];
+  wire [`IPR_WIN_W-1:0] owner = mark_first ? owner_id_reg : forward_reg ? forward_id_reg : previous_owner;
 
   // window list in preparation order, with the owner of the first bin, one
   // bank a set because preparation and the window phase never share a set
@@ -235,7 +235,7 @@ module ipr_det_marks #(
 
   // lane lookups of the pass: group at the read, bit and owner two cycles later
   wire [3:0] lane_shift = lane_log2n - 4'd2;
-  reg [10:0] read_bin[0:3];
+  reg [`IPR_PROF_BIN_W-1:0] read_bin[0:3];
   reg r1_valid_reg;
   reg [1:0] r1_set_reg;
   reg [8:0] r1_word_reg;
@@ -272,8 +272,8 @@ module ipr_det_marks #(
 
   // owner maps, one bank a quarter and set. Preparation writes the set it
   // prepares and the lanes read the set being scanned, never the same one.
-  wire [7:0] owner_bank_data[0:15];
-  reg  [1:0] r2_set_reg;
+  wire [`IPR_WIN_W-1:0] owner_bank_data[0:15];
+  reg [1:0] r2_set_reg;
 
   always @(posedge clk) begin
     if (r1_valid_reg) begin

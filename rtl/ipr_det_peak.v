@@ -1,37 +1,37 @@
 `include "ipr_defs.vh"
 
 module ipr_det_peak (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   peak_valid,
-    input  wire                   peak_last,
-    input  wire                   peak_parity,
-    input  wire                   peak_found,
-    input  wire [`IPR_PROF_W-1:0] peak_power,
-    input  wire [           10:0] peak_bin,
-    input  wire [            7:0] peak_finder,
-    input  wire [            7:0] peak_holder,
-    input  wire [           20:0] peak_t256,
-    output wire                   collected,
-    input  wire                   start,
-    input  wire                   parity,
-    input  wire [            7:0] count,
-    input  wire [            1:0] lcode,
-    input  wire [            3:0] log2n,
-    input  wire [           39:0] beta_level,
-    output wire                   ready,
-    output wire                   done,
-    input  wire                   best_rd_en,
-    input  wire                   best_rd_parity,
-    input  wire [            5:0] best_rd_index,
-    output wire                   best_rd_detect,
-    output wire [`IPR_PROF_W-1:0] best_rd_power,
-    output wire [           20:0] best_rd_t256
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        peak_valid,
+    input  wire                        peak_last,
+    input  wire                        peak_parity,
+    input  wire                        peak_found,
+    input  wire [     `IPR_PROF_W-1:0] peak_power,
+    input  wire [ `IPR_PROF_BIN_W-1:0] peak_bin,
+    input  wire [      `IPR_WIN_W-1:0] peak_finder,
+    input  wire [      `IPR_WIN_W-1:0] peak_holder,
+    input  wire [     `IPR_T256_W-1:0] peak_t256,
+    output wire                        collected,
+    input  wire                        start,
+    input  wire                        parity,
+    input  wire [      `IPR_WIN_W-1:0] count,
+    input  wire [    `IPR_LCODE_W-1:0] lcode,
+    input  wire [ `IPR_FFT_LOG2_W-1:0] log2n,
+    input  wire [    `IPR_LEVEL_W-1:0] beta_level,
+    output wire                        ready,
+    output wire                        done,
+    input  wire                        best_rd_en,
+    input  wire                        best_rd_parity,
+    input  wire [`IPR_PRE_INDEX_W-1:0] best_rd_index,
+    output wire                        best_rd_detect,
+    output wire [     `IPR_PROF_W-1:0] best_rd_power,
+    output wire [     `IPR_T256_W-1:0] best_rd_t256
 );
 
   localparam PW = `IPR_PROF_W;
-  localparam REC_W = PW + 11 + 8 + 8 + 21;
-  localparam BEST_W = PW + 8 + 21;
+  localparam REC_W = PW + `IPR_PROF_BIN_W + 2 * `IPR_WIN_W + `IPR_T256_W;
+  localparam BEST_W = PW + `IPR_WIN_W + `IPR_T256_W;
   localparam NSET = 4;
   localparam NPRE = 64;
   // token flags: parity, last, empty, found, valid
@@ -47,16 +47,16 @@ module ipr_det_peak (
 
   // collector: masking set of each profile by parity, and every window's token
   reg fresh_reg;
-  reg [7:0] written_reg;
+  reg [`IPR_WIN_W-1:0] written_reg;
   reg [2:0] top_count_reg[0:1];
   reg [PW-1:0] top_power_reg[0:1][0:NSET-1];
-  reg [10:0] top_bin_reg[0:1][0:NSET-1];
-  reg [7:0] top_finder_reg[0:1][0:NSET-1];
+  reg [`IPR_PROF_BIN_W-1:0] top_bin_reg[0:1][0:NSET-1];
+  reg [`IPR_WIN_W-1:0] top_finder_reg[0:1][0:NSET-1];
   reg collected_reg;
   reg [NSET-1:0] beats;
 
   wire keep = peak_valid && peak_found;
-  wire [7:0] token_index = fresh_reg ? 8'd0 : written_reg;
+  wire [`IPR_WIN_W-1:0] token_index = fresh_reg ? 8'd0 : written_reg;
   wire [2:0] keep_top = fresh_reg ? 3'd0 : top_count_reg[peak_parity];
 
   always @(*) begin
@@ -107,14 +107,14 @@ module ipr_det_peak (
   wire [REC_W-1:0] stored = stored_word[REC_W-1:0];
   wire stored_found = stored_word[REC_W];
   reg running_reg;
-  reg [7:0] read_reg;
-  reg [7:0] total_reg;
+  reg [`IPR_WIN_W-1:0] read_reg;
+  reg [`IPR_WIN_W-1:0] total_reg;
   reg parity_reg;
-  reg [1:0] lcode_reg;
-  reg [3:0] log2n_reg;
-  reg [39:0] beta_reg;
+  reg [`IPR_LCODE_W-1:0] lcode_reg;
+  reg [`IPR_FFT_LOG2_W-1:0] log2n_reg;
+  reg [`IPR_LEVEL_W-1:0] beta_reg;
   reg [4:0] token_reg[0:TOKEN_DEPTH-1];
-  reg [10:0] length_reg;
+  reg [`IPR_SEQ_LEN_W-1:0] length_reg;
 
   wire take = start && !running_reg;
   wire mask_issue = running_reg;
@@ -196,8 +196,8 @@ module ipr_det_peak (
   assign stored_word = token_rd_data[token_bank_reg];
 
   wire [PW-1:0] m_power = stored[REC_W-1-:PW];
-  wire [10:0] m_bin = stored[REC_W-PW-1-:11];
-  wire [7:0] m_finder = stored[REC_W-PW-12-:8];
+  wire [`IPR_PROF_BIN_W-1:0] m_bin = stored[REC_W-PW-1-:11];
+  wire [`IPR_WIN_W-1:0] m_finder = stored[REC_W-PW-12-:8];
   wire [4:0] token_issue = {parity_reg, issue_last, total_reg == 8'd0, 1'b0, mask_issue};
   wire m_found = stored_found && ({8'd0, m_power} > beta_reg);
 
@@ -256,9 +256,9 @@ module ipr_det_peak (
 
   // stage 4: mask level from the table
   reg [REC_W-1:0] m4_rec_reg;
-  reg [15:0] m4_level_reg[0:NSET-1];
+  reg [`IPR_MASK_LEVEL_W-1:0] m4_level_reg[0:NSET-1];
   reg [NSET-1:0] m4_above_reg;
-  wire [15:0] mask_value[0:NSET-1];
+  wire [`IPR_MASK_LEVEL_W-1:0] mask_value[0:NSET-1];
   reg [22:0] lag_distance[0:NSET-1];
 
   always @(*) begin
@@ -324,9 +324,9 @@ module ipr_det_peak (
 
   // strongest kept peak of every preamble, one store per parity
   wire [PW-1:0] k_power = k_rec_reg[REC_W-1-:PW];
-  wire [7:0] k_finder = k_rec_reg[REC_W-PW-12-:8];
-  wire [7:0] k_holder = k_rec_reg[21+:8];
-  wire [5:0] k_pre = k_holder[7:2];
+  wire [`IPR_WIN_W-1:0] k_finder = k_rec_reg[REC_W-PW-12-:8];
+  wire [`IPR_WIN_W-1:0] k_holder = k_rec_reg[21+:8];
+  wire [`IPR_PRE_INDEX_W-1:0] k_pre = k_holder[7:2];
   wire k_parity = token_reg[7][T_PARITY];
   reg [NPRE-1:0] best_valid_reg[0:1];
   wire [BEST_W-1:0] best_data[0:1];
@@ -337,7 +337,7 @@ module ipr_det_peak (
   reg w_had_reg;
   wire w_parity = token_reg[8][T_PARITY];
   wire [PW-1:0] w_power_read = best_data[w_parity][BEST_W-1-:PW];
-  wire [7:0] w_finder_read = best_data[w_parity][21+:8];
+  wire [`IPR_WIN_W-1:0] w_finder_read = best_data[w_parity][21+:8];
 
   always @(posedge clk) begin
     w_valid_reg <= k_valid_reg && rst_n;
@@ -348,18 +348,18 @@ module ipr_det_peak (
   // a win in the previous cycle for the same preamble is not in the read yet
   reg last_win_reg;
   reg last_parity_reg;
-  reg [5:0] last_pre_reg;
+  reg [`IPR_PRE_INDEX_W-1:0] last_pre_reg;
   reg [PW-1:0] last_power_reg;
-  reg [7:0] last_finder_reg;
+  reg [`IPR_WIN_W-1:0] last_finder_reg;
   wire [PW-1:0] w_power = w_rec_reg[REC_W-1-:PW];
-  wire [7:0] w_finder = w_rec_reg[REC_W-PW-12-:8];
-  wire [7:0] w_holder = w_rec_reg[21+:8];
-  wire [20:0] w_t256 = w_rec_reg[20:0];
-  wire [5:0] w_pre = w_holder[7:2];
+  wire [`IPR_WIN_W-1:0] w_finder = w_rec_reg[REC_W-PW-12-:8];
+  wire [`IPR_WIN_W-1:0] w_holder = w_rec_reg[21+:8];
+  wire [`IPR_T256_W-1:0] w_t256 = w_rec_reg[20:0];
+  wire [`IPR_PRE_INDEX_W-1:0] w_pre = w_holder[7:2];
   wire forward = last_win_reg && (last_pre_reg == w_pre) && (last_parity_reg == w_parity);
   wire held = forward || w_had_reg;
   wire [PW-1:0] held_power = forward ? last_power_reg : w_power_read;
-  wire [7:0] held_finder = forward ? last_finder_reg : w_finder_read;
+  wire [`IPR_WIN_W-1:0] held_finder = forward ? last_finder_reg : w_finder_read;
   wire w_wins = w_valid_reg && (!held || (w_power > held_power) ||
       (w_power == held_power && w_finder < held_finder));
 

@@ -3,35 +3,35 @@
 module ipr_det_prep #(
     parameter PT_LAT = 1
 ) (
-    input  wire                  clk,
-    input  wire                  rst_n,
-    input  wire                  start,
-    input  wire [           1:0] set,
-    input  wire [`IPR_TAG_W-1:0] tag,
-    input  wire [           5:0] root,
-    input  wire [           6:0] pre_first,
-    input  wire [           6:0] npre,
-    input  wire [           1:0] lcode,
-    input  wire [           3:0] log2n,
-    output wire                  ready,
-    output wire                  pt_rd_en,
-    output wire [           9:0] pt_rd_addr,
-    input  wire [ `IPR_PT_W-1:0] pt_rd_data,
-    output wire                  stop,
-    output wire [           6:0] pre_next,
-    output wire [           6:0] pre_count,
-    output wire [           7:0] win_count,
-    output wire                  done,
-    output wire [           3:0] cur_log2n,
-    output wire                  win_valid,
-    output wire [           1:0] win_set,
-    output wire [           7:0] win_index,
-    output wire [           7:0] win_id,
-    output wire [          10:0] win_start,
-    output wire [          10:0] win_end,
-    output wire [          20:0] win_pos,
-    output wire [          20:0] win_len,
-    output wire                  win_wide
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        start,
+    input  wire [                 1:0] set,
+    input  wire [      `IPR_TAG_W-1:0] tag,
+    input  wire [`IPR_ROOT_SLOT_W-1:0] root,
+    input  wire [     `IPR_NPRE_W-1:0] pre_first,
+    input  wire [     `IPR_NPRE_W-1:0] npre,
+    input  wire [    `IPR_LCODE_W-1:0] lcode,
+    input  wire [ `IPR_FFT_LOG2_W-1:0] log2n,
+    output wire                        ready,
+    output wire                        pt_rd_en,
+    output wire [  `IPR_PT_ADDR_W-1:0] pt_rd_addr,
+    input  wire [       `IPR_PT_W-1:0] pt_rd_data,
+    output wire                        stop,
+    output wire [     `IPR_NPRE_W-1:0] pre_next,
+    output wire [     `IPR_NPRE_W-1:0] pre_count,
+    output wire [      `IPR_WIN_W-1:0] win_count,
+    output wire                        done,
+    output wire [ `IPR_FFT_LOG2_W-1:0] cur_log2n,
+    output wire                        win_valid,
+    output wire [                 1:0] win_set,
+    output wire [      `IPR_WIN_W-1:0] win_index,
+    output wire [      `IPR_WIN_W-1:0] win_id,
+    output wire [ `IPR_PROF_BIN_W-1:0] win_start,
+    output wire [ `IPR_PROF_BIN_W-1:0] win_end,
+    output wire [     `IPR_T256_W-1:0] win_pos,
+    output wire [     `IPR_T256_W-1:0] win_len,
+    output wire                        win_wide
 );
 
   localparam DEPTH = 9;
@@ -39,24 +39,24 @@ module ipr_det_prep #(
   localparam DONE_DELAY = DEPTH + 3;
 
   reg walking_reg;
-  reg [6:0] ptr_reg;
-  reg [6:0] first_reg;
-  reg [5:0] index_reg;
+  reg [`IPR_NPRE_W-1:0] ptr_reg;
+  reg [`IPR_NPRE_W-1:0] first_reg;
+  reg [`IPR_PRE_INDEX_W-1:0] index_reg;
   reg [1:0] kind_reg;
-  reg [7:0] count_reg;
+  reg [`IPR_WIN_W-1:0] count_reg;
   reg [DEPTH-1:0] busy_reg;
   reg [DONE_DELAY-1:0] stop_pipe_reg;
   reg [`IPR_TAG_W-1:0] tag_reg;
-  reg [5:0] root_reg;
-  reg [6:0] npre_reg;
+  reg [`IPR_ROOT_SLOT_W-1:0] root_reg;
+  reg [`IPR_NPRE_W-1:0] npre_reg;
   reg [1:0] set_reg;
-  reg [1:0] lcode_reg;
-  reg [10:0] len_reg;
-  reg [23:0] recip_reg;
-  reg [3:0] log2n_reg;
-  reg [6:0] stop_ptr_reg;
-  reg [6:0] stop_count_reg;
-  reg [7:0] stop_windows_reg;
+  reg [`IPR_LCODE_W-1:0] lcode_reg;
+  reg [`IPR_SEQ_LEN_W-1:0] len_reg;
+  reg [`IPR_RECIP_W-1:0] recip_reg;
+  reg [`IPR_FFT_LOG2_W-1:0] log2n_reg;
+  reg [`IPR_NPRE_W-1:0] stop_ptr_reg;
+  reg [`IPR_NPRE_W-1:0] stop_count_reg;
+  reg [`IPR_WIN_W-1:0] stop_windows_reg;
   reg stop_reg;
 
   // table entries in flight: one read a clock into a queue that holds every
@@ -66,10 +66,10 @@ module ipr_det_prep #(
   localparam QDEPTH = PT_LAT + 1;
   localparam QCOUNT_W = $clog2(QDEPTH + 1);
   reg [PT_LAT-1:0] flight_reg;
-  reg [6:0] flight_ptr_reg[0:PT_LAT-1];
+  reg [`IPR_NPRE_W-1:0] flight_ptr_reg[0:PT_LAT-1];
   reg [QCOUNT_W-1:0] queue_count_reg;
   reg [`IPR_PT_W-1:0] queue_entry_reg[0:QDEPTH-1];
-  reg [6:0] queue_ptr_reg[0:QDEPTH-1];
+  reg [`IPR_NPRE_W-1:0] queue_ptr_reg[0:QDEPTH-1];
   reg [QCOUNT_W-1:0] flights;
   integer slot;
 
@@ -81,12 +81,12 @@ module ipr_det_prep #(
   end
 
   wire arrive = flight_reg[PT_LAT-1];
-  wire [6:0] arrive_ptr = flight_ptr_reg[PT_LAT-1];
+  wire [`IPR_NPRE_W-1:0] arrive_ptr = flight_ptr_reg[PT_LAT-1];
   wire [`IPR_PT_W-1:0] entry_reg = queue_entry_reg[0];
   wire head_valid = walking_reg && (queue_count_reg != {QCOUNT_W{1'b0}});
-  wire [5:0] head_root = entry_reg[`IPR_PT_ROOT];
-  wire [10:0] entry_cv = entry_reg[`IPR_PT_CV];
-  wire [10:0] entry_ncs = entry_reg[`IPR_PT_NCS];
+  wire [`IPR_ROOT_SLOT_W-1:0] head_root = entry_reg[`IPR_PT_ROOT];
+  wire [`IPR_LAG_W-1:0] entry_cv = entry_reg[`IPR_PT_CV];
+  wire [`IPR_LAG_W-1:0] entry_ncs = entry_reg[`IPR_PT_NCS];
   wire [1:0] entry_nalias = entry_reg[`IPR_PT_NALIAS];
   wire [1:0] last_kind = (entry_nalias > 2'd2) ? 2'd2 : entry_nalias;
   wire head_skip = head_valid && (head_root < root_reg);
@@ -103,8 +103,8 @@ module ipr_det_prep #(
   wire pipe_empty = (busy_reg == {DEPTH{1'b0}});
 
   // per-length constants
-  reg [10:0] len_sel;
-  reg [23:0] recip_sel;
+  reg [`IPR_SEQ_LEN_W-1:0] len_sel;
+  reg [`IPR_RECIP_W-1:0] recip_sel;
   always @(*) begin
     case (lcode)
       `IPR_L_139: begin
@@ -214,11 +214,11 @@ module ipr_det_prep #(
 
   // geometry stage 1: shift of the window
   reg [11:0] g1_shift_reg;
-  reg [10:0] g1_ncs_reg;
-  reg [7:0] g1_id_reg;
-  reg [7:0] g1_index_reg;
+  reg [`IPR_LAG_W-1:0] g1_ncs_reg;
+  reg [`IPR_WIN_W-1:0] g1_id_reg;
+  reg [`IPR_WIN_W-1:0] g1_index_reg;
   reg [1:0] g_set_reg[1:8];
-  wire [10:0] alias_offset = (kind_reg == 2'd1) ? entry_reg[`IPR_PT_ALIAS0] :
+  wire [`IPR_LAG_W-1:0] alias_offset = (kind_reg == 2'd1) ? entry_reg[`IPR_PT_ALIAS0] :
       (kind_reg == 2'd2) ? entry_reg[`IPR_PT_ALIAS1] : 11'd0;
 
   always @(posedge clk) begin
@@ -233,10 +233,10 @@ module ipr_det_prep #(
   end
 
   // stage 2: reduce mod L, stage 3: start lag
-  reg  [10:0] g2_shift_reg;
-  reg  [10:0] g2_ncs_reg;
-  reg  [ 7:0] g2_id_reg;
-  reg  [ 7:0] g2_index_reg;
+  reg [`IPR_LAG_W-1:0] g2_shift_reg;
+  reg [`IPR_LAG_W-1:0] g2_ncs_reg;
+  reg [`IPR_WIN_W-1:0] g2_id_reg;
+  reg [`IPR_WIN_W-1:0] g2_index_reg;
   wire [11:0] g1_reduced = g1_shift_reg - {1'b0, len_reg};
 
   always @(posedge clk) begin
@@ -247,11 +247,11 @@ module ipr_det_prep #(
   end
 
   wire g2_full = (g2_ncs_reg == 11'd0) || (g2_ncs_reg >= len_reg);
-  reg [10:0] g3_lag_reg;
-  reg [10:0] g3_width_reg;
+  reg [`IPR_LAG_W-1:0] g3_lag_reg;
+  reg [`IPR_LAG_W-1:0] g3_width_reg;
   reg g3_wide_reg;
-  reg [7:0] g3_id_reg;
-  reg [7:0] g3_index_reg;
+  reg [`IPR_WIN_W-1:0] g3_id_reg;
+  reg [`IPR_WIN_W-1:0] g3_index_reg;
 
   always @(posedge clk) begin
     g3_lag_reg   <= (g2_shift_reg == 11'd0) ? 11'd0 : len_reg - g2_shift_reg;
@@ -265,8 +265,8 @@ module ipr_det_prep #(
   reg [11:0] g4_lag_reg;
   reg [11:0] g4_end_reg;
   reg g4_wide_reg;
-  reg [7:0] g4_id_reg;
-  reg [7:0] g4_index_reg;
+  reg [`IPR_WIN_W-1:0] g4_id_reg;
+  reg [`IPR_WIN_W-1:0] g4_index_reg;
 
   always @(posedge clk) begin
     g4_lag_reg   <= {1'b0, g3_lag_reg};
@@ -283,8 +283,8 @@ module ipr_det_prep #(
   reg [11:0] g5_lag_reg;
   reg [11:0] g5_end_reg;
   reg g5_wide_reg;
-  reg [7:0] g5_id_reg;
-  reg [7:0] g5_index_reg;
+  reg [`IPR_WIN_W-1:0] g5_id_reg;
+  reg [`IPR_WIN_W-1:0] g5_index_reg;
 
   always @(posedge clk) begin
     g5_lag_high_reg <= g4_lag_reg * recip_reg[23:12];
@@ -304,13 +304,13 @@ module ipr_det_prep #(
   localparam [24:0] ROUND_HIGH = 25'd4;
   wire [24:0] lag_sum = {1'b0, g5_lag_high_reg} + {13'd0, g5_lag_low_reg[23:12]} + ROUND_HIGH;
   wire [24:0] end_sum = {1'b0, g5_end_high_reg} + {13'd0, g5_end_low_reg[23:12]} + ROUND_HIGH;
-  reg [20:0] g6_lag_pos_reg;
-  reg [20:0] g6_end_pos_reg;
+  reg [`IPR_T256_W-1:0] g6_lag_pos_reg;
+  reg [`IPR_T256_W-1:0] g6_end_pos_reg;
   reg [11:0] g6_lag_reg;
   reg [11:0] g6_end_reg;
   reg g6_wide_reg;
-  reg [7:0] g6_id_reg;
-  reg [7:0] g6_index_reg;
+  reg [`IPR_WIN_W-1:0] g6_id_reg;
+  reg [`IPR_WIN_W-1:0] g6_index_reg;
 
   always @(posedge clk) begin
     g6_lag_pos_reg <= lag_sum[23:3];
@@ -333,11 +333,11 @@ module ipr_det_prep #(
   reg [23:0] g7_end_cell_reg[0:1];
   reg [22:0] g7_lag_limit_reg;
   reg [22:0] g7_end_limit_reg;
-  reg [20:0] g7_lag_pos_reg;
-  reg [20:0] g7_len_reg;
+  reg [`IPR_T256_W-1:0] g7_lag_pos_reg;
+  reg [`IPR_T256_W-1:0] g7_len_reg;
   reg g7_wide_reg;
-  reg [7:0] g7_id_reg;
-  reg [7:0] g7_index_reg;
+  reg [`IPR_WIN_W-1:0] g7_id_reg;
+  reg [`IPR_WIN_W-1:0] g7_index_reg;
 
   always @(posedge clk) begin
     g7_lag_guess_reg   <= lag_guess;
@@ -365,12 +365,12 @@ module ipr_det_prep #(
   wire [12:0] bin_mask = (13'd1 << log2n_reg) - 13'd1;
   wire [12:0] end_wrapped = end_first & bin_mask;
   reg g8_valid_reg;
-  reg [7:0] g8_index_reg;
-  reg [7:0] g8_id_reg;
-  reg [10:0] g8_start_reg;
-  reg [10:0] g8_end_reg;
-  reg [20:0] g8_pos_reg;
-  reg [20:0] g8_len_reg;
+  reg [`IPR_WIN_W-1:0] g8_index_reg;
+  reg [`IPR_WIN_W-1:0] g8_id_reg;
+  reg [`IPR_PROF_BIN_W-1:0] g8_start_reg;
+  reg [`IPR_PROF_BIN_W-1:0] g8_end_reg;
+  reg [`IPR_T256_W-1:0] g8_pos_reg;
+  reg [`IPR_T256_W-1:0] g8_len_reg;
   reg g8_wide_reg;
 
   always @(posedge clk) begin

@@ -1,81 +1,81 @@
 `include "ipr_defs.vh"
 
 module ipr_det_records (
-    input  wire                  clk,
-    input  wire                  rst_n,
-    input  wire                  accept,
-    input  wire [           2:0] accept_index,
-    input  wire [`IPR_TAG_W-1:0] pf_tag,
-    input  wire [           2:0] pf_fo,
-    input  wire [           5:0] pf_root,
-    input  wire [          11:0] pf_base,
-    input  wire [           3:0] pf_log2n,
-    input  wire [`IPR_EXP_W-1:0] pf_exp,
-    input  wire [          47:0] pf_sum,
-    input  wire                  pf_last,
-    output wire [`IPR_TAG_W-1:0] ctx_rd_tag,
-    input  wire [ `IPR_CX_W-1:0] ctx_rd_hdr,
-    input  wire [ `IPR_AX_W-1:0] ctx_rd_ax,
-    output wire                  ctx_valid,
-    output wire [           2:0] fo_seq,
-    output wire                  open_first,
-    output wire                  open_end,
-    output wire                  open_last,
-    output wire [`IPR_TAG_W-1:0] open_tag,
-    output wire [           2:0] open_fo,
-    output wire [           6:0] open_npre,
-    output wire [`IPR_EXP_W-1:0] open_exp,
-    input  wire                  prep_start,
-    input  wire [           2:0] prep_index,
-    input  wire [           1:0] prep_set,
-    input  wire [           6:0] prep_first,
-    input  wire                  prep_stop,
-    input  wire [           2:0] walk_index,
-    input  wire [           6:0] walk_pre_count,
-    input  wire [           7:0] walk_win_count,
-    output wire [`IPR_TAG_W-1:0] prep_tag,
-    output wire [           5:0] prep_root,
-    output wire [           6:0] prep_npre,
-    output wire [           1:0] prep_lcode,
-    output wire [           3:0] prep_log2n,
-    output wire                  prep_fo_first,
-    input  wire [           2:0] pass_index,
-    output wire [           1:0] pass_set,
-    output wire [          11:0] pass_base,
-    output wire [           3:0] pass_log2n,
-    output wire [          39:0] pass_alpha_level,
-    input  wire                  scan_done,
-    input  wire [           2:0] scan_index,
-    input  wire [          42:0] noise_sum,
-    input  wire [          11:0] noise_count,
-    output wire                  noise_valid,
-    output wire                  noise_done,
-    output wire [          31:0] noise_value,
-    output wire [           2:0] noise_fo_seq,
-    output wire                  noise_fo_first,
-    output wire                  noise_fo_end,
-    output wire [`IPR_EXP_W-1:0] noise_exp,
-    input  wire [           2:0] window_index,
-    output wire [           1:0] window_set,
-    output wire [           7:0] window_count,
-    output wire [           1:0] window_lcode,
-    output wire [           3:0] window_log2n,
-    input  wire [           2:0] mask_index,
-    output wire [           7:0] mask_count,
-    output wire [           1:0] mask_lcode,
-    output wire [           3:0] mask_log2n,
-    output wire [          39:0] mask_beta_level,
-    input  wire [           2:0] result_index,
-    output wire [           6:0] result_pre_first,
-    output wire [           6:0] result_pre_count,
-    output wire [           1:0] result_dec,
-    output wire [           3:0] result_fft_log2,
-    output wire [           3:0] result_log2n,
-    output wire [           2:0] result_fo_seq,
-    input  wire [           2:0] output_index,
-    output wire [           2:0] output_fo_seq,
-    output wire                  output_fo_end,
-    output wire [`IPR_EXP_W-1:0] output_exp
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          accept,
+    input  wire [                   2:0] accept_index,
+    input  wire [        `IPR_TAG_W-1:0] pf_tag,
+    input  wire [         `IPR_FO_W-1:0] pf_fo,
+    input  wire [  `IPR_ROOT_SLOT_W-1:0] pf_root,
+    input  wire [    `IPR_PB_ADDR_W-1:0] pf_base,
+    input  wire [   `IPR_FFT_LOG2_W-1:0] pf_log2n,
+    input  wire [        `IPR_EXP_W-1:0] pf_exp,
+    input  wire [   `IPR_PROF_SUM_W-1:0] pf_sum,
+    input  wire                          pf_last,
+    output wire [        `IPR_TAG_W-1:0] ctx_rd_tag,
+    input  wire [         `IPR_CX_W-1:0] ctx_rd_hdr,
+    input  wire [         `IPR_AX_W-1:0] ctx_rd_ax,
+    output wire                          ctx_valid,
+    output wire [                   2:0] fo_seq,
+    output wire                          open_first,
+    output wire                          open_end,
+    output wire                          open_last,
+    output wire [        `IPR_TAG_W-1:0] open_tag,
+    output wire [         `IPR_FO_W-1:0] open_fo,
+    output wire [       `IPR_NPRE_W-1:0] open_npre,
+    output wire [        `IPR_EXP_W-1:0] open_exp,
+    input  wire                          prep_start,
+    input  wire [                   2:0] prep_index,
+    input  wire [                   1:0] prep_set,
+    input  wire [       `IPR_NPRE_W-1:0] prep_first,
+    input  wire                          prep_stop,
+    input  wire [                   2:0] walk_index,
+    input  wire [       `IPR_NPRE_W-1:0] walk_pre_count,
+    input  wire [        `IPR_WIN_W-1:0] walk_win_count,
+    output wire [        `IPR_TAG_W-1:0] prep_tag,
+    output wire [  `IPR_ROOT_SLOT_W-1:0] prep_root,
+    output wire [       `IPR_NPRE_W-1:0] prep_npre,
+    output wire [      `IPR_LCODE_W-1:0] prep_lcode,
+    output wire [   `IPR_FFT_LOG2_W-1:0] prep_log2n,
+    output wire                          prep_fo_first,
+    input  wire [                   2:0] pass_index,
+    output wire [                   1:0] pass_set,
+    output wire [    `IPR_PB_ADDR_W-1:0] pass_base,
+    output wire [   `IPR_FFT_LOG2_W-1:0] pass_log2n,
+    output wire [      `IPR_LEVEL_W-1:0] pass_alpha_level,
+    input  wire                          scan_done,
+    input  wire [                   2:0] scan_index,
+    input  wire [  `IPR_NOISE_SUM_W-1:0] noise_sum,
+    input  wire [`IPR_NOISE_COUNT_W-1:0] noise_count,
+    output wire                          noise_valid,
+    output wire                          noise_done,
+    output wire [      `IPR_NOISE_W-1:0] noise_value,
+    output wire [                   2:0] noise_fo_seq,
+    output wire                          noise_fo_first,
+    output wire                          noise_fo_end,
+    output wire [        `IPR_EXP_W-1:0] noise_exp,
+    input  wire [                   2:0] window_index,
+    output wire [                   1:0] window_set,
+    output wire [        `IPR_WIN_W-1:0] window_count,
+    output wire [      `IPR_LCODE_W-1:0] window_lcode,
+    output wire [   `IPR_FFT_LOG2_W-1:0] window_log2n,
+    input  wire [                   2:0] mask_index,
+    output wire [        `IPR_WIN_W-1:0] mask_count,
+    output wire [      `IPR_LCODE_W-1:0] mask_lcode,
+    output wire [   `IPR_FFT_LOG2_W-1:0] mask_log2n,
+    output wire [      `IPR_LEVEL_W-1:0] mask_beta_level,
+    input  wire [                   2:0] result_index,
+    output wire [       `IPR_NPRE_W-1:0] result_pre_first,
+    output wire [       `IPR_NPRE_W-1:0] result_pre_count,
+    output wire [        `IPR_DEC_W-1:0] result_dec,
+    output wire [   `IPR_FFT_LOG2_W-1:0] result_fft_log2,
+    output wire [   `IPR_FFT_LOG2_W-1:0] result_log2n,
+    output wire [                   2:0] result_fo_seq,
+    input  wire [                   2:0] output_index,
+    output wire [                   2:0] output_fo_seq,
+    output wire                          output_fo_end,
+    output wire [        `IPR_EXP_W-1:0] output_exp
 );
 
   localparam TW = `IPR_TAG_W;
@@ -84,28 +84,28 @@ module ipr_det_records (
 
   // written at acceptance and filled in along the stages
   reg [TW-1:0] rec_tag[0:NREC-1];
-  reg [2:0] rec_fo[0:NREC-1];
-  reg [5:0] rec_root[0:NREC-1];
-  reg [11:0] rec_base[0:NREC-1];
-  reg [3:0] rec_log2n[0:NREC-1];
+  reg [`IPR_FO_W-1:0] rec_fo[0:NREC-1];
+  reg [`IPR_ROOT_SLOT_W-1:0] rec_root[0:NREC-1];
+  reg [`IPR_PB_ADDR_W-1:0] rec_base[0:NREC-1];
+  reg [`IPR_FFT_LOG2_W-1:0] rec_log2n[0:NREC-1];
   reg [EW-1:0] rec_exp[0:NREC-1];
-  reg [47:0] rec_sum[0:NREC-1];
+  reg [`IPR_PROF_SUM_W-1:0] rec_sum[0:NREC-1];
   reg rec_last[0:NREC-1];
-  reg [1:0] rec_lcode[0:NREC-1];
-  reg [1:0] rec_dec[0:NREC-1];
-  reg [3:0] rec_fft_log2[0:NREC-1];
-  reg [6:0] rec_npre[0:NREC-1];
-  reg [15:0] rec_beta[0:NREC-1];
+  reg [`IPR_LCODE_W-1:0] rec_lcode[0:NREC-1];
+  reg [`IPR_DEC_W-1:0] rec_dec[0:NREC-1];
+  reg [`IPR_FFT_LOG2_W-1:0] rec_fft_log2[0:NREC-1];
+  reg [`IPR_NPRE_W-1:0] rec_npre[0:NREC-1];
+  reg [`IPR_FACTOR_W-1:0] rec_beta[0:NREC-1];
   reg [2:0] rec_fo_seq[0:NREC-1];
   reg rec_fo_first[0:NREC-1];
   reg rec_fo_end[0:NREC-1];
   reg [1:0] rec_set[0:NREC-1];
-  reg [6:0] rec_pre_first[0:NREC-1];
-  reg [6:0] rec_pre_count[0:NREC-1];
-  reg [7:0] rec_win_count[0:NREC-1];
-  reg [31:0] rec_mean[0:NREC-1];
-  reg [39:0] rec_alpha_level[0:NREC-1];
-  reg [39:0] rec_beta_level[0:NREC-1];
+  reg [`IPR_NPRE_W-1:0] rec_pre_first[0:NREC-1];
+  reg [`IPR_NPRE_W-1:0] rec_pre_count[0:NREC-1];
+  reg [`IPR_WIN_W-1:0] rec_win_count[0:NREC-1];
+  reg [`IPR_PROF_W-1:0] rec_mean[0:NREC-1];
+  reg [`IPR_LEVEL_W-1:0] rec_alpha_level[0:NREC-1];
+  reg [`IPR_LEVEL_W-1:0] rec_beta_level[0:NREC-1];
 
   reg ctx_valid_reg;
   reg [2:0] ctx_index_reg;
@@ -114,7 +114,7 @@ module ipr_det_records (
   reg [2:0] fo_seq_reg;
 
   // context read and frequency occasion boundaries
-  wire [6:0] ctx_nroot = ctx_rd_hdr[`IPR_CX_NROOT];
+  wire [`IPR_NROOT_W-1:0] ctx_nroot = ctx_rd_hdr[`IPR_CX_NROOT];
   wire ctx_end = rec_last[ctx_index_reg] || ({1'b0, rec_root[ctx_index_reg]} >= ctx_nroot - 7'd1);
 
   always @(posedge clk) begin
@@ -167,12 +167,12 @@ module ipr_det_records (
   end
 
   // alpha level from the mean bin, two 16 by 16 products and one add
-  wire [3:0] ctx_log2n = rec_log2n[ctx_index_reg];
-  wire [47:0] mean_full = rec_sum[ctx_index_reg] >> ctx_log2n;
+  wire [`IPR_FFT_LOG2_W-1:0] ctx_log2n = rec_log2n[ctx_index_reg];
+  wire [`IPR_PROF_SUM_W-1:0] mean_full = rec_sum[ctx_index_reg] >> ctx_log2n;
   reg [2:0] alpha_step_reg;
   reg [2:0] alpha_index_reg[0:2];
-  reg [15:0] alpha_reg;
-  reg [31:0] mean_reg;
+  reg [`IPR_FACTOR_W-1:0] alpha_reg;
+  reg [`IPR_PROF_W-1:0] mean_reg;
   reg [31:0] alpha_low_reg;
   reg [31:0] alpha_high_reg;
 
@@ -206,12 +206,12 @@ module ipr_det_records (
   reg [2:0] noise_index_reg;
   reg noise_empty_reg;
   reg [3:0] level_step_reg;
-  reg [31:0] noise_reg;
+  reg [`IPR_NOISE_W-1:0] noise_reg;
   reg [31:0] beta_low_reg;
   reg [31:0] beta_high_reg;
   wire div_busy;
   wire div_done;
-  wire [31:0] div_quotient;
+  wire [`IPR_NOISE_W-1:0] div_quotient;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -237,9 +237,9 @@ module ipr_det_records (
   end
 
   ipr_div_iter #(
-      .NUM_W(43),
-      .DEN_W(12),
-      .QUO_W(32)
+      .NUM_W(`IPR_NOISE_SUM_W),
+      .DEN_W(`IPR_NOISE_COUNT_W),
+      .QUO_W(`IPR_NOISE_W)
   ) u_div (
       .clk        (clk),
       .rst_n      (rst_n),

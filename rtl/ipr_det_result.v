@@ -1,41 +1,41 @@
 `include "ipr_defs.vh"
 
 module ipr_det_result (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    input  wire                    start,
-    input  wire                    parity,
-    input  wire [             6:0] pre_first,
-    input  wire [             6:0] pre_count,
-    input  wire [             1:0] dec,
-    input  wire [             3:0] fft_log2,
-    input  wire [             3:0] log2n,
-    output wire                    ready,
-    output wire                    best_rd_en,
-    output wire                    best_rd_parity,
-    output wire [             5:0] best_rd_index,
-    input  wire                    best_rd_detect,
-    input  wire [ `IPR_PROF_W-1:0] best_rd_power,
-    input  wire [            20:0] best_rd_t256,
-    output wire                    res_valid,
-    output wire                    res_last,
-    output wire                    res_write,
-    output wire [             5:0] res_index,
-    output wire                    res_detect,
-    output wire [`IPR_DELAY_W-1:0] res_delay,
-    output wire [`IPR_POWER_W-1:0] res_power
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        start,
+    input  wire                        parity,
+    input  wire [     `IPR_NPRE_W-1:0] pre_first,
+    input  wire [     `IPR_NPRE_W-1:0] pre_count,
+    input  wire [      `IPR_DEC_W-1:0] dec,
+    input  wire [ `IPR_FFT_LOG2_W-1:0] fft_log2,
+    input  wire [ `IPR_FFT_LOG2_W-1:0] log2n,
+    output wire                        ready,
+    output wire                        best_rd_en,
+    output wire                        best_rd_parity,
+    output wire [`IPR_PRE_INDEX_W-1:0] best_rd_index,
+    input  wire                        best_rd_detect,
+    input  wire [     `IPR_PROF_W-1:0] best_rd_power,
+    input  wire [     `IPR_T256_W-1:0] best_rd_t256,
+    output wire                        res_valid,
+    output wire                        res_last,
+    output wire                        res_write,
+    output wire [`IPR_PRE_INDEX_W-1:0] res_index,
+    output wire                        res_detect,
+    output wire [    `IPR_DELAY_W-1:0] res_delay,
+    output wire [    `IPR_POWER_W-1:0] res_power
 );
 
   localparam PW = `IPR_PROF_W;
 
   reg running_reg;
-  reg [6:0] count_reg;
-  reg [6:0] total_reg;
-  reg [6:0] first_reg;
+  reg [`IPR_NPRE_W-1:0] count_reg;
+  reg [`IPR_NPRE_W-1:0] total_reg;
+  reg [`IPR_NPRE_W-1:0] first_reg;
   reg parity_reg;
-  reg [1:0] dec_reg;
-  reg [3:0] fft_log2_reg;
-  reg [3:0] log2n_reg;
+  reg [`IPR_DEC_W-1:0] dec_reg;
+  reg [`IPR_FFT_LOG2_W-1:0] fft_log2_reg;
+  reg [`IPR_FFT_LOG2_W-1:0] log2n_reg;
 
   // one preamble a clock, an empty profile sends one token that writes nothing
   wire take = start && !running_reg;
@@ -71,11 +71,11 @@ module ipr_det_result (
   reg r0_valid_reg;
   reg r0_last_reg;
   reg r0_write_reg;
-  reg [5:0] r0_index_reg;
-  reg [1:0] r0_dec_reg;
-  reg [3:0] r0_fft_log2_reg;
-  reg [3:0] r0_log2n_reg;
-  wire [6:0] store_index = first_reg + count_reg;
+  reg [`IPR_PRE_INDEX_W-1:0] r0_index_reg;
+  reg [`IPR_DEC_W-1:0] r0_dec_reg;
+  reg [`IPR_FFT_LOG2_W-1:0] r0_fft_log2_reg;
+  reg [`IPR_FFT_LOG2_W-1:0] r0_log2n_reg;
+  wire [`IPR_NPRE_W-1:0] store_index = first_reg + count_reg;
 
   always @(posedge clk) begin
     r0_valid_reg    <= running_reg && rst_n;
@@ -91,12 +91,12 @@ module ipr_det_result (
   reg r1_valid_reg;
   reg r1_last_reg;
   reg r1_write_reg;
-  reg [5:0] r1_index_reg;
+  reg [`IPR_PRE_INDEX_W-1:0] r1_index_reg;
   reg r1_detect_reg;
   reg [PW-1:0] r1_power_reg;
   reg [24:0] r1_scaled_reg;
-  reg [3:0] r1_fft_log2_reg;
-  reg [3:0] r1_log2n_reg;
+  reg [`IPR_FFT_LOG2_W-1:0] r1_fft_log2_reg;
+  reg [`IPR_FFT_LOG2_W-1:0] r1_log2n_reg;
   wire [24:0] t256_wide = {4'd0, best_rd_t256};
   wire [24:0] t256_triple = t256_wide + {t256_wide[23:0], 1'b0};
 
@@ -127,7 +127,7 @@ module ipr_det_result (
   reg r2_valid_reg;
   reg r2_last_reg;
   reg r2_write_reg;
-  reg [5:0] r2_index_reg;
+  reg [`IPR_PRE_INDEX_W-1:0] r2_index_reg;
   reg r2_detect_reg;
   reg [PW-1:0] r2_power_reg;
   reg [`IPR_DELAY_W-1:0] r2_delay_reg;

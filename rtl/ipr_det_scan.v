@@ -1,40 +1,40 @@
 `include "ipr_defs.vh"
 
 module ipr_det_scan #(
-    parameter PIECE_W = 3 * `IPR_PROF_W + 12
+    parameter PIECE_W = 3 * `IPR_PROF_W + `IPR_PROF_BIN_W + 1
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     start,
-    input  wire [              1:0] set,
-    input  wire                     parity,
-    input  wire [             11:0] base,
-    input  wire [              3:0] log2n,
-    input  wire [             39:0] alpha_level,
-    output wire                     ready,
-    output wire                     pb_rd_en,
-    output wire [             11:0] pb_rd_addr,
-    input  wire [4*`IPR_PROF_W-1:0] pb_rd_data,
-    output wire                     read_done,
-    output wire                     done,
-    output wire [             42:0] noise_sum,
-    output wire [             11:0] noise_count,
-    output wire                     lane_valid,
-    output wire [              1:0] lane_set,
-    output wire [              3:0] lane_log2n,
-    output wire [              8:0] lane_word,
-    input  wire [              3:0] lane_boundary,
-    input  wire [              3:0] lane_owned,
-    input  wire [             31:0] lane_owner,
-    input  wire                     piece_rd_en,
-    input  wire                     piece_rd_parity,
-    input  wire [              1:0] piece_rd_quarter,
-    input  wire [              7:0] piece_rd_id,
-    output wire [      PIECE_W-1:0] piece_rd_data,
-    output wire [    8*PIECE_W-1:0] heads,
-    output wire [              7:0] heads_at_boundary,
-    output wire [8*`IPR_PROF_W-1:0] first_powers,
-    output wire [8*`IPR_PROF_W-1:0] last_powers
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          start,
+    input  wire [                   1:0] set,
+    input  wire                          parity,
+    input  wire [    `IPR_PB_ADDR_W-1:0] base,
+    input  wire [   `IPR_FFT_LOG2_W-1:0] log2n,
+    input  wire [      `IPR_LEVEL_W-1:0] alpha_level,
+    output wire                          ready,
+    output wire                          pb_rd_en,
+    output wire [    `IPR_PB_ADDR_W-1:0] pb_rd_addr,
+    input  wire [     4*`IPR_PROF_W-1:0] pb_rd_data,
+    output wire                          read_done,
+    output wire                          done,
+    output wire [  `IPR_NOISE_SUM_W-1:0] noise_sum,
+    output wire [`IPR_NOISE_COUNT_W-1:0] noise_count,
+    output wire                          lane_valid,
+    output wire [                   1:0] lane_set,
+    output wire [   `IPR_FFT_LOG2_W-1:0] lane_log2n,
+    output wire [                   8:0] lane_word,
+    input  wire [                   3:0] lane_boundary,
+    input  wire [                   3:0] lane_owned,
+    input  wire [      4*`IPR_WIN_W-1:0] lane_owner,
+    input  wire                          piece_rd_en,
+    input  wire                          piece_rd_parity,
+    input  wire [                   1:0] piece_rd_quarter,
+    input  wire [        `IPR_WIN_W-1:0] piece_rd_id,
+    output wire [           PIECE_W-1:0] piece_rd_data,
+    output wire [         8*PIECE_W-1:0] heads,
+    output wire [                   7:0] heads_at_boundary,
+    output wire [     8*`IPR_PROF_W-1:0] first_powers,
+    output wire [     8*`IPR_PROF_W-1:0] last_powers
 );
 
   localparam PW = `IPR_PROF_W;
@@ -42,11 +42,11 @@ module ipr_det_scan #(
   reg reading_reg;
   reg [8:0] word_reg;
   reg [8:0] last_word_reg;
-  reg [11:0] base_reg;
+  reg [`IPR_PB_ADDR_W-1:0] base_reg;
   reg [1:0] set_reg;
   reg parity_reg;
-  reg [3:0] log2n_reg;
-  reg [39:0] alpha_level_reg;
+  reg [`IPR_FFT_LOG2_W-1:0] log2n_reg;
+  reg [`IPR_LEVEL_W-1:0] alpha_level_reg;
   reg read_done_reg;
   reg done_reg;
 
@@ -97,8 +97,8 @@ module ipr_det_scan #(
   reg [8:0] r2_word_reg;
   reg r2_parity_reg;
   reg r2_last_reg;
-  reg [10:0] r2_bin_reg[0:3];
-  reg [10:0] lane_bin[0:3];
+  reg [`IPR_PROF_BIN_W-1:0] r2_bin_reg[0:3];
+  reg [`IPR_PROF_BIN_W-1:0] lane_bin[0:3];
 
   always @(*) begin
     for (lane = 0; lane < 4; lane = lane + 1) begin
@@ -140,9 +140,9 @@ module ipr_det_scan #(
   genvar p;
   generate
     for (q = 0; q < 4; q = q + 1) begin : g_lane
-      wire               wr_en;
-      wire [        7:0] wr_id;
-      wire [PIECE_W-1:0] wr_data;
+      wire                  wr_en;
+      wire [`IPR_WIN_W-1:0] wr_id;
+      wire [   PIECE_W-1:0] wr_data;
 
       ipr_det_lane #(
           .PIECE_W(PIECE_W)
@@ -245,7 +245,7 @@ module ipr_det_scan #(
   reg n1_last_reg;
   // the sums are split at bit SPLIT so that no add is wider than 27 bits
   localparam SPLIT = 17;
-  localparam HIGH_W = 43 - SPLIT;
+  localparam HIGH_W = `IPR_NOISE_SUM_W - SPLIT;
   reg [SPLIT:0] n2_low_reg[0:1];
   reg [PW-SPLIT:0] n2_high_reg[0:1];
   reg [1:0] n2_count_reg[0:1];
@@ -265,7 +265,7 @@ module ipr_det_scan #(
   reg [SPLIT-1:0] sum_low_reg;
   reg [2:0] sum_carry_reg;
   reg [HIGH_W-1:0] sum_high_reg;
-  reg [11:0] count_reg;
+  reg [`IPR_NOISE_COUNT_W-1:0] count_reg;
   wire [SPLIT-1:0] low_base = n3_first_reg ? {SPLIT{1'b0}} : sum_low_reg;
   wire [SPLIT+2:0] sum_low_next = {3'b000, low_base} + {1'b0, n3_low_reg};
   wire [HIGH_W-1:0] high_base = n4_first_reg ? {HIGH_W{1'b0}} : sum_high_reg;

@@ -1,67 +1,67 @@
 `include "ipr_defs.vh"
 
 module ipr_det_window #(
-    parameter PIECE_W = 3 * `IPR_PROF_W + 12,
-    parameter LIST_W  = 8 + 8 + 11 + 11 + 21 + 21 + 1
+    parameter PIECE_W = 3 * `IPR_PROF_W + `IPR_PROF_BIN_W + 1,
+    parameter LIST_W  = 2 * `IPR_WIN_W + 2 * `IPR_PROF_BIN_W + 2 * `IPR_T256_W + 1
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     start,
-    input  wire [              1:0] set,
-    input  wire                     parity,
-    input  wire [              7:0] count,
-    input  wire [              1:0] lcode,
-    input  wire [              3:0] log2n,
-    output wire                     ready,
-    output wire                     release_set,
-    output wire                     list_rd_en,
-    output wire [              1:0] list_rd_set,
-    output wire [              7:0] list_rd_index,
-    input  wire [       LIST_W-1:0] list_rd_data,
-    output wire                     look_en,
-    output wire [              1:0] look_set,
-    output wire [             10:0] look_end,
-    input  wire [              7:0] look_target,
-    input  wire                     look_target_valid,
-    output wire                     piece_rd_en,
-    output wire                     piece_rd_parity,
-    output wire [              1:0] piece_rd_quarter,
-    output wire [              7:0] piece_rd_id,
-    input  wire [      PIECE_W-1:0] piece_rd_data,
-    input  wire [    8*PIECE_W-1:0] heads,
-    input  wire [              7:0] heads_at_boundary,
-    input  wire [8*`IPR_PROF_W-1:0] first_powers,
-    input  wire [8*`IPR_PROF_W-1:0] last_powers,
-    output wire                     peak_valid,
-    output wire                     peak_last,
-    output wire                     peak_parity,
-    output wire                     peak_found,
-    output wire [  `IPR_PROF_W-1:0] peak_power,
-    output wire [             10:0] peak_bin,
-    output wire [              7:0] peak_finder,
-    output wire [              7:0] peak_holder,
-    output wire [             20:0] peak_t256
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       start,
+    input  wire [                1:0] set,
+    input  wire                       parity,
+    input  wire [     `IPR_WIN_W-1:0] count,
+    input  wire [   `IPR_LCODE_W-1:0] lcode,
+    input  wire [`IPR_FFT_LOG2_W-1:0] log2n,
+    output wire                       ready,
+    output wire                       release_set,
+    output wire                       list_rd_en,
+    output wire [                1:0] list_rd_set,
+    output wire [     `IPR_WIN_W-1:0] list_rd_index,
+    input  wire [         LIST_W-1:0] list_rd_data,
+    output wire                       look_en,
+    output wire [                1:0] look_set,
+    output wire [`IPR_PROF_BIN_W-1:0] look_end,
+    input  wire [     `IPR_WIN_W-1:0] look_target,
+    input  wire                       look_target_valid,
+    output wire                       piece_rd_en,
+    output wire                       piece_rd_parity,
+    output wire [                1:0] piece_rd_quarter,
+    output wire [     `IPR_WIN_W-1:0] piece_rd_id,
+    input  wire [        PIECE_W-1:0] piece_rd_data,
+    input  wire [      8*PIECE_W-1:0] heads,
+    input  wire [                7:0] heads_at_boundary,
+    input  wire [  8*`IPR_PROF_W-1:0] first_powers,
+    input  wire [  8*`IPR_PROF_W-1:0] last_powers,
+    output wire                       peak_valid,
+    output wire                       peak_last,
+    output wire                       peak_parity,
+    output wire                       peak_found,
+    output wire [    `IPR_PROF_W-1:0] peak_power,
+    output wire [`IPR_PROF_BIN_W-1:0] peak_bin,
+    output wire [     `IPR_WIN_W-1:0] peak_finder,
+    output wire [     `IPR_WIN_W-1:0] peak_holder,
+    output wire [    `IPR_T256_W-1:0] peak_t256
 );
 
   localparam PW = `IPR_PROF_W;
   // window fields carried along: id, start, pos, len, wide, target, target valid
-  localparam CTX_W = 8 + 11 + 21 + 21 + 1 + 8 + 1;
-  localparam PEAK_W = PW + 11 + 2 * PW;
+  localparam CTX_W = `IPR_WIN_W + `IPR_PROF_BIN_W + 2 * `IPR_T256_W + 1 + `IPR_WIN_W + 1;
+  localparam PEAK_W = PW + `IPR_PROF_BIN_W + 2 * PW;
   // a set is free once the lookups of the last window have been issued
   localparam RELEASE_DELAY = 3;
 
   reg running_reg;
-  reg [7:0] issue_reg;
-  reg [7:0] count_reg;
+  reg [`IPR_WIN_W-1:0] issue_reg;
+  reg [`IPR_WIN_W-1:0] count_reg;
   reg [1:0] set_reg;
   reg parity_reg;
-  reg [1:0] lcode_reg;
-  reg [3:0] log2n_reg;
+  reg [`IPR_LCODE_W-1:0] lcode_reg;
+  reg [`IPR_FFT_LOG2_W-1:0] log2n_reg;
   reg [RELEASE_DELAY-1:0] release_reg;
   reg [5:0] in_flight_reg;
 
   wire [3:0] quarter_shift = log2n_reg - 4'd2;
-  wire [10:0] offset_mask = (11'd1 << quarter_shift) - 11'd1;
+  wire [`IPR_PROF_BIN_W-1:0] offset_mask = (11'd1 << quarter_shift) - 11'd1;
   wire issue_last = running_reg && (issue_reg == count_reg - 8'd1 || count_reg == 8'd0);
   wire take = start && !running_reg;
 
@@ -110,14 +110,14 @@ module ipr_det_window #(
     s1_lookup_set_reg <= set_reg;
   end
 
-  wire [7:0] list_id = list_rd_data[LIST_W-1-:8];
-  wire [7:0] list_owner = list_rd_data[LIST_W-9-:8];
-  wire [10:0] list_start = list_rd_data[LIST_W-17-:11];
-  wire [10:0] list_end = list_rd_data[LIST_W-28-:11];
-  wire [20:0] list_pos = list_rd_data[LIST_W-39-:21];
-  wire [20:0] list_len = list_rd_data[LIST_W-60-:21];
+  wire [`IPR_WIN_W-1:0] list_id = list_rd_data[LIST_W-1-:8];
+  wire [`IPR_WIN_W-1:0] list_owner = list_rd_data[LIST_W-9-:8];
+  wire [`IPR_PROF_BIN_W-1:0] list_start = list_rd_data[LIST_W-17-:11];
+  wire [`IPR_PROF_BIN_W-1:0] list_end = list_rd_data[LIST_W-28-:11];
+  wire [`IPR_T256_W-1:0] list_pos = list_rd_data[LIST_W-39-:21];
+  wire [`IPR_T256_W-1:0] list_len = list_rd_data[LIST_W-60-:21];
   wire list_wide = list_rd_data[0];
-  wire [10:0] list_shifted = list_start >> quarter_shift;
+  wire [`IPR_PROF_BIN_W-1:0] list_shifted = list_start >> quarter_shift;
 
   assign look_en  = s1_valid_reg;
   assign look_set = s1_lookup_set_reg;
@@ -144,11 +144,11 @@ module ipr_det_window #(
 
   // stage 2: piece read in the quarter of the window start
   reg s2_valid_reg;
-  reg [7:0] s2_id_reg;
-  reg [7:0] s2_owner_reg;
-  reg [10:0] s2_start_reg;
-  reg [20:0] s2_pos_reg;
-  reg [20:0] s2_len_reg;
+  reg [`IPR_WIN_W-1:0] s2_id_reg;
+  reg [`IPR_WIN_W-1:0] s2_owner_reg;
+  reg [`IPR_PROF_BIN_W-1:0] s2_start_reg;
+  reg [`IPR_T256_W-1:0] s2_pos_reg;
+  reg [`IPR_T256_W-1:0] s2_len_reg;
   reg s2_wide_reg;
   reg [1:0] s2_quarter_reg;
 
@@ -236,16 +236,16 @@ module ipr_det_window #(
 
   // stage 8: neighbours across quarter edges
   wire [PEAK_W-1:0] best = c_best_reg[4];
-  wire [10:0] best_bin = best[PEAK_W-1-:11];
+  wire [`IPR_PROF_BIN_W-1:0] best_bin = best[PEAK_W-1-:11];
   wire [PW-1:0] best_power = best[2*PW+:PW];
-  wire [10:0] best_offset = best_bin & offset_mask;
-  wire [10:0] best_shifted = best_bin >> quarter_shift;
+  wire [`IPR_PROF_BIN_W-1:0] best_offset = best_bin & offset_mask;
+  wire [`IPR_PROF_BIN_W-1:0] best_shifted = best_bin >> quarter_shift;
   wire [1:0] best_quarter = best_shifted[1:0];
   wire [1:0] left_quarter = best_quarter - 2'd1;
   wire [1:0] right_quarter = best_quarter + 2'd1;
   reg n_valid_reg;
   reg [CTX_W-1:0] n_ctx_reg;
-  reg [10:0] n_bin_reg;
+  reg [`IPR_PROF_BIN_W-1:0] n_bin_reg;
   reg [PW-1:0] n_centre_reg;
   reg [PW-1:0] n_left_reg;
   reg [PW-1:0] n_right_reg;
@@ -262,7 +262,7 @@ module ipr_det_window #(
   end
 
   // stage 9: peak test, low halves of r - l, l - r and 2c - l
-  localparam CARRY_W = 1 + CTX_W + 11 + PW;
+  localparam CARRY_W = 1 + CTX_W + `IPR_PROF_BIN_W + PW;
   localparam HALF = 16;
   reg p_valid_reg;
   reg [CARRY_W-1:0] p_carry_reg;
@@ -413,7 +413,7 @@ module ipr_det_window #(
 
   wire h_found = h_carry_reg[CARRY_W-1];
   wire [CTX_W-1:0] h_ctx = h_carry_reg[11+PW+:CTX_W];
-  wire [10:0] h_bin = h_carry_reg[PW+:11];
+  wire [`IPR_PROF_BIN_W-1:0] h_bin = h_carry_reg[PW+:11];
   wire [PW-1:0] h_power = h_carry_reg[PW-1:0];
 
   // stage 12: scaled operands, the quotient saturates at one half
@@ -422,12 +422,12 @@ module ipr_det_window #(
   reg q_valid_reg;
   reg q_found_reg;
   reg [CTX_W-1:0] q_ctx_reg;
-  reg [10:0] q_bin_reg;
+  reg [`IPR_PROF_BIN_W-1:0] q_bin_reg;
   reg [PW-1:0] q_power_reg;
   reg q_negative_reg;
   reg q_zero_reg;
-  reg [15:0] q_num_reg;
-  reg [15:0] q_den_reg;
+  reg [`IPR_INTERP_W-1:0] q_num_reg;
+  reg [`IPR_INTERP_W-1:0] q_den_reg;
 
   always @(posedge clk) begin
     q_valid_reg    <= h_valid_reg && rst_n;
@@ -442,13 +442,13 @@ module ipr_det_window #(
   end
 
   wire saturate = {q_num_reg, 1'b0} >= {1'b0, q_den_reg};
-  localparam DIV_TAG_W = 1 + CTX_W + 11 + PW + 3;
+  localparam DIV_TAG_W = 1 + CTX_W + `IPR_PROF_BIN_W + PW + 3;
   wire div_valid;
   wire [8:0] div_quotient;
   wire [DIV_TAG_W-1:0] div_tag;
 
   ipr_div_pipe #(
-      .WIDTH (16),
+      .WIDTH (`IPR_INTERP_W),
       .STAGES(9),
       .TAG_W (DIV_TAG_W)
   ) u_div (
@@ -471,7 +471,7 @@ module ipr_det_window #(
   localparam TAIL_W = DIV_TAG_W - 1;
   reg u_valid_reg;
   reg [TAIL_W-1:0] u_tag_reg;
-  reg [7:0] u_index_reg;
+  reg [`IPR_OFFSET_W-1:0] u_index_reg;
 
   always @(posedge clk) begin
     u_valid_reg <= div_valid && rst_n;
@@ -480,7 +480,7 @@ module ipr_det_window #(
   end
 
   // stage 14: bias table
-  wire [7:0] bias_value;
+  wire [`IPR_OFFSET_W-1:0] bias_value;
 
   ipr_det_bias_rom u_bias (
       .lcode(lcode_reg),
@@ -490,7 +490,7 @@ module ipr_det_window #(
 
   reg v_valid_reg;
   reg [TAIL_W-1:0] v_tag_reg;
-  reg [7:0] v_bias_reg;
+  reg [`IPR_OFFSET_W-1:0] v_bias_reg;
 
   always @(posedge clk) begin
     v_valid_reg <= u_valid_reg && rst_n;
@@ -502,14 +502,14 @@ module ipr_det_window #(
   wire t_zero = v_tag_reg[0];
   wire t_negative = v_tag_reg[1];
   wire [PW-1:0] t_power = v_tag_reg[2+:PW];
-  wire [10:0] t_bin = v_tag_reg[2+PW+:11];
+  wire [`IPR_PROF_BIN_W-1:0] t_bin = v_tag_reg[2+PW+:11];
   wire [CTX_W-1:0] t_ctx = v_tag_reg[13+PW+:CTX_W];
   wire t_found = v_tag_reg[TAIL_W-1];
   wire [21:0] offset = t_zero ? 22'd0 : t_negative ? -{14'd0, v_bias_reg} : {14'd0, v_bias_reg};
   reg b_valid_reg;
   reg b_found_reg;
   reg [CTX_W-1:0] b_ctx_reg;
-  reg [10:0] b_bin_reg;
+  reg [`IPR_PROF_BIN_W-1:0] b_bin_reg;
   reg [PW-1:0] b_power_reg;
   reg [21:0] b_x256_reg;
 
@@ -523,12 +523,12 @@ module ipr_det_window #(
   end
 
   // stages 16 to 18: position in the window and the move to the next window
-  wire [10:0] b_start = b_ctx_reg[CTX_W-9-:11];
-  wire [20:0] b_pos = b_ctx_reg[CTX_W-20-:21];
+  wire [`IPR_PROF_BIN_W-1:0] b_start = b_ctx_reg[CTX_W-9-:11];
+  wire [`IPR_T256_W-1:0] b_pos = b_ctx_reg[CTX_W-20-:21];
   reg r_valid_reg;
   reg r_found_reg;
   reg [CTX_W-1:0] r_ctx_reg;
-  reg [10:0] r_bin_reg;
+  reg [`IPR_PROF_BIN_W-1:0] r_bin_reg;
   reg [PW-1:0] r_power_reg;
   reg [21:0] r_rel_reg;
   reg r_wrap_reg;
@@ -543,15 +543,15 @@ module ipr_det_window #(
     r_wrap_reg  <= (b_bin_reg < b_start);
   end
 
-  wire [20:0] r_len = r_ctx_reg[10+:21];
+  wire [`IPR_T256_W-1:0] r_len = r_ctx_reg[10+:21];
   wire [21:0] wrap_add = 22'd256 << log2n_reg;
   reg e_valid_reg;
   reg e_found_reg;
   reg [CTX_W-1:0] e_ctx_reg;
-  reg [10:0] e_bin_reg;
+  reg [`IPR_PROF_BIN_W-1:0] e_bin_reg;
   reg [PW-1:0] e_power_reg;
   reg [21:0] e_rel_reg;
-  reg [20:0] e_len_reg;
+  reg [`IPR_T256_W-1:0] e_len_reg;
 
   always @(posedge clk) begin
     e_valid_reg <= r_valid_reg && rst_n;
@@ -565,18 +565,18 @@ module ipr_det_window #(
 
   wire [21:0] e_moved = e_rel_reg - {1'b0, e_len_reg};
   wire e_wide = e_ctx_reg[9];
-  wire [7:0] e_target = e_ctx_reg[8:1];
+  wire [`IPR_WIN_W-1:0] e_target = e_ctx_reg[8:1];
   wire e_target_valid = e_ctx_reg[0];
-  wire [7:0] e_id = e_ctx_reg[CTX_W-1-:8];
+  wire [`IPR_WIN_W-1:0] e_id = e_ctx_reg[CTX_W-1-:8];
   wire e_move = !e_wide && e_target_valid && (!e_moved[21] || e_moved >= 22'h3fff80);
   wire [21:0] e_delay = e_move ? e_moved : e_rel_reg;
   reg o_valid_reg;
   reg o_found_reg;
   reg [PW-1:0] o_power_reg;
-  reg [10:0] o_bin_reg;
-  reg [7:0] o_finder_reg;
-  reg [7:0] o_holder_reg;
-  reg [20:0] o_t256_reg;
+  reg [`IPR_PROF_BIN_W-1:0] o_bin_reg;
+  reg [`IPR_WIN_W-1:0] o_finder_reg;
+  reg [`IPR_WIN_W-1:0] o_holder_reg;
+  reg [`IPR_T256_W-1:0] o_t256_reg;
 
   always @(posedge clk) begin
     o_valid_reg  <= e_valid_reg && rst_n;

@@ -3,47 +3,47 @@
 module ipr_detector #(
     parameter PT_LAT = 1
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     pf_valid,
-    output wire                     pf_ready,
-    input  wire [   `IPR_TAG_W-1:0] pf_tag,
-    input  wire [              2:0] pf_fo,
-    input  wire [              5:0] pf_root,
-    input  wire [             11:0] pf_base,
-    input  wire [              3:0] pf_log2n,
-    input  wire [   `IPR_EXP_W-1:0] pf_exp,
-    input  wire [             47:0] pf_sum,
-    input  wire                     pf_last,
-    output wire                     pf_done,
-    output wire                     pb_rd_en,
-    output wire [             11:0] pb_rd_addr,
-    input  wire [4*`IPR_PROF_W-1:0] pb_rd_data,
-    output wire [   `IPR_TAG_W-1:0] ctx_rd_tag,
-    input  wire [    `IPR_CX_W-1:0] ctx_rd_hdr,
-    input  wire [    `IPR_AX_W-1:0] ctx_rd_ax,
-    output wire                     pt_rd_en,
-    output wire [              9:0] pt_rd_addr,
-    input  wire [    `IPR_PT_W-1:0] pt_rd_data,
-    output wire                     dr_valid,
-    output wire [   `IPR_TAG_W-1:0] dr_tag,
-    output wire [              2:0] dr_fo,
-    output wire [              5:0] dr_pre,
-    output wire                     dr_detect,
-    output wire [ `IPR_DELAY_W-1:0] dr_delay,
-    output wire [ `IPR_POWER_W-1:0] dr_power,
-    output wire                     dr_fo_valid,
-    output wire [   `IPR_TAG_W-1:0] dr_fo_tag,
-    output wire [              2:0] dr_fo_index,
-    output wire [ `IPR_POWER_W-1:0] dr_noise,
-    output wire [   `IPR_EXP_W-1:0] dr_exp,
-    output wire                     dr_occ_done,
-    output wire [   `IPR_TAG_W-1:0] dr_occ_tag
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        pf_valid,
+    output wire                        pf_ready,
+    input  wire [      `IPR_TAG_W-1:0] pf_tag,
+    input  wire [       `IPR_FO_W-1:0] pf_fo,
+    input  wire [`IPR_ROOT_SLOT_W-1:0] pf_root,
+    input  wire [  `IPR_PB_ADDR_W-1:0] pf_base,
+    input  wire [ `IPR_FFT_LOG2_W-1:0] pf_log2n,
+    input  wire [      `IPR_EXP_W-1:0] pf_exp,
+    input  wire [ `IPR_PROF_SUM_W-1:0] pf_sum,
+    input  wire                        pf_last,
+    output wire                        pf_done,
+    output wire                        pb_rd_en,
+    output wire [  `IPR_PB_ADDR_W-1:0] pb_rd_addr,
+    input  wire [   4*`IPR_PROF_W-1:0] pb_rd_data,
+    output wire [      `IPR_TAG_W-1:0] ctx_rd_tag,
+    input  wire [       `IPR_CX_W-1:0] ctx_rd_hdr,
+    input  wire [       `IPR_AX_W-1:0] ctx_rd_ax,
+    output wire                        pt_rd_en,
+    output wire [  `IPR_PT_ADDR_W-1:0] pt_rd_addr,
+    input  wire [       `IPR_PT_W-1:0] pt_rd_data,
+    output wire                        dr_valid,
+    output wire [      `IPR_TAG_W-1:0] dr_tag,
+    output wire [       `IPR_FO_W-1:0] dr_fo,
+    output wire [`IPR_PRE_INDEX_W-1:0] dr_pre,
+    output wire                        dr_detect,
+    output wire [    `IPR_DELAY_W-1:0] dr_delay,
+    output wire [    `IPR_POWER_W-1:0] dr_power,
+    output wire                        dr_fo_valid,
+    output wire [      `IPR_TAG_W-1:0] dr_fo_tag,
+    output wire [       `IPR_FO_W-1:0] dr_fo_index,
+    output wire [    `IPR_POWER_W-1:0] dr_noise,
+    output wire [      `IPR_EXP_W-1:0] dr_exp,
+    output wire                        dr_occ_done,
+    output wire [      `IPR_TAG_W-1:0] dr_occ_tag
 );
 
   localparam PW = `IPR_PROF_W;
-  localparam PIECE_W = 3 * PW + 12;
-  localparam LIST_W = 8 + 8 + 11 + 11 + 21 + 21 + 1;
+  localparam PIECE_W = 3 * PW + `IPR_PROF_BIN_W + 1;
+  localparam LIST_W = 2 * `IPR_WIN_W + 2 * `IPR_PROF_BIN_W + 2 * `IPR_T256_W + 1;
 
   wire [2:0] emit_seq;
   wire accept;
@@ -72,10 +72,10 @@ module ipr_detector #(
   wire prep_ready;
   wire prep_fo_first;
   wire prep_stop;
-  wire [6:0] prep_next;
+  wire [`IPR_NPRE_W-1:0] prep_next;
   wire prep_done;
   wire prep_start;
-  wire [6:0] prep_first;
+  wire [`IPR_NPRE_W-1:0] prep_first;
   wire scan_ready;
   wire scan_done;
   wire noise_done;
@@ -141,41 +141,41 @@ module ipr_detector #(
   wire open_end;
   wire open_last;
   wire [`IPR_TAG_W-1:0] open_tag;
-  wire [2:0] open_fo;
-  wire [6:0] open_npre;
+  wire [`IPR_FO_W-1:0] open_fo;
+  wire [`IPR_NPRE_W-1:0] open_npre;
   wire [`IPR_EXP_W-1:0] open_exp;
-  wire [6:0] prep_count;
-  wire [7:0] prep_windows;
+  wire [`IPR_NPRE_W-1:0] prep_count;
+  wire [`IPR_WIN_W-1:0] prep_windows;
   wire [`IPR_TAG_W-1:0] prep_tag;
-  wire [5:0] prep_root;
-  wire [6:0] prep_npre;
-  wire [1:0] prep_lcode;
-  wire [3:0] prep_log2n;
+  wire [`IPR_ROOT_SLOT_W-1:0] prep_root;
+  wire [`IPR_NPRE_W-1:0] prep_npre;
+  wire [`IPR_LCODE_W-1:0] prep_lcode;
+  wire [`IPR_FFT_LOG2_W-1:0] prep_log2n;
   wire [1:0] pass_set;
-  wire [11:0] pass_base;
-  wire [3:0] pass_log2n;
-  wire [39:0] pass_alpha_level;
-  wire [42:0] noise_sum;
-  wire [11:0] noise_count;
+  wire [`IPR_PB_ADDR_W-1:0] pass_base;
+  wire [`IPR_FFT_LOG2_W-1:0] pass_log2n;
+  wire [`IPR_LEVEL_W-1:0] pass_alpha_level;
+  wire [`IPR_NOISE_SUM_W-1:0] noise_sum;
+  wire [`IPR_NOISE_COUNT_W-1:0] noise_count;
   wire noise_valid;
-  wire [31:0] noise_value;
+  wire [`IPR_NOISE_W-1:0] noise_value;
   wire [2:0] noise_fo_seq;
   wire noise_fo_first;
   wire noise_fo_end;
   wire [`IPR_EXP_W-1:0] noise_exp;
   wire [1:0] window_set;
-  wire [7:0] window_count;
-  wire [1:0] window_lcode;
-  wire [3:0] window_log2n;
-  wire [7:0] mask_count;
-  wire [1:0] mask_lcode;
-  wire [3:0] mask_log2n;
-  wire [39:0] mask_beta_level;
-  wire [6:0] result_pre_first;
-  wire [6:0] result_pre_count;
-  wire [1:0] result_dec;
-  wire [3:0] result_fft_log2;
-  wire [3:0] result_log2n;
+  wire [`IPR_WIN_W-1:0] window_count;
+  wire [`IPR_LCODE_W-1:0] window_lcode;
+  wire [`IPR_FFT_LOG2_W-1:0] window_log2n;
+  wire [`IPR_WIN_W-1:0] mask_count;
+  wire [`IPR_LCODE_W-1:0] mask_lcode;
+  wire [`IPR_FFT_LOG2_W-1:0] mask_log2n;
+  wire [`IPR_LEVEL_W-1:0] mask_beta_level;
+  wire [`IPR_NPRE_W-1:0] result_pre_first;
+  wire [`IPR_NPRE_W-1:0] result_pre_count;
+  wire [`IPR_DEC_W-1:0] result_dec;
+  wire [`IPR_FFT_LOG2_W-1:0] result_fft_log2;
+  wire [`IPR_FFT_LOG2_W-1:0] result_log2n;
   wire [2:0] output_fo_seq;
   wire output_fo_end;
   wire [`IPR_EXP_W-1:0] output_exp;
@@ -259,15 +259,15 @@ module ipr_detector #(
   );
 
   // preamble walk and window geometry, sets taken in turn
-  wire [3:0] mark_log2n;
+  wire [`IPR_FFT_LOG2_W-1:0] mark_log2n;
   wire win_valid;
   wire [1:0] win_set;
-  wire [7:0] win_index;
-  wire [7:0] win_id;
-  wire [10:0] win_start;
-  wire [10:0] win_end;
-  wire [20:0] win_pos;
-  wire [20:0] win_len;
+  wire [`IPR_WIN_W-1:0] win_index;
+  wire [`IPR_WIN_W-1:0] win_id;
+  wire [`IPR_PROF_BIN_W-1:0] win_start;
+  wire [`IPR_PROF_BIN_W-1:0] win_end;
+  wire [`IPR_T256_W-1:0] win_pos;
+  wire [`IPR_T256_W-1:0] win_len;
   wire win_wide;
   ipr_det_prep #(
       .PT_LAT(PT_LAT)
@@ -306,19 +306,19 @@ module ipr_detector #(
   // boundaries, owners and window lists of three profiles
   wire lane_valid;
   wire [1:0] lane_set;
-  wire [3:0] lane_log2n;
+  wire [`IPR_FFT_LOG2_W-1:0] lane_log2n;
   wire [8:0] lane_word;
   wire [3:0] lane_boundary;
   wire [3:0] lane_owned;
-  wire [31:0] lane_owner;
+  wire [4*`IPR_WIN_W-1:0] lane_owner;
   wire list_rd_en;
   wire [1:0] list_rd_set;
-  wire [7:0] list_rd_index;
+  wire [`IPR_WIN_W-1:0] list_rd_index;
   wire [LIST_W-1:0] list_rd_data;
   wire look_en;
   wire [1:0] look_set;
-  wire [10:0] look_end;
-  wire [7:0] look_target;
+  wire [`IPR_PROF_BIN_W-1:0] look_end;
+  wire [`IPR_WIN_W-1:0] look_target;
   wire look_target_valid;
 
   ipr_det_marks #(
@@ -360,7 +360,7 @@ module ipr_detector #(
   wire piece_rd_en;
   wire piece_rd_parity;
   wire [1:0] piece_rd_quarter;
-  wire [7:0] piece_rd_id;
+  wire [`IPR_WIN_W-1:0] piece_rd_id;
   wire [PIECE_W-1:0] piece_rd_data;
   wire [8*PIECE_W-1:0] heads;
   wire [7:0] heads_at_boundary;
@@ -409,10 +409,10 @@ module ipr_detector #(
   wire peak_parity;
   wire peak_found;
   wire [PW-1:0] peak_power;
-  wire [10:0] peak_bin;
-  wire [7:0] peak_finder;
-  wire [7:0] peak_holder;
-  wire [20:0] peak_t256;
+  wire [`IPR_PROF_BIN_W-1:0] peak_bin;
+  wire [`IPR_WIN_W-1:0] peak_finder;
+  wire [`IPR_WIN_W-1:0] peak_holder;
+  wire [`IPR_T256_W-1:0] peak_t256;
   ipr_det_window #(
       .PIECE_W(PIECE_W),
       .LIST_W (LIST_W)
@@ -459,10 +459,10 @@ module ipr_detector #(
   // leakage mask and the strongest kept peak of each preamble
   wire best_rd_en;
   wire best_rd_parity;
-  wire [5:0] best_rd_index;
+  wire [`IPR_PRE_INDEX_W-1:0] best_rd_index;
   wire best_rd_detect;
   wire [PW-1:0] best_rd_power;
-  wire [20:0] best_rd_t256;
+  wire [`IPR_T256_W-1:0] best_rd_t256;
   ipr_det_peak u_peak (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -494,7 +494,7 @@ module ipr_detector #(
 
   // decisions and delays, into the result store of the frequency occasion
   wire res_write;
-  wire [5:0] res_index;
+  wire [`IPR_PRE_INDEX_W-1:0] res_index;
   wire res_detect;
   wire [`IPR_DELAY_W-1:0] res_delay;
   wire [`IPR_POWER_W-1:0] res_power;
