@@ -73,7 +73,12 @@ Internal interfaces
 -------------------
 
 Field positions of the context header, the order token and the shadow set are
-defined in ``rtl/ipr_defs.vh``.
+defined in ``rtl/ipr_defs.vh``. So are the widths of the quantities that
+cross a unit boundary (frequency occasion, root slot, preamble count,
+window count, noise levels and sums, delay and the others), which every port
+and register that carries one of them takes by name. Literal widths are left
+only for quantities local to one module, such as counters, pipeline indices,
+lane flags and selects, and in the generated constant tables.
 
 Context read ports
 ~~~~~~~~~~~~~~~~~~
