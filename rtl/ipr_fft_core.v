@@ -167,6 +167,7 @@ module ipr_fft_core #(
           .TAG_W(TAG_W)
       ) u_stage (
           .clk     (clk),
+          .rst_n   (rst_n),
           .advance (advance),
           .active  (active),
           .in_data (stage_data[s]),

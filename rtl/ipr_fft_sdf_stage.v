@@ -5,6 +5,10 @@ module ipr_fft_sdf_stage #(
     parameter RAM_MIN = 32
 ) (
     input  wire             clk,
+    // only the delay line in RAM takes the reset
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire             rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire             advance,
     input  wire             active,
     input  wire [  8*W-1:0] in_data,
@@ -62,6 +66,7 @@ module ipr_fft_sdf_stage #(
           .WIDTH(LINE_W)
       ) u_line (
           .clk     (clk),
+          .rst_n   (rst_n),
           .advance (advance),
           .position(in_tag[LOG2H-1:0]),
           .wr_data (line_in),

@@ -4,6 +4,7 @@ module ipr_ram_line #(
     parameter [63:0] SHAPE = "256x128"
 ) (
     input  wire             clk,
+    input  wire             rst_n,
     input  wire             advance,
     input  wire [LOG2H-1:0] position,
     input  wire [WIDTH-1:0] wr_data,
@@ -50,7 +51,11 @@ module ipr_ram_line #(
 
   // row register, loaded in the clock after a fetch
   always @(posedge clk) begin
-    fetched_reg <= fetch;
+    if (!rst_n) begin
+      fetched_reg <= 1'b0;
+    end else begin
+      fetched_reg <= fetch;
+    end
   end
 
   always @(posedge clk) begin
