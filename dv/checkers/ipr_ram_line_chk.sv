@@ -3,10 +3,12 @@ module ipr_ram_line_chk #(
     parameter int WIDTH = 152
 ) (
     input logic clk,
+    input logic rst_n,
     input logic advance,
     input logic [LOG2H-1:0] position,
     input logic [WIDTH-1:0] wr_data,
-    input logic [WIDTH-1:0] rd_data
+    input logic [WIDTH-1:0] rd_data,
+    input logic fetched
 );
 
   localparam int H = 1 << LOG2H;
@@ -38,9 +40,17 @@ module ipr_ram_line_chk #(
     $error("position_steps: %0d after %0d", position, last_position);
   end
 
+  fetched_reset :
+  assert property (!rst_n |=> !fetched)
+  else begin
+    failures++;
+    $error("fetched_reset: fetch flag set in the clock after a reset");
+  end
+
   // scoreboard
   // Words written since the last restart are known, and word a + 1 must be
-  // on rd_data after the advance of position a.
+  // on rd_data after the advance of position a. An advance during a reset is
+  // not taken, so a reset leaves no word known.
   logic [WIDTH-1:0] shadow[H];
   bit known[H];
   logic exp_valid = 1'b0;
@@ -61,7 +71,10 @@ module ipr_ram_line_chk #(
       end
     end
 
-    if (advance === 1'b1) begin
+    if (rst_n !== 1'b1) begin
+      for (int i = 0; i < H; i++) known[i] = 0;
+      exp_valid = 1'b0;
+    end else if (advance === 1'b1) begin
       // a restart or a jump leaves no word known
       if (!steps_on) begin
         for (int i = 0; i < H; i++) known[i] = 0;
@@ -82,8 +95,10 @@ bind ipr_ram_line ipr_ram_line_chk #(
     .WIDTH(WIDTH)
 ) u_ram_line_chk (
     .clk(clk),
+    .rst_n(rst_n),
     .advance(advance),
     .position(position),
     .wr_data(wr_data),
-    .rd_data(rd_data)
+    .rd_data(rd_data),
+    .fetched(fetched_reg)
 );
