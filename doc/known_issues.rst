@@ -129,12 +129,6 @@ Weaknesses
        15 kHz with FDM 8. At L = 139 with 64 preambles the noise estimate
        rises and few are detected, so timing that follows detections is
        exercised at L = 571, 839 and 1151 only.
-   * - Delay line after power-up
-     - ``fetched_reg`` of ``ipr_ram_line`` holds control state without a
-       reset, against the house rule, so after power-up one word can be
-       written to a wrong row before the first advance. That word carries no
-       valid sample. A reset needs a port on the wrapper and a new layout of
-       the two transform units.
    * - Via blockage of the register-file macros
      - The V4 blockage over the edge pins of the ``fakeregfile`` macros is
        kept in the layout database but not written to ``6_final.def``, so a

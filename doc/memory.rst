@@ -301,7 +301,8 @@ second one, ``ipr_ram_line``, holds a delay-feedback line on a one-port array.
        stage's ``advance`` and position. An advance at an even position
        fetches the row two positions ahead. An advance at an odd position
        writes the row of its own word and the word of the previous advance.
-       The output keeps the one-clock latency of the present line.
+       The output keeps the one-clock latency of the present line. A reset
+       clears the fetch flag.
    * - ``ipr_ram_dp`` with ``BYTES``
      - ``wr_en`` widens to one enable a byte (WIDTH/8 bits), mapped onto
        ``wmask_in`` of ``fakeregfile_128x64``. A write takes place when any
@@ -385,18 +386,52 @@ the row register and the write buffer. A half-written row and a row
 completed in the two clocks before the reset are dropped, which loses only
 data that the reset abandons with its occasion or descriptor.
 
-``ipr_ram_line`` takes ``advance``, ``position`` (LOG2H bits), ``wr_data`` and
-gives ``rd_data``, which after the advance of position a holds word a + 1 as
-written H advances before. Its bound checker (``ipr_ram_line_chk.sv``)
-asserts that the position steps by one or restarts at 0 and compares every
-word written since the last restart with a shadow array. The position
-pipeline of the transform stage is not reset, so the step check starts after
-four steps in a row. A jump of the position, which only the unreset pipeline
-produces, can leave the word below an odd target position wrong for one lap.
+``ipr_ram_line`` has these ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Port
+     - Width
+     - Function
+   * - ``rst_n``
+     - 1
+     - Synchronous reset of the fetch flag (``fetched_reg``), which selects
+       the array output over the row register in the clock after a fetch.
+   * - ``advance``
+     - 1
+     - Moves the line by one word. An even position fetches and an odd
+       position writes.
+   * - ``position``
+     - LOG2H
+     - Position of the written word in the lap of H words.
+   * - ``wr_data``
+     - WIDTH
+     - Word of the advance.
+   * - ``rd_data``
+     - WIDTH
+     - After the advance of position a, word a + 1 as written H advances
+       before.
+
+The rows, the row register and the output register are not reset. The
+transform core advances its stages while it is in reset, so an advance during
+a reset still reaches the array, but the line returns none of its words. The
+bound checker (``ipr_ram_line_chk.sv``) asserts that the position steps by one
+or restarts at 0 and that ``fetched_reg`` is low in the clock after a reset.
+It compares every word written since the last restart or reset with a shadow
+array. The position pipeline of the transform stage is not reset, so the step
+check starts after four steps in a row. A jump of the position, which only the
+unreset pipeline produces, can leave the word below an odd target position
+wrong for one lap.
 
 The wrappers are tested by the unit tests of ``dv/lists/ram.list`` with
 directed and random traffic against array models, with and without the
 macro models.
+Every ``ipr_ram_line`` test starts from a random register state with the
+line advancing in reset. ``ram_line_reset`` also resets the line in
+mid-traffic, about once in 500 advances, with an advance in the first clock
+after each reset.
 
 Input ring
 ----------
@@ -749,7 +784,8 @@ The forward core has six lines (H = 1,024 to 32) and takes 21 macros. The
 inverse core has four (H = 256 to 32) and takes 12. Lines of 256 words and
 less fill half or less of their macros' depth, so the lines take about
 28,000 um2 more than on the present register files. ``ipr_fft_sdf_stage`` replaces its ``ipr_ram_dp`` with
-``ipr_ram_line``. No port changes.
+``ipr_ram_line`` and takes the core's ``rst_n`` for it. A stage with a line
+in registers leaves the reset unused.
 
 Context table
 -------------
@@ -956,8 +992,9 @@ same way as the present bank maps.
      - The access rules above, no completed row waiting while the next row
        completes, and every read returning the last value written.
    * - ``ipr_ram_line`` (``ipr_ram_line_chk``)
-     - The position steps by one at every advance or restarts at 0, and
-       every word written since the last restart returns H advances later.
+     - The position steps by one at every advance or restarts at 0, the
+       fetch flag is low in the clock after a reset, and every word written
+       since the last restart or reset returns H advances later.
    * - ``ipr_prof_buf`` (``ipr_corr_profile_chk``)
      - Reads and final writes change bank every clock, a held word is
        written in the next clock, no bank sees two accesses in a clock and

@@ -102,8 +102,9 @@ of 32 words and more are ``ipr_ram_line`` arrays of H/2 rows of two words on
 one-port ``fakeram_256x128`` macros (:doc:`../memory`). An advance at an even
 position fetches the row two positions ahead, and an advance at an odd
 position writes the row of its own word and the word before, so the port
-sees one access a clock. The output keeps its one-clock latency. Shorter
-lines are shift registers.
+sees one access a clock. The output keeps its one-clock latency. The core's
+reset clears the line's fetch flag, and nothing else in the stage is reset.
+Shorter lines are shift registers.
 
 .. list-table::
    :header-rows: 1
