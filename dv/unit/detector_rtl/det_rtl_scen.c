@@ -168,7 +168,8 @@ enum {
     SC_GRID = SC_RATE + 4, /* FDM 8, 4 roots, 16 preambles a root, run by the back-to-back test */
     SC_LAST_ROOT,          /* 64 preambles on the last of 4 roots, run by the latency test */
     SC_TIMING,             /* SC_TIMING + 3 d + k: descriptor d with data kind k, run by the timing test */
-    SC_ALL = SC_TIMING + 3 * 5
+    SC_MARGIN = SC_TIMING + 3 * 5, /* SC_MARGIN + c: table c of the margin test */
+    SC_ALL = SC_MARGIN + 13
 };
 
 /* descriptors of the timing test and the kinds of data run on each */
@@ -182,6 +183,8 @@ int tb_last_root(void) { return SC_LAST_ROOT; }
 int tb_timing_first(void) { return SC_TIMING; }
 int tb_timing_count(void) { return TIMING_DESCRIPTORS; }
 int tb_timing_kinds(void) { return KINDS; }
+int tb_margin_first(void) { return SC_MARGIN; }
+int tb_margin_count(void) { return SC_ALL - SC_MARGIN; }
 
 static const char *names[SC_ALL] = {
     "shift 0", "shift 13", "shift 26", "shift 39", "shift 52", "shift 65", "shift 78",
@@ -196,11 +199,21 @@ static const char *timing_names[TIMING_DESCRIPTORS] = {
     "L 1151, 192 windows on the last root", "L 139, FDM 8 of 1 root, 192 windows a profile"};
 static const char *kind_names[KINDS] = {"noise only", "many peaks", "full scale"};
 
+static const char *margin_names[SC_ALL - SC_MARGIN] = {
+    "L 139, FDM 8, 41 windows", "L 139, FDM 8, 53 windows", "L 139, FDM 8, 64 windows",
+    "L 139, FDM 8, 96 windows", "L 139, FDM 8, 128 windows", "L 139, FDM 8, 160 windows",
+    "L 139, FDM 8, 192 windows", "L 139, FDM 4, 4 then 180 windows",
+    "L 139, FDM 4, 180 then 4 windows", "L 139, FDM 2, 2, 90, 2, 90 windows",
+    "L 571, FDM 4, 4 then 180 windows", "L 839, FDM 8, 192 windows",
+    "L 1151, FDM 4, 192 windows"};
+
 const char *tb_scenario_name(int s)
 {
     static char text[96];
     if (s < SC_TIMING)
         return names[s];
+    if (s >= SC_MARGIN)
+        return margin_names[s - SC_MARGIN];
     snprintf(text, sizeof text, "%s, %s", timing_names[(s - SC_TIMING) / KINDS],
              kind_names[(s - SC_TIMING) % KINDS]);
     return text;
@@ -243,6 +256,71 @@ static void timing_descriptor(int d)
             add_pre(0, 2 * v, 2, 2, 46, 93);
         occ.alpha = 0x100;
         occ.beta = 0x200;
+        break;
+    }
+}
+
+/* count preambles of one root, the first with_two of them with two alias windows and the
+   next with_one with one */
+static void margin_root(int root, int count, int ncs, int with_two, int with_one)
+{
+    for (int v = 0; v < count; v++) {
+        int nalias = v < with_two ? 2 : v < with_two + with_one ? 1 : 0;
+        add_pre(root, (ncs * v) % occ.len, ncs, nalias, occ.len / 3, 2 * occ.len / 3);
+    }
+}
+
+/* table c of the margin test: tables of more than M/4 - 24 windows at M = 256, and the
+   largest tables at M = 1024 and 2048 */
+static void margin_descriptor(int c)
+{
+    static const int windows[7] = {41, 53, 64, 96, 128, 160, 192};
+    if (c < 7) {
+        int w = windows[c];
+        int npre = w < 64 ? w : 64;
+        int with_two = w > 128 ? w - 128 : w > 64 && w <= 96 ? (w - 64) / 2 : 0;
+        setup(0, 11, 2, 8, 1);
+        if (w == 96) {
+            margin_root(0, 32, 4, 32, 0);
+        } else {
+            margin_root(0, npre, 2, with_two, w - npre - 2 * with_two);
+        }
+        occ.alpha = 0x100;
+        occ.beta = 0x200;
+        return;
+    }
+    switch (c) {
+    case 7:
+        setup(0, 11, 2, 4, 2);
+        margin_root(0, 4, 13, 0, 0);
+        margin_root(1, 60, 2, 60, 0);
+        break;
+    case 8:
+        setup(0, 11, 2, 4, 2);
+        margin_root(0, 60, 2, 60, 0);
+        margin_root(1, 4, 13, 0, 0);
+        break;
+    case 9:
+        setup(0, 11, 2, 2, 4);
+        for (int r = 0; r < 4; r++) {
+            if (r % 2 == 0)
+                margin_root(r, 2, 13, 0, 0);
+            else
+                margin_root(r, 30, 4, 30, 0);
+        }
+        break;
+    case 10:
+        setup(1, 11, 2, 4, 2);
+        margin_root(0, 4, 71, 0, 0);
+        margin_root(1, 60, 9, 60, 0);
+        break;
+    case 11:
+        setup(2, 13, 12, 8, 1);
+        margin_root(0, 64, 13, 64, 0);
+        break;
+    default:
+        setup(3, 12, 2, 4, 1);
+        margin_root(0, 64, 17, 64, 0);
         break;
     }
 }
@@ -299,7 +377,10 @@ static void timing_data(int kind)
 void tb_build(int s, int seed)
 {
     rng_state = 12345u + 7919u * (uint32_t)seed + 104729u * (uint32_t)s;
-    if (s >= SC_TIMING) {
+    if (s >= SC_MARGIN) {
+        margin_descriptor(s - SC_MARGIN);
+        timing_data(KIND_PEAKS);
+    } else if (s >= SC_TIMING) {
         timing_descriptor((s - SC_TIMING) / KINDS);
         timing_data((s - SC_TIMING) % KINDS);
     } else if (s < 10) {

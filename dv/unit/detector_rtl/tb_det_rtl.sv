@@ -6,6 +6,7 @@ module tb_det_rtl #(
     parameter bit WORST = 1'b0,
     parameter bit SWEEP = 1'b0,
     parameter bit TIMING = 1'b0,
+    parameter bit MARGINS = 1'b0,
     parameter int PT_LAT = 1
 );
 
@@ -16,6 +17,8 @@ module tb_det_rtl #(
   import "DPI-C" function int tb_timing_first();
   import "DPI-C" function int tb_timing_count();
   import "DPI-C" function int tb_timing_kinds();
+  import "DPI-C" function int tb_margin_first();
+  import "DPI-C" function int tb_margin_count();
   import "DPI-C" function string tb_scenario_name(input int s);
   import "DPI-C" function void tb_build(input int s, input int seed);
   import "DPI-C" function int tb_lcode();
@@ -251,6 +254,8 @@ module tb_det_rtl #(
 
   // profile driver
   int slot = 0;
+  int offers[$];
+  int ends[$];
   int accepts[$];
   int accept_count = 0;
   int presented = 0;
@@ -285,6 +290,7 @@ module tb_det_rtl #(
       pbuf[base+w] = {tb_bin(f, r, w + 3 * quarter), tb_bin(f, r, w + 2 * quarter),
                       tb_bin(f, r, w + quarter), tb_bin(f, r, w)};
     presented++;
+    offers.push_back(cycles);
     pf_valid = 1'b1;
     pf_tag   = tag;
     pf_fo    = f;
@@ -478,6 +484,146 @@ module tb_det_rtl #(
     recording = 1'b0;
   endtask
 
+  // cycle of every pass end since the last reset
+  always @(posedge clk) if (rst_n && pf_done) ends.push_back(cycles);
+
+  function automatic int widest_root();
+    int widest = 0;
+    for (int r = 0; r < tb_nroot(); r++) begin
+      int windows = 0;
+      for (int p = 0; p < tb_npre(); p++) begin
+        longint entry = tb_pre_entry(p);
+        if (int'(entry[5:0]) == r) windows += 1 + int'(entry[33:32]);
+      end
+      if (windows > widest) widest = windows;
+    end
+    return widest;
+  endfunction
+
+  // Four occasions of the current table from reset, in one of three patterns: every profile
+  // offered in the cycle after the previous one is taken, offers on a grid of M/4 cycles, and
+  // offers a swept delay after the previous acceptance.
+  task automatic run_margins(int tag, int pattern, int span);
+    int quarter = (1 << tb_log2m()) / 4;
+    int profile = 0;
+    int due;
+    int occ_start;
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    for (int k = 0; k < 4; k++) load_context(tag + k);
+    accepts.delete();
+    tag_queue.delete();
+    occ_profiles.delete();
+    occ_pass_end.delete();
+    offers.delete();
+    ends.delete();
+    pass_target = 0;
+    presented = 0;
+    slot = 0;
+    occ_start = occ_count;
+    expecting = 1'b1;
+    due = cycles + 1;
+    for (int k = 0; k < 4; k++) begin
+      expect_occasion(tag + k);
+      for (int f = 0; f < tb_nfo(); f++) begin
+        for (int r = 0; r < tb_nroot(); r++) begin
+          if (pattern == 1) begin
+            while (cycles < due) @(negedge clk);
+            due += quarter;
+          end else if (pattern == 2) begin
+            repeat ((profile * 29) % span) @(negedge clk);
+          end
+          present(tag + k, f, r);
+          profile++;
+        end
+      end
+    end
+    @(negedge clk iff occ_count == occ_start + 4);
+    repeat (2) @(negedge clk);
+    expecting = 1'b0;
+    if (tag_queue.size() != 0) fail($sformatf("%0d occasions never finished", tag_queue.size()));
+  endtask
+
+  // Every pass must end within C_D of the previous pass end or within T_DS of its profile's
+  // offer, whichever is later, with the excesses X and Y of the table's root with the most
+  // windows. A pass is counted under the rule that gives its limit.
+  task automatic check_margins();
+    $display("margins: %-34s %4s %5s %3s %3s | %8s %5s %4s %6s %4s %4s | %5s %4s %6s %4s %4s",
+             "table", "M", "W_max", "X", "Y", "interval", "mean", "C_D", "margin", "n", "over",
+             "start", "T_DS", "margin", "n", "over");
+    for (int c = 0; c < tb_margin_count(); c++) begin
+      int s = tb_margin_first() + c;
+      int quarter;
+      int widest;
+      int excess_pass;
+      int excess_start;
+      int pass_limit;
+      int start_limit;
+      int worst_interval = 0;
+      int worst_start = 0;
+      int intervals = 0;
+      int starts = 0;
+      int interval_sum = 0;
+      int interval_over = 0;
+      int start_over = 0;
+      string first_interval_over = "";
+      string first_start_over = "";
+      tb_build(s, 1);
+      quarter = (1 << tb_log2m()) / 4;
+      widest = widest_root();
+      excess_pass = widest + 12 > quarter ? widest + 12 - quarter : 0;
+      excess_start = widest + 24 > quarter ? widest + 24 - quarter : 0;
+      pass_limit = quarter + 4 + excess_pass;
+      start_limit = 2 * quarter + 32 + excess_start;
+      for (int pattern = 0; pattern < 3; pattern++) begin
+        run_margins(4 * pattern, pattern, pass_limit + start_limit);
+        if (ends.size() != offers.size())
+          fail($sformatf("%s, pattern %0d: %0d pass ends for %0d offers", tb_scenario_name(s),
+                         pattern, ends.size(), offers.size()));
+        for (int k = 0; k < ends.size() && k < offers.size(); k++) begin
+          int interval = k > 0 ? ends[k] - ends[k-1] : 0;
+          int start = ends[k] - offers[k];
+          if (k > 0 && ends[k-1] + pass_limit >= offers[k] + start_limit) begin
+            intervals++;
+            interval_sum += interval;
+            if (interval > worst_interval) worst_interval = interval;
+            if (interval > pass_limit) begin
+              if (interval_over == 0)
+                first_interval_over = $sformatf("pattern %0d, pass %0d, %0d cycles", pattern, k,
+                                                interval);
+              interval_over++;
+            end
+          end else begin
+            starts++;
+            if (start > worst_start) worst_start = start;
+            if (start > start_limit) begin
+              if (start_over == 0)
+                first_start_over = $sformatf("pattern %0d, pass %0d, %0d cycles", pattern, k,
+                                             start);
+              start_over++;
+            end
+          end
+        end
+      end
+      $display("margins: %-34s %4d %5d %3d %3d | %8d %5.1f %4d %6d %4d %4d | %5d %4d %6d %4d %4d",
+               tb_scenario_name(s), 4 * quarter, widest, excess_pass, excess_start,
+               worst_interval, intervals > 0 ? real'(interval_sum) / intervals : 0.0, pass_limit,
+               pass_limit - worst_interval, intervals, interval_over, worst_start, start_limit,
+               start_limit - worst_start, starts, start_over);
+      if (interval_over > 0)
+        fail($sformatf("%s: %0d passes end more than C_D = %0d cycles after the previous one, first %s",
+                       tb_scenario_name(s), interval_over, pass_limit, first_interval_over));
+      if (start_over > 0)
+        fail($sformatf("%s: %0d passes end more than T_DS = %0d cycles after their offer, first %s",
+                       tb_scenario_name(s), start_over, start_limit, first_start_over));
+      if (intervals == 0 || starts < 8)
+        fail($sformatf("%s: %0d passes under C_D and %0d under T_DS", tb_scenario_name(s),
+                       intervals, starts));
+    end
+  endtask
+
   // every kind of data must give the accepts and the result strobes of the first, cycle for cycle
   task automatic check_timing();
     event_t reference[$];
@@ -541,7 +687,11 @@ module tb_det_rtl #(
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
-    if (TIMING) begin
+    if (MARGINS) begin
+      check_stall = 1'b0;
+      check_margins();
+      $display("margin runs done, %0d comparisons, %0d errors", compared, errors);
+    end else if (TIMING) begin
       check_stall = 1'b0;
       check_timing();
       $display("timing runs done, %0d comparisons, %0d errors", compared, errors);
