@@ -35,6 +35,7 @@ module ipr_tb_top
   `include "ipr_t_many_windows.svh"
   `include "ipr_t_lat_set.svh"
   `include "ipr_t_data_independence.svh"
+  `include "ipr_t_data_independence_wide.svh"
 
   // the runner names the test in +IPR_TEST
   int selections = 0;
@@ -199,6 +200,9 @@ module ipr_tb_top
   end
   if (ONLY == "" || ONLY == "top_data_independence") begin : g_top_data_independence
     initial if (selected("top_data_independence")) test_data_independence();
+  end
+  if (ONLY == "" || ONLY == "top_data_independence_wide") begin : g_top_data_independence_wide
+    initial if (selected("top_data_independence_wide")) test_data_independence_wide();
   end
 
   initial begin
