@@ -209,11 +209,12 @@ task automatic di_run(di_desc_t seq[$], int seed, int cookie);
   for (int n = 0, i = 0; n < seq.size(); n++) begin
     int fdm = di_occs[0][n].fdm;
     int found = 0;
-    $display({"%s: occasion %0d (%s), NDET by frequency occasion %s on noise, %s on strong ",
-              "preambles, %s on clipped input"}, env.test_name, n,
+    $display("%s: occasion %0d (%s), NDET by frequency occasion %s on noise, %s %s",
+             env.test_name, n,
              di_desc_text(seq[n], fdm, ipr_desc_field(di_occs[0][n].desc, "NROOT")),
-             di_counts(DI_NOISE, i, fdm), di_counts(DI_STRONG, i, fdm),
-             di_counts(DI_CLIPPED, i, fdm));
+             di_counts(DI_NOISE, i, fdm),
+             $sformatf("%s on strong preambles,", di_counts(DI_STRONG, i, fdm)),
+             $sformatf("%s on clipped input", di_counts(DI_CLIPPED, i, fdm)));
     for (int f = 0; f < fdm; f++) begin
       found += di_ndet[DI_STRONG][i+f];
       if (seq[n].vary && di_ndet[DI_NOISE][i+f] == di_ndet[DI_STRONG][i+f])
