@@ -36,6 +36,7 @@ module ipr_tb_top
   `include "ipr_t_lat_set.svh"
   `include "ipr_t_data_independence.svh"
   `include "ipr_t_data_independence_wide.svh"
+  `include "ipr_t_data_independence_long.svh"
 
   // the runner names the test in +IPR_TEST
   int selections = 0;
@@ -203,6 +204,9 @@ module ipr_tb_top
   end
   if (ONLY == "" || ONLY == "top_data_independence_wide") begin : g_top_data_independence_wide
     initial if (selected("top_data_independence_wide")) test_data_independence_wide();
+  end
+  if (ONLY == "" || ONLY == "top_data_independence_long") begin : g_top_data_independence_long
+    initial if (selected("top_data_independence_long")) test_data_independence_long();
   end
 
   initial begin
