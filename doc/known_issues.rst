@@ -28,6 +28,20 @@ Targets and checks not met
        precision). With eight streams only formats 0 to 2 (bound 2.59) and
        L = 139 at 15 kHz (1.30) still miss. Decisions agree on 100 % of
        52,992.
+   * - Detector pass interval and start with many windows (``det_margins``,
+       kept as a known failure)
+     - At M = 256, one root of 53 to 192 windows and profiles waiting, the
+       pass interval takes two values in turn, the larger 11 clocks over
+       ``C_D`` (80 against 69 with 53 windows, 219 against 208 with 192).
+       With 192 windows and occasions back to back the two values are 219
+       and 208, 213.5 on average. Passes end up to 6 clocks past ``T_DS``
+       after the offer with 53 and 64 windows. Tables that mix roots of few
+       and many windows (4 and 180, 2 and 90) give intervals of 337 and 157
+       clocks against ``C_D`` = 196 and 106, and ends up to 439 and 254
+       clocks after the offer against ``T_DS`` = 300 and 210. The tables at
+       M = 1,024 and 2,048 and the table of 41 windows meet both limits.
+       Every result equals the reference, and ``top_many_windows`` keeps
+       every record within its bound.
    * - Layout of ``ipr_cp_window`` (``make pnr``)
      - Misses hold at BC by 4.6 ps on three paths from a bank register to a
        macro pin after two attempts, and meets every other check. The hold
@@ -108,11 +122,6 @@ Weaknesses
        The report writer job takes about 860 s of its 900 s limit on a
        loaded machine. The fetch proof assumes that ``DESC_PROD`` stays
        within 2^14 of the oldest descriptor held.
-   * - Detector margins with many windows
-     - The pass interval and start margins for profiles with more than
-       M/4 - 24 windows were measured on the ``det_timing`` descriptors only,
-       and no committed check prints them. ``top_many_windows`` checks every
-       record against its bound.
    * - Latency constants measured at the top only
      - ``T_CS`` and ``T_FE`` are measured only by ``ipr_corr_stage_chk`` in
        the top-level tests, and ``T_FE`` at decimation 3 on two occasions.
@@ -123,12 +132,6 @@ Weaknesses
      - The size-change term of the bound can only be reached after a time
        jump that cancels an occasion. Only an admission unit case covers
        it.
-   * - Data independence scope
-     - ``top_data_independence`` runs one sequence of nine descriptors,
-       without formats 1 to 3, L = 1151 in the wide mode or L = 139 at
-       15 kHz with FDM 8. At L = 139 with 64 preambles the noise estimate
-       rises and few are detected, so timing that follows detections is
-       exercised at L = 571, 839 and 1151 only.
    * - Delay line after power-up
      - ``fetched_reg`` of ``ipr_ram_line`` holds control state without a
        reset, against the house rule, so after power-up one word can be

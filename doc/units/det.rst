@@ -484,6 +484,127 @@ with the reference and fails when the cycle of any accept, ``dr_valid``,
 or when ``dr_occ_done`` comes more than ``T_DL`` cycles after the last
 ``pf_done``.
 
+``det_margins`` checks the pass interval ``C_D`` and the detector start
+``T_DS`` of :doc:`../timing` on tables with more than M/4 - 24 windows on a
+root, which only L = 139 admits, and on the largest tables at M = 1,024 and
+2,048. Each table runs four occasions from reset in three patterns: each
+profile offered in the cycle after the previous one is taken, offers every
+M/4 cycles, and offers a delay after the previous acceptance that steps by
+29 cycles through the sum of the two limits. A pass must end within ``C_D``
+of the previous ``pf_done`` or within ``T_DS`` of its offer, whichever is
+later, with X and Y of the root with the most windows. The test prints one
+line per table with the worst interval and the worst start, each under the
+rule that gave its pass the later limit, and fails on any pass past its
+limit. It also compares every result with the reference.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 10 10 8 12 8
+
+   * - Table (``make unit T=det_margins``)
+     - M
+     - Interval
+     - Mean
+     - ``C_D``
+     - Start
+     - ``T_DS``
+   * - L = 139, FDM 8, one root of 41 windows
+     - 256
+     - 66
+     - 66.0
+     - 68
+     - 158
+     - 161
+   * - The same with 53 windows
+     - 256
+     - 80
+     - 72.9
+     - 69
+     - 179
+     - 173
+   * - 64 windows
+     - 256
+     - 91
+     - 83.0
+     - 80
+     - 188
+     - 184
+   * - 96 windows
+     - 256
+     - 123
+     - 113.2
+     - 112
+     - 207
+     - 216
+   * - 128 windows
+     - 256
+     - 155
+     - 143.6
+     - 144
+     - 233
+     - 248
+   * - 160 windows
+     - 256
+     - 187
+     - 174.9
+     - 176
+     - 243
+     - 280
+   * - 192 windows
+     - 256
+     - 219
+     - 205.5
+     - 208
+     - 282
+     - 312
+   * - L = 139, FDM 4, roots of 4 and 180 windows
+     - 256
+     - 337
+     - 188.2
+     - 196
+     - 439
+     - 300
+   * - L = 139, FDM 4, roots of 180 and 4 windows
+     - 256
+     - 337
+     - 185.1
+     - 196
+     - 433
+     - 300
+   * - L = 139, FDM 2, roots of 2, 90, 2 and 90 windows
+     - 256
+     - 157
+     - 105.6
+     - 106
+     - 254
+     - 210
+   * - L = 571, FDM 4, roots of 4 and 180 windows
+     - 1,024
+     - 258
+     - 258.0
+     - 260
+     - 536
+     - 544
+   * - L = 839, FDM 8, one root of 192 windows
+     - 1,024
+     - 258
+     - 258.0
+     - 260
+     - 529
+     - 544
+   * - L = 1151, FDM 4, one root of 192 windows
+     - 2,048
+     - 514
+     - 514.0
+     - 516
+     - 753
+     - 1,056
+
+Every table at M = 256 but the first misses ``C_D``, and five also miss
+``T_DS`` (:doc:`../known_issues`). With one root the interval alternates
+between W + 27 and a shorter value, and the mean lies within 4 clocks of
+``C_D``.
+
 ``det_rtl_pt3``, ``det_rate_pt3`` and ``det_b2b_pt3`` repeat ``det_rtl``,
 ``det_rate`` and ``det_b2b`` with a preamble table read of three cycles
 (``PT_LAT`` = 3), and ``det_prep_walk_lat3`` repeats ``det_prep_walk``.
