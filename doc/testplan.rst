@@ -60,15 +60,19 @@ its own index, and every record acknowledged within the bound of
        line per test gives the worst record time and the model's bound.
        Cover points ``cp_class_short``, ``cp_mode_15k_139``,
        ``cp_mode_30k_139``, ``cp_fdm_8`` and ``cp_mask_8_streams``.
-   * - ``top_data_independence``
-     - Latency that depends only on the descriptor: one sequence of short
-       and long formats run on noise, on 64 strong preambles per frequency
-       occasion and on clipped input, with the B response time of every
-       record equal in the three runs. Cover points ``cp_class_short``,
-       ``cp_class_long``, ``cp_mode_30k_139``, ``cp_mode_15k_139``,
-       ``cp_mode_1k25_839``, ``cp_mode_30k_571_wide``, ``cp_mode_15k_1151``,
-       ``cp_fdm_1`` to ``cp_fdm_8``, ``cp_mask_1_stream``,
-       ``cp_mask_8_streams``, ``cp_ncs_zero`` and
+   * - ``top_data_independence``, ``top_data_independence_wide``,
+       ``top_data_independence_long``
+     - Latency that depends only on the descriptor: three sequences that
+       together hold every format and every row of the mode table, each run
+       on noise, on a strong preamble for every preamble and on clipped
+       input, with the B response time of every record equal in the three
+       runs. Occasions with few preambles a table, and the long sequences on
+       one root, must detect at least half of their preambles on strong
+       preambles and a different number on noise, and the detection counts
+       are printed.
+       Cover points ``cp_class_short``, ``cp_class_long``, every
+       ``cp_mode_<scs>_<L>[_wide]``, ``cp_fdm_1`` to ``cp_fdm_8``,
+       ``cp_mask_1_stream``, ``cp_mask_8_streams``, ``cp_ncs_zero`` and
        ``cp_two_detections_one_root``.
    * - ``top_size_change``
      - Occasions of 8,192-point forward transforms followed as closely as
@@ -106,6 +110,10 @@ Units
        ``det_rate``, ``det_b2b``, ``det_latency``, ``det_reset_sweep``,
        ``det_prep_walk``
      - Root generator and detector, bit-exact, rate and latency.
+   * - ``det_timing``, ``det_margins``
+     - Detector timing that does not follow the data, and the pass interval
+       and start against ``C_D`` and ``T_DS`` for tables of many windows
+       (``det_margins`` is a known failure).
    * - ``formal_*``
      - The formal properties as concurrent assertions in simulation.
    * - ``model_test``, ``model_check``, ``model_accuracy``

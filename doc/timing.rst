@@ -271,9 +271,11 @@ since reset, the values taken at admission and the response times of the
 fabric, never on the sample values. A step whose length could follow the
 data (local maxima, bins above the noise-exclusion level, detections,
 saturated values) always takes its worst-case number of cycles.
-``top_data_independence`` runs one descriptor sequence on noise, on strong
-preambles with multipath and on clipped input, and requires every record's
-time to be the same in the three runs.
+``top_data_independence``, ``top_data_independence_wide`` and
+``top_data_independence_long`` each run one descriptor sequence on noise, on
+strong preambles with multipath and on clipped input, and require every
+record's time to be the same in the three runs. Together the sequences hold
+every format and every row of the mode table.
 
 Worked numbers
 --------------

@@ -77,7 +77,7 @@ failing tests kept in the suite and open weaknesses are listed in
 |---|---|---|---|
 | Short formats A1, A2, A3, B1, B4, C0 and C2 at 15 and 30 kHz (L = 139, FDM 8, 8 streams, 4 roots, closest spacing, 8 to 48 occasions): worst record time after the last sample | 24,576 clocks | 19,616 clocks (C2, 15 kHz), bound 23,867 at 15 kHz and 22,843 at 30 kHz, nothing dropped | `make unit T="top_lat_a1_15k ... top_lat_c2_30k"` |
 | Long format 0, FDM 1, 8 streams, 8 roots | 73,728 clocks | 22,554 clocks, bound 27,116 | `make unit T=top_latency_long` |
-| Latency independent of the data (noise, strong multipath, clipped input) | equal record times | 28 of 28 records equal | `make unit T=top_data_independence` |
+| Latency independent of the data (noise, strong multipath, clipped input), every format and mode | equal record times | 49 of 49 records equal over three sequences | `make unit T="top_data_independence top_data_independence_wide top_data_independence_long"` |
 | Fixed-point against double-precision decisions | 99% | 100% of 52,992 | `make model-accuracy` |
 | Delay error, peaks 6 dB above threshold, at least 210 peaks a mode over 1, 4 and 8 streams | ±2 samples | within 1.00 sample in four modes; five modes miss, at the Cramér-Rao bound (`doc/known_issues.rst`) | `make model-accuracy` |
 | Records equal to the model, top level | every record | 50 top-level tests pass with every unit checker bound; 137 tests in all | `make test` |
