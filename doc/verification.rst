@@ -619,6 +619,74 @@ A copy of ``ipr_adm_order_chk`` whose ``a_fire_or_cancel`` was replaced by
 an assertion that no arm entry ever fires made ``top_main_path`` fail in the
 simulator, so a checker bound at the top does fail a test.
 
+Timing checks
+-------------
+
+Every record of every top-level test must meet the bound of :doc:`timing`.
+Two requirements need checks of their own: record times that do not follow
+the samples, and the detector constants that the bound is built from.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 24 54
+
+   * - Check
+     - Tests
+     - Fails on
+   * - Record time independent of the samples
+     - ``top_data_independence``, ``top_data_independence_wide``,
+       ``top_data_independence_long``
+     - A record whose B response after the occasion's last sample differs
+       between the runs on noise, on strong preambles and on clipped input,
+       or an occasion meant to show detections whose detection count is the
+       same on noise and on strong preambles (``dv/top/README.rst``, Data
+       independence).
+   * - Detector stages of fixed length
+     - ``det_timing``
+     - An accept or result strobe of the detector in another cycle than
+       with noise alone.
+   * - Detector pass interval and start
+     - ``det_margins``
+     - A pass that ends later than ``C_D`` after the previous pass or
+       ``T_DS`` after its offer, whichever is later, for tables of more
+       than M/4 - 24 windows on a root and the largest tables at M = 1,024
+       and 2,048 (:doc:`units/det`, Verification).
+
+``det_margins`` fails on nine of its ten tables at M = 256 and is kept as a
+known failure (:doc:`known_issues`). The run times below were taken with
+``JOBS=2`` on a shared machine, in the simulator under ``make unit`` and in
+the coverage build, whose time-out is twice the list's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 16 18
+
+   * - Test
+     - Records or passes
+     - Simulator
+     - Coverage build
+     - List time-out
+   * - ``top_data_independence``
+     - 28 records a run
+     - 83 to 115 s
+     - 293 and 299 s
+     - 600 s
+   * - ``top_data_independence_wide``
+     - 16 records a run
+     - 123 s
+     - 472 s
+     - 600 s
+   * - ``top_data_independence_long``
+     - 5 records a run
+     - 236 s
+     - 778 s
+     - 900 s
+   * - ``det_margins``
+     - 1,200 passes
+     - 2 to 3 s
+     - 1 to 2 s
+     - 300 s
+
 Coverage
 --------
 
