@@ -27,11 +27,13 @@ for unit in "$@"; do
 done
 echo "units $#, failed $failed" | tee -a "$table"
 
-# gate-level checks of the synthesized netlist
+# gate-level checks of the synthesized netlist, only on request
 gls_rc=0
-if [ -n "${PNR_GLS_RUN:-}" ]; then
-  $PNR_GLS_RUN
+if [ "${PNR_GLS_RUN:-0}" = 1 ]; then
+  $PNR_GLS_CMD
   gls_rc=$?
+else
+  echo "gate-level checks not run (PNR_GLS_RUN=1 runs them)"
 fi
 
 [ "$failed" -eq 0 ] && [ "$gls_rc" -eq 0 ]
