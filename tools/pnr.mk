@@ -12,11 +12,12 @@ PNR_GLS_TEST   ?= top_main_path
 PNR_RUN        ?= tools/pnr_run.sh $(PNR_DIR) $(PNR_UNITS)
 PNR_GLS_CMD    ?= tools/pnr_gls.sh $(PNR_DIR)/gls $(PNR_GLS_TOP)
 PNR_GLS_RUN    ?= 0
+PNR_MEM_GB     ?= 9
 PNR_GLS_FAULT  ?= 'u_report_writer.u_issue.gen_hdr0_reg[16]$$_DFFE_PP_' D 0
 PNR_GLS_FAULT_RUN ?= tools/pnr_gls_fault.sh $(PNR_DIR)/gls_fault $(PNR_GLS_TOP) $(PNR_GLS_FAULT)
 
 export PNR_CONFIG PNR_JOBS PNR_CORES PNR_EXE PNR_FLOW_MAKE PNR_SYNTH_RUN
-export PNR_REF_CMD PNR_GLS_CMD PNR_GLS_RUN PNR_GLS_TEST EQ_CMD
+export PNR_REF_CMD PNR_GLS_CMD PNR_GLS_RUN PNR_GLS_TEST PNR_MEM_GB EQ_CMD
 
 .PHONY: pnr pnr-gls pnr-gls-fault
 

@@ -31,6 +31,67 @@ fail() {
   exit 1
 }
 
+# resident memory of a process and all of its descendants, in kB
+tree_rss() {
+  ps -e -o pid=,ppid=,rss= | awk -v root="$1" '
+    { parent[$1] = $2; rss[$1] = $3 }
+    END {
+      for (pid in parent) {
+        up = pid
+        while ((up in parent) && up != root) {
+          up = parent[up]
+        }
+        if (up == root) {
+          total += rss[pid]
+        }
+      }
+      print total + 0
+    }'
+}
+
+# memory that this unit needs free: its own PNR_MEM_GB, and for every unit
+# already running the part of its PNR_MEM_GB that it has not taken yet
+memory_needed() {
+  local limit=$1 needed=$1 file pid rss
+  for file in "$memory_dir"/*.pid; do
+    [ -e "$file" ] || continue
+    pid=$(cat "$file")
+    kill -0 "$pid" 2>/dev/null || continue
+    rss=$(tree_rss "$pid")
+    [ "$rss" -lt "$limit" ] && needed=$((needed + limit - rss))
+  done
+  echo "$needed"
+}
+
+# memory guard, shared by all runs on the machine through PNR_MEM_DIR. A unit
+# waits until MemAvailable covers what memory_needed gives, so that units
+# started together cannot take the same free memory.
+memory_dir=${PNR_MEM_DIR:-${TMPDIR:-/tmp}/pnr-memory}
+mkdir -p "$memory_dir"
+memory_limit=$(awk -v gb="${PNR_MEM_GB:-9}" 'BEGIN { printf "%d", gb * 1048576 }')
+waited=0
+exec 9> "$memory_dir/lock"
+while :; do
+  flock 9
+  needed=$(memory_needed "$memory_limit")
+  available=$(awk '/^MemAvailable:/ { print $2 }' /proc/meminfo)
+  if [ "$available" -ge "$needed" ]; then
+    echo $$ > "$memory_dir/$unit.$$.pid"
+    flock -u 9
+    break
+  fi
+  flock -u 9
+  if [ "$waited" = 0 ]; then
+    echo "memory guard: $unit waits, $((needed / 1048576)) GB needed, $((available / 1048576)) GB available ($(date +%T))"
+  fi
+  [ "$waited" -ge "${PNR_MEM_WAIT:-21600}" ] && fail "less than $((needed / 1048576)) GB free for ${waited}s"
+  sleep "${PNR_MEM_POLL:-30}"
+  waited=$((waited + ${PNR_MEM_POLL:-30}))
+done
+exec 9>&-
+trap 'rm -f "$memory_dir/$unit.$$.pid"' EXIT
+echo "memory guard: $unit starts after ${waited}s, $((available / 1048576)) GB available ($(date +%T))"
+
 # sources, with the unit's own wrapper where it has one
 file_list=$unit_dir/files.f
 cp "${SYNTH_FILELIST:-rtl/ipr.f}" "$file_list"
