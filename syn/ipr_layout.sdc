@@ -12,3 +12,8 @@ unset_input_delay -min -clock clk $in_ports
 unset_output_delay -min -clock clk [all_outputs]
 set_input_delay  -clock clk -min 50 -add_delay -reference_pin $far_register $in_ports
 set_output_delay -clock clk -min 50 -add_delay -reference_pin $far_register [all_outputs]
+
+# The clock is propagated after the clock tree, so the skew that the 50 ps
+# of synthesis covered is computed in layout. Hold keeps 20 ps for the gap
+# between the route estimate and extraction, and for on-chip variation.
+set_clock_uncertainty -hold 20 [get_clocks clk]
