@@ -31,6 +31,7 @@ export POST_MACRO_PLACE_TCL = $(PNR_HOME)macro_snap.tcl
 # vias onto the edge pins of these macros are blocked, because the router
 # patched them toward the rails behind the pins and left hundreds of faults
 export MACRO_PIN_VIA_BLOCK = fakeregfile_.*
+export POST_FINAL_REPORT_TCL = $(PNR_HOME)final_def.tcl
 
 # hold buffers after the clock tree, in percent of the cells
 export HOLD_BUFFER_PERCENT = 60
