@@ -11,7 +11,9 @@ read_spef $::env(PNR_RESULTS)/6_final.spef
 report_checks -path_delay max -group_path_count 3 -fields {slew cap fanout}
 report_checks -path_delay min -group_path_count 3 -fields {slew cap fanout}
 check_setup -unconstrained_endpoints -loops
-report_check_types -max_slew -max_capacitance -violators
+
+# limits of the Liberty files, and of the design where it sets any
+report_check_types -max_slew -max_capacitance -max_fanout -violators
 
 # clock arrival at the registers, for the port latency of the constraints
 report_clock_latency
@@ -21,3 +23,4 @@ report_worst_slack -max -digits 1
 report_tns -max -digits 1
 report_worst_slack -min -digits 1
 report_tns -min -digits 1
+puts "limit violations slew [sta::max_slew_violation_count] capacitance [sta::max_capacitance_violation_count] fanout [sta::max_fanout_violation_count]"
