@@ -131,6 +131,14 @@ opens=$(sed -n 's/^PNR-OPENS //p' "$unit_dir/checks.log")
 final_drc=$(sed -n 's/.*check_drc: \([0-9]*\) violations.*/\1/p' "$unit_dir/checks.log")
 [ -n "$opens" ] && [ -n "$final_drc" ] || fail "no wiring or rule check"
 
+# the layer blockages of the final database must all be in the final DEF
+obstructions=$(sed -n 's/^PNR-OBSTRUCTIONS //p' "$unit_dir/checks.log")
+def_blockages=$(awk '/^BLOCKAGES / { inside = 1; next } /^END BLOCKAGES/ { inside = 0 }
+  inside && /- LAYER / { count++ } END { print count + 0 }' "$results/6_final.def")
+[ -n "$obstructions" ] || fail "no blockage count"
+[ "$def_blockages" -eq "$obstructions" ] ||
+  fail "6_final.def holds $def_blockages of the $obstructions layer blockages"
+
 # timing at each corner alone, on the extracted wires
 declare -A wns tns hold_wns hold_tns
 for corner in WC BC; do
@@ -215,9 +223,9 @@ for corner in WC BC; do
     status=FAILED
 done
 
-printf 'PNR-RESULT %s %s drc %s/%s opens %s WC %s %s %s %s BC %s %s %s %s cells %s macros %s area %s hold buffers %s eq %s(%s)\n' \
+printf 'PNR-RESULT %s %s drc %s/%s opens %s WC %s %s %s %s BC %s %s %s %s cells %s macros %s area %s hold buffers %s blockages %s eq %s(%s)\n' \
   "$unit" "$status" "$route_drc" "$final_drc" "$opens" \
   "${wns[WC]}" "${tns[WC]}" "${hold_wns[WC]}" "${hold_tns[WC]}" \
   "${wns[BC]}" "${tns[BC]}" "${hold_wns[BC]}" "${hold_tns[BC]}" \
-  "$cells" "$macros" "$area" "$hold_buffers" "$equivalence" "$eq_rc"
+  "$cells" "$macros" "$area" "$hold_buffers" "$obstructions" "$equivalence" "$eq_rc"
 [ "$status" = PASS ]
