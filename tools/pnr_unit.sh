@@ -140,7 +140,7 @@ def_blockages=$(awk '/^BLOCKAGES / { inside = 1; next } /^END BLOCKAGES/ { insid
   fail "6_final.def holds $def_blockages of the $obstructions layer blockages"
 
 # timing at each corner alone, on the extracted wires
-declare -A wns tns hold_wns hold_tns
+declare -A wns tns hold_wns hold_tns limits
 for corner in WC BC; do
   log=$unit_dir/timing_$corner.log
   CORNER=$corner PNR_LIBS="$(flow_value ${corner}_LIB_FILES)" PNR_RESULTS="$results" \
@@ -154,13 +154,15 @@ for corner in WC BC; do
   for value in "${wns[$corner]}" "${tns[$corner]}" "${hold_wns[$corner]}" "${hold_tns[$corner]}"; do
     [[ "$value" =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || fail "unparsed timing at $corner"
   done
+  limits[$corner]=$(sed -n 's/^limit violations slew \([0-9]*\) capacitance \([0-9]*\) fanout \([0-9]*\)$/\1\/\2\/\3/p' "$log")
+  [ -n "${limits[$corner]}" ] || fail "no slew, capacitance and fanout check at $corner"
   if grep -q 'unconstrained\|combinational loop' "$log"; then
     fail "unconstrained endpoints or loops at $corner"
   fi
 done
 
 # hold buffers of every repair
-hold_buffers=$(cat "$logs"/4_1_cts.log "$logs"/5_1_grt.log 2>/dev/null |
+hold_buffers=$(cat "$logs"/4_1_cts.log "$logs"/5_1_grt.log "$logs"/5_2_route.log 2>/dev/null |
   sed -n 's/.*Inserted \([0-9]*\) hold buffers.*/\1/p' | awk '{ n += $1 } END { print n + 0 }')
 
 # cells and area without fillers and taps
@@ -221,11 +223,13 @@ status=PASS
 for corner in WC BC; do
   awk -v s="${wns[$corner]}" -v h="${hold_wns[$corner]}" 'BEGIN { exit !(s < 0 || h < 0) }' &&
     status=FAILED
+  [ "${limits[$corner]}" = 0/0/0 ] || status=FAILED
 done
 
-printf 'PNR-RESULT %s %s drc %s/%s opens %s WC %s %s %s %s BC %s %s %s %s cells %s macros %s area %s hold buffers %s blockages %s eq %s(%s)\n' \
+printf 'PNR-RESULT %s %s drc %s/%s opens %s WC %s %s %s %s BC %s %s %s %s limits %s %s cells %s macros %s area %s hold buffers %s blockages %s eq %s(%s)\n' \
   "$unit" "$status" "$route_drc" "$final_drc" "$opens" \
   "${wns[WC]}" "${tns[WC]}" "${hold_wns[WC]}" "${hold_tns[WC]}" \
   "${wns[BC]}" "${tns[BC]}" "${hold_wns[BC]}" "${hold_tns[BC]}" \
+  "${limits[WC]}" "${limits[BC]}" \
   "$cells" "$macros" "$area" "$hold_buffers" "$obstructions" "$equivalence" "$eq_rc"
 [ "$status" = PASS ]
