@@ -15,13 +15,26 @@ Running
 -------
 
 ``make pnr`` runs every unit of ``syn/pnr/units.list``, two at a time
-(``PNR_JOBS``) on four cores each (``PNR_CORES``), then the gate-level
-checks of the top (see `Gate-level simulation`_). Each unit leaves its
+(``PNR_JOBS``) on four cores each (``PNR_CORES``). Each unit leaves its
 synthesis, layout, timing and equivalence runs in ``build/pnr/<unit>/`` and
-one line in ``build/pnr/summary.txt``. ``PNR_UNITS`` names other units, and
-``make pnr-gls`` runs the gate-level checks alone. With
+one line in ``build/pnr/summary.txt``. ``PNR_UNITS`` names other units. With
 ``PNR_KEEP_LAYOUT=1`` a unit that has a final layout keeps it, and only the
-checks, the timing and the equivalence run are redone.
+checks, the timing and the equivalence run are redone. The gate-level checks
+of the top (see `Gate-level simulation`_) run after the units only with
+``PNR_GLS_RUN=1``, and ``make pnr-gls`` runs them alone.
+
+A unit starts only when enough memory is free, so that units run side by
+side cannot take the same memory. Every unit reserves ``PNR_MEM_GB``
+(9 GB by default). Before it starts, a unit waits until the available
+memory of the machine covers its own reservation plus, for every unit
+already running, the part of that unit's reservation that its processes do
+not hold yet. The running units are registered in ``PNR_MEM_DIR``, which
+all runs on the machine share. A unit that has waited for ``PNR_MEM_WAIT``
+seconds (6 hours by default) fails. The guard was checked with two units on
+a stand-in synthesis step that waits 45 s and fails: with ``PNR_MEM_GB=12``
+and 22 GB available, the second unit was held back until the first had
+ended, with ``PNR_MEM_GB=2`` both started at once, and a single unit with
+``PNR_MEM_GB=64`` failed after its wait.
 
 A unit passes only if all of the following hold. Anything that cannot be
 run or read, such as a missing report or an equivalence run that ends
@@ -35,11 +48,19 @@ without an answer, fails the unit.
      - Rule
    * - Routing
      - No violation left by the router, none found by a rule check of the
-       final layout, and no open or dangling wire.
+       final layout, and no open or dangling wire. ``6_final.def`` holds
+       every layer blockage of the final layout.
    * - Timing
      - Worst setup and hold slack of at least 0 ps at the slow (WC) and at
        the fast (BC) corner, each timed alone on the extracted wires of the
        final layout, with no unconstrained endpoint and no loop.
+   * - Slew, capacitance and fanout
+     - No pin over its maximum slew, capacitance or fanout at either corner,
+       on the same timing. The limits are those of the Liberty files (320 ps
+       of slew on the cells, 227 ps on the macro pins, and the capacitance
+       limit of each output). Neither the Liberty files nor the
+       platform set a fanout limit, so fanout is checked only where a limit
+       is set and none is.
    * - Equivalence
      - The routed netlist, without filler and tap cells, is proved equal to
        the RTL of the unit with ``IPR_MACROS`` defined. Macros are compared
@@ -50,9 +71,15 @@ Constraints
 
 Every unit names its clock port ``clk``, so the constraints of synthesis
 (``syn/ipr_top.sdc``) apply to each unit: the 2,035 ps clock with 50 ps of
-uncertainty for setup and for hold, and 600 ps of maximum delay on every
-input and output, counted from the ideal clock edge. The layout reads them
-through ``syn/ipr_layout.sdc``, which changes only the 50 ps minimum delays.
+uncertainty, and 600 ps of maximum delay on every input and output, counted
+from the ideal clock edge. The layout reads them through
+``syn/ipr_layout.sdc``, which changes the 50 ps minimum port delays and the
+hold uncertainty.
+
+Setup keeps 50 ps of uncertainty, and hold has 20 ps. After the clock tree
+is built the clock is propagated, so the skew that the 50 ps covered in
+synthesis is computed. The 20 ps cover the difference between the
+route estimate and extraction, and on-chip variation.
 
 The register across a port sits on a clock tree of its own, which the layout
 takes to be like the unit's own tree. The minimum delays therefore count
@@ -95,13 +122,25 @@ Layout settings
      - After the clock tree, the flow's repair, which stops at a fifth of the
        cells, then a second repair of up to 60 % of the cells
        (``HOLD_BUFFER_PERCENT``, hook ``syn/pnr/hold_repair.tcl``). After
-       global routing, the flow's repair alone.
+       global routing, the flow's repair alone. After detailed routing, a
+       repair on the extracted wires with 3 ps of margin
+       (``ROUTE_HOLD_SLACK_MARGIN``, hook ``syn/pnr/route_hold.tcl``),
+       followed by an incremental global route and a detailed route of the
+       changed nets with the arguments of the flow's route step.
+   * - Final DEF
+     - The flow deletes the routing obstructions before it writes
+       ``6_final.def``. The hook ``syn/pnr/final_def.tcl`` makes the V4
+       blockages over the ``fakeregfile`` pins again and writes the DEF once
+       more, so that it holds them as ``6_final.odb`` does.
    * - Routing layers
      - M2 to M7, clock from M4, as the platform sets them.
 
 The hooks use OpenROAD's commands and the flow's own repair procedure, and
-the flow names them through its variables ``POST_MACRO_PLACE_TCL`` and
-``POST_CTS_TCL``. The flow has no variable for the cap on hold buffers,
+the flow names them through its variables ``POST_MACRO_PLACE_TCL``,
+``POST_CTS_TCL``, ``POST_DETAIL_ROUTE_TCL`` and ``POST_FINAL_REPORT_TCL``.
+The flow has no repair after detailed routing of its own, and it drops
+``HOLD_SLACK_MARGIN`` in its route step, so the route hook has a margin
+variable of its own. The flow has no variable for the cap on hold buffers,
 hence the second repair. Per-unit changes go into
 ``syn/pnr/units/<unit>.mk``, which the configuration reads last. A file
 ``syn/pnr/units/<unit>.v`` is added to the sources of its unit, so that a
@@ -160,7 +199,7 @@ one pin width wider on each side, makes every pin leave on M4. It took
 ``ipr_desc_fetch`` from 411 faults to none and ``ipr_prof_buf`` from 3,599 to
 none, and three units without register files routed as before. The
 blockage is kept in the layout database, which the final rule check reads,
-and is not written to ``6_final.def``.
+and in ``6_final.def`` (see the final DEF in the settings table).
 
 Hold at the fast corner is the hard side. The hold buffers that remain with
 the minimum port delays above sit on short paths between registers, which
@@ -764,7 +803,8 @@ with the via blockage, passes.
 Gate-level simulation
 ---------------------
 
-``make pnr-gls``, which ``make pnr`` runs after the units, synthesizes
+``make pnr-gls``, which ``make pnr`` runs after the units when
+``PNR_GLS_RUN=1`` is given, synthesizes
 ``ipr_top`` by the same script as ``make synth`` (or takes the netlist named
 by ``PNR_GLS_NETLIST``) and runs two simulations on that netlist: a reset
 check and one top-level test. The step fails unless both pass. Both start
