@@ -37,8 +37,9 @@ export POST_FINAL_REPORT_TCL = $(PNR_HOME)final_def.tcl
 export HOLD_BUFFER_PERCENT = 60
 export POST_CTS_TCL = $(PNR_HOME)hold_repair.tcl
 
-# hold repaired again on the extracted wires after detailed routing, with a
-# few ps in hand for the nets that the incremental route changes
+# slew, capacitance and hold repaired again on the extracted wires after
+# detailed routing, with a few ps of hold in hand for the nets that the
+# incremental route changes
 export ROUTE_HOLD_SLACK_MARGIN = 3
 export POST_DETAIL_ROUTE_TCL = $(PNR_HOME)route_hold.tcl
 

@@ -1,6 +1,8 @@
-# Hold is repaired once more on the extracted wires of the detailed route,
-# because the global-route estimate was up to 28 ps off the extracted delay
-# at macro pins. The new buffers are placed and routed incrementally.
+# Slew, capacitance and hold are repaired once more on the extracted wires of
+# the detailed route. The global-route estimate was up to 28 ps off the
+# extracted delay at macro pins, and nets that it put under their slew limit
+# were over it after extraction. The new cells are placed and routed
+# incrementally.
 define_process_corner -ext_model_index 0 X
 extract_parasitics -ext_model_file $::env(RCX_RULES)
 write_spef $::env(RESULTS_DIR)/5_2_route_hold.spef
@@ -8,6 +10,7 @@ read_spef $::env(RESULTS_DIR)/5_2_route_hold.spef
 
 # repair and legalize
 global_route -start_incremental
+repair_design_helper
 repair_timing -hold -hold_margin $::env(ROUTE_HOLD_SLACK_MARGIN) \
   -max_buffer_percent $::env(HOLD_BUFFER_PERCENT) -verbose
 detailed_placement
