@@ -31,6 +31,67 @@ fail() {
   exit 1
 }
 
+# resident memory of a process and all of its descendants, in kB
+tree_rss() {
+  ps -e -o pid=,ppid=,rss= | awk -v root="$1" '
+    { parent[$1] = $2; rss[$1] = $3 }
+    END {
+      for (pid in parent) {
+        up = pid
+        while ((up in parent) && up != root) {
+          up = parent[up]
+        }
+        if (up == root) {
+          total += rss[pid]
+        }
+      }
+      print total + 0
+    }'
+}
+
+# memory that this unit needs free: its own PNR_MEM_GB, and for every unit
+# already running the part of its PNR_MEM_GB that it has not taken yet
+memory_needed() {
+  local limit=$1 needed=$1 file pid rss
+  for file in "$memory_dir"/*.pid; do
+    [ -e "$file" ] || continue
+    pid=$(cat "$file")
+    kill -0 "$pid" 2>/dev/null || continue
+    rss=$(tree_rss "$pid")
+    [ "$rss" -lt "$limit" ] && needed=$((needed + limit - rss))
+  done
+  echo "$needed"
+}
+
+# memory guard, shared by all runs on the machine through PNR_MEM_DIR. A unit
+# waits until MemAvailable covers what memory_needed gives, so that units
+# started together cannot take the same free memory.
+memory_dir=${PNR_MEM_DIR:-${TMPDIR:-/tmp}/pnr-memory}
+mkdir -p "$memory_dir"
+memory_limit=$(awk -v gb="${PNR_MEM_GB:-9}" 'BEGIN { printf "%d", gb * 1048576 }')
+waited=0
+exec 9> "$memory_dir/lock"
+while :; do
+  flock 9
+  needed=$(memory_needed "$memory_limit")
+  available=$(awk '/^MemAvailable:/ { print $2 }' /proc/meminfo)
+  if [ "$available" -ge "$needed" ]; then
+    echo $$ > "$memory_dir/$unit.$$.pid"
+    flock -u 9
+    break
+  fi
+  flock -u 9
+  if [ "$waited" = 0 ]; then
+    echo "memory guard: $unit waits, $((needed / 1048576)) GB needed, $((available / 1048576)) GB available ($(date +%T))"
+  fi
+  [ "$waited" -ge "${PNR_MEM_WAIT:-21600}" ] && fail "less than $((needed / 1048576)) GB free for ${waited}s"
+  sleep "${PNR_MEM_POLL:-30}"
+  waited=$((waited + ${PNR_MEM_POLL:-30}))
+done
+exec 9>&-
+trap 'rm -f "$memory_dir/$unit.$$.pid"' EXIT
+echo "memory guard: $unit starts after ${waited}s, $((available / 1048576)) GB available ($(date +%T))"
+
 # sources, with the unit's own wrapper where it has one
 file_list=$unit_dir/files.f
 cp "${SYNTH_FILELIST:-rtl/ipr.f}" "$file_list"
@@ -70,8 +131,16 @@ opens=$(sed -n 's/^PNR-OPENS //p' "$unit_dir/checks.log")
 final_drc=$(sed -n 's/.*check_drc: \([0-9]*\) violations.*/\1/p' "$unit_dir/checks.log")
 [ -n "$opens" ] && [ -n "$final_drc" ] || fail "no wiring or rule check"
 
+# the layer blockages of the final database must all be in the final DEF
+obstructions=$(sed -n 's/^PNR-OBSTRUCTIONS //p' "$unit_dir/checks.log")
+def_blockages=$(awk '/^BLOCKAGES / { inside = 1; next } /^END BLOCKAGES/ { inside = 0 }
+  inside && /- LAYER / { count++ } END { print count + 0 }' "$results/6_final.def")
+[ -n "$obstructions" ] || fail "no blockage count"
+[ "$def_blockages" -eq "$obstructions" ] ||
+  fail "6_final.def holds $def_blockages of the $obstructions layer blockages"
+
 # timing at each corner alone, on the extracted wires
-declare -A wns tns hold_wns hold_tns
+declare -A wns tns hold_wns hold_tns limits
 for corner in WC BC; do
   log=$unit_dir/timing_$corner.log
   CORNER=$corner PNR_LIBS="$(flow_value ${corner}_LIB_FILES)" PNR_RESULTS="$results" \
@@ -85,13 +154,15 @@ for corner in WC BC; do
   for value in "${wns[$corner]}" "${tns[$corner]}" "${hold_wns[$corner]}" "${hold_tns[$corner]}"; do
     [[ "$value" =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || fail "unparsed timing at $corner"
   done
+  limits[$corner]=$(sed -n 's/^limit violations slew \([0-9]*\) capacitance \([0-9]*\) fanout \([0-9]*\)$/\1\/\2\/\3/p' "$log")
+  [ -n "${limits[$corner]}" ] || fail "no slew, capacitance and fanout check at $corner"
   if grep -q 'unconstrained\|combinational loop' "$log"; then
     fail "unconstrained endpoints or loops at $corner"
   fi
 done
 
 # hold buffers of every repair
-hold_buffers=$(cat "$logs"/4_1_cts.log "$logs"/5_1_grt.log 2>/dev/null |
+hold_buffers=$(cat "$logs"/4_1_cts.log "$logs"/5_1_grt.log "$logs"/5_2_route.log 2>/dev/null |
   sed -n 's/.*Inserted \([0-9]*\) hold buffers.*/\1/p' | awk '{ n += $1 } END { print n + 0 }')
 
 # cells and area without fillers and taps
@@ -152,11 +223,13 @@ status=PASS
 for corner in WC BC; do
   awk -v s="${wns[$corner]}" -v h="${hold_wns[$corner]}" 'BEGIN { exit !(s < 0 || h < 0) }' &&
     status=FAILED
+  [ "${limits[$corner]}" = 0/0/0 ] || status=FAILED
 done
 
-printf 'PNR-RESULT %s %s drc %s/%s opens %s WC %s %s %s %s BC %s %s %s %s cells %s macros %s area %s hold buffers %s eq %s(%s)\n' \
+printf 'PNR-RESULT %s %s drc %s/%s opens %s WC %s %s %s %s BC %s %s %s %s limits %s %s cells %s macros %s area %s hold buffers %s blockages %s eq %s(%s)\n' \
   "$unit" "$status" "$route_drc" "$final_drc" "$opens" \
   "${wns[WC]}" "${tns[WC]}" "${hold_wns[WC]}" "${hold_tns[WC]}" \
   "${wns[BC]}" "${tns[BC]}" "${hold_wns[BC]}" "${hold_tns[BC]}" \
-  "$cells" "$macros" "$area" "$hold_buffers" "$equivalence" "$eq_rc"
+  "${limits[WC]}" "${limits[BC]}" \
+  "$cells" "$macros" "$area" "$hold_buffers" "$obstructions" "$equivalence" "$eq_rc"
 [ "$status" = PASS ]

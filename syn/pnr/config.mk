@@ -31,10 +31,17 @@ export POST_MACRO_PLACE_TCL = $(PNR_HOME)macro_snap.tcl
 # vias onto the edge pins of these macros are blocked, because the router
 # patched them toward the rails behind the pins and left hundreds of faults
 export MACRO_PIN_VIA_BLOCK = fakeregfile_.*
+export POST_FINAL_REPORT_TCL = $(PNR_HOME)final_def.tcl
 
 # hold buffers after the clock tree, in percent of the cells
 export HOLD_BUFFER_PERCENT = 60
 export POST_CTS_TCL = $(PNR_HOME)hold_repair.tcl
+
+# slew, capacitance and hold repaired again on the extracted wires after
+# detailed routing, with a few ps of hold in hand for the nets that the
+# incremental route changes
+export ROUTE_HOLD_SLACK_MARGIN = 3
+export POST_DETAIL_ROUTE_TCL = $(PNR_HOME)route_hold.tcl
 
 # floorplan
 export CORE_UTILIZATION  ?= 45
