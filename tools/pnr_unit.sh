@@ -98,12 +98,18 @@ cp "${SYNTH_FILELIST:-rtl/ipr.f}" "$file_list"
 wrapper=syn/pnr/units/$unit.v
 [ -f "$wrapper" ] && echo "$wrapper" >> "$file_list"
 
-# synthesis
-if [ "$keep_layout" = 0 ]; then
-  SYNTH_FILELIST=$file_list $PNR_SYNTH_RUN "$unit_dir/synth" "$unit" > "$unit_dir/synth.out" 2>&1 ||
-    fail "synthesis"
-fi
+# synthesis, with its inner stages kept for the equivalence run where the
+# unit asks for them as hints
 netlist=$unit_dir/synth/$unit/$unit.v
+stages=$unit_dir/synth/stages
+hints=$(flow_value EQUIVALENCE_HINTS)
+[ -z "$hints" ] || [ "$hints" = stages ] || fail "unknown EQUIVALENCE_HINTS $hints"
+if [ "$keep_layout" = 0 ]; then
+  stage_dir=""
+  [ "$hints" = stages ] && stage_dir=$stages
+  SYNTH_STAGES=$stage_dir SYNTH_FILELIST=$file_list $PNR_SYNTH_RUN "$unit_dir/synth" "$unit" \
+    > "$unit_dir/synth.out" 2>&1 || fail "synthesis"
+fi
 [ -s "$netlist" ] || fail "no netlist"
 
 # layout from the netlist, with synthesis kept out of the flow's make
@@ -194,6 +200,13 @@ reset=$(flow_value EQUIVALENCE_RESET)
 [ -n "$reset" ] && reset_line="reset: {$reset}
 reset_cycles: $(flow_value EQUIVALENCE_RESET_CYCLES)"
 cp "$results/6_final.v" "$eq_dir/in/net.v"
+hints_line=""
+if [ "$hints" = stages ]; then
+  [ -s "$stages/hints.lec" ] || fail "no synthesis stages"
+  rm -rf "$eq_dir/in/stages"
+  cp -r "$stages" "$eq_dir/in/stages"
+  hints_line="hints: ['in/stages']"
+fi
 wall=${PNR_EQ_WALL:-$(flow_value EQUIVALENCE_WALL)}
 cat > "$eq_dir/job.yaml" <<EOF
 input_paths:
@@ -207,6 +220,7 @@ golden_x: free
 coarse_cells: true
 clock: ['clk']
 $reset_line
+$hints_line
 report_json: 'eq.json'
 log_file: 'eq.log'
 threads: $PNR_CORES

@@ -52,7 +52,11 @@ read_rtl {*}$rtl_options $files
 set_design_rules -same_polarity
 read_sdc [env_words SYNTH_SDC]
 
-synthesize -effort [expr {[env_words SYNTH_EFFORT] eq "" ? "medium" : [env_words SYNTH_EFFORT]}]
+set synth_options [list -effort [expr {[env_words SYNTH_EFFORT] eq "" ? "medium" : [env_words SYNTH_EFFORT]}]]
+if {[env_words SYNTH_STAGES] ne ""} {
+  lappend synth_options -stages [env_words SYNTH_STAGES]
+}
+synthesize {*}$synth_options
 
 # reports
 report_results > $out_dir/$top.results.rpt
