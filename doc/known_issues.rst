@@ -39,14 +39,6 @@ Targets and checks not met
        macro after two attempts, and meets every other check. The repair
        sees these nets through the global-route estimate, which put their
        wire delay about 28 ps above the extracted value.
-   * - Layout of ``ipr_correlator`` (``make pnr``)
-     - On the release RTL it routes clean and meets setup and hold at both
-       corners (1.4 ps of hold at BC), but its equivalence proof ended
-       without an answer from any power-up state and, from the end of a
-       16-clock reset, after the hour of its budget. Its layout on the RTL
-       before the spectrum store read was pipelined passed every check,
-       with the proof from any state in 34 minutes. The proof was not given
-       a longer budget.
    * - Layout of the top (``make pnr``)
      - Every unit of ``syn/pnr/units.list`` is laid out, and the logic of
        ``ipr_top`` and ``ipr_corr_path`` that joins the units is not. The

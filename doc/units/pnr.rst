@@ -172,10 +172,11 @@ module can be laid out at parameters of its own.
        default hour on a loaded machine, and passed in 72 minutes (9 GB) on
        the same layout. Its registers cannot be matched one to one.
    * - ``ipr_correlator``
-     - Equivalence from the end of a reset (``EQUIVALENCE_RESET``)
-     - On the store read of five clocks the proof from any power-up state
-       ended without an answer and the checker asked for the reset. The
-       transform data stages and the read pipeline hold no reset.
+     - Equivalence guided by the stages of synthesis
+       (``EQUIVALENCE_HINTS = stages``)
+     - Without them the proof ended without an answer from any power-up
+       state and, from the end of a reset, after the hour of its budget (see
+       `Correlator`_).
    * - ``ipr_band_extract``
      - Equivalence from the end of a reset (``EQUIVALENCE_RESET``)
      - The filter rows and data stages hold no reset, so the routed netlist
@@ -282,13 +283,16 @@ the release RTL, which is also that of :doc:`synth`. The run redid the
 wiring and rule checks, the timing at both corners and the equivalence
 proof of every unit against the release RTL, on the final layout of each
 unit, and laid out ``ipr_csr`` again, because its identity register
-changed. ``ipr_correlator`` was checked in a folder of its own with the
-setting of its unit file. The layouts themselves were made with the settings above during
-the release work. The checks of ``ipr_fft``, whose proof needs 72 minutes
-and 9 GB, come from its own run on the same layout and the same RTL of
-every module it places. Cells are the standard cells without fillers and
-taps, including the buffers of timing repair, and the area counts these
-cells and the macros. Hold buffers are those of every hold repair. The four
+changed. The layouts themselves were made during the release work, before
+the hold uncertainty and the repair after detailed routing were added to the
+settings above. ``ipr_correlator`` was laid out again with the present
+settings, on the release RTL with the reset of the delay line fetch flag
+(:doc:`../memory`), and its row comes from its own runs (see
+`Correlator`_). The checks of ``ipr_fft``, whose proof needs 72 minutes and
+9 GB, come from its own run on the same layout and the same RTL of every
+module it places. Cells are the standard cells without fillers and taps,
+including the buffers of timing repair, and the area counts these cells and
+the macros. Hold buffers are those of every hold repair. The four
 timing columns give the worst slack in picoseconds.
 
 .. list-table::
@@ -512,17 +516,17 @@ timing columns give the worst slack in picoseconds.
      - yes
      - pass
    * - ``ipr_correlator``
-     - 236,372
+     - 198,745
      - 12
-     - 48,489
-     - 40,234
+     - 45,401
+     - 1,830
      - 0
-     - 103.2
-     - 29.4
-     - 990.1
-     - 1.4
-     - no
-     - fail
+     - 164.5
+     - 22.1
+     - 992.0
+     - 6.9
+     - yes
+     - pass
    * - ``ipr_prof_buf``
      - 16,308
      - 16
@@ -736,6 +740,73 @@ minutes on two threads. Because the whole unit is proved, its submodules
 were not proved one by one. ``ipr_bx_fir`` is laid out and proved alone as
 well.
 
+Correlator
+~~~~~~~~~~
+
+The routed netlist of ``ipr_correlator`` is proved equal to its RTL from any
+power-up state. Synthesis of the unit writes the design at its inner stages,
+and the equivalence job of the routed netlist takes a copy of them as hints
+(``EQUIVALENCE_HINTS = stages`` in the unit's settings). The checker uses
+the hints to guide its search and takes nothing in them on trust, so the
+proof claims as much as one without them. Writing the stages does not change
+the netlist.
+
+Without the hints, the proof of the release layout ended without an answer
+from any power-up state after about 32 minutes, and from the end of a reset
+of 16 clocks it ran out of the hour of its budget. An earlier layout, on the
+RTL before the spectrum store's read was pipelined, had passed from any
+state in 34 minutes. The transform data stages and the read pipeline hold
+no reset, which is why the reset was tried.
+
+Each proof below ran on three threads, and the memory is the peak that the
+checker reports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 24 12 10 20
+
+   * - Netlist
+     - Start
+     - Wall time
+     - Memory
+     - Result
+   * - Synthesized, 185,327 cells
+     - End of a 16-clock reset
+     - 180 s
+     - 8.4 GB
+     - equal
+   * - Routed, 198,745 cells
+     - End of a 16-clock reset
+     - 199 s
+     - 8.3 GB
+     - equal
+   * - Routed, 198,745 cells
+     - Any power-up state
+     - 161 s
+     - 8.4 GB
+     - equal
+   * - Synthesized, one cell changed
+     - End of a 16-clock reset
+     - 697 s
+     - 8.5 GB
+     - not equal, as it should be
+
+The fault row shows that the check with hints can fail. In a copy of the
+synthesized netlist one ``AND2x2`` cell was made an ``OR2x2`` with the same
+pins. The checker found a difference at ``wd_in[63]`` of a delay line macro
+of the third transform stage (``u_ifft.g_stage[2]``) on a trace of 56
+clocks and ended with the verdict not equal. The copy is not part of the
+flow.
+
+The layout routes clean, meets setup and hold at both corners (6.9 ps of
+hold at BC) and has no pin over its slew, capacitance or fanout limit. The
+proof from any state is the one of the unit's settings, and its row comes
+from ``make pnr`` with ``PNR_KEEP_LAYOUT=1``, which took 3 minutes on
+three cores. The layout itself was made by ``make pnr`` with the proof from
+a reset, in 9 minutes 19 s from synthesis to the end of the proof. Because
+the whole unit is proved at once, its submodules were not proved one by
+one.
+
 Units with macros
 ~~~~~~~~~~~~~~~~~
 
@@ -781,15 +852,6 @@ margin of 15 ps one endpoint misses by 3.9 ps
 (``owner_len_reg[15]`` to ``g_list[2]`` ``wd_in[16]``). On that path the
 global-route estimate gave 46.4 ps of wire delay and the extracted wires
 17.8 ps.
-
-``ipr_correlator`` passed on the RTL before the spectrum store's read was
-pipelined, proved equal from any power-up state. On the release RTL it
-routes clean and meets setup and hold at both corners (1.4 ps of hold at
-BC, from ``u_ifft.u_radix4.tag_reg[2]`` to ``tag_reg[3]``), but its
-equivalence proof ended without an answer, both from any power-up state
-(about 32 minutes) and from the end of a reset (the hour of its budget), so
-the unit fails. A second layout on that RTL was lost to a full disk before
-its fill step.
 
 The repair after global routing is the last hold repair of the flow, so a
 hold margin smaller than the gap between estimated and extracted wires
@@ -929,6 +991,8 @@ Not run
   simulated. The netlist runs have no timing.
 * Only the rule check of the router was run. There is no DRC or LVS deck for
   asap7 beyond the flow's, and the GDS was not checked in KLayout.
+* Only ``ipr_correlator`` is proved with the stages of synthesis as hints.
+  The proofs of the other units were not run with them.
 * Each unit is proved against its own RTL. The units are not proved
   together as ``ipr_top``.
 * The macros have a single Liberty view, so their timing is the same at both

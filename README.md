@@ -87,17 +87,17 @@ failing tests kept in the suite and open weaknesses are listed in
 | Mutants (deliberate test bugs) | 30 | 25 killed, 4 proven equivalent, 1 waived | `make mutants` |
 | CI run on 8 cores | 30 minutes | 25.5 minutes (1,532 s, 10,884 s of processor time), 179 passed, 0 failed; on 2 cores 79.5 minutes | `bash .ci/run` |
 | Synthesis at the slow corner, 2,035 ps | met | 38 ps estimated slack; 970,423 cells, 855,286 µm² and 272 macros | `make synth` |
-| Layout, unit by unit, both corners | clean | 22 of 25 units pass every check and are proven equal to their RTL; `ipr_cp_window` and `ipr_detector` route clean and are proven equal but miss hold at BC by 4.6 and 3.9 ps after two attempts; `ipr_correlator` routes clean and meets timing but its proof gave no answer in an hour | `make pnr` |
+| Layout, unit by unit, both corners | clean | 23 of 25 units pass every check and are proven equal to their RTL; `ipr_cp_window` and `ipr_detector` route clean and are proven equal but miss hold at BC by 4.6 and 3.9 ps after two attempts; `ipr_correlator` passes on a layout with the present settings and the delay line reset | `make pnr` |
 | Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check (95 checks) and `top_main_path` (2 records equal to the model) pass on the release netlist; the planted-fault run of `make pnr-gls-fault` was on an earlier netlist | `make pnr-gls` |
 
 ## Release 1.0
 
 Release 1.0 contains every feature listed above in RTL, wired at the top and
 tested there. The `ID` register reads 0x49505210. The figures above were
-measured on the release RTL. The missed targets (the delay accuracy of
-five modes, hold at the fast corner in two units and the correlator's
-equivalence proof) and the open weaknesses are listed with their figures in
-`doc/known_issues.rst`.
+measured on the release RTL, except the layout of `ipr_correlator`, which
+was made after the delay line reset was added. The missed targets (the delay
+accuracy of five modes and hold at the fast corner in two units) and the
+open weaknesses are listed with their figures in `doc/known_issues.rst`.
 None of them is a known data corruption or hang.
 
 ## Repository
