@@ -756,7 +756,10 @@ from any power-up state after about 32 minutes, and from the end of a reset
 of 16 clocks it ran out of the hour of its budget. An earlier layout, on the
 RTL before the spectrum store's read was pipelined, had passed from any
 state in 34 minutes. The transform data stages and the read pipeline hold
-no reset, which is why the reset was tried.
+no reset, which is why the reset was tried. On the present layout the job
+without the hints again ended without an answer from any power-up state, and
+the checker asked for the reset. The proof from a reset without the hints
+was not repeated on that layout.
 
 Each proof below ran on three threads, and the memory is the peak that the
 checker reports.
@@ -785,6 +788,11 @@ checker reports.
      - 161 s
      - 8.4 GB
      - equal
+   * - Routed, 198,745 cells
+     - Any power-up state, without hints
+     - 1,486 s
+     - 5.8 GB
+     - no answer
    * - Synthesized, one cell changed
      - End of a 16-clock reset
      - 697 s
