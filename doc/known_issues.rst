@@ -29,16 +29,13 @@ Targets and checks not met
        L = 139 at 15 kHz (1.30) still miss. Decisions agree on 100 % of
        52,992.
    * - Layout of ``ipr_cp_window`` (``make pnr``)
-     - Misses hold at BC by 4.6 ps on three paths from a bank register to a
-       macro pin after two attempts, and meets every other check. The hold
-       repair after global routing kept 20 ps of margin, and the extracted
-       wires took 20 to 25 ps of it away. A larger margin or a hold repair
-       after detailed routing was not tried.
-   * - Layout of ``ipr_detector`` (``make pnr``)
-     - Misses hold at BC by 3.9 ps at one write-data pin of a window-list
-       macro after two attempts, and meets every other check. The repair
-       sees these nets through the global-route estimate, which put their
-       wire delay about 28 ps above the extracted value.
+     - Misses the slew limit at one pin after two attempts, and meets every
+       other check, hold at BC included (13.8 ps). The hold buffer
+       ``hold59119`` (``HB1xp67_ASAP7_75t_R``) drives the ``wd_in[4]`` pin of
+       one ring macro with 323.4 ps of slew at WC, against the limit of
+       320 ps, and the slew repair on the extracted wires after routing
+       left it. A slew margin for the repairs or a larger hold buffer was
+       not tried.
    * - Layout of ``ipr_correlator`` (``make pnr``)
      - On the release RTL it routes clean and meets setup and hold at both
        corners (1.4 ps of hold at BC), but its equivalence proof ended
@@ -135,14 +132,6 @@ Weaknesses
        written to a wrong row before the first advance. That word carries no
        valid sample. A reset needs a port on the wrapper and a new layout of
        the two transform units.
-   * - Via blockage of the register-file macros
-     - The V4 blockage over the edge pins of the ``fakeregfile`` macros is
-       kept in the layout database but not written to ``6_final.def``, so a
-       flow that reloads a layout from DEF does not see it.
-   * - Slew limits in the layout checks
-     - The pass rules of ``make pnr`` do not check maximum slew. The second
-       layout of ``ipr_cp_window`` has hold buffers up to 439 ps against the
-       320 ps limit at WC and one violation at BC.
    * - Decimation 3 front end
      - ``T_FE`` at decimation 3 was measured (204 clocks) before the ring
        banks of the CP window were registered, which added 5 to 6 clocks at
