@@ -38,7 +38,10 @@ ended, with ``PNR_MEM_GB=2`` both started at once, and a single unit with
 
 A unit passes only if all of the following hold. Anything that cannot be
 run or read, such as a missing report or an equivalence run that ends
-without an answer, fails the unit.
+without an answer, fails the unit. The limit check was seen to fail: with
+a 20 ps slew limit, a fanout limit of 4 and a 1 fF capacitance limit added
+to the final constraints of ``ipr_csr``, the sign-off script counted 15,947
+slew, 2,775 capacitance and 345 fanout violations at WC.
 
 .. list-table::
    :header-rows: 1
@@ -59,8 +62,8 @@ without an answer, fails the unit.
        on the same timing. The limits are those of the Liberty files (320 ps
        of slew on the cells, 227 ps on the macro pins, and the capacitance
        limit of each output). Neither the Liberty files nor the
-       platform set a fanout limit, so fanout is checked only where a limit
-       is set and none is.
+       platform set a fanout limit, so no fanout is checked, although a
+       limit set by a library or constraint would be counted.
    * - Equivalence
      - The routed netlist, without filler and tap cells, is proved equal to
        the RTL of the unit with ``IPR_MACROS`` defined. Macros are compared
@@ -122,8 +125,9 @@ Layout settings
      - After the clock tree, the flow's repair, which stops at a fifth of the
        cells, then a second repair of up to 60 % of the cells
        (``HOLD_BUFFER_PERCENT``, hook ``syn/pnr/hold_repair.tcl``). After
-       global routing, the flow's repair alone. After detailed routing, a
-       repair on the extracted wires with 3 ps of margin
+       global routing, the flow's repair alone. After detailed routing, the
+       flow's repair of slew and capacitance and then a hold repair with
+       3 ps of margin, both on the extracted wires
        (``ROUTE_HOLD_SLACK_MARGIN``, hook ``syn/pnr/route_hold.tcl``),
        followed by an incremental global route and a detailed route of the
        changed nets with the arguments of the flow's route step.
@@ -159,13 +163,17 @@ module can be laid out at parameters of its own.
        whose 2 um channels did not route. Its two 256x128 macros route with
        it.
    * - ``ipr_cp_window``
-     - Hold repair margin 20 ps (``HOLD_SLACK_MARGIN``)
-     - Second attempt, after the first missed hold at BC by 4.5 ps on bank
-       register to macro paths.
+     - Hold repair margin 20 ps (``HOLD_SLACK_MARGIN``) after the clock
+       tree and global routing
+     - Set when the unit was laid out with 50 ps of hold uncertainty, after
+       its first layout missed hold at BC by 4.5 ps on bank register to
+       macro paths.
    * - ``ipr_detector``
-     - Hold repair margin 15 ps (``HOLD_SLACK_MARGIN``)
-     - Second attempt, after the first missed hold at BC by 6.9 ps at the
-       window-list macros.
+     - Hold repair margin 15 ps (``HOLD_SLACK_MARGIN``) after the clock
+       tree and global routing
+     - Set when the unit was laid out with 50 ps of hold uncertainty, after
+       its first layout missed hold at BC by 6.9 ps at the window-list
+       macros.
    * - ``ipr_fft``
      - Equivalence wall budget 7,200 s (``EQUIVALENCE_WALL``)
      - The proof from any power-up state ended without an answer after the
@@ -201,12 +209,13 @@ none, and three units without register files routed as before. The
 blockage is kept in the layout database, which the final rule check reads,
 and in ``6_final.def`` (see the final DEF in the settings table).
 
-Hold at the fast corner is the hard side. The hold buffers that remain with
-the minimum port delays above sit on short paths between registers, which
-have to cover the 50 ps of uncertainty. On the tree of
-``ipr_stream_ingest`` before repair, 8,622 register endpoints miss hold at
-BC by up to 14 ps and no input does. The flow's cap stopped the repair of
-that unit and of ``ipr_div_pipe`` short, hence the second repair.
+Hold at the fast corner is the hard side. With the 50 ps of hold
+uncertainty of the release layouts, the short paths between registers had
+to cover the skew of the tree once more on top of the computed skew. On the
+tree of ``ipr_stream_ingest`` before repair, 8,622 register endpoints
+missed hold at BC by up to 14 ps and no input did, and the flow's cap
+stopped the repair of that unit and of ``ipr_div_pipe`` short, hence the
+second repair. With 20 ps the same unit takes one hold buffer.
 
 Coverage
 --------
@@ -277,23 +286,28 @@ parameters of the third filter of band extraction (``u_hb``).
 Results
 -------
 
-All figures are from one run of ``make pnr`` with ``PNR_KEEP_LAYOUT=1`` on
-the release RTL, which is also that of :doc:`synth`. The run redid the
-wiring and rule checks, the timing at both corners and the equivalence
-proof of every unit against the release RTL, on the final layout of each
-unit, and laid out ``ipr_csr`` again, because its identity register
-changed. ``ipr_correlator`` was checked in a folder of its own with the
-setting of its unit file. The layouts themselves were made with the settings above during
-the release work. The checks of ``ipr_fft``, whose proof needs 72 minutes
-and 9 GB, come from its own run on the same layout and the same RTL of
-every module it places. Cells are the standard cells without fillers and
-taps, including the buffers of timing repair, and the area counts these
-cells and the macros. Hold buffers are those of every hold repair. The four
-timing columns give the worst slack in picoseconds.
+Every unit of the table except ``ipr_correlator`` and ``ipr_fft`` was laid
+out again under
+the constraints and settings above, with 20 ps of hold uncertainty, the
+repairs after detailed routing, the final DEF with the pin via blockages
+and the slew, capacitance and fanout rule. Each was run alone, as
+``make pnr PNR_UNITS=<unit> PNR_JOBS=1 PNR_CORES=3``, on the release RTL,
+which is also that of :doc:`synth`. ``ipr_correlator`` and ``ipr_fft``
+still carry the results of the release run, which had 50 ps of hold
+uncertainty and checked no slew, capacitance or fanout (``not checked`` in
+the table). That run was ``make pnr`` with ``PNR_KEEP_LAYOUT=1`` on the
+release RTL, with ``ipr_correlator`` in a folder of its own with the setting
+of its unit file and ``ipr_fft``, whose proof needed 72 minutes and 9 GB,
+in a run of its own. Cells are the standard cells
+without fillers and taps, including the buffers of timing repair, and the
+area counts these cells and the macros. Hold buffers are those of every
+hold repair. The four timing columns give the worst slack in picoseconds,
+and the router faults are those left by the router and those found by the
+rule check of the final layout.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 9 7 9 8 7 8 8 8 8 6 8
+   :widths: 18 9 6 9 8 6 7 7 7 7 8 5 6
 
    * - Unit
      - Cells
@@ -305,210 +319,228 @@ timing columns give the worst slack in picoseconds.
      - WC hold
      - BC setup
      - BC hold
+     - Slew, cap, fanout
      - Equal
      - Result
    * - ``ipr_csr``
-     - 5,482
+     - 4,874
      - 0
-     - 689
-     - 605
+     - 643
      - 0
-     - 201.6
-     - 17.1
-     - 645.2
-     - 4.7
+     - 0
+     - 280.8
+     - 32.5
+     - 642.2
+     - 20.8
+     - 0
      - yes
      - pass
    * - ``ipr_desc_fetch``
-     - 5,063
+     - 4,121
      - 2
-     - 1,189
-     - 942
+     - 1,103
      - 0
-     - 287.7
-     - 35.7
-     - 631.0
-     - 8.2
+     - 0
+     - 300.9
+     - 30.6
+     - 632.4
+     - 21.5
+     - 0
      - yes
      - pass
    * - ``ipr_ctx_table``
-     - 26,875
+     - 21,955
      - 4
-     - 7,096
-     - 4,992
+     - 6,701
+     - 4
      - 0
-     - 613.6
-     - 18.2
-     - 990.6
-     - 7.7
+     - 615.3
+     - 21.7
+     - 991.7
+     - 10.0
+     - 0
      - yes
      - pass
    * - ``ipr_slot_timer``
-     - 4,140
+     - 3,301
      - 0
-     - 549
-     - 837
+     - 470
+     - 4
      - 0
-     - 584.0
-     - 29.1
-     - 1109.0
-     - 7.5
+     - 612.7
+     - 42.6
+     - 1109.1
+     - 7.9
+     - 0
      - yes
      - pass
    * - ``ipr_admission``
-     - 18,264
+     - 14,616
      - 0
-     - 2,435
-     - 3,728
+     - 2,125
+     - 74
      - 0
-     - 237.7
-     - 10.6
-     - 574.7
-     - 5.3
+     - 268.4
+     - 30.7
+     - 598.4
+     - 7.4
+     - 0
      - yes
      - pass
    * - ``ipr_stream_ingest``
-     - 42,945
+     - 34,102
      - 0
-     - 5,867
-     - 8,941
+     - 4,979
+     - 1
      - 0
-     - 639.2
-     - 48.6
-     - 713.7
-     - 7.6
+     - 685.1
+     - 40.6
+     - 734.6
+     - 15.5
+     - 0
      - yes
      - pass
    * - ``ipr_root_gen``
-     - 13,689
+     - 13,095
      - 0
-     - 1,548
-     - 603
+     - 1,501
+     - 15
      - 0
-     - 182.6
-     - 37.0
+     - 193.8
+     - 42.8
      - 744.1
-     - 7.8
+     - 8.1
+     - 0
      - yes
      - pass
    * - ``ipr_report_writer``
-     - 33,618
+     - 26,905
      - 2
-     - 7,350
-     - 7,260
+     - 6,748
+     - 635
      - 0
-     - 399.7
-     - 31.8
-     - 912.7
-     - 6.1
+     - 388.2
+     - 18.4
+     - 907.5
+     - 9.3
+     - 0
      - yes
      - pass
    * - ``ipr_fifo``
-     - 217
+     - 183
      - 0
-     - 29
-     - 34
+     - 25
      - 0
-     - 976.8
-     - 40.3
-     - 1183.4
-     - 8.6
+     - 0
+     - 976.5
+     - 60.2
+     - 1183.1
+     - 22.0
+     - 0
      - yes
      - pass
    * - ``ipr_sc_extract``
-     - 8,118
+     - 6,513
      - 0
-     - 1,133
-     - 1,692
+     - 999
+     - 87
      - 0
-     - 405.8
-     - 24.5
-     - 761.3
-     - 6.6
+     - 399.0
+     - 15.0
+     - 761.2
+     - 7.6
+     - 0
      - yes
      - pass
    * - ``ipr_combiner``
-     - 27,498
+     - 21,861
      - 0
-     - 3,724
-     - 5,837
+     - 3,196
+     - 200
      - 0
-     - 155.1
-     - 22.4
-     - 475.3
-     - 4.6
+     - 155.8
+     - 20.0
+     - 475.6
+     - 6.8
+     - 0
      - yes
      - pass
    * - ``ipr_div_pipe``
-     - 1,123
+     - 784
      - 0
-     - 149
-     - 344
+     - 121
+     - 6
      - 0
-     - 505.1
-     - 15.6
-     - 956.9
-     - 4.4
+     - 515.2
+     - 20.2
+     - 962.9
+     - 7.6
+     - 0
      - yes
      - pass
    * - ``ipr_div_iter``
-     - 441
+     - 364
      - 0
-     - 58
-     - 74
+     - 51
      - 0
-     - 1021.8
-     - 22.8
-     - 1245.3
-     - 6.8
+     - 0
+     - 1028.5
+     - 45.5
+     - 1225.9
+     - 21.3
+     - 0
      - yes
      - pass
    * - ``ipr_band_extract``
-     - 285,914
+     - 235,021
      - 0
-     - 38,729
-     - 51,243
+     - 34,149
+     - 415
      - 0
-     - 137.8
-     - 23.2
-     - 716.7
-     - 3.8
+     - 184.1
+     - 16.5
+     - 717.1
+     - 8.0
+     - 0
      - yes
      - pass
    * - ``ipr_bx_fir``
-     - 111,081
+     - 92,446
      - 0
-     - 14,606
-     - 18,674
+     - 13,027
+     - 43
      - 0
-     - 154.3
-     - 21.3
-     - 1096.5
-     - 3.2
+     - 201.4
+     - 17.1
+     - 1116.6
+     - 8.2
+     - 0
      - yes
      - pass
    * - ``ipr_corr_cmul``
-     - 11,422
+     - 10,745
      - 0
-     - 1,571
-     - 640
+     - 1,517
+     - 1
      - 0
-     - 141.5
-     - 18.4
-     - 959.6
-     - 5.5
+     - 148.0
+     - 17.0
+     - 917.0
+     - 16.0
+     - 0
      - yes
      - pass
    * - ``ipr_det_lane``
-     - 1,621
+     - 1,338
      - 0
-     - 203
-     - 283
+     - 175
      - 0
-     - 360.1
-     - 18.4
-     - 626.8
-     - 6.7
+     - 0
+     - 444.5
+     - 43.0
+     - 625.6
+     - 21.2
+     - 0
      - yes
      - pass
    * - ``ipr_correlator``
@@ -521,42 +553,46 @@ timing columns give the worst slack in picoseconds.
      - 29.4
      - 990.1
      - 1.4
+     - not checked
      - no
      - fail
    * - ``ipr_prof_buf``
-     - 16,308
+     - 13,015
      - 16
-     - 24,616
-     - 3,612
+     - 24,328
+     - 612
      - 0
-     - 208.5
-     - 12.6
-     - 763.2
-     - 7.5
+     - 312.1
+     - 19.1
+     - 816.0
+     - 15.7
+     - 0
      - yes
      - pass
    * - ``ipr_cp_window``
-     - 80,617
+     - 63,103
      - 120
-     - 417,885
-     - 21,134
+     - 416,419
+     - 4,994
      - 0
-     - 39.5
-     - 29.1
-     - 635.4
-     - -4.6
+     - 212.1
+     - 50.2
+     - 604.8
+     - 13.8
+     - 1 slew WC
      - yes
      - fail
    * - ``ipr_spec_store``
-     - 17,296
+     - 15,374
      - 64
-     - 219,733
-     - 6,260
+     - 219,569
+     - 4,377
      - 0
-     - 468.5
-     - 66.4
-     - 953.6
-     - 5.6
+     - 523.4
+     - 43.7
+     - 921.0
+     - 9.0
+     - 0
      - yes
      - pass
    * - ``ipr_fft``
@@ -569,57 +605,66 @@ timing columns give the worst slack in picoseconds.
      - 22.6
      - 662.2
      - 1.8
+     - not checked
      - yes
      - pass
    * - ``ipr_detector``
-     - 247,299
+     - 203,279
      - 31
-     - 54,763
-     - 47,467
+     - 50,939
+     - 4,422
      - 0
-     - 106.6
-     - 10.0
-     - 687.4
-     - -3.9
+     - 126.3
+     - 33.0
+     - 640.7
+     - 13.0
+     - 0
      - yes
-     - fail
+     - pass
    * - ``ipr_ram_pair``
-     - 6,265
+     - 5,397
      - 32
-     - 12,203
-     - 962
+     - 12,102
+     - 39
      - 0
-     - 330.4
-     - 18.9
-     - 864.3
-     - 6.6
+     - 362.5
+     - 21.6
+     - 851.9
+     - 13.5
+     - 0
      - yes
      - pass
    * - ``ipr_ram_line``
-     - 4,325
+     - 3,064
      - 3
-     - 4,754
-     - 1,978
+     - 4,645
+     - 732
      - 0
-     - 1055.4
-     - 21.3
-     - 1222.0
-     - 6.7
+     - 1102.4
+     - 46.7
+     - 1238.7
+     - 15.1
+     - 0
      - yes
      - pass
 
-The minimum port delays took most of the hold buffers away from the inputs.
-``ipr_stream_ingest`` now needs 8,941 hold buffers against 23,000 before,
-and its cells fall from 57,059 to 42,945. The other units that were laid out
-before have up to 23 % fewer cells (``ipr_sc_extract``), except
-``ipr_admission``, whose RTL has grown since and which now takes 18,264
-cells against 15,550. The buffers that remain sit between registers (see
-`Layout settings`_).
+In the release layouts the minimum port delays took most of the hold
+buffers away from the inputs (23,000 to 8,941 in ``ipr_stream_ingest``),
+and the 20 ps of hold uncertainty now take most of the rest away from the
+paths between registers. ``ipr_stream_ingest`` needs one hold buffer against
+8,941 in the release layout, and 34,102 cells against 42,945.
+``ipr_band_extract`` needs 415 against 51,243, and 235,021 cells against
+285,914. ``ipr_cp_window``, ``ipr_detector`` and ``ipr_spec_store`` keep the
+most, about 4,400 to 5,000 each. The repair after detailed routing added
+between none and 70 hold buffers a unit (70 in ``ipr_cp_window``, 36 in
+``ipr_detector`` and ``ipr_band_extract``), and its slew repair changed
+three cells, all in ``ipr_cp_window``.
 
 The clock trees of the units reach their registers in the times below,
-from the sign-off timing of their final layouts. ``ipr_admission`` was laid
-out again after the table was taken, and the units that passed later are
-not in it. The minimum port delays
+from the sign-off timing of their layouts during the release work.
+``ipr_admission`` was laid out again after the table was taken, the units
+that passed later are not in it, and the table was not taken again for the
+layouts above. The minimum port delays
 count from one of these registers.
 
 .. list-table::
@@ -731,8 +776,9 @@ the length of the reset check of the top, as the checker suggested after the
 run from any power-up state had ended without an answer after 56 minutes.
 The filter rows and the data stages hold no reset, so the checker leaves
 them free after the reset, and a pass says that the netlist behaves as the
-RTL from every state that a reset of 16 clocks leaves. The proof took 35
-minutes on two threads. Because the whole unit is proved, its submodules
+RTL from every state that a reset of 16 clocks leaves. The proof of the
+release layout took 35 minutes on two threads, and that of the present
+layout 6 minutes on three. Because the whole unit is proved, its submodules
 were not proved one by one. ``ipr_bx_fir`` is laid out and proved alone as
 well.
 
@@ -766,21 +812,26 @@ first layout missed setup by 343 ps at WC, from the output queue's read
 selection to ``fin_data`` and from the ring macros through the selection to
 ``norm_data_reg``. The unit now registers each bank's commands and read
 data, and serves its outputs from a queue with its head in a register. The
-second attempt meets setup at both corners but misses hold at BC by 4.6 ps
-on three paths from a bank register to a macro pin
-(``g_stream[3].g_bank[0].cmd_addr_reg[8]`` to ``addr_in[8]`` is the worst).
-The repair after global routing kept 20 ps of margin on these paths, and the
-extracted wires of the final layout took 20 to 25 ps of it away.
+release layout, with 50 ps of hold uncertainty, met setup at both corners
+but missed hold at BC by 4.6 ps on three paths from a bank register to a
+macro pin, after the extracted wires had taken 20 to 25 ps of the 20 ps
+margin of the repair after global routing. With 20 ps of hold uncertainty
+and the repairs after detailed routing, both new attempts meet setup and
+hold at both corners (13.8 ps of hold at BC) and are proved equal, but miss
+the slew limit. The first, whose route step repaired hold alone, left three
+pins over 320 ps at WC and one at BC, up to 364.8 ps at the input of a
+buffer. The second, with the slew repair on the extracted wires, leaves
+one, the output of the hold buffer ``hold59119`` (``HB1xp67_ASAP7_75t_R``),
+which drives the ``wd_in[4]`` pin of one ring macro with 323.4 ps at WC.
 
 ``ipr_detector`` routes clean with its six register files and 25 one-port
-macros and is proved equal to its RTL from any state. Both attempts miss
-hold at BC on the ``wd_in`` pins of the window-list macros of
-``u_marks``, which one inverter behind the ``owner`` registers drives. With
-the shared settings ten endpoints missed by up to 6.9 ps. With a repair
-margin of 15 ps one endpoint misses by 3.9 ps
-(``owner_len_reg[15]`` to ``g_list[2]`` ``wd_in[16]``). On that path the
-global-route estimate gave 46.4 ps of wire delay and the extracted wires
-17.8 ps.
+macros and is proved equal to its RTL from any state. Both release attempts,
+with 50 ps of hold uncertainty, missed hold at BC on the ``wd_in`` pins of
+the window-list macros of ``u_marks``, by up to 6.9 ps and then 3.9 ps,
+because the global-route estimate put the wire delay of those nets up to
+28 ps above the extracted value. With 20 ps of hold uncertainty and the
+repair after detailed routing it passes at the first attempt, with 13.0 ps
+of hold at BC and 4,422 hold buffers against 47,467.
 
 ``ipr_correlator`` passed on the RTL before the spectrum store's read was
 pipelined, proved equal from any power-up state. On the release RTL it
@@ -791,9 +842,10 @@ equivalence proof ended without an answer, both from any power-up state
 the unit fails. A second layout on that RTL was lost to a full disk before
 its fill step.
 
-The repair after global routing is the last hold repair of the flow, so a
-hold margin smaller than the gap between estimated and extracted wires
-leaves such paths short. Two attempts were made at each unit.
+In the flow the repair after global routing is the last hold repair, so a
+hold margin smaller than the gap between estimated and extracted wires left
+such paths short. The repair after detailed routing works on the extracted
+wires instead.
 
 ``ipr_prof_buf`` places eight ``fakeram_256x128`` for the running sums and
 32 ``fakeregfile_128x64`` for the final profiles. Its first attempt left
@@ -922,9 +974,12 @@ netlist without the fault took 56 minutes.
 Not run
 -------
 
-* No third layout attempt was made at ``ipr_cp_window`` or
-  ``ipr_detector``, and no hold repair after detailed routing was tried.
-* Maximum slew is not among the pass rules.
+* No third layout attempt was made at ``ipr_cp_window``, and a slew margin
+  for its repairs was not tried.
+* ``ipr_correlator`` was not laid out under the present constraints and
+  settings, so its slew, capacitance and fanout are not checked.
+* The gate-level checks were not run again, since the RTL and the synthesis
+  are those of the release.
 * Only ``top_main_path`` runs on the netlist, and no routed netlist was
   simulated. The netlist runs have no timing.
 * Only the rule check of the router was run. There is no DRC or LVS deck for
