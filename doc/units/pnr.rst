@@ -792,7 +792,7 @@ and the equivalence job of the routed netlist takes a copy of them as hints
 (``EQUIVALENCE_HINTS = stages`` in the unit's settings). The checker uses
 the hints to guide its search and takes nothing in them on trust, so the
 proof claims as much as one without them. Writing the stages does not change
-the netlist.
+the netlist, which came out byte for byte the same without them.
 
 Without the hints, the proof of the release layout ended without an answer
 from any power-up state after about 32 minutes, and from the end of a reset
