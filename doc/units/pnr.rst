@@ -15,17 +15,33 @@ Running
 -------
 
 ``make pnr`` runs every unit of ``syn/pnr/units.list``, two at a time
-(``PNR_JOBS``) on four cores each (``PNR_CORES``), then the gate-level
-checks of the top (see `Gate-level simulation`_). Each unit leaves its
+(``PNR_JOBS``) on four cores each (``PNR_CORES``). Each unit leaves its
 synthesis, layout, timing and equivalence runs in ``build/pnr/<unit>/`` and
-one line in ``build/pnr/summary.txt``. ``PNR_UNITS`` names other units, and
-``make pnr-gls`` runs the gate-level checks alone. With
+one line in ``build/pnr/summary.txt``. ``PNR_UNITS`` names other units. With
 ``PNR_KEEP_LAYOUT=1`` a unit that has a final layout keeps it, and only the
-checks, the timing and the equivalence run are redone.
+checks, the timing and the equivalence run are redone. The gate-level checks
+of the top (see `Gate-level simulation`_) run after the units only with
+``PNR_GLS_RUN=1``, and ``make pnr-gls`` runs them alone.
+
+A unit starts only when enough memory is free, so that units run side by
+side cannot take the same memory. Every unit reserves ``PNR_MEM_GB``
+(9 GB by default). Before it starts, a unit waits until the available
+memory of the machine covers its own reservation plus, for every unit
+already running, the part of that unit's reservation that its processes do
+not hold yet. The running units are registered in ``PNR_MEM_DIR``, which
+all runs on the machine share. A unit that has waited for ``PNR_MEM_WAIT``
+seconds (6 hours by default) fails. The guard was checked with two units on
+a stand-in synthesis step that waits 45 s and fails: with ``PNR_MEM_GB=12``
+and 22 GB available, the second unit was held back until the first had
+ended, with ``PNR_MEM_GB=2`` both started at once, and a single unit with
+``PNR_MEM_GB=64`` failed after its wait.
 
 A unit passes only if all of the following hold. Anything that cannot be
 run or read, such as a missing report or an equivalence run that ends
-without an answer, fails the unit.
+without an answer, fails the unit. The limit check was seen to fail: with
+a 20 ps slew limit, a fanout limit of 4 and a 1 fF capacitance limit added
+to the final constraints of ``ipr_csr``, the sign-off script counted 15,947
+slew, 2,775 capacitance and 345 fanout violations at WC.
 
 .. list-table::
    :header-rows: 1
@@ -35,11 +51,19 @@ without an answer, fails the unit.
      - Rule
    * - Routing
      - No violation left by the router, none found by a rule check of the
-       final layout, and no open or dangling wire.
+       final layout, and no open or dangling wire. ``6_final.def`` holds
+       every layer blockage of the final layout.
    * - Timing
      - Worst setup and hold slack of at least 0 ps at the slow (WC) and at
        the fast (BC) corner, each timed alone on the extracted wires of the
        final layout, with no unconstrained endpoint and no loop.
+   * - Slew, capacitance and fanout
+     - No pin over its maximum slew, capacitance or fanout at either corner,
+       on the same timing. The limits are those of the Liberty files (320 ps
+       of slew on the cells, 227 ps on the macro pins, and the capacitance
+       limit of each output). Neither the Liberty files nor the
+       platform set a fanout limit, so no fanout is checked, although a
+       limit set by a library or constraint would be counted.
    * - Equivalence
      - The routed netlist, without filler and tap cells, is proved equal to
        the RTL of the unit with ``IPR_MACROS`` defined. Macros are compared
@@ -50,9 +74,15 @@ Constraints
 
 Every unit names its clock port ``clk``, so the constraints of synthesis
 (``syn/ipr_top.sdc``) apply to each unit: the 2,035 ps clock with 50 ps of
-uncertainty for setup and for hold, and 600 ps of maximum delay on every
-input and output, counted from the ideal clock edge. The layout reads them
-through ``syn/ipr_layout.sdc``, which changes only the 50 ps minimum delays.
+uncertainty, and 600 ps of maximum delay on every input and output, counted
+from the ideal clock edge. The layout reads them through
+``syn/ipr_layout.sdc``, which changes the 50 ps minimum port delays and the
+hold uncertainty.
+
+Setup keeps 50 ps of uncertainty, and hold has 20 ps. After the clock tree
+is built the clock is propagated, so the skew that the 50 ps covered in
+synthesis is computed. The 20 ps cover the difference between the
+route estimate and extraction, and on-chip variation.
 
 The register across a port sits on a clock tree of its own, which the layout
 takes to be like the unit's own tree. The minimum delays therefore count
@@ -95,13 +125,26 @@ Layout settings
      - After the clock tree, the flow's repair, which stops at a fifth of the
        cells, then a second repair of up to 60 % of the cells
        (``HOLD_BUFFER_PERCENT``, hook ``syn/pnr/hold_repair.tcl``). After
-       global routing, the flow's repair alone.
+       global routing, the flow's repair alone. After detailed routing, the
+       flow's repair of slew and capacitance and then a hold repair with
+       3 ps of margin, both on the extracted wires
+       (``ROUTE_HOLD_SLACK_MARGIN``, hook ``syn/pnr/route_hold.tcl``),
+       followed by an incremental global route and a detailed route of the
+       changed nets with the arguments of the flow's route step.
+   * - Final DEF
+     - The flow deletes the routing obstructions before it writes
+       ``6_final.def``. The hook ``syn/pnr/final_def.tcl`` makes the V4
+       blockages over the ``fakeregfile`` pins again and writes the DEF once
+       more, so that it holds them as ``6_final.odb`` does.
    * - Routing layers
      - M2 to M7, clock from M4, as the platform sets them.
 
 The hooks use OpenROAD's commands and the flow's own repair procedure, and
-the flow names them through its variables ``POST_MACRO_PLACE_TCL`` and
-``POST_CTS_TCL``. The flow has no variable for the cap on hold buffers,
+the flow names them through its variables ``POST_MACRO_PLACE_TCL``,
+``POST_CTS_TCL``, ``POST_DETAIL_ROUTE_TCL`` and ``POST_FINAL_REPORT_TCL``.
+The flow has no repair after detailed routing of its own, and it drops
+``HOLD_SLACK_MARGIN`` in its route step, so the route hook has a margin
+variable of its own. The flow has no variable for the cap on hold buffers,
 hence the second repair. Per-unit changes go into
 ``syn/pnr/units/<unit>.mk``, which the configuration reads last. A file
 ``syn/pnr/units/<unit>.v`` is added to the sources of its unit, so that a
@@ -120,23 +163,28 @@ module can be laid out at parameters of its own.
        whose 2 um channels did not route. Its two 256x128 macros route with
        it.
    * - ``ipr_cp_window``
-     - Hold repair margin 20 ps (``HOLD_SLACK_MARGIN``)
-     - Second attempt, after the first missed hold at BC by 4.5 ps on bank
-       register to macro paths.
+     - Hold repair margin 20 ps (``HOLD_SLACK_MARGIN``) after the clock
+       tree and global routing
+     - Set when the unit was laid out with 50 ps of hold uncertainty, after
+       its first layout missed hold at BC by 4.5 ps on bank register to
+       macro paths.
    * - ``ipr_detector``
-     - Hold repair margin 15 ps (``HOLD_SLACK_MARGIN``)
-     - Second attempt, after the first missed hold at BC by 6.9 ps at the
-       window-list macros.
+     - Hold repair margin 15 ps (``HOLD_SLACK_MARGIN``) after the clock
+       tree and global routing
+     - Set when the unit was laid out with 50 ps of hold uncertainty, after
+       its first layout missed hold at BC by 6.9 ps at the window-list
+       macros.
    * - ``ipr_fft``
      - Equivalence wall budget 7,200 s (``EQUIVALENCE_WALL``)
      - The proof from any power-up state ended without an answer after the
        default hour on a loaded machine, and passed in 72 minutes (9 GB) on
        the same layout. Its registers cannot be matched one to one.
    * - ``ipr_correlator``
-     - Equivalence from the end of a reset (``EQUIVALENCE_RESET``)
-     - On the store read of five clocks the proof from any power-up state
-       ended without an answer and the checker asked for the reset. The
-       transform data stages and the read pipeline hold no reset.
+     - Equivalence guided by the stages of synthesis
+       (``EQUIVALENCE_HINTS = stages``)
+     - Without them the proof ended without an answer from any power-up
+       state and, from the end of a reset, after the hour of its budget (see
+       `Correlator`_).
    * - ``ipr_band_extract``
      - Equivalence from the end of a reset (``EQUIVALENCE_RESET``)
      - The filter rows and data stages hold no reset, so the routed netlist
@@ -160,14 +208,15 @@ one pin width wider on each side, makes every pin leave on M4. It took
 ``ipr_desc_fetch`` from 411 faults to none and ``ipr_prof_buf`` from 3,599 to
 none, and three units without register files routed as before. The
 blockage is kept in the layout database, which the final rule check reads,
-and is not written to ``6_final.def``.
+and in ``6_final.def`` (see the final DEF in the settings table).
 
-Hold at the fast corner is the hard side. The hold buffers that remain with
-the minimum port delays above sit on short paths between registers, which
-have to cover the 50 ps of uncertainty. On the tree of
-``ipr_stream_ingest`` before repair, 8,622 register endpoints miss hold at
-BC by up to 14 ps and no input does. The flow's cap stopped the repair of
-that unit and of ``ipr_div_pipe`` short, hence the second repair.
+Hold at the fast corner is the hard side. With the 50 ps of hold
+uncertainty of the release layouts, the short paths between registers had
+to cover the skew of the tree once more on top of the computed skew. On the
+tree of ``ipr_stream_ingest`` before repair, 8,622 register endpoints
+missed hold at BC by up to 14 ps and no input did, and the flow's cap
+stopped the repair of that unit and of ``ipr_div_pipe`` short, hence the
+second repair. With 20 ps the same unit takes one hold buffer.
 
 Coverage
 --------
@@ -238,23 +287,28 @@ parameters of the third filter of band extraction (``u_hb``).
 Results
 -------
 
-All figures are from one run of ``make pnr`` with ``PNR_KEEP_LAYOUT=1`` on
-the release RTL, which is also that of :doc:`synth`. The run redid the
-wiring and rule checks, the timing at both corners and the equivalence
-proof of every unit against the release RTL, on the final layout of each
-unit, and laid out ``ipr_csr`` again, because its identity register
-changed. ``ipr_correlator`` was checked in a folder of its own with the
-setting of its unit file. The layouts themselves were made with the settings above during
-the release work. The checks of ``ipr_fft``, whose proof needs 72 minutes
-and 9 GB, come from its own run on the same layout and the same RTL of
-every module it places. Cells are the standard cells without fillers and
-taps, including the buffers of timing repair, and the area counts these
-cells and the macros. Hold buffers are those of every hold repair. The four
-timing columns give the worst slack in picoseconds.
+Every unit of the table except ``ipr_fft`` was laid out again under the
+constraints and settings above, with 20 ps of hold uncertainty, the repairs
+after detailed routing, the final DEF with the pin via blockages and the
+slew, capacitance and fanout rule. Each was run alone, as
+``make pnr PNR_UNITS=<unit> PNR_JOBS=1 PNR_CORES=3``, on the release RTL,
+which is also that of :doc:`synth`. ``ipr_correlator`` was laid out on the
+release RTL with the reset of the delay line fetch flag (:doc:`../memory`),
+and its proof comes from a second run with ``PNR_KEEP_LAYOUT=1`` (see
+`Correlator`_). ``ipr_fft`` still carries the results of the release run,
+which had 50 ps of hold uncertainty and checked no slew, capacitance or
+fanout (``not checked`` in the table). That run was ``make pnr`` with
+``PNR_KEEP_LAYOUT=1`` on the release RTL, with ``ipr_fft``, whose proof
+needed 72 minutes and 9 GB, in a run of its own. Cells are the standard
+cells without fillers and taps, including the buffers of timing repair, and
+the area counts these cells and the macros. Hold buffers are those of every
+hold repair. The four timing columns give the worst slack in picoseconds,
+and the router faults are those left by the router and those found by the
+rule check of the final layout.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 9 7 9 8 7 8 8 8 8 6 8
+   :widths: 18 9 6 9 8 6 7 7 7 7 8 5 6
 
    * - Unit
      - Cells
@@ -266,258 +320,280 @@ timing columns give the worst slack in picoseconds.
      - WC hold
      - BC setup
      - BC hold
+     - Slew, cap, fanout
      - Equal
      - Result
    * - ``ipr_csr``
-     - 5,482
+     - 4,874
      - 0
-     - 689
-     - 605
+     - 643
      - 0
-     - 201.6
-     - 17.1
-     - 645.2
-     - 4.7
+     - 0
+     - 280.8
+     - 32.5
+     - 642.2
+     - 20.8
+     - 0
      - yes
      - pass
    * - ``ipr_desc_fetch``
-     - 5,063
+     - 4,121
      - 2
-     - 1,189
-     - 942
+     - 1,103
      - 0
-     - 287.7
-     - 35.7
-     - 631.0
-     - 8.2
+     - 0
+     - 300.9
+     - 30.6
+     - 632.4
+     - 21.5
+     - 0
      - yes
      - pass
    * - ``ipr_ctx_table``
-     - 26,875
+     - 21,955
      - 4
-     - 7,096
-     - 4,992
+     - 6,701
+     - 4
      - 0
-     - 613.6
-     - 18.2
-     - 990.6
-     - 7.7
+     - 615.3
+     - 21.7
+     - 991.7
+     - 10.0
+     - 0
      - yes
      - pass
    * - ``ipr_slot_timer``
-     - 4,140
+     - 3,301
      - 0
-     - 549
-     - 837
+     - 470
+     - 4
      - 0
-     - 584.0
-     - 29.1
-     - 1109.0
-     - 7.5
+     - 612.7
+     - 42.6
+     - 1109.1
+     - 7.9
+     - 0
      - yes
      - pass
    * - ``ipr_admission``
-     - 18,264
+     - 14,616
      - 0
-     - 2,435
-     - 3,728
+     - 2,125
+     - 74
      - 0
-     - 237.7
-     - 10.6
-     - 574.7
-     - 5.3
+     - 268.4
+     - 30.7
+     - 598.4
+     - 7.4
+     - 0
      - yes
      - pass
    * - ``ipr_stream_ingest``
-     - 42,945
+     - 34,102
      - 0
-     - 5,867
-     - 8,941
+     - 4,979
+     - 1
      - 0
-     - 639.2
-     - 48.6
-     - 713.7
-     - 7.6
+     - 685.1
+     - 40.6
+     - 734.6
+     - 15.5
+     - 0
      - yes
      - pass
    * - ``ipr_root_gen``
-     - 13,689
+     - 13,095
      - 0
-     - 1,548
-     - 603
+     - 1,501
+     - 15
      - 0
-     - 182.6
-     - 37.0
+     - 193.8
+     - 42.8
      - 744.1
-     - 7.8
+     - 8.1
+     - 0
      - yes
      - pass
    * - ``ipr_report_writer``
-     - 33,618
+     - 26,905
      - 2
-     - 7,350
-     - 7,260
+     - 6,748
+     - 635
      - 0
-     - 399.7
-     - 31.8
-     - 912.7
-     - 6.1
+     - 388.2
+     - 18.4
+     - 907.5
+     - 9.3
+     - 0
      - yes
      - pass
    * - ``ipr_fifo``
-     - 217
+     - 183
      - 0
-     - 29
-     - 34
+     - 25
      - 0
-     - 976.8
-     - 40.3
-     - 1183.4
-     - 8.6
+     - 0
+     - 976.5
+     - 60.2
+     - 1183.1
+     - 22.0
+     - 0
      - yes
      - pass
    * - ``ipr_sc_extract``
-     - 8,118
+     - 6,513
      - 0
-     - 1,133
-     - 1,692
+     - 999
+     - 87
      - 0
-     - 405.8
-     - 24.5
-     - 761.3
-     - 6.6
+     - 399.0
+     - 15.0
+     - 761.2
+     - 7.6
+     - 0
      - yes
      - pass
    * - ``ipr_combiner``
-     - 27,498
+     - 21,861
      - 0
-     - 3,724
-     - 5,837
+     - 3,196
+     - 200
      - 0
-     - 155.1
-     - 22.4
-     - 475.3
-     - 4.6
+     - 155.8
+     - 20.0
+     - 475.6
+     - 6.8
+     - 0
      - yes
      - pass
    * - ``ipr_div_pipe``
-     - 1,123
+     - 784
      - 0
-     - 149
-     - 344
+     - 121
+     - 6
      - 0
-     - 505.1
-     - 15.6
-     - 956.9
-     - 4.4
+     - 515.2
+     - 20.2
+     - 962.9
+     - 7.6
+     - 0
      - yes
      - pass
    * - ``ipr_div_iter``
-     - 441
+     - 364
      - 0
-     - 58
-     - 74
+     - 51
      - 0
-     - 1021.8
-     - 22.8
-     - 1245.3
-     - 6.8
+     - 0
+     - 1028.5
+     - 45.5
+     - 1225.9
+     - 21.3
+     - 0
      - yes
      - pass
    * - ``ipr_band_extract``
-     - 285,914
+     - 235,021
      - 0
-     - 38,729
-     - 51,243
+     - 34,149
+     - 415
      - 0
-     - 137.8
-     - 23.2
-     - 716.7
-     - 3.8
+     - 184.1
+     - 16.5
+     - 717.1
+     - 8.0
+     - 0
      - yes
      - pass
    * - ``ipr_bx_fir``
-     - 111,081
+     - 92,446
      - 0
-     - 14,606
-     - 18,674
+     - 13,027
+     - 43
      - 0
-     - 154.3
-     - 21.3
-     - 1096.5
-     - 3.2
+     - 201.4
+     - 17.1
+     - 1116.6
+     - 8.2
+     - 0
      - yes
      - pass
    * - ``ipr_corr_cmul``
-     - 11,422
+     - 10,745
      - 0
-     - 1,571
-     - 640
+     - 1,517
+     - 1
      - 0
-     - 141.5
-     - 18.4
-     - 959.6
-     - 5.5
+     - 148.0
+     - 17.0
+     - 917.0
+     - 16.0
+     - 0
      - yes
      - pass
    * - ``ipr_det_lane``
-     - 1,621
+     - 1,338
      - 0
-     - 203
-     - 283
+     - 175
      - 0
-     - 360.1
-     - 18.4
-     - 626.8
-     - 6.7
+     - 0
+     - 444.5
+     - 43.0
+     - 625.6
+     - 21.2
+     - 0
      - yes
      - pass
    * - ``ipr_correlator``
-     - 236,372
+     - 198,745
      - 12
-     - 48,489
-     - 40,234
+     - 45,401
+     - 1,830
      - 0
-     - 103.2
-     - 29.4
-     - 990.1
-     - 1.4
-     - no
-     - fail
+     - 164.5
+     - 22.1
+     - 992.0
+     - 6.9
+     - 0
+     - yes
+     - pass
    * - ``ipr_prof_buf``
-     - 16,308
+     - 13,015
      - 16
-     - 24,616
-     - 3,612
+     - 24,328
+     - 612
      - 0
-     - 208.5
-     - 12.6
-     - 763.2
-     - 7.5
+     - 312.1
+     - 19.1
+     - 816.0
+     - 15.7
+     - 0
      - yes
      - pass
    * - ``ipr_cp_window``
-     - 80,617
+     - 63,103
      - 120
-     - 417,885
-     - 21,134
+     - 416,419
+     - 4,994
      - 0
-     - 39.5
-     - 29.1
-     - 635.4
-     - -4.6
+     - 212.1
+     - 50.2
+     - 604.8
+     - 13.8
+     - 1 slew WC
      - yes
      - fail
    * - ``ipr_spec_store``
-     - 17,296
+     - 15,374
      - 64
-     - 219,733
-     - 6,260
+     - 219,569
+     - 4,377
      - 0
-     - 468.5
-     - 66.4
-     - 953.6
-     - 5.6
+     - 523.4
+     - 43.7
+     - 921.0
+     - 9.0
+     - 0
      - yes
      - pass
    * - ``ipr_fft``
@@ -530,57 +606,66 @@ timing columns give the worst slack in picoseconds.
      - 22.6
      - 662.2
      - 1.8
+     - not checked
      - yes
      - pass
    * - ``ipr_detector``
-     - 247,299
+     - 203,279
      - 31
-     - 54,763
-     - 47,467
+     - 50,939
+     - 4,422
      - 0
-     - 106.6
-     - 10.0
-     - 687.4
-     - -3.9
+     - 126.3
+     - 33.0
+     - 640.7
+     - 13.0
+     - 0
      - yes
-     - fail
+     - pass
    * - ``ipr_ram_pair``
-     - 6,265
+     - 5,397
      - 32
-     - 12,203
-     - 962
+     - 12,102
+     - 39
      - 0
-     - 330.4
-     - 18.9
-     - 864.3
-     - 6.6
+     - 362.5
+     - 21.6
+     - 851.9
+     - 13.5
+     - 0
      - yes
      - pass
    * - ``ipr_ram_line``
-     - 4,325
+     - 3,064
      - 3
-     - 4,754
-     - 1,978
+     - 4,645
+     - 732
      - 0
-     - 1055.4
-     - 21.3
-     - 1222.0
-     - 6.7
+     - 1102.4
+     - 46.7
+     - 1238.7
+     - 15.1
+     - 0
      - yes
      - pass
 
-The minimum port delays took most of the hold buffers away from the inputs.
-``ipr_stream_ingest`` now needs 8,941 hold buffers against 23,000 before,
-and its cells fall from 57,059 to 42,945. The other units that were laid out
-before have up to 23 % fewer cells (``ipr_sc_extract``), except
-``ipr_admission``, whose RTL has grown since and which now takes 18,264
-cells against 15,550. The buffers that remain sit between registers (see
-`Layout settings`_).
+In the release layouts the minimum port delays took most of the hold
+buffers away from the inputs (23,000 to 8,941 in ``ipr_stream_ingest``),
+and the 20 ps of hold uncertainty now take most of the rest away from the
+paths between registers. ``ipr_stream_ingest`` needs one hold buffer against
+8,941 in the release layout, and 34,102 cells against 42,945.
+``ipr_band_extract`` needs 415 against 51,243, and 235,021 cells against
+285,914. ``ipr_cp_window``, ``ipr_detector`` and ``ipr_spec_store`` keep the
+most, about 4,400 to 5,000 each. The repair after detailed routing added
+between none and 70 hold buffers a unit (70 in ``ipr_cp_window``, 36 in
+``ipr_detector`` and ``ipr_band_extract``), and its slew repair changed
+three cells, all in ``ipr_cp_window``.
 
 The clock trees of the units reach their registers in the times below,
-from the sign-off timing of their final layouts. ``ipr_admission`` was laid
-out again after the table was taken, and the units that passed later are
-not in it. The minimum port delays
+from the sign-off timing of their layouts during the release work.
+``ipr_admission`` was laid out again after the table was taken, the units
+that passed later are not in it, and the table was not taken again for the
+layouts above. The minimum port delays
 count from one of these registers.
 
 .. list-table::
@@ -692,10 +777,86 @@ the length of the reset check of the top, as the checker suggested after the
 run from any power-up state had ended without an answer after 56 minutes.
 The filter rows and the data stages hold no reset, so the checker leaves
 them free after the reset, and a pass says that the netlist behaves as the
-RTL from every state that a reset of 16 clocks leaves. The proof took 35
-minutes on two threads. Because the whole unit is proved, its submodules
+RTL from every state that a reset of 16 clocks leaves. The proof of the
+release layout took 35 minutes on two threads, and that of the present
+layout 6 minutes on three. Because the whole unit is proved, its submodules
 were not proved one by one. ``ipr_bx_fir`` is laid out and proved alone as
 well.
+
+Correlator
+~~~~~~~~~~
+
+The routed netlist of ``ipr_correlator`` is proved equal to its RTL from any
+power-up state. Synthesis of the unit writes the design at its inner stages,
+and the equivalence job of the routed netlist takes a copy of them as hints
+(``EQUIVALENCE_HINTS = stages`` in the unit's settings). The checker uses
+the hints to guide its search and takes nothing in them on trust, so the
+proof claims as much as one without them. Writing the stages does not change
+the netlist, which came out byte for byte the same without them.
+
+Without the hints, the proof of the release layout ended without an answer
+from any power-up state after about 32 minutes, and from the end of a reset
+of 16 clocks it ran out of the hour of its budget. An earlier layout, on the
+RTL before the spectrum store's read was pipelined, had passed from any
+state in 34 minutes. The transform data stages and the read pipeline hold
+no reset, which is why the reset was tried. On the present layout the job
+without the hints again ended without an answer from any power-up state, and
+the checker asked for the reset. The proof from a reset without the hints
+was not repeated on that layout.
+
+Each proof below ran on three threads, and the memory is the peak that the
+checker reports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 24 12 10 20
+
+   * - Netlist
+     - Start
+     - Wall time
+     - Memory
+     - Result
+   * - Synthesized, 185,327 cells
+     - End of a 16-clock reset
+     - 180 s
+     - 8.4 GB
+     - equal
+   * - Routed, 198,745 cells
+     - End of a 16-clock reset
+     - 199 s
+     - 8.3 GB
+     - equal
+   * - Routed, 198,745 cells
+     - Any power-up state
+     - 161 s
+     - 8.4 GB
+     - equal
+   * - Routed, 198,745 cells
+     - Any power-up state, without hints
+     - 1,486 s
+     - 5.8 GB
+     - no answer
+   * - Synthesized, one cell changed
+     - End of a 16-clock reset
+     - 697 s
+     - 8.5 GB
+     - not equal, as it should be
+
+The fault row shows that the check with hints can fail. In a copy of the
+synthesized netlist one ``AND2x2`` cell was made an ``OR2x2`` with the same
+pins. The checker found a difference at ``wd_in[63]`` of a delay line macro
+of the third transform stage (``u_ifft.g_stage[2]``) on a trace of 56
+clocks and ended with the verdict not equal. The copy is not part of the
+flow.
+
+The layout routes clean, meets setup and hold at both corners (6.9 ps of
+hold at BC) and has no pin over its slew, capacitance or fanout limit. The
+proof from any state is the one of the unit's settings, and its row comes
+from ``make pnr`` with ``PNR_KEEP_LAYOUT=1``, which took 3 minutes on
+three cores. The layout itself was made by ``make pnr`` with the proof from
+a reset, in 9 minutes 19 s from synthesis to the end of the proof. Because
+the whole unit is proved at once, its submodules were not proved one by
+one.
 
 Units with macros
 ~~~~~~~~~~~~~~~~~
@@ -727,34 +888,31 @@ first layout missed setup by 343 ps at WC, from the output queue's read
 selection to ``fin_data`` and from the ring macros through the selection to
 ``norm_data_reg``. The unit now registers each bank's commands and read
 data, and serves its outputs from a queue with its head in a register. The
-second attempt meets setup at both corners but misses hold at BC by 4.6 ps
-on three paths from a bank register to a macro pin
-(``g_stream[3].g_bank[0].cmd_addr_reg[8]`` to ``addr_in[8]`` is the worst).
-The repair after global routing kept 20 ps of margin on these paths, and the
-extracted wires of the final layout took 20 to 25 ps of it away.
+release layout, with 50 ps of hold uncertainty, met setup at both corners
+but missed hold at BC by 4.6 ps on three paths from a bank register to a
+macro pin, after the extracted wires had taken 20 to 25 ps of the 20 ps
+margin of the repair after global routing. With 20 ps of hold uncertainty
+and the repairs after detailed routing, both new attempts meet setup and
+hold at both corners (13.8 ps of hold at BC) and are proved equal, but miss
+the slew limit. The first, whose route step repaired hold alone, left three
+pins over 320 ps at WC and one at BC, up to 364.8 ps at the input of a
+buffer. The second, with the slew repair on the extracted wires, leaves
+one, the output of the hold buffer ``hold59119`` (``HB1xp67_ASAP7_75t_R``),
+which drives the ``wd_in[4]`` pin of one ring macro with 323.4 ps at WC.
 
 ``ipr_detector`` routes clean with its six register files and 25 one-port
-macros and is proved equal to its RTL from any state. Both attempts miss
-hold at BC on the ``wd_in`` pins of the window-list macros of
-``u_marks``, which one inverter behind the ``owner`` registers drives. With
-the shared settings ten endpoints missed by up to 6.9 ps. With a repair
-margin of 15 ps one endpoint misses by 3.9 ps
-(``owner_len_reg[15]`` to ``g_list[2]`` ``wd_in[16]``). On that path the
-global-route estimate gave 46.4 ps of wire delay and the extracted wires
-17.8 ps.
+macros and is proved equal to its RTL from any state. Both release attempts,
+with 50 ps of hold uncertainty, missed hold at BC on the ``wd_in`` pins of
+the window-list macros of ``u_marks``, by up to 6.9 ps and then 3.9 ps,
+because the global-route estimate put the wire delay of those nets up to
+28 ps above the extracted value. With 20 ps of hold uncertainty and the
+repair after detailed routing it passes at the first attempt, with 13.0 ps
+of hold at BC and 4,422 hold buffers against 47,467.
 
-``ipr_correlator`` passed on the RTL before the spectrum store's read was
-pipelined, proved equal from any power-up state. On the release RTL it
-routes clean and meets setup and hold at both corners (1.4 ps of hold at
-BC, from ``u_ifft.u_radix4.tag_reg[2]`` to ``tag_reg[3]``), but its
-equivalence proof ended without an answer, both from any power-up state
-(about 32 minutes) and from the end of a reset (the hour of its budget), so
-the unit fails. A second layout on that RTL was lost to a full disk before
-its fill step.
-
-The repair after global routing is the last hold repair of the flow, so a
-hold margin smaller than the gap between estimated and extracted wires
-leaves such paths short. Two attempts were made at each unit.
+In the flow the repair after global routing is the last hold repair, so a
+hold margin smaller than the gap between estimated and extracted wires left
+such paths short. The repair after detailed routing works on the extracted
+wires instead.
 
 ``ipr_prof_buf`` places eight ``fakeram_256x128`` for the running sums and
 32 ``fakeregfile_128x64`` for the final profiles. Its first attempt left
@@ -764,7 +922,8 @@ with the via blockage, passes.
 Gate-level simulation
 ---------------------
 
-``make pnr-gls``, which ``make pnr`` runs after the units, synthesizes
+``make pnr-gls``, which ``make pnr`` runs after the units when
+``PNR_GLS_RUN=1`` is given, synthesizes
 ``ipr_top`` by the same script as ``make synth`` (or takes the netlist named
 by ``PNR_GLS_NETLIST``) and runs two simulations on that netlist: a reset
 check and one top-level test. The step fails unless both pass. Both start
@@ -882,13 +1041,16 @@ netlist without the fault took 56 minutes.
 Not run
 -------
 
-* No third layout attempt was made at ``ipr_cp_window`` or
-  ``ipr_detector``, and no hold repair after detailed routing was tried.
-* Maximum slew is not among the pass rules.
+* No third layout attempt was made at ``ipr_cp_window``, and a slew margin
+  for its repairs was not tried.
+* The gate-level checks were not run again. They ran on the netlist of the
+  release RTL, before the reset of the delay line fetch flag.
 * Only ``top_main_path`` runs on the netlist, and no routed netlist was
   simulated. The netlist runs have no timing.
 * Only the rule check of the router was run. There is no DRC or LVS deck for
   asap7 beyond the flow's, and the GDS was not checked in KLayout.
+* Only ``ipr_correlator`` is proved with the stages of synthesis as hints.
+  The proofs of the other units were not run with them.
 * Each unit is proved against its own RTL. The units are not proved
   together as ``ipr_top``.
 * The macros have a single Liberty view, so their timing is the same at both
