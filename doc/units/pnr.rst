@@ -178,7 +178,8 @@ module can be laid out at parameters of its own.
      - Equivalence wall budget 7,200 s (``EQUIVALENCE_WALL``)
      - The proof from any power-up state ended without an answer after the
        default hour on a loaded machine, and passed in 72 minutes (9 GB) on
-       the same layout. Its registers cannot be matched one to one.
+       the same layout. On the present layout it passed in 21 minutes.
+       Its registers cannot be matched one to one.
    * - ``ipr_correlator``
      - Equivalence from the end of a reset (``EQUIVALENCE_RESET``)
      - On the store read of five clocks the proof from any power-up state
@@ -286,19 +287,18 @@ parameters of the third filter of band extraction (``u_hb``).
 Results
 -------
 
-Every unit of the table except ``ipr_correlator`` and ``ipr_fft`` was laid
-out again under
+Every unit of the table except ``ipr_correlator`` was laid out again under
 the constraints and settings above, with 20 ps of hold uncertainty, the
 repairs after detailed routing, the final DEF with the pin via blockages
 and the slew, capacitance and fanout rule. Each was run alone, as
 ``make pnr PNR_UNITS=<unit> PNR_JOBS=1 PNR_CORES=3``, on the release RTL,
-which is also that of :doc:`synth`. ``ipr_correlator`` and ``ipr_fft``
-still carry the results of the release run, which had 50 ps of hold
-uncertainty and checked no slew, capacitance or fanout (``not checked`` in
-the table). That run was ``make pnr`` with ``PNR_KEEP_LAYOUT=1`` on the
-release RTL, with ``ipr_correlator`` in a folder of its own with the setting
-of its unit file and ``ipr_fft``, whose proof needed 72 minutes and 9 GB,
-in a run of its own. Cells are the standard cells
+which is also that of :doc:`synth`. ``ipr_correlator`` still carries the
+results of the release run, which had 50 ps of hold uncertainty and checked
+no slew, capacitance or fanout (``not checked`` in the table). That run was
+``make pnr`` with ``PNR_KEEP_LAYOUT=1`` on the release RTL, in a folder of
+its own with the setting of its unit file. A unit took from 36 s to
+12 minutes of wall time with its proof, and ``ipr_fft`` 27 minutes. Cells
+are the standard cells
 without fillers and taps, including the buffers of timing repair, and the
 area counts these cells and the macros. Hold buffers are those of every
 hold repair. The four timing columns give the worst slack in picoseconds,
@@ -319,6 +319,7 @@ rule check of the final layout.
      - WC hold
      - BC setup
      - BC hold
+     - Slew, cap, fanout
      - Slew, cap, fanout
      - Equal
      - Result
@@ -554,6 +555,7 @@ rule check of the final layout.
      - 990.1
      - 1.4
      - not checked
+     - not checked
      - no
      - fail
    * - ``ipr_prof_buf``
@@ -596,16 +598,16 @@ rule check of the final layout.
      - yes
      - pass
    * - ``ipr_fft``
-     - 242,428
+     - 207,913
      - 21
-     - 62,068
-     - 36,119
+     - 59,261
+     - 1,842
      - 0
-     - 181.1
-     - 22.6
-     - 662.2
-     - 1.8
-     - not checked
+     - 230.7
+     - 38.0
+     - 662.3
+     - 9.8
+     - 0
      - yes
      - pass
    * - ``ipr_detector``

@@ -87,7 +87,7 @@ failing tests kept in the suite and open weaknesses are listed in
 | Mutants (deliberate test bugs) | 30 | 25 killed, 4 proven equivalent, 1 waived | `make mutants` |
 | CI run on 8 cores | 30 minutes | 25.5 minutes (1,532 s, 10,884 s of processor time), 179 passed, 0 failed; on 2 cores 79.5 minutes | `bash .ci/run` |
 | Synthesis at the slow corner, 2,035 ps | met | 38 ps estimated slack; 970,423 cells, 855,286 µm² and 272 macros | `make synth` |
-| Layout, unit by unit, both corners, with slew, capacitance and fanout limits | clean | 22 of 25 units pass every check and are proven equal to their RTL, `ipr_fft` in its release layout (50 ps of hold uncertainty, limits not checked); `ipr_cp_window` meets setup and hold and is proven equal, but one hold buffer is 3.4 ps over the 320 ps slew limit at WC after two attempts; `ipr_correlator` keeps its release layout (50 ps of hold uncertainty, limits not checked), which routes clean and meets timing but whose proof gave no answer in an hour | `make pnr` |
+| Layout, unit by unit, both corners, with slew, capacitance and fanout limits | clean | 23 of 25 units pass every check and are proven equal to their RTL; `ipr_cp_window` meets setup and hold and is proven equal, but one hold buffer is 3.4 ps over the 320 ps slew limit at WC after two attempts; `ipr_correlator` keeps its release layout (50 ps of hold uncertainty, limits not checked), which routes clean and meets timing but whose proof gave no answer in an hour | `make pnr` |
 | Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check (95 checks) and `top_main_path` (2 records equal to the model) pass on the release netlist; the planted-fault run of `make pnr-gls-fault` was on an earlier netlist | `make pnr-gls` |
 
 ## Release 1.0
