@@ -320,7 +320,6 @@ rule check of the final layout.
      - BC setup
      - BC hold
      - Slew, cap, fanout
-     - Slew, cap, fanout
      - Equal
      - Result
    * - ``ipr_csr``
@@ -554,7 +553,6 @@ rule check of the final layout.
      - 29.4
      - 990.1
      - 1.4
-     - not checked
      - not checked
      - no
      - fail
