@@ -135,7 +135,9 @@ Layout settings
      - The flow deletes the routing obstructions before it writes
        ``6_final.def``. The hook ``syn/pnr/final_def.tcl`` makes the V4
        blockages over the ``fakeregfile`` pins again and writes the DEF once
-       more, so that it holds them as ``6_final.odb`` does.
+       more, so that it holds them as ``6_final.odb`` does. The GDS, which
+       the flow writes from this DEF, takes no shapes from blockages (the
+       GDS of ``ipr_desc_fetch`` has no V4 shape over 1 um long).
    * - Routing layers
      - M2 to M7, clock from M4, as the platform sets them.
 
