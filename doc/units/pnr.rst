@@ -135,7 +135,9 @@ Layout settings
      - The flow deletes the routing obstructions before it writes
        ``6_final.def``. The hook ``syn/pnr/final_def.tcl`` makes the V4
        blockages over the ``fakeregfile`` pins again and writes the DEF once
-       more, so that it holds them as ``6_final.odb`` does.
+       more, so that it holds them as ``6_final.odb`` does. The GDS, which
+       the flow writes from this DEF, takes no shapes from blockages (the
+       GDS of ``ipr_desc_fetch`` has no V4 shape over 1 um long).
    * - Routing layers
      - M2 to M7, clock from M4, as the platform sets them.
 
@@ -178,7 +180,8 @@ module can be laid out at parameters of its own.
      - Equivalence wall budget 7,200 s (``EQUIVALENCE_WALL``)
      - The proof from any power-up state ended without an answer after the
        default hour on a loaded machine, and passed in 72 minutes (9 GB) on
-       the same layout. Its registers cannot be matched one to one.
+       the same layout. On the present layout it passed in 21 minutes.
+       Its registers cannot be matched one to one.
    * - ``ipr_correlator``
      - Equivalence guided by the stages of synthesis
        (``EQUIVALENCE_HINTS = stages``)
@@ -287,21 +290,20 @@ parameters of the third filter of band extraction (``u_hb``).
 Results
 -------
 
-Every unit of the table except ``ipr_fft`` was laid out again under the
-constraints and settings above, with 20 ps of hold uncertainty, the repairs
-after detailed routing, the final DEF with the pin via blockages and the
-slew, capacitance and fanout rule. Each was run alone, as
-``make pnr PNR_UNITS=<unit> PNR_JOBS=1 PNR_CORES=3``, on the release RTL,
-which is also that of :doc:`synth`. ``ipr_correlator`` was laid out on the
-release RTL with the reset of the delay line fetch flag (:doc:`../memory`),
-and its proof comes from a second run with ``PNR_KEEP_LAYOUT=1`` (see
-`Correlator`_). ``ipr_fft`` still carries the results of the release run,
-which had 50 ps of hold uncertainty and checked no slew, capacitance or
-fanout (``not checked`` in the table). That run was ``make pnr`` with
-``PNR_KEEP_LAYOUT=1`` on the release RTL, with ``ipr_fft``, whose proof
-needed 72 minutes and 9 GB, in a run of its own. Cells are the standard
-cells without fillers and taps, including the buffers of timing repair, and
-the area counts these cells and the macros. Hold buffers are those of every
+Every unit of the table was laid out again under the constraints and
+settings above, with 20 ps of hold uncertainty, the repairs after detailed
+routing, the final DEF with the pin via blockages and the slew, capacitance
+and fanout rule. Each was run alone, as
+``make pnr PNR_UNITS=<unit> PNR_JOBS=1 PNR_CORES=3``. The units were laid
+out on the release RTL, which is also that of :doc:`synth`, except
+``ipr_correlator``, ``ipr_fft`` and ``ipr_ram_line``, which were laid out on
+the RTL with the reset of the delay line fetch flag (:doc:`../memory`). The
+named port widths that came after change no netlist. The proof of
+``ipr_correlator`` comes from a second run with ``PNR_KEEP_LAYOUT=1`` (see
+`Correlator`_). A unit took from 36 s to 12 minutes of wall time with its
+proof, and ``ipr_fft`` @FFT_MIN@ minutes. Cells are the standard cells
+without fillers and taps, including the buffers of timing repair, and the
+area counts these cells and the macros. Hold buffers are those of every
 hold repair. The four timing columns give the worst slack in picoseconds,
 and the router faults are those left by the router and those found by the
 rule check of the final layout.
@@ -597,16 +599,16 @@ rule check of the final layout.
      - yes
      - pass
    * - ``ipr_fft``
-     - 242,428
+     - 207,913
      - 21
-     - 62,068
-     - 36,119
+     - 59,261
+     - 1,842
      - 0
-     - 181.1
-     - 22.6
-     - 662.2
-     - 1.8
-     - not checked
+     - 230.7
+     - 38.0
+     - 662.3
+     - 9.8
+     - 0
      - yes
      - pass
    * - ``ipr_detector``
