@@ -5,7 +5,6 @@ module ipr_det_peak (
     input  wire                        rst_n,
     input  wire                        peak_valid,
     input  wire                        peak_last,
-    input  wire                        peak_parity,
     input  wire                        peak_found,
     input  wire [     `IPR_PROF_W-1:0] peak_power,
     input  wire [ `IPR_PROF_BIN_W-1:0] peak_bin,
@@ -34,52 +33,66 @@ module ipr_det_peak (
   localparam BEST_W = PW + `IPR_WIN_W + `IPR_T256_W;
   localparam NSET = 4;
   localparam NPRE = 64;
-  // token flags: parity, last, empty, found, valid
+  // The window stage of a profile writes its tokens while the mask of the
+  // profile two back reads its own, so tokens and masking sets have three banks.
+  // The sets are declared four deep so that no two-bit index passes the end,
+  // and the fourth is never selected.
+  localparam NBANK = 3;
+  localparam NSLOT = 4;
+  // token flags: bank, parity, last, empty, found, valid
+  localparam TOKEN_W = 7;
   localparam TOKEN_DEPTH = 9;
   localparam T_VALID = 0;
   localparam T_FOUND = 1;
   localparam T_EMPTY = 2;
   localparam T_LAST = 3;
   localparam T_PARITY = 4;
+  localparam T_BANK = 5;
 
   integer slot;
   integer depth;
 
-  // collector: masking set of each profile by parity, and every window's token
+  // collector: masking set of each profile by bank, and every window's token
   reg fresh_reg;
   reg [`IPR_WIN_W-1:0] written_reg;
-  reg [2:0] top_count_reg[0:1];
-  reg [PW-1:0] top_power_reg[0:1][0:NSET-1];
-  reg [`IPR_PROF_BIN_W-1:0] top_bin_reg[0:1][0:NSET-1];
-  reg [`IPR_WIN_W-1:0] top_finder_reg[0:1][0:NSET-1];
+  reg [1:0] store_bank_reg;
+  reg [2:0] top_count_reg[0:NSLOT-1];
+  reg [PW-1:0] top_power_reg[0:NSLOT-1][0:NSET-1];
+  reg [`IPR_PROF_BIN_W-1:0] top_bin_reg[0:NSLOT-1][0:NSET-1];
+  reg [`IPR_WIN_W-1:0] top_finder_reg[0:NSLOT-1][0:NSET-1];
   reg collected_reg;
   reg [NSET-1:0] beats;
 
   wire keep = peak_valid && peak_found;
   wire [`IPR_WIN_W-1:0] token_index = fresh_reg ? 8'd0 : written_reg;
-  wire [2:0] keep_top = fresh_reg ? 3'd0 : top_count_reg[peak_parity];
+  wire [2:0] keep_top = fresh_reg ? 3'd0 : top_count_reg[store_bank_reg];
 
   always @(*) begin
     for (slot = 0; slot < NSET; slot = slot + 1) begin
-      beats[slot] = (slot >= keep_top) || (peak_power > top_power_reg[peak_parity][slot]) ||
-          (peak_power == top_power_reg[peak_parity][slot] &&
-           peak_finder < top_finder_reg[peak_parity][slot]);
+      beats[slot] = (slot >= keep_top) || (peak_power > top_power_reg[store_bank_reg][slot]) ||
+          (peak_power == top_power_reg[store_bank_reg][slot] &&
+           peak_finder < top_finder_reg[store_bank_reg][slot]);
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fresh_reg        <= 1'b1;
-      collected_reg    <= 1'b0;
-      written_reg      <= 8'd0;
-      top_count_reg[0] <= 3'd0;
-      top_count_reg[1] <= 3'd0;
+      fresh_reg      <= 1'b1;
+      collected_reg  <= 1'b0;
+      written_reg    <= 8'd0;
+      store_bank_reg <= 2'd0;
+      for (slot = 0; slot < NSLOT; slot = slot + 1) begin
+        top_count_reg[slot] <= 3'd0;
+      end
     end else begin
       collected_reg <= peak_valid && peak_last;
       if (peak_valid) begin
         fresh_reg <= peak_last;
         written_reg <= token_index + 8'd1;
-        top_count_reg[peak_parity] <= keep_top + {2'd0, keep && keep_top != NSET};
+        top_count_reg[store_bank_reg] <= keep_top + {2'd0, keep && keep_top != NSET};
+        if (peak_last) begin
+          store_bank_reg <= (store_bank_reg == NBANK - 1) ? 2'd0 : store_bank_reg + 2'd1;
+        end
       end
     end
   end
@@ -88,13 +101,13 @@ module ipr_det_peak (
     if (keep) begin
       for (slot = 0; slot < NSET; slot = slot + 1) begin
         if (beats[slot] && (slot == 0 || !beats[slot-1])) begin
-          top_power_reg[peak_parity][slot]  <= peak_power;
-          top_bin_reg[peak_parity][slot]    <= peak_bin;
-          top_finder_reg[peak_parity][slot] <= peak_finder;
+          top_power_reg[store_bank_reg][slot]  <= peak_power;
+          top_bin_reg[store_bank_reg][slot]    <= peak_bin;
+          top_finder_reg[store_bank_reg][slot] <= peak_finder;
         end else if (beats[slot]) begin
-          top_power_reg[peak_parity][slot]  <= top_power_reg[peak_parity][slot-1];
-          top_bin_reg[peak_parity][slot]    <= top_bin_reg[peak_parity][slot-1];
-          top_finder_reg[peak_parity][slot] <= top_finder_reg[peak_parity][slot-1];
+          top_power_reg[store_bank_reg][slot]  <= top_power_reg[store_bank_reg][slot-1];
+          top_bin_reg[store_bank_reg][slot]    <= top_bin_reg[store_bank_reg][slot-1];
+          top_finder_reg[store_bank_reg][slot] <= top_finder_reg[store_bank_reg][slot-1];
         end
       end
     end
@@ -110,10 +123,11 @@ module ipr_det_peak (
   reg [`IPR_WIN_W-1:0] read_reg;
   reg [`IPR_WIN_W-1:0] total_reg;
   reg parity_reg;
+  reg [1:0] mask_bank_reg;
   reg [`IPR_LCODE_W-1:0] lcode_reg;
   reg [`IPR_FFT_LOG2_W-1:0] log2n_reg;
   reg [`IPR_LEVEL_W-1:0] beta_reg;
-  reg [4:0] token_reg[0:TOKEN_DEPTH-1];
+  reg [TOKEN_W-1:0] token_reg[0:TOKEN_DEPTH-1];
   reg [`IPR_SEQ_LEN_W-1:0] length_reg;
 
   wire take = start && !running_reg;
@@ -130,15 +144,17 @@ module ipr_det_peak (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      running_reg <= 1'b0;
-      read_reg    <= 8'd0;
+      running_reg   <= 1'b0;
+      read_reg      <= 8'd0;
+      mask_bank_reg <= 2'd0;
     end else if (take) begin
       running_reg <= 1'b1;
       read_reg    <= 8'd0;
     end else if (running_reg) begin
       read_reg <= read_reg + 8'd1;
       if (issue_last) begin
-        running_reg <= 1'b0;
+        running_reg   <= 1'b0;
+        mask_bank_reg <= (mask_bank_reg == NBANK - 1) ? 2'd0 : mask_bank_reg + 2'd1;
       end
     end
   end
@@ -162,21 +178,21 @@ module ipr_det_peak (
     endcase
   end
 
-  // one bank a parity, the window stage writes one while the mask reads the other
-  wire [REC_W:0] token_rd_data[0:1];
-  reg token_bank_reg;
+  // the window stage writes one bank while the mask reads another
+  wire [REC_W:0] token_rd_data[0:NBANK-1];
+  reg [1:0] token_bank_reg;
 
   always @(posedge clk) begin
     if (mask_issue) begin
-      token_bank_reg <= parity_reg;
+      token_bank_reg <= mask_bank_reg;
     end
   end
 
   genvar bank;
   generate
-    for (bank = 0; bank < 2; bank = bank + 1) begin : g_tokens
-      wire token_write = peak_valid && (peak_parity == bank);
-      wire token_read = mask_issue && (parity_reg == bank);
+    for (bank = 0; bank < NBANK; bank = bank + 1) begin : g_tokens
+      wire token_write = peak_valid && (store_bank_reg == bank);
+      wire token_read = mask_issue && (mask_bank_reg == bank);
 
       ipr_ram_sp #(
           .DEPTH(256),
@@ -193,30 +209,33 @@ module ipr_det_peak (
     end
   endgenerate
 
-  assign stored_word = token_rd_data[token_bank_reg];
+  assign stored_word = (token_bank_reg == 2'd2) ? token_rd_data[2] :
+      (token_bank_reg == 2'd1) ? token_rd_data[1] : token_rd_data[0];
 
   wire [PW-1:0] m_power = stored[REC_W-1-:PW];
   wire [`IPR_PROF_BIN_W-1:0] m_bin = stored[REC_W-PW-1-:11];
   wire [`IPR_WIN_W-1:0] m_finder = stored[REC_W-PW-12-:8];
-  wire [4:0] token_issue = {parity_reg, issue_last, total_reg == 8'd0, 1'b0, mask_issue};
+  wire [TOKEN_W-1:0] token_issue = {
+    mask_bank_reg, parity_reg, issue_last, total_reg == 8'd0, 1'b0, mask_issue
+  };
   wire m_found = stored_found && ({8'd0, m_power} > beta_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (depth = 0; depth < TOKEN_DEPTH; depth = depth + 1) begin
-        token_reg[depth] <= 5'd0;
+        token_reg[depth] <= {TOKEN_W{1'b0}};
       end
     end else begin
       token_reg[0] <= token_issue;
-      token_reg[1] <= {token_reg[0][4:2], m_found, token_reg[0][T_VALID]};
+      token_reg[1] <= {token_reg[0][TOKEN_W-1:2], m_found, token_reg[0][T_VALID]};
       for (depth = 2; depth < TOKEN_DEPTH; depth = depth + 1) begin
         token_reg[depth] <= token_reg[depth-1];
       end
     end
   end
 
-  wire p1 = token_reg[0][T_PARITY];
-  wire p5 = token_reg[4][T_PARITY];
+  wire [1:0] p1 = token_reg[0][T_BANK+:2];
+  wire [1:0] p5 = token_reg[4][T_BANK+:2];
 
   // mask stage 1: distance and order against each member of the set
   reg [REC_W-1:0] m1_rec_reg;

@@ -139,7 +139,7 @@ module ipr_det_sequencer (
   // windows, profiles back to back
   wire [SEQ_W-1:0] windows_unmasked = window_seq_reg - masked_seq_reg;
   assign window_start = (window_seq_reg != scanned_seq_reg) && window_ready &&
-      (windows_unmasked <= 4'd1);
+      (windows_unmasked <= 4'd2);
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -34,7 +34,6 @@ module ipr_det_window #(
     input  wire [  8*`IPR_PROF_W-1:0] last_powers,
     output wire                       peak_valid,
     output wire                       peak_last,
-    output wire                       peak_parity,
     output wire                       peak_found,
     output wire [    `IPR_PROF_W-1:0] peak_power,
     output wire [`IPR_PROF_BIN_W-1:0] peak_bin,
@@ -593,7 +592,6 @@ module ipr_det_window #(
   assign release_set = release_reg[RELEASE_DELAY-1];
   assign peak_valid = o_valid_reg;
   assign peak_last = flag_reg[FLAG_DEPTH][1];
-  assign peak_parity = flag_reg[FLAG_DEPTH][2];
   assign peak_found = o_found_reg && !flag_reg[FLAG_DEPTH][0];
   assign peak_power = o_power_reg;
   assign peak_bin = o_bin_reg;

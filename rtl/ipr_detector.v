@@ -406,7 +406,6 @@ module ipr_detector #(
   // windows, one a clock, profiles back to back
   wire peak_valid;
   wire peak_last;
-  wire peak_parity;
   wire peak_found;
   wire [PW-1:0] peak_power;
   wire [`IPR_PROF_BIN_W-1:0] peak_bin;
@@ -447,7 +446,6 @@ module ipr_detector #(
       .last_powers      (last_powers),
       .peak_valid       (peak_valid),
       .peak_last        (peak_last),
-      .peak_parity      (peak_parity),
       .peak_found       (peak_found),
       .peak_power       (peak_power),
       .peak_bin         (peak_bin),
@@ -468,7 +466,6 @@ module ipr_detector #(
       .rst_n         (rst_n),
       .peak_valid    (peak_valid),
       .peak_last     (peak_last),
-      .peak_parity   (peak_parity),
       .peak_found    (peak_found),
       .peak_power    (peak_power),
       .peak_bin      (peak_bin),

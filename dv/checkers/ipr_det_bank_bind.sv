@@ -35,12 +35,12 @@ bind ipr_det_scan ipr_det_bank_chk #(
 );
 
 bind ipr_det_peak ipr_det_bank_chk #(
-    .BANKS(2)
+    .BANKS(3)
 ) u_token_bank_chk (
     .clk  (clk),
     .rst_n(rst_n),
-    .write({g_tokens[1].token_write, g_tokens[0].token_write}),
-    .read ({g_tokens[1].token_read, g_tokens[0].token_read})
+    .write({g_tokens[2].token_write, g_tokens[1].token_write, g_tokens[0].token_write}),
+    .read ({g_tokens[2].token_read, g_tokens[1].token_read, g_tokens[0].token_read})
 );
 
 bind ipr_det_marks ipr_det_bank_chk #(

@@ -14,9 +14,9 @@ module ipr_det_stage_chk (
     input logic       best_result_rd,
     input logic       best_result_parity,
     input logic       peak_store,
-    input logic       peak_parity,
+    input logic [1:0] peak_bank,
     input logic       mask_running,
-    input logic       mask_parity,
+    input logic [1:0] mask_bank,
     input logic       res_write,
     input logic [2:0] res_fo_seq,
     input logic [2:0] emit_seq,
@@ -41,10 +41,10 @@ module ipr_det_stage_chk (
       best_mask_rd && best_result_rd |-> best_mask_parity != best_result_parity)
     else $error("best store read by the mask and the result pass in one cycle");
 
-  // a profile's window tokens are stored only once the mask of the profile two back has read its own
+  // a profile's window tokens are stored only once the mask of the profile three back has read its own
   a_peak_store: assert property (@(posedge clk) disable iff (!rst_n)
-      peak_store && mask_running |-> peak_parity != mask_parity)
-    else $error("peak stored into the parity that the mask is reading");
+      peak_store && mask_running |-> peak_bank != mask_bank)
+    else $error("peak stored into the bank that the mask is reading");
 
   // results go to the buffer of the occasion being sent or of the next one
   a_result_buffer: assert property (@(posedge clk) disable iff (!rst_n)
