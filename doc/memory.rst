@@ -949,9 +949,10 @@ reaches only its own bank.
        other.
      - 8 ``fakeram_256x128``
    * - Peak store
-     - 2 parities, 256 x 80
-     - Peaks of the parity being scanned in, the mask reads the other.
-     - 2 ``fakeram_256x128``
+     - 3 banks, 256 x 80
+     - Peaks of the profile in the window phase in, the mask reads the
+       bank of an older profile.
+     - 3 ``fakeram_256x128``
    * - Result store
      - 2 parities, 64 x 64
      - Results go to the frequency occasion being sent and the next one,
@@ -969,15 +970,16 @@ reaches only its own bank.
        one-port organization.
      - 6 ``fakeregfile_128x64``
 
-The sets rotate through preparation, scan and window phase, and the
-parities alternate between scan and window phase. A reset returns every set
+The sets rotate through preparation, scan and window phase, the parities
+alternate between scan and window phase, and the peak store banks rotate
+through window phase and mask. A reset returns every set
 and parity pointer to its start with the stages idle, and a change of
 profile size changes only the addresses inside a set. The bank arrays are
 placed in ``ipr_det_marks``, ``ipr_det_scan``, ``ipr_det_peak`` and
 ``ipr_det_emit`` with the set or parity as the bank select instead of the top
 address bit. The unit checkers gain one assertion a bank that no bank sees a
 read and a write in one clock. The detector's ports do not change. Its
-macros drop from 170 to 31.
+macros drop from 170 to 32.
 
 Band extraction
 ---------------

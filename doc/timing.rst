@@ -93,21 +93,24 @@ test when T_FE, T_FL, T_CS or T_CL exceeds its limit.
      - M/4 + 4 + X
      - Detector pass interval: the time from the end of one pass to the end
        of the next while the detector has profiles waiting. A profile of n
-       windows holds the preparation and the window stage for n + 4 clocks
-       when n exceeds M/4, and for up to n + 10 when it follows a profile of
-       few windows.
-     - M/4 + 2 (``det_rate``). Margin 2. n + 4, and n + 10 after a profile
-       of few windows, with n = 192 at M = 256 (``det_timing`` scenarios).
-       Margin 6.
+       windows holds the preparation and the window stage for about n + 4
+       clocks when n exceeds M/4. Near n = M/4 the preparation, the pass and
+       the window stage of three profiles in turn make one interval of each
+       three n + 16.
+     - M/4 + 2 (``det_rate``). Margin 2. n + 4 with n = 96 to 192 at
+       M = 256, margin 12. n + 16 with 64 windows, margin 0. 190 and 100
+       clocks with roots of 4 and 180 and of 2 and 90 windows, margin 6
+       (``det_margins``).
    * - ``T_DS``
      - M/2 + 32 + Y
      - Detector start: from the announcement of a profile to the end of its
        pass (``pf_done``) when the detector is idle, or when the previous
        pass ends too soon after the announcement to hide the preparation.
        The preparation grows by one clock for every window of the profile.
-     - M/2 + 19 with 64 windows and M = 256 (top level). M/4 + n + 19 when
-       idle and M/4 + n + 38 after a profile of few windows with n = 192 and
-       M = 256 (``det_timing`` scenarios). Margin 18.
+     - M/2 + 19 with 64 windows and M = 256 (top level). M/4 + n + 19 with
+       n = 192 and M = 256. Margin 3 with 41 windows, 5 with 53, 9 with 64
+       and 20 or more from 96 windows on, 30 with roots of 4 and 180 windows
+       and 13 with roots of 2 and 90 (``det_margins``).
    * - ``T_DL``
      - 104 + 3·W_T
      - Detector latency: from the end of the pass of the last profile to
@@ -116,7 +119,7 @@ test when T_FE, T_FL, T_CS or T_CL exceeds its limit.
        windows. When X is positive, the stages of the earlier profiles may
        still hold the last one back, so the largest root counts.
      - 96 with W_L of 1 to 8, 99 with 13, 105 with 16 and 245 with 64
-       (``det_rtl``, ``det_latency`` and top level), 611 with 192 windows on
+       (``det_rtl``, ``det_latency`` and top level), 506 with 192 windows on
        every profile (``det_timing``). Margin 8 or more.
    * - ``T_REC``
      - 48

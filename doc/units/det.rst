@@ -132,7 +132,7 @@ profile in flight.
        interpolation through ``ipr_div_pipe`` (nine quotient bits) and the
        bias table, and the move to the next window.
    * - ``ipr_det_peak``
-     - Masking sets and window tokens of two profiles, the threshold, the
+     - Masking sets and window tokens of three profiles, the threshold, the
        leakage mask and the strongest kept peak of each preamble.
    * - ``ipr_det_result``
      - Reads the strongest peak of each preamble of a profile and converts
@@ -149,7 +149,8 @@ Every accepted profile gets a sequence number and a record (eight records),
 and each stage takes the profiles in sequence order. The context is read in
 the cycle after acceptance. A profile uses one of three boundary sets in
 turn and a parity (its sequence number modulo 2) for the structures that
-two profiles share.
+two profiles share. The token store and the masking sets have three banks,
+which the window stage and the mask each take in turn.
 
 .. list-table::
    :header-rows: 1
@@ -173,7 +174,7 @@ two profiles share.
      - The end of the pass.
    * - Windows
      - One window a clock, 31 cycles from the list read to the peak.
-     - The pass has ended and the mask of the profile two back is done.
+     - The pass has ended and the mask of the profile three back is done.
    * - Mask
      - Reads the token of every window back one a clock, applies the
        threshold and the leakage mask to the local maxima and keeps the
@@ -307,8 +308,8 @@ cycles after the last ``pf_done`` of the occasion. W_L is the number of
 windows of the last root (``W_L`` in :doc:`../timing`) and P_L the number
 of its preambles. The 96 cycles are the profile and occasion noise dividers
 in turn. Because P_L ≤ W_L, the latency stays below ``T_DL`` = 104 + 3·W_L.
-A last profile whose window stage must wait for the mask of the profile two
-back comes later by that wait.
+A last profile whose window stage must wait for the mask of the profile
+three back comes later by that wait.
 
 .. list-table::
    :header-rows: 1
@@ -333,15 +334,14 @@ back comes later by that wait.
    * - L = 139, FDM 2, 64 preambles with two alias windows on the last root
      - 192
      - 64
-     - 508
+     - 506
    * - L = 139, FDM 8, one root of 64 preambles with two alias windows
      - 192
      - 64
-     - 611
+     - 506
 
-The fourth case waits two cycles for the mask of the profile two back. In
-the last case every profile has 192 windows, more than M/4, so the stages of
-the earlier profiles have not drained at the end of the last pass.
+In the last case every profile has 192 windows, more than M/4, and the
+stages of the earlier profiles still drain by the end of the last pass.
 
 Pipeline timing
 ~~~~~~~~~~~~~~~
@@ -426,9 +426,14 @@ macros, because preparation reads and writes the same set in one clock.
      - Flip-flops
      - Taken when the last piece of a pass closes.
    * - Token store
-     - 2 × 256 × 79
-     - One-port, a bank a parity, ``fakeram_256x128``
+     - 3 × 256 × 79
+     - One-port, a bank a profile in turn, ``fakeram_256x128``
      - Window tokens awaiting the mask, by window.
+   * - Masking sets
+     - 4 × 4 × 51 bits
+     - Flip-flops
+     - Four strongest local maxima of a profile, by token bank. The fourth
+       set is never selected.
    * - Best peaks
      - 2 × 64 × 61
      - Flip-flops
@@ -517,66 +522,66 @@ limit. It also compares every result with the reference.
      - 161
    * - The same with 53 windows
      - 256
-     - 80
-     - 72.9
+     - 66
+     - 66.0
      - 69
-     - 179
+     - 168
      - 173
    * - 64 windows
      - 256
-     - 91
-     - 83.0
      - 80
-     - 188
+     - 73.1
+     - 80
+     - 175
      - 184
    * - 96 windows
      - 256
-     - 123
-     - 113.2
+     - 100
+     - 100.0
      - 112
-     - 207
+     - 191
      - 216
    * - 128 windows
      - 256
-     - 155
-     - 143.6
+     - 132
+     - 132.0
      - 144
-     - 233
+     - 211
      - 248
    * - 160 windows
      - 256
-     - 187
-     - 174.9
+     - 164
+     - 164.0
      - 176
-     - 243
+     - 260
      - 280
    * - 192 windows
      - 256
-     - 219
-     - 205.5
+     - 196
+     - 196.0
      - 208
-     - 282
+     - 275
      - 312
    * - L = 139, FDM 4, roots of 4 and 180 windows
      - 256
-     - 337
-     - 188.2
+     - 190
+     - 126.2
      - 196
-     - 439
+     - 270
      - 300
    * - L = 139, FDM 4, roots of 180 and 4 windows
      - 256
-     - 337
-     - 185.1
+     - 190
+     - 124.6
      - 196
-     - 433
+     - 263
      - 300
    * - L = 139, FDM 2, roots of 2, 90, 2 and 90 windows
      - 256
-     - 157
-     - 105.6
+     - 100
+     - 82.3
      - 106
-     - 254
+     - 197
      - 210
    * - L = 571, FDM 4, roots of 4 and 180 windows
      - 1,024
@@ -600,10 +605,18 @@ limit. It also compares every result with the reference.
      - 753
      - 1,056
 
-Every table at M = 256 but the first misses ``C_D``, and five also miss
-``T_DS`` (:doc:`../known_issues`). With one root the interval alternates
-between W + 27 and a shorter value, and the mean lies within 4 clocks of
-``C_D``.
+Every table meets both limits. The 64-window table reaches ``C_D``
+exactly, because near M/4 windows the preparation of a profile waits for
+the window stage of the profile three back to release its boundary set, and
+one pass of each three then waits for that preparation.
+
+With two token banks the window stage of a profile had to wait until the
+mask of the profile two back was done, and that mask starts only about 30
+cycles after its own window stage ends. Two profiles then took 2·W + 43
+cycles, so the interval alternated between W + 16 and W + 27 with one root
+and reached 337 cycles with roots of 4 and 180 windows. The third bank lets
+the window stage run while the mask of the profile two back reads its
+tokens.
 
 ``det_rtl_pt3``, ``det_rate_pt3`` and ``det_b2b_pt3`` repeat ``det_rtl``,
 ``det_rate`` and ``det_b2b`` with a preamble table read of three cycles
@@ -620,7 +633,7 @@ of the next slot.
 The checker ``ipr_det_stage_chk`` asserts that both dividers are free when
 they start, that the pass and the window stage never use the same piece
 bank parity, that the mask and the result stage never read the same best
-store, that no token is stored into the parity being masked, that results go
+store, that no token is stored into the bank being masked, that results go
 only to the buffers of the frequency occasion being sent and the next one,
 and that a boundary set is reused only after its release. The checker
 ``ipr_det_bank_chk`` asserts that no bank of the owner maps, the window
