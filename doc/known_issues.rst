@@ -28,20 +28,6 @@ Targets and checks not met
        precision). With eight streams only formats 0 to 2 (bound 2.59) and
        L = 139 at 15 kHz (1.30) still miss. Decisions agree on 100 % of
        52,992.
-   * - Detector pass interval and start with many windows (``det_margins``,
-       kept as a known failure)
-     - At M = 256, one root of 53 to 192 windows and profiles waiting, the
-       pass interval takes two values in turn, the larger 11 clocks over
-       ``C_D`` (80 against 69 with 53 windows, 219 against 208 with 192).
-       With 192 windows and occasions back to back the two values are 219
-       and 208, 213.5 on average. Passes end up to 6 clocks past ``T_DS``
-       after the offer with 53 and 64 windows. Tables that mix roots of few
-       and many windows (4 and 180, 2 and 90) give intervals of 337 and 157
-       clocks against ``C_D`` = 196 and 106, and ends up to 439 and 254
-       clocks after the offer against ``T_DS`` = 300 and 210. The tables at
-       M = 1,024 and 2,048 and the table of 41 windows meet both limits.
-       Every result equals the reference, and ``top_many_windows`` keeps
-       every record within its bound.
    * - Layout of ``ipr_cp_window`` (``make pnr``)
      - Misses hold at BC by 4.6 ps on three paths from a bank register to a
        macro pin after two attempts, and meets every other check. The hold

@@ -112,8 +112,7 @@ Units
      - Root generator and detector, bit-exact, rate and latency.
    * - ``det_timing``, ``det_margins``
      - Detector timing that does not follow the data, and the pass interval
-       and start against ``C_D`` and ``T_DS`` for tables of many windows
-       (``det_margins`` is a known failure).
+       and start against ``C_D`` and ``T_DS`` for tables of many windows.
    * - ``formal_*``
      - The formal properties as concurrent assertions in simulation.
    * - ``model_test``, ``model_check``, ``model_accuracy``

@@ -658,8 +658,7 @@ the samples, and the detector constants that the bound is built from.
        than M/4 - 24 windows on a root and the largest tables at M = 1,024
        and 2,048 (:doc:`units/det`, Verification).
 
-``det_margins`` fails on nine of its ten tables at M = 256 and is kept as a
-known failure (:doc:`known_issues`). The run times below were taken with
+The run times below were taken with
 ``JOBS=2`` on a shared machine, in the simulator under ``make unit`` and in
 the coverage build, whose time-out is twice the list's.
 
