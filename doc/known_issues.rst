@@ -39,7 +39,7 @@ Targets and checks not met
    * - Layout of the top (``make pnr``)
      - Every unit of ``syn/pnr/units.list`` is laid out, and the logic of
        ``ipr_top`` and ``ipr_corr_path`` that joins the units is not. The
-       whole top, at 970,423 cells and 272 macros, is far past what one run
+       whole top, at 974,028 cells and 273 macros, is far past what one run
        of the flow takes on the machines of the project.
    * - Mutant M13
      - Waived (``dv/mutants/waived.tsv``). The equivalence proof needs the

@@ -9,7 +9,7 @@ read and one write port) wrapper, and with ``IPR_MACROS`` defined the
 wrappers tile every array over 4,096 bits with macros of the ASAP7 platform.
 Arrays of 4,096 bits or less are registers.
 
-The organization given here replaces the present tiling. It places 272
+The organization given here replaces the present tiling. It places 273
 macros instead of 1,348, most of them one-port macros with sparse pins.
 The counts are taken from the tiling rules of the wrappers. For the units
 built so far, ``make synth-units`` places the same numbers of macros. The
@@ -1099,13 +1099,13 @@ Totals
    * - Detector
      - 468,096
      - 170
-     - 31
+     - 32
      - see `Detector`_
      - 22,050
    * - Total
      - 7,442,032
      - 1,348 (1,331 at the top)
-     - 272
+     - 273
      -
      - 720,955
 

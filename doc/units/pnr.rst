@@ -2,7 +2,7 @@ Place and route
 ===============
 
 The block is laid out unit by unit. The whole of ``ipr_top`` synthesizes to
-970,423 cells and 272 macros, far past what one run of the stock
+974,028 cells and 273 macros, far past what one run of the stock
 OpenROAD-flow-scripts takes on the machines of the project, so each unit of
 ``syn/pnr/units.list`` is synthesized alone and placed and routed as a block
 of its own on the asap7 platform. The list holds every module of

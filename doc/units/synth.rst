@@ -47,16 +47,20 @@ judge the clock. Hold is not timed by synthesis.
 Results
 -------
 
-The table rows are from ``make synth`` (``ipr_top``) and ``make
-synth-units`` (the other modules), both run on the release RTL. The worst
-path of the top is in the third filter of band extraction, from the pair
-select ``u_hb.e2_select_reg`` through the add to a partial sum
-(``u_hb.g_acc[5].acc_reg``), with 38 ps of slack.
+The top row is from ``make synth`` on the present RTL, with the three-bank
+peak store of the detector, the delay line reset and the named port widths.
+The other rows are from ``make synth-units`` on the release RTL, except
+``ipr_detector``, ``ipr_fft``, ``ipr_correlator`` and ``ipr_ram_line``,
+whose rows are from ``make synth-units`` on the present RTL. The worst path
+of the top is in the third filter of band extraction, from the pair select
+``u_hb.e2_select_reg`` through the add to a partial sum
+(``u_hb.g_acc[11].acc_reg``), with 1 ps of slack. On the release RTL the
+same path had 38 ps.
 
 The slack of a few picoseconds is expected, because synthesis trades every
 spare picosecond for area. The unbuffered figure is negative in several
-units, by up to 744 ps at the top and 320 ps in ``ipr_band_extract``, on nets
-of high fan-out that layout buffers. Which of the two figures layout
+units, by up to 408 ps at the top (744 ps on the release RTL) and 320 ps in
+``ipr_band_extract``, on nets of high fan-out that layout buffers. Which of the two figures layout
 confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
 
 .. list-table::
@@ -70,11 +74,11 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - Macros
      - Unbuffered (ps)
    * - ``ipr_top``
-     - 38
-     - 970,423
-     - 855,286
-     - 272
-     - -744
+     - 1
+     - 974,028
+     - 857,070
+     - 273
+     - -408
    * - ``ipr_csr``
      - 80
      - 4,396
@@ -208,9 +212,9 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 0
      - 917
 
-The top contains 200,031 registers and 272 macros, which take 712,875 um2 of
-its area by their Liberty views. The standard cells take the remaining
-142,411 um2.
+The top contains 200,436 registers and 273 macros. On the release RTL it
+held 200,031 registers and 272 macros, which took 712,875 um2 of its area by
+their Liberty views, and the standard cells took the remaining 142,411 um2.
 
 .. list-table::
    :header-rows: 1
@@ -223,9 +227,9 @@ its area by their Liberty views. The standard cells take the remaining
      - 184
      - ``ipr_cp_window`` (120), ``ipr_spec_store`` in ``ipr_corr_path`` (64)
    * - ``fakeram_256x128``
-     - 66
+     - 67
      - ``ipr_fft`` (21), ``ipr_correlator`` (12) and ``ipr_prof_buf`` (16) in
-       ``ipr_corr_path``, ``ipr_detector`` (13), ``ipr_ctx_table`` (2),
+       ``ipr_corr_path``, ``ipr_detector`` (14), ``ipr_ctx_table`` (2),
        ``ipr_report_writer`` (2)
    * - ``fakeregfile_128x64``
      - 8

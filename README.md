@@ -33,7 +33,7 @@ one 491.52 MHz clock on ASAP7.
   single-peak rule across window edges and sub-bin delay interpolation.
 - Record times that follow the descriptors alone, never the samples, within
   a bound that admission computes for every occasion.
-- Memories on one-port macros in their largest usable shapes (272 macros in
+- Memories on one-port macros in their largest usable shapes (273 macros in
   all, eight of them register files), with the plan and its bank maps in
   `doc/memory.rst`.
 - Shadow settings switched at slot strobes, soft reset that drains the AXI
@@ -86,7 +86,7 @@ failing tests kept in the suite and open weaknesses are listed in
 | Formal proofs | | 7 jobs pass: FIFO, context table, arm queue, queue of ends and descriptor fetch proven; report writer record order and releases proven with 4 tokens and checked to 44 cycles with 32 | `make formal` |
 | Mutants (deliberate test bugs) | 30 | 25 killed, 4 proven equivalent, 1 waived | `make mutants` |
 | CI run on 8 cores | 30 minutes | 25.5 minutes (1,532 s, 10,884 s of processor time), 179 passed, 0 failed; on 2 cores 79.5 minutes | `bash .ci/run` |
-| Synthesis at the slow corner, 2,035 ps | met | 38 ps estimated slack; 970,423 cells, 855,286 µm² and 272 macros | `make synth` |
+| Synthesis at the slow corner, 2,035 ps | met | 1 ps estimated slack; 974,028 cells, 857,070 µm² and 273 macros | `make synth` |
 | Layout, unit by unit, both corners, with slew, capacitance and fanout limits | clean | 24 of 25 units pass every check and are proven equal to their RTL; `ipr_cp_window` meets setup and hold and is proven equal, but one hold buffer is 3.4 ps over the 320 ps slew limit at WC after two attempts | `make pnr` |
 | Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check (95 checks) and `top_main_path` (2 records equal to the model) pass on the release netlist; the planted-fault run of `make pnr-gls-fault` was on an earlier netlist | `make pnr-gls` |
 
