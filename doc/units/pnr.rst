@@ -180,8 +180,13 @@ module can be laid out at parameters of its own.
      - Equivalence wall budget 7,200 s (``EQUIVALENCE_WALL``)
      - The proof from any power-up state ended without an answer after the
        default hour on a loaded machine, and passed in 72 minutes (9 GB) on
-       the same layout. On the present layout it passed in 21 minutes.
-       Its registers cannot be matched one to one.
+       the same layout. Its registers cannot be matched one to one.
+   * - ``ipr_fft``
+     - Equivalence guided by the stages of synthesis
+       (``EQUIVALENCE_HINTS = stages``)
+     - The transform core is the correlator's. With the stages the proof of
+       the present layout from any power-up state took about 5 minutes.
+       Without them the layout before the delay line reset took 21 minutes.
    * - ``ipr_correlator``
      - Equivalence guided by the stages of synthesis
        (``EQUIVALENCE_HINTS = stages``)
@@ -301,7 +306,7 @@ the RTL with the reset of the delay line fetch flag (:doc:`../memory`). The
 named port widths that came after change no netlist. The proof of
 ``ipr_correlator`` comes from a second run with ``PNR_KEEP_LAYOUT=1`` (see
 `Correlator`_). A unit took from 36 s to 12 minutes of wall time with its
-proof, and ``ipr_fft`` @FFT_MIN@ minutes. Cells are the standard cells
+proof, and ``ipr_fft`` 17 minutes. Cells are the standard cells
 without fillers and taps, including the buffers of timing repair, and the
 area counts these cells and the macros. Hold buffers are those of every
 hold repair. The four timing columns give the worst slack in picoseconds,
@@ -599,15 +604,15 @@ rule check of the final layout.
      - yes
      - pass
    * - ``ipr_fft``
-     - 207,913
+     - 207,655
      - 21
-     - 59,261
-     - 1,842
+     - 59,254
+     - 928
      - 0
-     - 230.7
-     - 38.0
-     - 662.3
-     - 9.8
+     - 224.9
+     - 31.0
+     - 658.7
+     - 9.6
      - 0
      - yes
      - pass
@@ -638,15 +643,15 @@ rule check of the final layout.
      - yes
      - pass
    * - ``ipr_ram_line``
-     - 3,064
+     - 2,886
      - 3
-     - 4,645
-     - 732
+     - 4,634
+     - 560
      - 0
-     - 1102.4
-     - 46.7
-     - 1238.7
-     - 15.1
+     - 1107.9
+     - 46.6
+     - 1241.2
+     - 12.7
      - 0
      - yes
      - pass
@@ -1051,8 +1056,8 @@ Not run
   simulated. The netlist runs have no timing.
 * Only the rule check of the router was run. There is no DRC or LVS deck for
   asap7 beyond the flow's, and the GDS was not checked in KLayout.
-* Only ``ipr_correlator`` is proved with the stages of synthesis as hints.
-  The proofs of the other units were not run with them.
+* Only ``ipr_correlator`` and ``ipr_fft`` are proved with the stages of
+  synthesis as hints. The proofs of the other units were not run with them.
 * Each unit is proved against its own RTL. The units are not proved
   together as ``ipr_top``.
 * The macros have a single Liberty view, so their timing is the same at both
