@@ -103,6 +103,13 @@ Weaknesses
        The preamble table's read latency of 3 raised the worst short latency
        of ``top_latency_short`` by 5 clocks, and ``T_DS`` was not measured
        again after it. Every record still meets its bound in every test.
+   * - Detector margin at 56 to 68 windows
+     - With the three-bank peak store the pass interval of a profile of 56
+       to 68 windows at M = 256 equals ``C_D`` exactly, and the pass ends as
+       little as 1 clock before ``T_DS`` at 56, 59 and 68 windows, because
+       the preparation of a profile waits for the window stage three
+       profiles back. ``det_margins`` drives 41, 53, 64 and 96 windows but
+       not these counts, so only a sweep run outside the suite measured them.
    * - Transform drain term
      - The size-change term of the bound can only be reached after a time
        jump that cancels an occasion. Only an admission unit case covers

@@ -302,7 +302,9 @@ and fanout rule. Each was run alone, as
 ``make pnr PNR_UNITS=<unit> PNR_JOBS=1 PNR_CORES=3``. The units were laid
 out on the release RTL, which is also that of :doc:`synth`, except
 ``ipr_correlator``, ``ipr_fft`` and ``ipr_ram_line``, which were laid out on
-the RTL with the reset of the delay line fetch flag (:doc:`../memory`). The
+the RTL with the reset of the delay line fetch flag (:doc:`../memory`), and
+``ipr_detector``, which was laid out again with the three-bank peak store
+(:doc:`det`). The
 named port widths that came after change no netlist. The proof of
 ``ipr_correlator`` comes from a second run with ``PNR_KEEP_LAYOUT=1`` (see
 `Correlator`_). A unit took from 36 s to 12 minutes of wall time with its
@@ -617,15 +619,15 @@ rule check of the final layout.
      - yes
      - pass
    * - ``ipr_detector``
-     - 203,279
-     - 31
-     - 50,939
-     - 4,422
+     - 214,107
+     - 32
+     - 53,381
+     - 5,033
      - 0
-     - 126.3
-     - 33.0
-     - 640.7
-     - 13.0
+     - 151.0
+     - 33.9
+     - 686.4
+     - 11.1
      - 0
      - yes
      - pass

@@ -82,10 +82,10 @@ failing tests kept in the suite and open weaknesses are listed in
 | Fixed-point against double-precision decisions | 99% | 100% of 52,992 | `make model-accuracy` |
 | Delay error, peaks 6 dB above threshold, at least 210 peaks a mode over 1, 4 and 8 streams | ±2 samples | within 1.00 sample in four modes; five modes miss, at the Cramér-Rao bound (`doc/known_issues.rst`) | `make model-accuracy` |
 | Records equal to the model, top level | every record | 50 top-level tests pass with every unit checker bound; 137 tests in all | `make test` |
-| Line and branch coverage of the RTL | 90% | 99.2% and 99.6%, 39 of 39 cover points | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 99.2% and 99.6%, 39 of 39 cover points, on the release RTL | `make coverage` |
 | Formal proofs | | 7 jobs pass: FIFO, context table, arm queue, queue of ends and descriptor fetch proven; report writer record order and releases proven with 4 tokens and checked to 44 cycles with 32 | `make formal` |
 | Mutants (deliberate test bugs) | 30 | 25 killed, 4 proven equivalent, 1 waived | `make mutants` |
-| CI run on 8 cores | 30 minutes | 25.5 minutes (1,532 s, 10,884 s of processor time), 179 passed, 0 failed; on 2 cores 79.5 minutes | `bash .ci/run` |
+| CI run on 8 cores | 30 minutes | 25.5 minutes (1,532 s, 10,884 s of processor time), 179 passed, 0 failed, on the release RTL; on 2 cores 79.5 minutes | `bash .ci/run` |
 | Synthesis at the slow corner, 2,035 ps | met | 1 ps estimated slack; 974,028 cells, 857,070 µm² and 273 macros | `make synth` |
 | Layout, unit by unit, both corners, with slew, capacitance and fanout limits | clean | 24 of 25 units pass every check and are proven equal to their RTL; `ipr_cp_window` meets setup and hold and is proven equal, but one hold buffer is 3.4 ps over the 320 ps slew limit at WC after two attempts | `make pnr` |
 | Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check (95 checks) and `top_main_path` (2 records equal to the model) pass on the release netlist; the planted-fault run of `make pnr-gls-fault` was on an earlier netlist | `make pnr-gls` |
@@ -93,16 +93,18 @@ failing tests kept in the suite and open weaknesses are listed in
 ## Release 1.0
 
 Release 1.0 contains every feature listed above in RTL, wired at the top and
-tested there. The `ID` register reads 0x49505210. The figures above were
-measured on the release RTL, except the layout of `ipr_correlator`, which
-was made after the delay line reset was added. The missed targets of the
-release were the delay accuracy of five modes, hold at the fast corner in
-two units and the correlator's equivalence proof. The units were laid out
-again after the release with 20 ps of hold uncertainty and the slew,
-capacitance and fanout checks, and both units now meet hold. The
-correlator's proof now passes with the stages of synthesis as hints. The
-targets and weaknesses still open are listed with their figures in
-`doc/known_issues.rst`.
+tested there. The `ID` register reads 0x49505210. Its missed targets were
+the delay accuracy of five modes, hold at the fast corner in two units and
+the correlator's equivalence proof. After the release every port that
+carries a shared quantity took its named width, the delay line's fetch flag
+got a reset, the detector's peak store got a third bank so that many-window
+profiles meet the pass interval and start of the latency bound, and every
+RAM wrapper access is checked against its depth. The units were laid out
+again with 20 ps of hold uncertainty and the slew, capacitance and fanout
+checks, and both units now meet hold. The correlator's proof passes with
+the stages of synthesis as hints. The figures above are of the present RTL
+except where a row names the release. The targets and weaknesses still open
+are listed with their figures in `doc/known_issues.rst`.
 None of them is a known data corruption or hang.
 
 ## Repository
