@@ -108,8 +108,9 @@ Weaknesses
        to 68 windows at M = 256 equals ``C_D`` exactly, and the pass ends as
        little as 1 clock before ``T_DS`` at 56, 59 and 68 windows, because
        the preparation of a profile waits for the window stage three
-       profiles back. ``det_margins`` drives 41, 53, 64 and 96 windows but
-       not these counts, so only a sweep run outside the suite measured them.
+       profiles back. ``det_margins`` measures 64 windows (an interval of 80
+       against 80), and the other counts were measured by a sweep that is
+       not in the suite.
    * - Transform drain term
      - The size-change term of the bound can only be reached after a time
        jump that cancels an occasion. Only an admission unit case covers
