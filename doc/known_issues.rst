@@ -105,12 +105,11 @@ Weaknesses
        again after it. Every record still meets its bound in every test.
    * - Detector margin at 56 to 68 windows
      - With the three-bank peak store the pass interval of a profile of 56
-       to 68 windows at M = 256 equals ``C_D`` exactly, and the pass ends as
-       little as 1 clock before ``T_DS`` at 56, 59 and 68 windows, because
-       the preparation of a profile waits for the window stage three
-       profiles back. ``det_margins`` measures 64 windows (an interval of 80
-       against 80), and the other counts were measured by a sweep that is
-       not in the suite.
+       to 68 windows at M = 256 equals ``C_D`` exactly, and the pass ends 1
+       clock before ``T_DS`` at 56, 59 and 68 windows, because the
+       preparation of a profile waits for the window stage three profiles
+       back. ``det_margins`` measures these counts and passes, with no
+       margin left.
    * - Transform drain term
      - The size-change term of the bound can only be reached after a time
        jump that cancels an occasion. Only an admission unit case covers

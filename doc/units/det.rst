@@ -527,6 +527,20 @@ limit. It also compares every result with the reference.
      - 69
      - 168
      - 173
+   * - 56 windows
+     - 256
+     - 72
+     - 67.8
+     - 72
+     - 175
+     - 176
+   * - 59 windows
+     - 256
+     - 75
+     - 69.7
+     - 75
+     - 178
+     - 179
    * - 64 windows
      - 256
      - 80
@@ -534,6 +548,13 @@ limit. It also compares every result with the reference.
      - 80
      - 175
      - 184
+   * - 68 windows
+     - 256
+     - 84
+     - 75.8
+     - 84
+     - 187
+     - 188
    * - 96 windows
      - 256
      - 100

@@ -169,7 +169,7 @@ enum {
     SC_LAST_ROOT,          /* 64 preambles on the last of 4 roots, run by the latency test */
     SC_TIMING,             /* SC_TIMING + 3 d + k: descriptor d with data kind k, run by the timing test */
     SC_MARGIN = SC_TIMING + 3 * 5, /* SC_MARGIN + c: table c of the margin test */
-    SC_ALL = SC_MARGIN + 13
+    SC_ALL = SC_MARGIN + 16
 };
 
 /* descriptors of the timing test and the kinds of data run on each */
@@ -200,7 +200,8 @@ static const char *timing_names[TIMING_DESCRIPTORS] = {
 static const char *kind_names[KINDS] = {"noise only", "many peaks", "full scale"};
 
 static const char *margin_names[SC_ALL - SC_MARGIN] = {
-    "L 139, FDM 8, 41 windows", "L 139, FDM 8, 53 windows", "L 139, FDM 8, 64 windows",
+    "L 139, FDM 8, 41 windows", "L 139, FDM 8, 53 windows", "L 139, FDM 8, 56 windows",
+    "L 139, FDM 8, 59 windows", "L 139, FDM 8, 64 windows", "L 139, FDM 8, 68 windows",
     "L 139, FDM 8, 96 windows", "L 139, FDM 8, 128 windows", "L 139, FDM 8, 160 windows",
     "L 139, FDM 8, 192 windows", "L 139, FDM 4, 4 then 180 windows",
     "L 139, FDM 4, 180 then 4 windows", "L 139, FDM 2, 2, 90, 2, 90 windows",
@@ -274,8 +275,8 @@ static void margin_root(int root, int count, int ncs, int with_two, int with_one
    largest tables at M = 1024 and 2048 */
 static void margin_descriptor(int c)
 {
-    static const int windows[7] = {41, 53, 64, 96, 128, 160, 192};
-    if (c < 7) {
+    static const int windows[10] = {41, 53, 56, 59, 64, 68, 96, 128, 160, 192};
+    if (c < 10) {
         int w = windows[c];
         int npre = w < 64 ? w : 64;
         int with_two = w > 128 ? w - 128 : w > 64 && w <= 96 ? (w - 64) / 2 : 0;
@@ -289,7 +290,7 @@ static void margin_descriptor(int c)
         occ.beta = 0x200;
         return;
     }
-    switch (c) {
+    switch (c - 3) {
     case 7:
         setup(0, 11, 2, 4, 2);
         margin_root(0, 4, 13, 0, 0);
