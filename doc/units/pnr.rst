@@ -970,7 +970,8 @@ passes on the same rule as every simulation.
 
 The simulator ran the netlist of an earlier release candidate at about 135
 cycles a second, with one thread as with four, so the test took 55 minutes
-and the whole step, with synthesis, 61 minutes. Its two-state mode with a
+and the whole step, with synthesis, 61 minutes. On the present netlist it
+took 49 minutes on a machine shared with a CI run. Its two-state mode with a
 random start and Verilator were tried and are not faster on a netlist of
 this size. Both grew past 8 GB, and the Verilator build was stopped after
 26 minutes, before its model was written.
@@ -985,18 +986,20 @@ this size. Both grew past 8 GB, and the Verilator build was stopped after
      - Wall time
      - Result
    * - Reset check
-     - 970,423 cells, 272 macros
+     - 974,028 cells, 273 macros
      - 80
-     - 14 s
+     - 6 s
      - pass, 95 checks
    * - ``top_main_path``
-     - 970,423 cells, 272 macros
+     - 974,028 cells, 273 macros
      - not printed
-     - 63 min
+     - 49 min
      - pass, 2 records compared
 
-The netlist in the table is the one of ``make synth`` on the release RTL,
-given to the step by ``PNR_GLS_NETLIST``. On the netlist the test compares
+The netlist in the table is the one of ``make synth`` on the present RTL
+(:doc:`synth`), given to the step by ``PNR_GLS_NETLIST``. The release
+netlist (970,423 cells, 272 macros) passed the same two checks, the test in
+63 minutes. On the netlist the test compares
 both records word by word with the model and measures the same worst
 latency as on the RTL, 2,086 clocks.
 
@@ -1018,15 +1021,15 @@ The default fault ties the data pin of the register
 ``top_main_path`` have one detection, so each should be written with
 ``NDET`` = 0 and differ from the model.
 
-The run below was not repeated on the release netlist. It used the netlist
-of ``make synth`` on the RTL before the correlator, report writer and
-detector splits (909,316 cells, 1,331 macros),
-in which the register was ``u_report_writer.gen_hdr0_reg[16]``. The copy
-differs from that netlist in this one pin. The netlist without the fault was
-not simulated again, and the passing run above was on a netlist of the same
-size. Both records were compared and each differed from the model in word 0 alone,
-which held 0 where ``NDET`` = 1 was expected, so the scoreboard failed both
-and the test ended with ``TEST FAILED``.
+The run below used the netlist of the table above, of ``make synth`` on the
+present RTL, and the copy differs from it in this one pin. The test on the
+netlist without the fault passed beside it. Both records were compared and
+each differed from the model in word 0 alone, which held 0 where ``NDET`` =
+1 was expected, so the scoreboard failed both and the test ended with
+``TEST FAILED``. An earlier run on the netlist before the correlator, report
+writer and detector splits (909,316 cells, 1,331 macros), in which the
+register was ``u_report_writer.gen_hdr0_reg[16]``, failed in the same way in
+119 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -1037,23 +1040,21 @@ and the test ended with ``TEST FAILED``.
      - Seen
      - Wall time
      - Result
-   * - ``D`` of ``u_report_writer.gen_hdr0_reg[16]`` tied to 0
+   * - ``D`` of ``u_report_writer.u_issue.gen_hdr0_reg[16]`` tied to 0
      - ``top_main_path``, seed 1017
-     - Word 0 of both records 00000000 against 00010000, 4 errors
-     - 119 min
+     - Both records differ from the model in one word, ``NDET`` 0 where 1
+       was expected, 4 errors
+     - 49 min
      - fails as it should
 
-The wall time is that of a machine shared with other runs, on which the
-simulation had a half to nine tenths of one core. The same test on the
-netlist without the fault took 56 minutes.
+The wall time is that of a machine shared with a CI run and the test on the
+netlist without the fault, which took as long.
 
 Not run
 -------
 
 * No third layout attempt was made at ``ipr_cp_window``, and a slew margin
   for its repairs was not tried.
-* The gate-level checks were not run again. They ran on the netlist of the
-  release RTL, before the reset of the delay line fetch flag.
 * Only ``top_main_path`` runs on the netlist, and no routed netlist was
   simulated. The netlist runs have no timing.
 * Only the rule check of the router was run. There is no DRC or LVS deck for
