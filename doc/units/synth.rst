@@ -50,8 +50,8 @@ Results
 The top row is from ``make synth`` on the present RTL, with the three-bank
 peak store of the detector, the delay line reset and the named port widths.
 The other rows are from ``make synth-units`` on the release RTL, except
-``ipr_detector``, ``ipr_fft``, ``ipr_correlator`` and ``ipr_ram_line``,
-whose rows are from ``make synth-units`` on the present RTL. The worst path
+``ipr_detector``, ``ipr_fft`` and ``ipr_correlator``, whose rows are from
+``make synth-units`` on the present RTL. The worst path
 of the top is in the third filter of band extraction, from the pair select
 ``u_hb.e2_select_reg`` through the add to a partial sum
 (``u_hb.g_acc[11].acc_reg``), with 1 ps of slack. On the release RTL the
@@ -128,11 +128,11 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 120
      - 83
    * - ``ipr_fft``
-     - 26
-     - 193,856
-     - 56,972
+     - 1
+     - 194,000
+     - 57,009
      - 21
-     - -289
+     - -258
    * - ``ipr_fft_core``
      - 15
      - 195,553
@@ -176,11 +176,11 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 64
      - 905
    * - ``ipr_correlator``
-     - 9
-     - 185,182
-     - 43,604
+     - 35
+     - 185,327
+     - 43,610
      - 12
-     - -236
+     - -234
    * - ``ipr_combiner``
      - 3
      - 20,243
@@ -194,11 +194,11 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 16
      - -3
    * - ``ipr_detector``
-     - 9
-     - 184,551
-     - 48,378
-     - 31
-     - -199
+     - 5
+     - 192,423
+     - 50,607
+     - 32
+     - -198
    * - ``ipr_div_pipe``
      - 376
      - 710
@@ -272,7 +272,7 @@ Worst paths
      - Input ``ix_first`` to the output ``acc_rd_addr``, between the port
        budgets.
    * - ``ipr_detector``
-     - Peak token ``u_peak.token_reg`` to ``u_peak.m5_high_reg``.
+     - Peak token ``u_peak.token_reg`` to ``u_peak.m5_low_reg``.
 
 The partial sums of ``ipr_bx_fir`` are held in one register row for each
 lane, component and pair, selected by the pair, rather than in an array.
