@@ -41,12 +41,6 @@ Targets and checks not met
        ``ipr_top`` and ``ipr_corr_path`` that joins the units is not. The
        whole top, at 974,028 cells and 273 macros, is far past what one run
        of the flow takes on the machines of the project.
-   * - CI time of the present suite
-     - ``bash .ci/run`` took 1,892 s (31.5 minutes) on 8 cores against the
-       aim of half an hour, on a machine where two gate-level simulations
-       ran beside it. The suite was not timed on an idle machine. The release
-       suite took 1,532 s there, and the three new data-independence tests
-       add about 1,500 s of coverage run time on the 8 jobs.
    * - Mutant M13
      - Waived (``dv/mutants/waived.tsv``). The equivalence proof needs the
        timing, bound and state machine of admission unmatched, so each of

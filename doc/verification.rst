@@ -968,13 +968,16 @@ own under ``build/ci``.
      - Lint and elab 9 s. Beside coverage: test 251 s and formal 300 s
        (3 jobs), then mutants 339 s (4 jobs). Coverage 1,522 s, with 83
        builds (2,649 s added up) and 135 runs (5,839 s added up).
+   * - Present suite on 8 cores, otherwise idle
+     - 1,494 s (24.9 minutes), 10,782 s of processor time, 183 passed,
+       0 failed (test 2, formal 7, mutants 30, coverage 141 with 139 runs).
+       Lint and elab 5 s. Beside coverage: test 208 s, formal 228 s, then
+       mutants 275 s. Coverage 1,488 s, with 73 builds (1,796 s added up)
+       and 139 runs (7,063 s added up).
    * - Present suite on 8 cores, beside two gate-level simulations of one
        core each
      - 1,892 s (31.5 minutes), 11,157 s of processor time, 183 passed,
-       0 failed (test 2, formal 7, mutants 30, coverage 141 with 139 runs).
-       Beside coverage: test 281 s, formal 328 s, then mutants 385 s.
-       Coverage 1,885 s, with 73 builds (2,433 s added up) and 139 runs
-       (8,743 s added up).
+       0 failed.
    * - Run time on 2 cores (``taskset -c 0,1``, ``JOBS=2``)
      - 4,771 s (79.5 minutes), 8,974 s of processor time, 179 passed,
        0 failed. Lint and elab 7 s, test 168 s, formal 259 s, mutants
@@ -982,9 +985,8 @@ own under ``build/ci``.
 
 The first 8-core figures come from a run before the correlation path bench
 was built once a file list, which took its builds from 83 to 71. The
-present suite adds three top-level tests of data independence and the
-detector margin test, whose coverage runs add about 1,500 s of run time,
-and was not timed on an idle machine. The 2-core
+present suite adds two top-level tests of data independence, the detector
+margin test and the delay line reset test. It was not run on 2 cores. The 2-core
 run is of the later scripts. For its first 31 minutes another CI run used
 the other six cores of the machine.
 
