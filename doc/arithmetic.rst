@@ -72,3 +72,5 @@ Formats at unit boundaries
 .. include:: arith/root_gen.rst
 
 .. include:: arith/detector.rst
+
+.. include:: arith/cancellation.rst

@@ -192,8 +192,8 @@ write are handled at a time.
      - [0] ``IDLE``: soft reset complete. [1] ``DESC_HALT``. [2] ``LOCKED``:
        the counter is aligned to the strobe. [3] ``COMMIT_PENDING``. [4]
        ``RPT_WAIT``: the report ring is full and the writer waits. [5]
-       ``COMMIT_HELD``: α and β are applied, the other staged fields wait for
-       an empty pipeline.
+       ``COMMIT_HELD``: α, β and γ are applied, the other staged fields wait
+       for an empty pipeline.
    * - 0x00C
      - ``INT_STATUS``
      - W1C
@@ -286,11 +286,16 @@ write are handled at a time.
      - RW
      - 4096
      - [15:0] staged fabric allowance in clocks.
-   * - 0x080 to 0x094
+   * - 0x078
+     - ``GAMMA``
+     - RW
+     - 0x006400
+     - [23:0] staged cancellation level γ, unsigned, 8 fraction bits.
+   * - 0x080 to 0x098
      - ``ACT_*``
      - RO
      - as staged
-     - Active copies of the six staged registers, same order and layout.
+     - Active copies of the seven staged registers, same order and layout.
    * - 0x0A0
      - ``CNT_ACCEPT``
      - RO
@@ -343,16 +348,16 @@ Counters are 32 bits and wrap. ``irq`` is high while any bit of
 Shadow set and commit
 ~~~~~~~~~~~~~~~~~~~~~
 
-``ALPHA``, ``BETA``, ``LIMIT_SHORT``, ``LIMIT_LONG``, ``TIMING_OFFSET`` and
-``FABRIC_ALLOW`` are staged. Writing 1 to ``CTRL.COMMIT`` sets
-``COMMIT_PENDING``. At the first slot strobe after the write, α and β are
-copied to their active registers. The other four are copied at the first
-strobe at which the block holds no descriptor: the fetch queue is empty,
-admission is idle and every context is free. That may be the same strobe.
-Until then ``COMMIT_HELD`` is set. ``COMMIT_PENDING`` clears when all six are
-applied.
+``ALPHA``, ``BETA``, ``GAMMA``, ``LIMIT_SHORT``, ``LIMIT_LONG``,
+``TIMING_OFFSET`` and ``FABRIC_ALLOW`` are staged. Writing 1 to
+``CTRL.COMMIT`` sets ``COMMIT_PENDING``. At the first slot strobe after the
+write, α, β and γ are copied to their active registers. The other four are
+copied at the first strobe at which the block holds no descriptor: the fetch
+queue is empty, admission is idle and every context is free. That may be the
+same strobe. Until then ``COMMIT_HELD`` is set. ``COMMIT_PENDING`` clears
+when all seven are applied.
 
-An occasion takes α and β from the active set at its arm point, so the
+An occasion takes α, β and γ from the active set at its arm point, so the
 occasion's own time selects them and fabric latency does not. It takes the
 timing offset, the latency limits and the fabric allowance at admission,
 which is safe because those change only while no descriptor is held.
@@ -378,7 +383,7 @@ Simultaneous requests
    * - Software write of ``RPT_CONS`` and a record completing
      - Independent. The writer compares against the new index from the next
        cycle.
-   * - An arm point and a strobe that changes α or β
+   * - An arm point and a strobe that changes α, β or γ
      - The occasion takes the values active before the strobe.
    * - ``QRESET`` and a descriptor beat arriving
      - The beat is discarded. Beats of a burst that was already issued are
@@ -445,6 +450,11 @@ Reserved fields must be zero and are not checked.
      - [11:8]
      - ``NREP``
      - Number of sequence repetitions, 1 to 12.
+   * - 0
+     - [14:12]
+     - ``K``
+     - Number of preambles of each frequency occasion to cancel before a
+       second search, 0 to 4. Zero turns cancellation off.
    * - 0
      - [23:16]
      - ``SMASK``
@@ -683,7 +693,8 @@ reason:
        u of 0 or at least L_RA, a preamble whose
        root slot is not less than ``NROOT`` or is below the previous
        preamble's, ``CV`` at least L_RA, ``NCS`` above L_RA, ``NALIAS``
-       above 2, or an alias offset among the first ``NALIAS`` at least L_RA.
+       above 2, an alias offset among the first ``NALIAS`` at least L_RA,
+       or ``K`` above 4.
    * - ``REGION`` (2)
      - An occupied bin b (``BIN[f]`` to ``BIN[f]`` + L_RA - 1, for every
        frequency occasion) with |b| above the region limit: 870, 1,740 or
@@ -709,7 +720,9 @@ reason:
        count.
    * - ``BUDGET`` (5)
      - The latency bound of :doc:`timing` exceeds the limit of the
-       occasion's class (``LIMIT_SHORT`` or ``LIMIT_LONG``).
+       occasion's class (``LIMIT_SHORT`` or ``LIMIT_LONG``), or a spectrum
+       store half that the occasion needs is released too late for its
+       first spectrum (:doc:`timing`, Spectrum store halves).
 
 An accepted descriptor takes one of sixteen occasion contexts. Admission waits
 for a free context and for space in the record order queue, holding the
@@ -736,8 +749,8 @@ Record format
 ~~~~~~~~~~~~~
 
 Bytes 0 to 31 are the header, eight little-endian words. Bytes 32 to 543 hold
-64 preamble entries of 8 bytes. Error records carry zero noise, zero exponent
-and zero entries.
+64 preamble entries of 8 bytes. Error records carry zero noise, zero
+exponents and zero entries.
 
 .. list-table::
    :header-rows: 1
@@ -768,7 +781,7 @@ and zero entries.
    * - 0
      - [22:16]
      - ``NDET``
-     - Number of detected preambles.
+     - Number of entries with ``DET`` set.
    * - 1
      - [15:0]
      - ``COOKIE``
@@ -810,10 +823,17 @@ and zero entries.
      - ``EXP``
      - Power exponent e, two's complement: a power field P stands for P·2^e
        in the units of :doc:`arithmetic`.
-   * - 6, 7
-     - 
-     - 
-     - Zero.
+   * - 6
+     - [31:0]
+     - ``NOISE1``
+     - With ``K`` above zero, the noise floor mantissa of the first search.
+       Zero otherwise.
+   * - 7
+     - [7:0]
+     - ``EXP1``
+     - With ``K`` above zero, the power exponent of the first search, which
+       applies to ``NOISE1`` and to the ``POWER`` of every entry with
+       ``CANCELLED`` set. Zero otherwise.
 
 Preamble entry ``p`` (bytes 32 + 8p to 39 + 8p):
 
@@ -827,6 +847,10 @@ Preamble entry ``p`` (bytes 32 + 8p to 39 + 8p):
    * - [0]
      - ``DET``
      - Preamble detected.
+   * - [1]
+     - ``CANCELLED``
+     - The preamble was cancelled after the first search, and the entry is
+       the first search's. Only with ``K`` above zero.
    * - [31:8]
      - ``DELAY``
      - Delay estimate in 1/16 of a sample at 122.88 Msps, zero when not
@@ -836,6 +860,50 @@ Preamble entry ``p`` (bytes 32 + 8p to 39 + 8p):
      - Peak power mantissa, zero when not detected.
 
 Entries ``p`` at or above ``NPRE`` are zero.
+
+Successive cancellation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A strong preamble leaks into every profile of its frequency occasion, into
+the other roots at about 1/L of its power a bin, and around its own peak
+through its fractional delay and further paths. With ``K`` above zero an
+occasion is searched twice, and the K strongest preambles of each frequency
+occasion are subtracted from the stored spectra between the two searches.
+The occasion runs four phases in this order:
+
+1. First search. Every stream and every profile, as for ``K`` = 0. Its
+   decisions are kept, not reported.
+2. Selection. For each frequency occasion, the K strongest detections that
+   were found in their main window and whose power is at least γ times the
+   noise floor of their own profile. Ties go to the lower preamble index.
+3. Cancellation. For each frequency occasion and each stream of ``SMASK``,
+   the channel of every selected preamble is estimated at its first-search
+   delay, in order from the strongest, each on what the earlier ones left,
+   and the preamble is subtracted from the stored spectrum. The
+   normalisation shift of every (frequency occasion, stream) is formed again
+   from the residual.
+4. Second search. Every stream and every profile again, on the residual. A
+   second-search peak in the main lobe of a cancelled peak, or under its
+   leakage mask, is no detection.
+
+The record is built after the second search. Entry p is the first-search
+entry with ``CANCELLED`` set if p was selected, and the second-search entry
+otherwise, so a first-search detection that was only leakage of a cancelled
+preamble is not reported. ``NOISE`` and ``EXP`` are the second search's,
+``NOISE1`` and ``EXP1`` the first search's. Every phase takes a number of
+clocks that follows from the descriptor alone, whether or not a preamble is
+selected, so record times do not depend on the data (:doc:`timing`).
+Occasions pass the correlator and the detector in order, with an occasion's
+second search before the next occasion's first search. The arithmetic is
+given in :doc:`arithmetic`, section Successive cancellation.
+
+A damaged occasion runs all four phases and gets error records. A dropped
+occasion, a soft reset and ``rst_n`` behave as for ``K`` = 0, and ``K`` may
+change from one descriptor to the next like any other field. Only the
+strongest path of a selected preamble is cancelled. Its other paths, a
+frequency offset and its alias peaks stay in the residual, and they are
+held off only as far as the main lobe and the leakage mask of the cancelled
+peak reach.
 
 Errors
 ------

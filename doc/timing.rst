@@ -219,6 +219,90 @@ clocks after the drain of the previous occasion when both have the same size.
 ``BOUND`` is 20 bits wide and holds 1,048,575 for larger values, which can
 only occur for an occasion that is rejected anyway.
 
+Successive cancellation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``K`` above zero the chain above is the first search, and its
+``D_end`` is written D1_end. Selection, the cancellation phase and the second
+search follow, and the second search runs through the same chain of
+constants:
+
+    X_end = D1_end + T_SEL + T_X
+
+    T_X = F·(K + 1)·(max(G_L, W_L) + (S - 1)·W_L + T_XG) + T_XE
+
+    C2_end = X_end + T_CS + S·W
+
+    S2_end = C2_end + T_CL + T_DS + (P - 1)·(C_D - C)
+
+    D_end = S2_end + T_DL + T_MG
+
+and ``R_end`` and ``BOUND`` follow from this ``D_end`` as above. W_L is
+ceil(L/4) + 1, the store words of one (frequency occasion, stream), and G_L
+is max(ceil(L/4), 20 + 5·n_L), the root generator's time for one sequence
+(:doc:`units/det`, Root generator). The canceller makes K + 1 passes for
+each frequency occasion, each over the S streams: pass t subtracts slot t
+(from t = 1) and estimates slot t + 1 (up to t = K - 1). The second search
+finds every spectrum in the store, so its correlator work is S·W without
+waiting for the forward transform, and the detector is free because the
+first search of the same occasion was its last work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 52 20
+
+   * - Name
+     - Value (clocks)
+     - Meaning
+     - Measured, margin
+   * - ``T_SEL``
+     - 48
+     - Selection: from the end of the first search's last result (the time
+       D1_end bounds) to the last selection slot of the occasion at the
+       canceller.
+     -
+   * - ``T_XG``
+     - 40
+     - Canceller gap of one pass: the root sequence's first beat, the store's
+       read latency and the turnaround of the estimate before the pass that
+       uses it.
+     -
+   * - ``T_XE``
+     - 64
+     - Canceller end: from the last pass to the announcement of the last
+       normalisation shift and the end of the last write.
+     -
+   * - ``T_MG``
+     - 16
+     - Merge of the first-search entries into the records.
+     -
+
+On accept the schedule takes ``corr_free`` = C2_end and ``det_free`` =
+S2_end. The worked numbers of the targets with ``K`` = 4 are given with
+their tests in :doc:`verification`.
+
+Spectrum store halves
+~~~~~~~~~~~~~~~~~~~~~
+
+Admission assigns each accepted occasion its store half. An occasion whose
+F·W_L exceeds 844 words takes both halves (L_RA = 571 and 839 with FDM 8,
+L_RA = 1151 with FDM 4). The others alternate between the halves in
+acceptance order, starting with half 0 after reset, after a soft reset and
+after a two-half occasion. The schedule holds the release time of each half,
+``rel_free[0]`` and ``rel_free[1]``, at minus infinity after reset and soft
+reset. An occasion is rejected with ``BUDGET`` when a half that it takes has
+
+    rel_free[h] > E + N/4
+
+because its first spectrum word can be written as early as N/4 clocks after
+E. On accept, every half that the occasion takes gets ``rel_free[h]`` =
+C_end with ``K`` = 0 and C2_end with ``K`` above zero, the end of its last
+correlator job. A rejected occasion changes neither the halves nor their
+release times. The release times bound the store's own release, which
+follows the last read of the occasion, so no spectrum word is written into a
+half that is still read, also when a raised limit lets occasions queue
+behind the correlator.
+
 Schedule
 --------
 
@@ -237,7 +321,9 @@ a descriptor.
      - Update
    * - Accept
      - ``fft_free`` = A + S·J, ``N_prev`` = N, ``corr_free`` = C_end,
-       ``det_free`` = S_end, ``rec_free`` = R_end, ``rec_pend`` = 0.
+       ``det_free`` = S_end, ``rec_free`` = R_end, ``rec_pend`` = 0, with
+       C2_end and S2_end in place of C_end and S_end for ``K`` above zero,
+       and the release times of the occasion's store halves.
    * - Reject
      - ``rec_pend`` = ``rec_pend`` + F·T_REC. The error records of a
        rejected descriptor are written in token order, so they delay the

@@ -57,6 +57,7 @@
 `define IPR_D0_WIDE          4
 `define IPR_D0_FDM_LOG2      6:5
 `define IPR_D0_NREP          11:8
+`define IPR_D0_K             14:12
 `define IPR_D0_SMASK         23:16
 // descriptor header word 1
 `define IPR_D1_NROOT         6:0
@@ -133,7 +134,10 @@
 `define IPR_CX_BIN6          337:325
 `define IPR_CX_BIN7          350:338
 `define IPR_CX_KEPT          370:351
-`define IPR_CX_W             371
+`define IPR_CX_K             373:371
+`define IPR_CX_HALF          374
+`define IPR_CX_DOUBLE        375
+`define IPR_CX_W             376
 `define IPR_CX_BINS          350:247
 `define IPR_BIN_W            13
 
@@ -153,7 +157,9 @@
 `define IPR_HS_FDM_LOG2      105:104
 `define IPR_HS_LCODE         107:106
 `define IPR_HS_SMASK         115:108
-`define IPR_HS_W             116
+`define IPR_HS_HALF          116
+`define IPR_HS_DOUBLE        117
+`define IPR_HS_W             118
 `define IPR_HC_BINS          103:0
 `define IPR_HC_FDM_LOG2      105:104
 `define IPR_HC_FFT_LOG2      109:106
@@ -161,27 +167,41 @@
 `define IPR_HC_LCODE         115:114
 `define IPR_HC_NROOT         122:116
 `define IPR_HC_SMASK         130:123
-`define IPR_HC_W             131
+`define IPR_HC_K             133:131
+`define IPR_HC_W             134
 `define IPR_HD_DEC           1:0
 `define IPR_HD_FFT_LOG2      5:2
 `define IPR_HD_LCODE         7:6
 `define IPR_HD_NPRE          14:8
 `define IPR_HD_NROOT         21:15
-`define IPR_HD_W             22
+`define IPR_HD_K             24:22
+`define IPR_HD_W             25
+`define IPR_HX_BINS          103:0
+`define IPR_HX_FDM_LOG2      105:104
+`define IPR_HX_LCODE         107:106
+`define IPR_HX_IFFT_LOG2     111:108
+`define IPR_HX_SMASK         119:112
+`define IPR_HX_K             122:120
+`define IPR_HX_HALF          123
+`define IPR_HX_DOUBLE        124
+`define IPR_HX_FFT_LOG2      128:125
+`define IPR_HX_W             129
 
 // occasion parameters copied at the arm point
 `define IPR_AX_ALPHA         15:0
 `define IPR_AX_BETA          31:16
-`define IPR_AX_W             32
+`define IPR_AX_GAMMA         55:32
+`define IPR_AX_W             56
 
 // shadow set, active copy
 `define IPR_SH_ALPHA         15:0
 `define IPR_SH_BETA          31:16
-`define IPR_SH_LIM_SHORT     51:32
-`define IPR_SH_LIM_LONG      71:52
-`define IPR_SH_TOFFSET       89:72
-`define IPR_SH_FABRIC        105:90
-`define IPR_SH_W             106
+`define IPR_SH_GAMMA         55:32
+`define IPR_SH_LIM_SHORT     75:56
+`define IPR_SH_LIM_LONG      95:76
+`define IPR_SH_TOFFSET       113:96
+`define IPR_SH_FABRIC        129:114
+`define IPR_SH_W             130
 
 // order token
 `define IPR_TK_TAG           3:0
@@ -311,5 +331,17 @@
 `define IPR_MASK_LEVEL_W     16
 `define IPR_NOISE_W          32
 `define IPR_FO_NOISE_SUM_W   38
+
+// successive cancellation
+`define IPR_K_W              3
+`define IPR_K_MAX            4
+`define IPR_GAMMA_W          24
+`define IPR_GAMMA_LEVEL_W    48
+`define IPR_SEL_SLOT_W       2
+`define IPR_POS256_W         19
+`define IPR_CANC_ACC_W       46
+`define IPR_CANC_EST_W       21
+`define IPR_ENT_DET          0
+`define IPR_ENT_CANCELLED    1
 
 `endif
