@@ -14,6 +14,7 @@ Interlaken-PRACH
    units/front
    units/fft
    units/corr
+   units/canc
    units/det
    units/synth
    units/pnr
