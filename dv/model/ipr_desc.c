@@ -147,6 +147,7 @@ int ipr_desc_decode(const unsigned int *desc, ipr_desc_t *d)
     d->wide = bits(desc[0], 4, 4);
     d->fdm_log2 = bits(desc[0], 6, 5);
     d->nrep = bits(desc[0], 11, 8);
+    d->k = bits(desc[0], 14, 12);
     d->smask = bits(desc[0], 23, 16);
     d->nroot = bits(desc[1], 6, 0);
     d->npre = bits(desc[1], 14, 8);
@@ -211,7 +212,7 @@ int ipr_desc_check_fields(const ipr_desc_t *d)
 
     if (d->row < 0 || d->nu != mode_table[d->row].nu)
         return IPR_REASON_INVALID;
-    if (d->nrep < 1 || d->nrep > 12 || d->smask == 0)
+    if (d->nrep < 1 || d->nrep > 12 || d->smask == 0 || d->k > IPR_MAX_K)
         return IPR_REASON_INVALID;
     if (d->nroot < 1 || d->nroot > 64 || d->npre < 1 || d->npre > 64)
         return IPR_REASON_INVALID;
@@ -378,6 +379,14 @@ void ipr_desc_set_nco(unsigned int desc[256], int nco)
     desc[6] = (unsigned)nco;
 }
 
+int ipr_desc_set_k(unsigned int desc[256], int k)
+{
+    if (k < 0 || k > 7)
+        return IPR_ERR_ARG;
+    put_bits(&desc[0], 14, 12, (unsigned)k);
+    return 0;
+}
+
 int ipr_desc_set_bin(unsigned int desc[256], int fo, int bin)
 {
     if (fo < 0 || fo >= IPR_MAX_FO)
@@ -477,7 +486,7 @@ int ipr_desc_field(const unsigned int desc[256], const char *name)
         {"SFN", 2, 9, 0},       {"SUBFRAME", 2, 13, 10}, {"NSLOT", 2, 14, 14},
         {"L0", 2, 19, 16},      {"NT", 2, 22, 20},      {"NDUR", 2, 27, 24},
         {"CP", 3, 16, 0},       {"NU", 4, 16, 0},       {"GUARD", 5, 16, 0},
-        {"NCO", 6, 31, 0},
+        {"NCO", 6, 31, 0},      {"K", 0, 14, 12},
     };
     int k;
 

@@ -30,6 +30,7 @@ typedef struct {
     int wide;
     int fdm_log2;
     int nrep;
+    int k;
     int smask;
     int nroot;
     int npre;
@@ -93,6 +94,11 @@ typedef struct {
     long long det_free;
     long long rec_free;
     long long rec_pend;
+
+    /* spectrum store halves */
+    long long rel_free[2];
+    int next_half;
+    int last_half;
 } ipr_sched;
 
 void ipr_sched_clear(ipr_sched *s);
@@ -100,12 +106,15 @@ void ipr_sched_clear(ipr_sched *s);
 long long ipr_bound(ipr_sched *s, const ipr_desc_t *d, long long last,
                     int fabric_allow, int commit);
 void ipr_sched_reject(ipr_sched *s, int nfo);
+/* 1 when a store half that the occasion would take is released too late */
+int ipr_sched_half_late(ipr_sched *s, const ipr_desc_t *d, long long last);
+int ipr_store_words(int length);
 
 /* receiver */
 int ipr_rx_double(const ipr_desc_t *d, int seq_start, int alpha, int beta,
-                  unsigned int *recs);
+                  int gamma, unsigned int *recs);
 int ipr_rx_fixed(const ipr_desc_t *d, int seq_start, int alpha, int beta,
-                 unsigned int *recs);
+                 int gamma, unsigned int *recs);
 void ipr_rec_header(const ipr_desc_t *d, int fo, int dindex, int status,
                     int reason, unsigned int *rec);
 

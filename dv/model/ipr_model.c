@@ -151,6 +151,11 @@ int ipr_model_bound(const unsigned int desc[256])
     return clamp_bound(ipr_bound(&model.sched, &d, count_of(last), model.fabric_allow, 0));
 }
 
+int ipr_model_last_half(void)
+{
+    return model.sched.started ? model.sched.last_half : -1;
+}
+
 static int reject(const ipr_desc_t *d, int reason)
 {
     ipr_sched_reject(&model.sched, d->nfo);
@@ -216,7 +221,7 @@ int ipr_model_admit(const unsigned int desc[256], int dindex, int now_sfn,
     if (bound)
         *bound = b;
     limit = d.long_class ? model.limit_long : model.limit_short;
-    if (b > limit)
+    if (b > limit || ipr_sched_half_late(&model.sched, &d, last_count))
         return reject(&d, IPR_REASON_BUDGET);
 
     if (keep_waiting(arm_count, end_count) != 0)
@@ -268,6 +273,13 @@ int ipr_model_error_records(const unsigned int desc[256], int dindex,
 int ipr_model_run(const unsigned int desc[256], int dindex, int alpha,
                   int beta, int mode, unsigned int recs[1088])
 {
+    return ipr_model_run_gamma(desc, dindex, alpha, beta, IPR_GAMMA_RESET, mode, recs);
+}
+
+int ipr_model_run_gamma(const unsigned int desc[256], int dindex, int alpha,
+                        int beta, int gamma, int mode,
+                        unsigned int recs[1088])
+{
     ipr_desc_t d;
     int seq;
     int f;
@@ -278,9 +290,9 @@ int ipr_model_run(const unsigned int desc[256], int dindex, int alpha,
     ipr_occasion_times(desc, model.timing_offset, NULL, NULL, NULL, &seq, NULL, NULL);
 
     if (mode == IPR_MODE_DOUBLE)
-        n = ipr_rx_double(&d, seq, alpha & 0xffff, beta & 0xffff, recs);
+        n = ipr_rx_double(&d, seq, alpha & 0xffff, beta & 0xffff, gamma & 0xffffff, recs);
     else if (mode == IPR_MODE_FIXED)
-        n = ipr_rx_fixed(&d, seq, alpha & 0xffff, beta & 0xffff, recs);
+        n = ipr_rx_fixed(&d, seq, alpha & 0xffff, beta & 0xffff, gamma & 0xffffff, recs);
     else
         return IPR_ERR_ARG;
 
@@ -302,6 +314,7 @@ unsigned ipr_rec_field(const unsigned int rec[136], const char *name)
         {"DINDEX", 1, 31, 16},  {"SFN", 2, 9, 0},       {"SUBFRAME", 2, 13, 10},
         {"NSLOT", 2, 14, 14},   {"LSYM", 2, 20, 16},    {"NT", 2, 26, 24},
         {"SMASK", 3, 7, 0},     {"NOISE", 4, 31, 0},    {"EXP", 5, 7, 0},
+        {"NOISE1", 6, 31, 0},   {"EXP1", 7, 7, 0},
     };
     int k;
 
@@ -327,4 +340,11 @@ int ipr_rec_preamble(const unsigned int rec[136], int p, int *delay,
     if (power)
         *power = rec[9 + 2 * p];
     return (int)(lo & 1u);
+}
+
+int ipr_rec_cancelled(const unsigned int rec[136], int p)
+{
+    if (p < 0 || p > 63)
+        return 0;
+    return (int)((rec[8 + 2 * p] >> 1) & 1u);
 }

@@ -34,6 +34,10 @@ extern "C" {
 #define IPR_MODE_FIXED 0
 #define IPR_MODE_DOUBLE 1
 
+/* reset value of GAMMA, 100.0 */
+#define IPR_GAMMA_RESET 0x006400
+#define IPR_MAX_K 4
+
 /* error returns */
 #define IPR_ERR_ARG (-1)
 #define IPR_ERR_DESC (-2)
@@ -73,6 +77,12 @@ int ipr_desc_set_time(unsigned int desc[256], int sfn, int subframe,
 /* descriptor build: oscillator word */
 void ipr_desc_set_nco(unsigned int desc[256], int nco);
 
+/* descriptor build: cancellation count */
+/* Sets K, the number of preambles of each frequency occasion cancelled
+ * before the second search. Values 5 to 7 fit the field and make the
+ * descriptor INVALID. Returns IPR_ERR_ARG outside 0 to 7. */
+int ipr_desc_set_k(unsigned int desc[256], int k);
+
 /* descriptor build: first bin of a frequency occasion */
 int ipr_desc_set_bin(unsigned int desc[256], int fo, int bin);
 
@@ -103,7 +113,7 @@ int ipr_desc_roots_distinct(const unsigned int desc[256]);
 /* descriptor field read */
 /* Named fields: "SCS", "LCODE", "WIDE", "FDM_LOG2", "NREP", "SMASK",
  * "NROOT", "NPRE", "COOKIE", "SFN", "SUBFRAME", "NSLOT", "L0", "NT", "NDUR",
- * "CP", "NU", "GUARD", "NCO". Returns 0 for an unknown name. */
+ * "CP", "NU", "GUARD", "NCO", "K". Returns 0 for an unknown name. */
 int ipr_desc_field(const unsigned int desc[256], const char *name);
 
 /* occasion timing */
@@ -214,6 +224,11 @@ int ipr_model_admit(const unsigned int desc[256], int dindex, int now_sfn,
                     int now_fsample, int locked, int *seq_start, int *last,
                     int *arm, int *bound);
 
+/* model: store half of the last accepted occasion */
+/* 0 or 1, 2 when it takes both halves, -1 before the first accept after
+ * ipr_model_reset. */
+int ipr_model_last_half(void);
+
 /* model: latency bound without admission */
 /* Bound in clocks of the descriptor if it were admitted now, without
  * changing the schedule. Negative for an invalid descriptor. */
@@ -228,6 +243,15 @@ int ipr_model_bound(const unsigned int desc[256]);
 int ipr_model_run(const unsigned int desc[256], int dindex, int alpha,
                   int beta, int mode, unsigned int recs[1088]);
 
+/* model: receiver with a cancellation level */
+/* As ipr_model_run, with gamma the occasion's copy of GAMMA (24 bits
+ * unsigned, 8 fraction bits). ipr_model_run takes the reset value 0x006400.
+ * With K = 0 gamma is unused and the records equal those of
+ * ipr_model_run. */
+int ipr_model_run_gamma(const unsigned int desc[256], int dindex, int alpha,
+                        int beta, int gamma, int mode,
+                        unsigned int recs[1088]);
+
 /* model: error records */
 /* One error record per frequency occasion with the given reason. LSYM is
  * zero when the descriptor is invalid. Returns the number of records. */
@@ -237,13 +261,16 @@ int ipr_model_error_records(const unsigned int desc[256], int dindex,
 /* model: record field read */
 /* Named fields of a record: "STATUS", "REASON", "FO", "FDM_LOG2", "NDET",
  * "COOKIE", "DINDEX", "SFN", "SUBFRAME", "NSLOT", "LSYM", "NT", "SMASK",
- * "NOISE", "EXP". */
+ * "NOISE", "EXP", "NOISE1", "EXP1". */
 unsigned ipr_rec_field(const unsigned int rec[136], const char *name);
 
 /* model: preamble entry of a record */
 /* Returns DET, and the delay in 1/16 sample and the power mantissa. */
 int ipr_rec_preamble(const unsigned int rec[136], int p, int *delay,
                      unsigned *power);
+
+/* model: CANCELLED bit of a preamble entry */
+int ipr_rec_cancelled(const unsigned int rec[136], int p);
 
 #ifdef __cplusplus
 }

@@ -644,7 +644,7 @@ ipr_det_result ipr_last_double[IPR_MAX_FO][64];
 ipr_det_result ipr_last_fixed[IPR_MAX_FO][64];
 
 int ipr_rx_double(const ipr_desc_t *d, int seq_start, int alpha, int beta,
-                  unsigned int *recs)
+                  int gamma, unsigned int *recs)
 {
     int streams[8];
     int ns = stream_list(d, streams);
@@ -725,7 +725,7 @@ int ipr_rx_double(const ipr_desc_t *d, int seq_start, int alpha, int beta,
 }
 
 int ipr_rx_fixed(const ipr_desc_t *d, int seq_start, int alpha, int beta,
-                 unsigned int *recs)
+                 int gamma, unsigned int *recs)
 {
     int streams[8];
     int ns = stream_list(d, streams);

@@ -14,6 +14,11 @@
 #define T_DS_BASE 32
 #define T_DL_BASE 104
 #define T_REC 48
+#define T_SEL 48
+#define T_XG 40
+#define T_XE 64
+#define T_MG 16
+#define HALF_WORDS 844
 #define NEVER (LLONG_MIN / 4)
 
 void ipr_sched_clear(ipr_sched *s)
@@ -25,11 +30,47 @@ void ipr_sched_clear(ipr_sched *s)
     s->det_free = NEVER;
     s->rec_free = NEVER;
     s->rec_pend = 0;
+    s->rel_free[0] = NEVER;
+    s->rel_free[1] = NEVER;
+    s->next_half = 0;
+    s->last_half = -1;
 }
 
 static long long max2(long long a, long long b)
 {
     return a > b ? a : b;
+}
+
+int ipr_store_words(int length)
+{
+    return (length + 3) / 4 + 1;
+}
+
+static int bit_length(int v)
+{
+    int n = 0;
+
+    while (v > 0) {
+        n++;
+        v >>= 1;
+    }
+    return n;
+}
+
+static int both_halves(const ipr_desc_t *d)
+{
+    return d->nfo * ipr_store_words(d->length) > HALF_WORDS;
+}
+
+int ipr_sched_half_late(ipr_sched *s, const ipr_desc_t *d, long long last)
+{
+    long long first_word = 4 * last + d->fft_n / 4;
+
+    if (!s->started)
+        ipr_sched_clear(s);
+    if (both_halves(d))
+        return s->rel_free[0] > first_word || s->rel_free[1] > first_word;
+    return s->rel_free[s->next_half] > first_word;
 }
 
 long long ipr_bound(ipr_sched *s, const ipr_desc_t *d, long long last,
@@ -56,6 +97,8 @@ long long ipr_bound(ipr_sched *s, const ipr_desc_t *d, long long last,
     long long s_end;
     long long d_end;
     long long r_end;
+    long long c_last;
+    long long s_last;
     int k;
 
     if (!s->started)
@@ -90,15 +133,40 @@ long long ipr_bound(ipr_sched *s, const ipr_desc_t *d, long long last,
     s_end = max2(s->det_free + profiles * det,
                  c_end + t_cl + t_ds + (profiles - 1) * (det - corr));
     d_end = s_end + t_dl;
+    c_last = c_end;
+    s_last = s_end;
+
+    /* second search after selection and cancellation */
+    if (d->k > 0) {
+        long long words = ipr_store_words(d->length);
+        long long quarter = (d->length + 3) / 4;
+        long long gen = max2(quarter, 20 + 5 * bit_length(d->length));
+        long long t_x = d->nfo * (d->k + 1) * (max2(gen, words) + (streams - 1) * words + T_XG) + T_XE;
+        long long x_end = d_end + T_SEL + t_x;
+
+        c_last = x_end + T_CS + streams * work;
+        s_last = c_last + t_cl + t_ds + (profiles - 1) * (det - corr);
+        d_end = s_last + t_dl + T_MG;
+    }
     r_end = max2(max2(d_end, s->rec_free + s->rec_pend), e + s->rec_pend) + d->nfo * T_REC;
 
     if (commit) {
         s->fft_free = a + streams * job;
         s->fft_prev = d->fft_n;
-        s->corr_free = c_end;
-        s->det_free = s_end;
+        s->corr_free = c_last;
+        s->det_free = s_last;
         s->rec_free = r_end;
         s->rec_pend = 0;
+        if (both_halves(d)) {
+            s->rel_free[0] = c_last;
+            s->rel_free[1] = c_last;
+            s->last_half = 2;
+            s->next_half = 0;
+        } else {
+            s->rel_free[s->next_half] = c_last;
+            s->last_half = s->next_half;
+            s->next_half ^= 1;
+        }
     }
     return r_end - e + fabric_allow;
 }
