@@ -276,6 +276,7 @@ module ipr_tb_env;
   int staged_long = LIMIT_LONG_RESET;
   int staged_offset = 0;
   int staged_fabric = FABRIC_RESET;
+  int staged_gamma = GAMMA_RESET;
   int act_offset = 0;
   int act_short = LIMIT_SHORT_RESET;
   int act_long = LIMIT_LONG_RESET;
@@ -286,6 +287,7 @@ module ipr_tb_env;
   longint ab_cycle[$];
   int ab_alpha[$];
   int ab_beta[$];
+  int ab_gamma[$];
   longint held_cycle = -1;
 
   // expectations
@@ -383,6 +385,7 @@ module ipr_tb_env;
     staged_long = LIMIT_LONG_RESET;
     staged_offset = 0;
     staged_fabric = FABRIC_RESET;
+    staged_gamma = GAMMA_RESET;
     act_offset = 0;
     act_short = LIMIT_SHORT_RESET;
     act_long = LIMIT_LONG_RESET;
@@ -392,9 +395,11 @@ module ipr_tb_env;
     ab_cycle.delete();
     ab_alpha.delete();
     ab_beta.delete();
+    ab_gamma.delete();
     ab_cycle.push_back(0);
     ab_alpha.push_back(ALPHA_RESET);
     ab_beta.push_back(BETA_RESET);
+    ab_gamma.push_back(GAMMA_RESET);
     enable_bit = 0;
     consumer_on = 0;
   endfunction
@@ -421,6 +426,12 @@ module ipr_tb_env;
     expect_reg(REG_ACT_BASE + 16, 0, 32'h3FFFF, "ACT_TIMING_OFFSET");
     expect_reg(REG_ACT_BASE + 20, FABRIC_RESET, 32'hFFFF, "ACT_FABRIC_ALLOW");
     for (int i = 0; i < 9; i++) expect_reg(REG_CNT_ACCEPT + 4 * i, 0, '1, "counter");
+  endtask
+
+  // cancellation level, staged and active
+  task automatic check_gamma_values(int staged = GAMMA_RESET, int active = GAMMA_RESET);
+    expect_reg(REG_GAMMA, staged, 32'hFFFFFF, "GAMMA");
+    expect_reg(REG_ACT_BASE + 24, active, 32'hFFFFFF, "ACT_GAMMA");
   endtask
 
   task automatic program_rings(int dlog2 = 6, int rlog2 = 4);
@@ -467,6 +478,7 @@ module ipr_tb_env;
       REG_LIMIT_LONG: staged_long = value & 'hFFFFF;
       REG_TIMING_OFFSET: staged_offset = value << 14 >>> 14;
       REG_FABRIC_ALLOW: staged_fabric = value & 'hFFFF;
+      REG_GAMMA: staged_gamma = value & 'hFFFFFF;
       default: ;
     endcase
   endtask
@@ -487,6 +499,7 @@ module ipr_tb_env;
         ab_cycle.push_back(cycle);
         ab_alpha.push_back(staged_alpha);
         ab_beta.push_back(staged_beta);
+        ab_gamma.push_back(staged_gamma);
         commit_pending = 0;
         held_pending = 1;
       end
@@ -598,6 +611,30 @@ module ipr_tb_env;
       void'(ipr_desc_set_bin(desc, f, -(fdm * length) / 2 + length * f));
     if (ipr_desc_set_preambles(desc, u0, ncs, npre) < 0)
       fail("testbench: preamble table cannot be built");
+  endfunction
+
+  // cancellation count through the model's descriptor build
+  function automatic void set_k(ref int unsigned desc[256], input int k);
+    if (ipr_desc_set_k(desc, k) != 0) fail($sformatf("testbench: K = %0d cannot be set", k));
+  endfunction
+
+  // the model's record of one frequency occasion
+  function automatic void model_record(ipr_tb_occ occ, int fo, output rec_t rec);
+    if (!occ.computed) compute(occ);
+    for (int w = 0; w < REC_WORDS; w++) rec[w] = occ.recs[REC_WORDS*fo+w];
+  endfunction
+
+  function automatic int cancelled_count(rec_t rec);
+    int n = 0;
+    for (int p = 0; p < 64; p++) n += ipr_rec_cancelled(rec, p);
+    return n;
+  endfunction
+
+  function automatic string cancelled_text(rec_t rec);
+    string text = "";
+    for (int p = 0; p < 64; p++)
+      if (ipr_rec_cancelled(rec, p)) text = {text, text == "" ? "" : " ", $sformatf("%0d", p)};
+    return text;
   endfunction
 
   function automatic void expect_detection(ipr_tb_occ occ, int fo, int preamble, real delay = -1.0);
@@ -751,17 +788,19 @@ module ipr_tb_env;
     add_damage(8'hFF, new_time - 64, new_time + 128);
   endfunction
 
-  // alpha and beta active at an arm point
-  function automatic void ab_at(longint c, output int alpha, output int beta);
+  // alpha, beta and gamma active at an arm point
+  function automatic void ab_at(longint c, output int alpha, output int beta, output int gamma);
     alpha = ab_alpha[0];
     beta = ab_beta[0];
+    gamma = ab_gamma[0];
     for (int i = 0; i < ab_cycle.size(); i++) begin
       if (ab_cycle[i] <= c) begin
         alpha = ab_alpha[i];
         beta = ab_beta[i];
+        gamma = ab_gamma[i];
       end
       if (i > 0 && ab_cycle[i] - c < 512 && c - ab_cycle[i] < 512)
-        fail("testbench: arm point too close to a strobe that changes alpha or beta");
+        fail("testbench: arm point too close to a strobe that changes alpha, beta or gamma");
     end
   endfunction
 
@@ -778,9 +817,10 @@ module ipr_tb_env;
     if (reason == R_ACCEPT) begin
       int alpha;
       int beta;
-      ab_at(occ.arm_cycle, alpha, beta);
+      int gamma;
+      ab_at(occ.arm_cycle, alpha, beta, gamma);
       ipr_model_set_active(occ.toffset, occ.limit_short, occ.limit_long, occ.fabric);
-      n = ipr_model_run(occ.desc, occ.dindex, alpha, beta, MODE_FIXED, occ.recs);
+      n = ipr_model_run_gamma(occ.desc, occ.dindex, alpha, beta, gamma, MODE_FIXED, occ.recs);
       ipr_model_set_active(act_offset, act_short, act_long, act_fabric);
     end else begin
       n = ipr_model_error_records(occ.desc, occ.dindex, reason, occ.recs);
@@ -850,6 +890,14 @@ module ipr_tb_env;
     if ((got[0] & 15) == 0) begin
       valid_records++;
       detections += (got[0] >> 16) & 'h7F;
+    end
+    if (bad != 0 && ipr_desc_field(occ.desc, "K") != 0) begin
+      rec_t expected;
+      model_record(occ, fo, expected);
+      $display("  d%0d fo%0d K %0d: CANCELLED got {%s} expected {%s}, NOISE1 got %h expected %h, EXP1 got %0d expected %0d",
+               occ.dindex, fo, ipr_desc_field(occ.desc, "K"), cancelled_text(got),
+               cancelled_text(expected), got[6], expected[6], $signed(got[7][7:0]),
+               $signed(expected[7][7:0]));
     end
     if (bad != 0)
       fail($sformatf("record of occasion %0d fo %0d (expected %s) differs in %0d words",

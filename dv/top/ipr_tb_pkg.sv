@@ -12,6 +12,7 @@ package ipr_tb_pkg;
                                                 input int subframe, input int nslot,
                                                 input int l0, input int nt, input int ndur);
   import "DPI-C" function void ipr_desc_set_nco(inout int unsigned desc[256], input int nco);
+  import "DPI-C" function int ipr_desc_set_k(inout int unsigned desc[256], input int k);
   import "DPI-C" function int ipr_desc_set_bin(inout int unsigned desc[256], input int fo,
                                                input int bin);
   import "DPI-C" function int ipr_desc_set_root(inout int unsigned desc[256], input int slot,
@@ -60,9 +61,18 @@ package ipr_tb_pkg;
   import "DPI-C" function int ipr_model_run(input int unsigned desc[256], input int dindex,
                                             input int alpha, input int beta, input int mode,
                                             output int unsigned recs[1088]);
+  import "DPI-C" function int ipr_model_run_gamma(input int unsigned desc[256], input int dindex,
+                                                  input int alpha, input int beta,
+                                                  input int gamma, input int mode,
+                                                  output int unsigned recs[1088]);
+  import "DPI-C" function int ipr_model_last_half();
   import "DPI-C" function int ipr_model_error_records(input int unsigned desc[256],
                                                       input int dindex, input int reason,
                                                       output int unsigned recs[1088]);
+
+  import "DPI-C" function int unsigned ipr_rec_field(input int unsigned rec[136],
+                                                     input string name);
+  import "DPI-C" function int ipr_rec_cancelled(input int unsigned rec[136], input int p);
 
   typedef int unsigned desc_t[256];
   typedef int unsigned recs_t[1088];
@@ -127,6 +137,7 @@ package ipr_tb_pkg;
   localparam bit [11:0] REG_LIMIT_LONG = 12'h06C;
   localparam bit [11:0] REG_TIMING_OFFSET = 12'h070;
   localparam bit [11:0] REG_FABRIC_ALLOW = 12'h074;
+  localparam bit [11:0] REG_GAMMA = 12'h078;
   localparam bit [11:0] REG_ACT_BASE = 12'h080;
   localparam bit [11:0] REG_CNT_ACCEPT = 12'h0A0;
   localparam bit [11:0] REG_CNT_REJECT = 12'h0A4;
@@ -177,6 +188,8 @@ package ipr_tb_pkg;
   localparam int LIMIT_SHORT_RESET = 24576;
   localparam int LIMIT_LONG_RESET = 73728;
   localparam int FABRIC_RESET = 4096;
+  localparam int GAMMA_RESET = 'h006400;
+  localparam int K_MAX = 4;
 
   // filter support after the last kept sample, by decimation
   function automatic int support_of(int unsigned desc[256]);

@@ -37,6 +37,19 @@ module ipr_tb_top
   `include "ipr_t_data_independence.svh"
   `include "ipr_t_data_independence_wide.svh"
   `include "ipr_t_data_independence_long.svh"
+  `include "ipr_t_sic_skirt.svh"
+  `include "ipr_t_sic_shift.svh"
+  `include "ipr_t_sic_gamma.svh"
+  `include "ipr_t_sic_store_halves.svh"
+  `include "ipr_t_sic_near_far.svh"
+  `include "ipr_t_sic_k_change.svh"
+  `include "ipr_t_sic_stream_gap.svh"
+  `include "ipr_t_sic_reset.svh"
+  `include "ipr_t_sic_full_scale.svh"
+  `include "ipr_t_sic_random.svh"
+  `include "ipr_t_sic_latency_long.svh"
+  `include "ipr_t_sic_latency_short.svh"
+  `include "ipr_t_sic_data_independence.svh"
 
   // the runner names the test in +IPR_TEST
   int selections = 0;
@@ -207,6 +220,54 @@ module ipr_tb_top
   end
   if (ONLY == "" || ONLY == "top_data_independence_long") begin : g_top_data_independence_long
     initial if (selected("top_data_independence_long")) test_data_independence_long();
+  end
+  if (ONLY == "" || ONLY == "top_sic_skirt") begin : g_top_sic_skirt
+    initial if (selected("top_sic_skirt")) test_sic_skirt();
+  end
+  if (ONLY == "" || ONLY == "top_sic_shift") begin : g_top_sic_shift
+    initial if (selected("top_sic_shift")) test_sic_shift();
+  end
+  if (ONLY == "" || ONLY == "top_sic_gamma") begin : g_top_sic_gamma
+    initial if (selected("top_sic_gamma")) test_sic_gamma();
+  end
+  if (ONLY == "" || ONLY == "top_sic_store_halves") begin : g_top_sic_store_halves
+    initial if (selected("top_sic_store_halves")) test_sic_store_halves();
+  end
+  if (ONLY == "" || ONLY == "top_sic_near_far") begin : g_top_sic_near_far
+    initial if (selected("top_sic_near_far")) test_sic_near_far();
+  end
+  if (ONLY == "" || ONLY == "top_sic_k_change") begin : g_top_sic_k_change
+    initial if (selected("top_sic_k_change")) test_sic_k_change();
+  end
+  if (ONLY == "" || ONLY == "top_sic_stream_gap") begin : g_top_sic_stream_gap
+    initial if (selected("top_sic_stream_gap")) test_sic_stream_gap();
+  end
+  if (ONLY == "" || ONLY == "top_sic_soft_reset") begin : g_top_sic_soft_reset
+    initial if (selected("top_sic_soft_reset")) test_sic_reset(1);
+  end
+  if (ONLY == "" || ONLY == "top_sic_hard_reset") begin : g_top_sic_hard_reset
+    initial if (selected("top_sic_hard_reset")) test_sic_reset(0);
+  end
+  if (ONLY == "" || ONLY == "top_sic_full_scale") begin : g_top_sic_full_scale
+    initial if (selected("top_sic_full_scale")) test_sic_full_scale();
+  end
+  if (ONLY == "" || ONLY == "top_sic_random_1") begin : g_top_sic_random_1
+    initial if (selected("top_sic_random_1")) test_sic_random();
+  end
+  if (ONLY == "" || ONLY == "top_sic_random_2") begin : g_top_sic_random_2
+    initial if (selected("top_sic_random_2")) test_sic_random();
+  end
+  if (ONLY == "" || ONLY == "top_sic_random_3") begin : g_top_sic_random_3
+    initial if (selected("top_sic_random_3")) test_sic_random();
+  end
+  if (ONLY == "" || ONLY == "top_sic_latency_long") begin : g_top_sic_latency_long
+    initial if (selected("top_sic_latency_long")) test_sic_latency_long();
+  end
+  if (ONLY == "" || ONLY == "top_sic_latency_short") begin : g_top_sic_latency_short
+    initial if (selected("top_sic_latency_short")) test_sic_latency_short();
+  end
+  if (ONLY == "" || ONLY == "top_sic_data_independence") begin : g_top_sic_data_independence
+    initial if (selected("top_sic_data_independence")) test_sic_data_independence();
   end
 
   initial begin

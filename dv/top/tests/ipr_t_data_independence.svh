@@ -103,6 +103,9 @@ typedef struct {
   bit vary;
 } di_desc_t;
 
+// K of each descriptor of the sequence, zero where not given
+int di_k[$];
+
 // occasions, B response after the last sample and NDET of every record, by run
 ipr_tb_occ di_occs[DI_RUNS][$];
 longint di_response[DI_RUNS][$];
@@ -167,6 +170,7 @@ task automatic di_run(di_desc_t seq[$], int seed, int cookie);
                         seq[n].fdm_log2, seq[n].smask, cookie + n, SFN0, 0, 0, 0, seq[n].root,
                         seq[n].ncs, seq[n].npre);
       if (seq[n].alias_every != 0) di_alias(desc, seq[n].alias_every);
+      if (n < di_k.size()) env.set_k(desc, di_k[n]);
       while (!place_tight(desc, slot, reference, seq[n].scs)) slot++;
       reference = order_reference(desc);
       slot = env.rx.slot_of_time(reference, 62);
