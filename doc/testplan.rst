@@ -78,6 +78,50 @@ its own index, and every record acknowledged within the bound of
      - Occasions of 8,192-point forward transforms followed as closely as
        the order rule allows by 2,048- and 4,096-point ones, each record
        checked against the model's bound.
+   * - ``top_sic_skirt``
+     - Successive cancellation with K = 1 of a UE on the last bin of its
+       window, 40 dB over the first search's noise, with delay errors up to
+       an eighth of a bin and with a second path at -6 dB one bin later,
+       in the next window. Only the UE's own preamble may be detected.
+   * - ``top_sic_shift``
+     - A dominant cancelled preamble whose removal changes the
+       normalisation shift, so the first search's exponent (``EXP1``) and
+       the second's differ.
+   * - ``top_sic_gamma``
+     - γ of 25 dB, above 4L/3, committed through ``GAMMA``. One strong
+       preamble on each of four roots in turn must be cancelled, although
+       it stands less than γ over the frequency occasion's noise.
+   * - ``top_sic_store_halves``
+     - Back-to-back two-symbol A1 occasions at 30 kHz, FDM 8, 8 streams,
+       4 roots, K = 4, with ``LIMIT_SHORT`` raised. The occasions whose
+       store half is released too late are ``BUDGET`` under the raised
+       limit, and the store checkers see no overwrite.
+   * - ``top_sic_near_far``, ``top_sic_k_change``, ``top_sic_stream_gap``,
+       ``top_sic_full_scale``
+     - Two preambles of one root 20 dB apart with K = 2, K changing between
+       back-to-back C0 occasions and between occasions with and without
+       cancellation, a stream gap in an occasion with K = 4, and clipped
+       input with K = 4.
+   * - ``top_sic_soft_reset``, ``top_sic_hard_reset``
+     - Soft reset and ``rst_n`` in the cancellation phase of an FDM 8
+       occasion with K = 4, placed by the terms of the bound, each followed
+       by a register access in the first cycle after it, the cancellation
+       level's reset or surviving value, and occasions with cancellation.
+   * - ``top_sic_random_1`` to ``_3``
+     - The random short occasions of ``top_random_1`` with K drawn from 0
+       to 4 for each descriptor and up to six UEs.
+   * - ``top_sic_latency_long``, ``top_sic_latency_short``
+     - The latency targets with K = 4, every record against its bound and
+       the stage checkers on every term: format 0, FDM 1, 8 streams,
+       8 roots within 73,728 clocks, and 14 back-to-back short occasions
+       at 30 kHz, L = 139, FDM 2, 8 streams, 4 roots within 24,576 clocks,
+       all accepted under the reset limits and fabric allowance. Each
+       prints a ``MEASURE`` line with the worst record time and the bound.
+   * - ``top_sic_data_independence``
+     - Six descriptors with K = 1 to 4 run as in ``top_data_independence``.
+       The model cancels nothing on noise and exactly K preambles of every
+       frequency occasion on strong preambles, and every record time is the
+       same in the three runs.
 
 Units
 -----
