@@ -11,7 +11,7 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 BUILD = os.path.join(os.environ.get("BUILD_DIR", os.path.join(ROOT, "build")), "model")
-SOURCES = ["ipr_desc.c", "ipr_dsp.c", "ipr_gen.c", "ipr_model.c", "ipr_timing.c",
+SOURCES = ["ipr_desc.c", "ipr_dsp.c", "ipr_gen.c", "ipr_model.c", "ipr_timing.c", "ipr_cancel.c",
            "ipr_rx.c", "ipr_fixed.c"]
 LENGTHS = [139, 571, 839, 1151]
 

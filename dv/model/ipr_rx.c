@@ -2,6 +2,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "ipr_cancel.h"
 #include "ipr_detect.h"
 #include "ipr_fixed.h"
 
@@ -122,6 +123,7 @@ typedef struct {
     int bin;
     double power;
     double t256;
+    double x256;
     int removed;
 } peak_t;
 
@@ -305,6 +307,7 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
             pk->bin = best_bin;
             pk->power = best;
             pk->removed = 0;
+            pk->x256 = x256;
             pk->t256 = rel > 0.0 ? rel : 0.0;
 
             /* peaks near the end move to the next window */
@@ -361,11 +364,42 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
         }
     }
 
+    /* skirts of the cancelled peaks */
+    for (k = 0; k < c->ncanc; k++) {
+        double p_c = c->canc_power[k];
+        if (c->canc_root[k] != pf->root_slot)
+            continue;
+        if (fixed) {
+            int sh = c->canc_exp[k] - pf->exponent;
+            if (sh >= 0)
+                p_c = fmin(4294967295.0, ldexp(p_c, sh));
+            else
+                p_c = -sh >= 32 ? 0.0 : (double)((unsigned long long)p_c >> -sh);
+        }
+        for (i = 0; i < npeak; i++) {
+            peak_t *pk = &peaks[i];
+            int dist = abs(pk->bin - c->canc_bin[k]);
+            int x;
+            if (m_size - dist < dist)
+                dist = m_size - dist;
+            x = (int)(((long long)dist * c->length) >> c->log2m);
+            if (x == 0)
+                pk->removed = 1;
+            else if (fixed && pk->power < (double)(((unsigned long long)p_c * (unsigned)leak_entry(x)) >> 16))
+                pk->removed = 1;
+            else if (!fixed && pk->power < p_c * leak_exact(x))
+                pk->removed = 1;
+        }
+    }
+
     /* decisions */
     for (k = 0; k < 64; k++) {
         out->det[k] = 0;
         out->power[k] = 0.0;
         out->delay[k] = 0.0;
+        out->bin[k] = 0;
+        out->x256[k] = 0.0;
+        out->kind[k] = 0;
     }
     for (i = 0; i < npeak; i++) {
         const peak_t *pk = &peaks[i];
@@ -380,6 +414,9 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
                 best = j;
         out->det[pre] = 1;
         out->power[pre] = peaks[best].power;
+        out->bin[pre] = peaks[best].bin;
+        out->x256[pre] = peaks[best].x256;
+        out->kind[pre] = peaks[best].found_by % 3;
         if (fixed) {
             long long t256 = (long long)peaks[best].t256;
             int f = c->log2n;
@@ -469,6 +506,7 @@ static void det_context(const ipr_desc_t *d, int alpha, int beta, ipr_det_ctx *c
     c->beta = beta;
     c->npre = d->npre;
     c->pre = d->pre;
+    c->ncanc = 0;
     for (k = 0; k <= 128; k++)
         c->bias[k] = fixed ? ipr_bias_entry(d->length, d->ifft_n, k) : 0;
 }
@@ -639,6 +677,184 @@ static void finish_record(const ipr_desc_t *d, int fo, const ipr_det_result *res
     put(&rec[0], 22, 16, (unsigned)ndet);
 }
 
+/* selection of the K strongest candidates of one frequency occasion */
+static int select_slots(const ipr_desc_t *d, const ipr_det_result *res, const int *exps,
+                        int e_rec, int gamma, int fixed, int *slot_pre)
+{
+    int cand[64];
+    double rank[64];
+    int ncand = 0;
+    int p;
+    int a;
+    int b;
+
+    for (p = 0; p < d->npre; p++) {
+        const ipr_det_result *rr = &res[d->pre[p].root];
+        int e_p = exps[d->pre[p].root];
+
+        if (!rr->det[p] || rr->kind[p] != 0)
+            continue;
+        if (fixed) {
+            unsigned long long t_gamma =
+                ((unsigned long long)gamma * (unsigned long long)rr->noise) >> 8;
+            int sh = e_rec - e_p;
+            if ((unsigned long long)rr->power[p] < t_gamma)
+                continue;
+            rank[ncand] = sh >= 32 ? 0.0 : (double)((unsigned long long)rr->power[p] >> sh);
+        } else {
+            if (rr->power[p] < gamma / 256.0 * rr->noise)
+                continue;
+            rank[ncand] = rr->power[p];
+        }
+        cand[ncand++] = p;
+    }
+
+    /* stable order, so a tie keeps the lower preamble first */
+    for (a = 1; a < ncand; a++)
+        for (b = a; b > 0 && rank[b] > rank[b - 1]; b--) {
+            double t = rank[b];
+            int q = cand[b];
+            rank[b] = rank[b - 1];
+            cand[b] = cand[b - 1];
+            rank[b - 1] = t;
+            cand[b - 1] = q;
+        }
+    for (a = 0; a < ncand && a < d->k; a++)
+        slot_pre[a] = cand[a];
+    return a;
+}
+
+/* first-search entries of the selected preambles into the second search's record */
+static void merge_record(const unsigned int *first, const int *slot_pre, int nsel,
+                         unsigned int *rec)
+{
+    int ndet = 0;
+    int j;
+    int p;
+
+    for (j = 0; j < nsel; j++) {
+        p = slot_pre[j];
+        rec[8 + 2 * p] = first[8 + 2 * p] | 2u;
+        rec[9 + 2 * p] = first[9 + 2 * p];
+    }
+    rec[6] = first[4];
+    rec[7] = first[5] & 0xffu;
+    for (p = 0; p < 64; p++)
+        ndet += (int)(rec[8 + 2 * p] & 1u);
+    put(&rec[0], 22, 16, (unsigned)ndet);
+}
+
+/* cancelled peaks that the second search holds off */
+static void set_cancelled(ipr_det_ctx *ctx, const ipr_desc_t *d, const ipr_det_result *res,
+                          const int *exps, const int *slot_pre, int nsel)
+{
+    int j;
+
+    ctx->ncanc = nsel;
+    for (j = 0; j < nsel; j++) {
+        int p = slot_pre[j];
+        int r = d->pre[p].root;
+        ctx->canc_root[j] = r;
+        ctx->canc_bin[j] = res[r].bin[p];
+        ctx->canc_power[j] = res[r].power[p];
+        ctx->canc_exp[j] = exps[r];
+    }
+}
+
+/* cancellation in the double-precision spectra of one frequency occasion */
+static void cancel_double(const ipr_desc_t *d, int f, ipr_cplx *spec, int ns,
+                          const int *slot_pre, int nsel, const ipr_det_result *res,
+                          ipr_cplx *work)
+{
+    int n = d->fft_n;
+    int length = d->length;
+    double *re = (double *)work;
+    double *im = re + length;
+    int hit[IPR_MAX_K];
+    int root[IPR_MAX_K];
+    double pos[IPR_MAX_K];
+    int i;
+    int j;
+    int k;
+
+    for (j = 0; j < nsel; j++) {
+        int p = slot_pre[j];
+        hit[j] = 1;
+        root[j] = d->root[d->pre[p].root];
+        pos[j] = res[d->pre[p].root].x256[p];
+    }
+    for (i = 0; i < ns; i++) {
+        ipr_cplx *y = spec + (size_t)i * n;
+        for (k = 0; k < length; k++) {
+            ipr_cplx v = y[((d->bin[f] + k) % n + n) % n];
+            re[k] = v.re;
+            im[k] = v.im;
+        }
+        ipr_cancel_double(length, log2_of(d->ifft_n), nsel, hit, root, pos, re, im);
+        for (k = 0; k < length; k++) {
+            ipr_cplx *v = &y[((d->bin[f] + k) % n + n) % n];
+            v->re = re[k];
+            v->im = im[k];
+        }
+    }
+}
+
+/* cancellation in the store words of one frequency occasion */
+static void cancel_fixed(const ipr_desc_t *d, int ns, const int *slot_pre, int nsel,
+                         const ipr_det_result *res, int *raw_i, int *raw_q)
+{
+    int log2m = log2_of(d->ifft_n);
+    long long span = 1LL << (log2m + 8);
+    int hit[IPR_MAX_K];
+    int root[IPR_MAX_K];
+    unsigned pos[IPR_MAX_K];
+    int i;
+    int j;
+
+    for (j = 0; j < nsel; j++) {
+        int p = slot_pre[j];
+        long long x = (long long)res[d->pre[p].root].x256[p];
+        hit[j] = 1;
+        root[j] = d->root[d->pre[p].root];
+        pos[j] = (unsigned)(((x % span) + span) % span);
+    }
+    for (i = 0; i < ns; i++)
+        ipr_cancel_fixed(d->length, log2m, nsel, hit, root, pos, raw_i + i * d->length,
+                         raw_q + i * d->length);
+}
+
+ipr_sic_probe_t ipr_sic_probe[2][IPR_MAX_FO];
+ipr_det_result ipr_first_double[IPR_MAX_FO][64];
+ipr_det_result ipr_first_fixed[IPR_MAX_FO][64];
+
+static void probe_first(int mode, int f, const ipr_desc_t *d, const ipr_det_result *res,
+                        const int *slot_pre, int nsel)
+{
+    ipr_sic_probe_t *pr = &ipr_sic_probe[mode][f];
+    int j;
+
+    pr->nsel = nsel;
+    for (j = 0; j < nsel; j++) {
+        int p = slot_pre[j];
+        pr->pre[j] = p;
+        pr->bin[j] = res[d->pre[p].root].bin[p];
+        pr->first[j] = res[d->pre[p].root].power[p];
+        pr->second[j] = 0.0;
+    }
+}
+
+/* second-search power at the bin of each cancelled peak, at the first search's exponent */
+static void probe_second(int mode, int f, const ipr_desc_t *d, int r, const double *prof,
+                         int e_2, const int *slot_pre, int nsel, const int *first_exps)
+{
+    ipr_sic_probe_t *pr = &ipr_sic_probe[mode][f];
+    int j;
+
+    for (j = 0; j < nsel; j++)
+        if (d->pre[slot_pre[j]].root == r)
+            pr->second[j] = ldexp(prof[pr->bin[j]], e_2 - first_exps[r]);
+}
+
 /* detector results of the double mode, kept for the accuracy program */
 ipr_det_result ipr_last_double[IPR_MAX_FO][64];
 ipr_det_result ipr_last_fixed[IPR_MAX_FO][64];
@@ -689,31 +905,53 @@ int ipr_rx_double(const ipr_desc_t *d, int seq_start, int alpha, int beta,
     det_context(d, alpha, beta, &ctx, 0);
     memset(exps, 0, sizeof(exps));
     for (f = 0; f < d->nfo; f++) {
-        for (r = 0; r < d->nroot; r++) {
-            ipr_profile pf;
-            root_exact(length, d->root[r], root);
-            memset(prof, 0, sizeof(double) * (size_t)m);
-            for (i = 0; i < ns; i++) {
-                const ipr_cplx *y = spec + (size_t)i * n;
-                memset(work, 0, sizeof(ipr_cplx) * (size_t)m);
-                for (k = 0; k < length; k++) {
-                    ipr_cplx v = y[((d->bin[f] + k) % n + n) % n];
-                    work[k].re = v.re * root[k].re + v.im * root[k].im;
-                    work[k].im = v.im * root[k].re - v.re * root[k].im;
-                }
-                ipr_fft(work, m, 1);
-                for (k = 0; k < m; k++)
-                    prof[k] += work[k].re * work[k].re + work[k].im * work[k].im;
+        unsigned int *rec = recs + f * IPR_REC_WORDS;
+        unsigned int first[IPR_REC_WORDS];
+        int slot_pre[IPR_MAX_K];
+        int nsel = 0;
+        int pass;
+
+        ctx.ncanc = 0;
+        ipr_sic_probe[IPR_MODE_DOUBLE][f].nsel = 0;
+        for (pass = 0; pass <= (d->k > 0); pass++) {
+            if (pass == 1) {
+                memcpy(first, rec, sizeof(first));
+                memcpy(ipr_first_double[f], ipr_last_double[f], sizeof(ipr_first_double[f]));
+                nsel = select_slots(d, ipr_first_double[f], exps, 0, gamma, 0, slot_pre);
+                set_cancelled(&ctx, d, ipr_first_double[f], exps, slot_pre, nsel);
+                probe_first(IPR_MODE_DOUBLE, f, d, ipr_first_double[f], slot_pre, nsel);
+                cancel_double(d, f, spec, ns, slot_pre, nsel, ipr_first_double[f], work);
             }
-            pf.root_slot = r;
-            pf.exponent = 0;
-            pf.power = prof;
-            pf.sum = 0.0;
-            for (k = 0; k < m; k++)
-                pf.sum += prof[k];
-            ipr_detect_profile(&ctx, &pf, 0, &ipr_last_double[f][r]);
+            for (r = 0; r < d->nroot; r++) {
+                ipr_profile pf;
+                root_exact(length, d->root[r], root);
+                memset(prof, 0, sizeof(double) * (size_t)m);
+                for (i = 0; i < ns; i++) {
+                    const ipr_cplx *y = spec + (size_t)i * n;
+                    memset(work, 0, sizeof(ipr_cplx) * (size_t)m);
+                    for (k = 0; k < length; k++) {
+                        ipr_cplx v = y[((d->bin[f] + k) % n + n) % n];
+                        work[k].re = v.re * root[k].re + v.im * root[k].im;
+                        work[k].im = v.im * root[k].re - v.re * root[k].im;
+                    }
+                    ipr_fft(work, m, 1);
+                    for (k = 0; k < m; k++)
+                        prof[k] += work[k].re * work[k].re + work[k].im * work[k].im;
+                }
+                pf.root_slot = r;
+                pf.exponent = 0;
+                pf.power = prof;
+                pf.sum = 0.0;
+                for (k = 0; k < m; k++)
+                    pf.sum += prof[k];
+                ipr_detect_profile(&ctx, &pf, 0, &ipr_last_double[f][r]);
+                if (pass == 1)
+                    probe_second(IPR_MODE_DOUBLE, f, d, r, prof, 0, slot_pre, nsel, exps);
+            }
+            finish_record(d, f, ipr_last_double[f], d->nroot, exps, rec, 0);
         }
-        finish_record(d, f, ipr_last_double[f], d->nroot, exps, recs + f * IPR_REC_WORDS, 0);
+        if (d->k > 0)
+            merge_record(first, slot_pre, nsel, rec);
     }
 
     free(spec);
@@ -746,6 +984,8 @@ int ipr_rx_fixed(const ipr_desc_t *d, int seq_start, int alpha, int beta,
     int *root_q = malloc(sizeof(int) * (size_t)length);
     int *a_i = malloc(sizeof(int) * (size_t)length * 8);
     int *a_q = malloc(sizeof(int) * (size_t)length * 8);
+    int *raw_i = malloc(sizeof(int) * (size_t)length * 8);
+    int *raw_q = malloc(sizeof(int) * (size_t)length * 8);
     int *z_i = malloc(sizeof(int) * (size_t)m);
     int *z_q = malloc(sizeof(int) * (size_t)m);
     int *w_i = malloc(sizeof(int) * (size_t)m);
@@ -762,7 +1002,7 @@ int ipr_rx_fixed(const ipr_desc_t *d, int seq_start, int alpha, int beta,
     int rc = d->nfo;
 
     if (!spec_i || !spec_q || !bx_i || !bx_q || !ring_i || !ring_q || !root_i || !root_q ||
-        !a_i || !a_q || !z_i || !z_q || !w_i || !w_q || !acc || !prof) {
+        !a_i || !a_q || !raw_i || !raw_q || !z_i || !z_q || !w_i || !w_q || !acc || !prof) {
         rc = IPR_ERR_FULL;
         goto done;
     }
@@ -801,89 +1041,112 @@ int ipr_rx_fixed(const ipr_desc_t *d, int seq_start, int alpha, int beta,
 
     det_context(d, alpha, beta, &ctx, 1);
     for (f = 0; f < d->nfo; f++) {
-        /* subcarrier extraction and normalisation per stream */
-        for (i = 0; i < ns; i++) {
-            unsigned orv = 0;
-            int sh;
+        unsigned int *rec = recs + f * IPR_REC_WORDS;
+        unsigned int first[IPR_REC_WORDS];
+        int first_exps[64];
+        int slot_pre[IPR_MAX_K];
+        int nsel = 0;
+        int pass;
+
+        /* subcarrier extraction into the store */
+        for (i = 0; i < ns; i++)
             for (k = 0; k < length; k++) {
                 int b = ((d->bin[f] + k) % n + n) % n;
-                int vi = spec_i[(size_t)i * n + b];
-                int vq = spec_q[(size_t)i * n + b];
-                orv |= (unsigned)(vi >= 0 ? vi : -vi - 1);
-                orv |= (unsigned)(vq >= 0 ? vq : -vq - 1);
-                a_i[i * length + k] = vi;
-                a_q[i * length + k] = vq;
+                raw_i[i * length + k] = spec_i[(size_t)i * n + b];
+                raw_q[i * length + k] = spec_q[(size_t)i * n + b];
             }
-            sh = 17 - ipr_len_bits(orv);
-            for (k = 0; k < length; k++) {
-                long long vi = (long long)a_i[i * length + k] * (1LL << sh);
-                long long vq = (long long)a_q[i * length + k] * (1LL << sh);
-                a_i[i * length + k] = sat((vi + 2) >> 2, 16);
-                a_q[i * length + k] = sat((vq + 2) >> 2, 16);
+
+        ctx.ncanc = 0;
+        ipr_sic_probe[IPR_MODE_FIXED][f].nsel = 0;
+        for (pass = 0; pass <= (d->k > 0); pass++) {
+            if (pass == 1) {
+                memcpy(first, rec, sizeof(first));
+                memcpy(first_exps, exps, sizeof(first_exps));
+                memcpy(ipr_first_fixed[f], ipr_last_fixed[f], sizeof(ipr_first_fixed[f]));
+                nsel = select_slots(d, ipr_first_fixed[f], first_exps, (signed char)(first[5] & 0xffu),
+                                    gamma, 1, slot_pre);
+                set_cancelled(&ctx, d, ipr_first_fixed[f], first_exps, slot_pre, nsel);
+                probe_first(IPR_MODE_FIXED, f, d, ipr_first_fixed[f], slot_pre, nsel);
+                cancel_fixed(d, ns, slot_pre, nsel, ipr_first_fixed[f], raw_i, raw_q);
             }
-            a_exp[i] = sat((long long)spec_exp[i] - sh + 1, 8);
-        }
 
-        for (r = 0; r < d->nroot; r++) {
-            ipr_profile pf;
-            int e_run = 0;
-            double total = 0.0;
-
-            ipr_fx_root(length, d->root[r], root_i, root_q);
+            /* normalisation per stream */
             for (i = 0; i < ns; i++) {
-                int e_i;
-                int t_i;
-                for (k = 0; k < m; k++) {
-                    z_i[k] = 0;
-                    z_q[k] = 0;
-                }
+                int sh = ipr_cancel_shift(length, raw_i + i * length, raw_q + i * length);
                 for (k = 0; k < length; k++) {
-                    long long ai = a_i[i * length + k];
-                    long long aq = a_q[i * length + k];
-                    long long p_i = ai * root_i[k] + aq * root_q[k];
-                    long long p_q = aq * root_i[k] - ai * root_q[k];
-                    z_i[k] = sat((p_i + (1 << 13)) >> 14, 18);
-                    z_q[k] = sat((p_q + (1 << 13)) >> 14, 18);
+                    long long vi = (long long)raw_i[i * length + k] * (1LL << sh);
+                    long long vq = (long long)raw_q[i * length + k] * (1LL << sh);
+                    a_i[i * length + k] = sat((vi + 2) >> 2, 16);
+                    a_q[i * length + k] = sat((vq + 2) >> 2, 16);
                 }
-                e_i = a_exp[i] + ipr_fx_fft(z_i, z_q, log2m, 1, w_i, w_q);
-                e_i = (signed char)(unsigned char)(e_i & 0xff);
-                t_i = 2 * e_i + 6;
-                for (k = 0; k < m; k++) {
-                    unsigned long long pw = (unsigned long long)((long long)w_i[k] * w_i[k] + (long long)w_q[k] * w_q[k]);
-                    int shift_p;
-                    unsigned long long term;
-                    if (i == 0) {
-                        shift_p = t_i - 2 * e_i;
-                        acc[k] = shift_p >= 37 ? 0 : (pw + (1ULL << (shift_p - 1))) >> shift_p;
-                    } else {
-                        int e_new = t_i > e_run ? t_i : e_run;
-                        int shift_a = e_new - e_run;
-                        unsigned long long prev = acc[k];
-                        unsigned long long sum;
-                        if (shift_a >= 37)
-                            prev = 0;
-                        else if (shift_a > 0)
-                            prev = (prev + (1ULL << (shift_a - 1))) >> shift_a;
-                        shift_p = e_new - 2 * e_i;
-                        term = shift_p >= 37 ? 0 : (pw + (1ULL << (shift_p - 1))) >> shift_p;
-                        sum = prev + term;
-                        acc[k] = sum > 0xffffffffull ? 0xffffffffull : sum;
+                a_exp[i] = sat((long long)spec_exp[i] - sh + 1, 8);
+            }
+
+            for (r = 0; r < d->nroot; r++) {
+                ipr_profile pf;
+                int e_run = 0;
+                double total = 0.0;
+
+                ipr_fx_root(length, d->root[r], root_i, root_q);
+                for (i = 0; i < ns; i++) {
+                    int e_i;
+                    int t_i;
+                    for (k = 0; k < m; k++) {
+                        z_i[k] = 0;
+                        z_q[k] = 0;
                     }
+                    for (k = 0; k < length; k++) {
+                        long long ai = a_i[i * length + k];
+                        long long aq = a_q[i * length + k];
+                        long long p_i = ai * root_i[k] + aq * root_q[k];
+                        long long p_q = aq * root_i[k] - ai * root_q[k];
+                        z_i[k] = sat((p_i + (1 << 13)) >> 14, 18);
+                        z_q[k] = sat((p_q + (1 << 13)) >> 14, 18);
+                    }
+                    e_i = a_exp[i] + ipr_fx_fft(z_i, z_q, log2m, 1, w_i, w_q);
+                    e_i = (signed char)(unsigned char)(e_i & 0xff);
+                    t_i = 2 * e_i + 6;
+                    for (k = 0; k < m; k++) {
+                        unsigned long long pw = (unsigned long long)((long long)w_i[k] * w_i[k] + (long long)w_q[k] * w_q[k]);
+                        int shift_p;
+                        unsigned long long term;
+                        if (i == 0) {
+                            shift_p = t_i - 2 * e_i;
+                            acc[k] = shift_p >= 37 ? 0 : (pw + (1ULL << (shift_p - 1))) >> shift_p;
+                        } else {
+                            int e_new = t_i > e_run ? t_i : e_run;
+                            int shift_a = e_new - e_run;
+                            unsigned long long prev = acc[k];
+                            unsigned long long sum;
+                            if (shift_a >= 37)
+                                prev = 0;
+                            else if (shift_a > 0)
+                                prev = (prev + (1ULL << (shift_a - 1))) >> shift_a;
+                            shift_p = e_new - 2 * e_i;
+                            term = shift_p >= 37 ? 0 : (pw + (1ULL << (shift_p - 1))) >> shift_p;
+                            sum = prev + term;
+                            acc[k] = sum > 0xffffffffull ? 0xffffffffull : sum;
+                        }
+                    }
+                    e_run = i == 0 ? t_i : (t_i > e_run ? t_i : e_run);
                 }
-                e_run = i == 0 ? t_i : (t_i > e_run ? t_i : e_run);
+                for (k = 0; k < m; k++) {
+                    prof[k] = (double)acc[k];
+                    total += prof[k];
+                }
+                pf.root_slot = r;
+                pf.exponent = sat(e_run, 8);
+                pf.power = prof;
+                pf.sum = total;
+                exps[r] = pf.exponent;
+                ipr_detect_profile(&ctx, &pf, 1, &ipr_last_fixed[f][r]);
+                if (pass == 1)
+                    probe_second(IPR_MODE_FIXED, f, d, r, prof, pf.exponent, slot_pre, nsel, first_exps);
             }
-            for (k = 0; k < m; k++) {
-                prof[k] = (double)acc[k];
-                total += prof[k];
-            }
-            pf.root_slot = r;
-            pf.exponent = sat(e_run, 8);
-            pf.power = prof;
-            pf.sum = total;
-            exps[r] = pf.exponent;
-            ipr_detect_profile(&ctx, &pf, 1, &ipr_last_fixed[f][r]);
+            finish_record(d, f, ipr_last_fixed[f], d->nroot, exps, rec, 1);
         }
-        finish_record(d, f, ipr_last_fixed[f], d->nroot, exps, recs + f * IPR_REC_WORDS, 1);
+        if (d->k > 0)
+            merge_record(first, slot_pre, nsel, rec);
     }
 
 done:
@@ -897,6 +1160,8 @@ done:
     free(root_q);
     free(a_i);
     free(a_q);
+    free(raw_i);
+    free(raw_q);
     free(z_i);
     free(z_q);
     free(w_i);
