@@ -5,7 +5,7 @@ MODEL_HDR   := $(wildcard $(MODEL_DIR)/*.h)
 MODEL_CC    ?= cc
 MODEL_CFLAGS ?= -O2 -std=c99 -Wall -Wextra
 
-.PHONY: model-test model-check model-accuracy
+.PHONY: model-test model-check model-accuracy model-sic-test model-cancel
 
 $(MODEL_BUILD)/test_model: $(MODEL_DIR)/test_model.c $(MODEL_SRC) $(MODEL_HDR)
 	mkdir -p $(MODEL_BUILD)
@@ -15,6 +15,14 @@ $(MODEL_BUILD)/accuracy: $(MODEL_DIR)/accuracy.c $(MODEL_SRC) $(MODEL_HDR)
 	mkdir -p $(MODEL_BUILD)
 	$(MODEL_CC) $(MODEL_CFLAGS) -I$(MODEL_DIR) -o $@ $(MODEL_DIR)/accuracy.c $(MODEL_SRC) -lm
 
+$(MODEL_BUILD)/test_cancel: $(MODEL_DIR)/test_cancel.c $(MODEL_SRC) $(MODEL_HDR)
+	mkdir -p $(MODEL_BUILD)
+	$(MODEL_CC) $(MODEL_CFLAGS) -I$(MODEL_DIR) -o $@ $(MODEL_DIR)/test_cancel.c $(MODEL_SRC) -lm
+
+$(MODEL_BUILD)/cancel: $(MODEL_DIR)/cancel.c $(MODEL_SRC) $(MODEL_HDR)
+	mkdir -p $(MODEL_BUILD)
+	$(MODEL_CC) $(MODEL_CFLAGS) -I$(MODEL_DIR) -o $@ $(MODEL_DIR)/cancel.c $(MODEL_SRC) -lm
+
 model-test: $(MODEL_BUILD)/test_model
 	$(MODEL_BUILD)/test_model
 
@@ -23,3 +31,9 @@ model-check:
 
 model-accuracy: $(MODEL_BUILD)/accuracy
 	$(MODEL_BUILD)/accuracy
+
+model-sic-test: $(MODEL_BUILD)/test_cancel
+	$(MODEL_BUILD)/test_cancel
+
+model-cancel: $(MODEL_BUILD)/cancel
+	$(MODEL_BUILD)/cancel
