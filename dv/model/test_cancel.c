@@ -394,7 +394,7 @@ static void test_bounds(void)
 
     /* L = 139 at 30 kHz, two frequency occasions, 8 streams, 4 roots */
     desc_139(d, 1, 0xff, 1, 0, 4, 0);
-    roots = ipr_desc_set_preambles(d, 1, 9, 60);
+    roots = ipr_desc_set_preambles(d, 1, 8, 64);
     expect("bound 139 roots", roots, 4);
     for (k = 0; k <= 4; k += 4) {
         ipr_desc_set_k(d, k);
