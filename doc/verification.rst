@@ -1120,3 +1120,171 @@ for L = 139, so that slots 2 and 5 both held root 69). A UE on preamble 52
 was then also detected on preamble 22, which has the same cyclic shift, with
 an error of 311 samples. Such a descriptor is a software error, and the run
 now draws the first root again.
+
+Successive cancellation
+-----------------------
+
+The reference model runs an occasion with ``K`` above zero in both modes as
+the interface and the arithmetic describe it. The first search keeps, for
+each detected preamble, the bin, the refined position and the window kind of
+its strongest kept peak, and the selection takes its candidates from these
+and from the noise floor of each preamble's own profile. The cancellation
+calls the canceller's reference functions, the same ones that the canceller's
+unit testbench uses, on the 18-bit store words (fixed point) or on the
+double-precision spectra. The residual is normalised again, and the second
+search applies the skirt rule before it takes the strongest kept peak of each
+preamble. The record is the merge of the two. Admission decodes ``K``,
+adds the terms of the second search to the bound and assigns the store
+halves with their release rule. With ``K`` = 0 the records of 60 random
+occasions in both modes and the decisions and bounds of 600 admissions were
+compared with the model before these changes and were identical.
+
+``make model-sic-test`` checks the model against fixed cases:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Case
+     - Check
+   * - Field
+     - ``K`` = 0 to 4 accepted, 5 to 7 ``INVALID``. With ``K`` = 0, γ has no
+       effect and words 6 and 7 and every ``CANCELLED`` bit are zero.
+   * - Dominant preamble
+     - A preamble 45 dB above the noise is cancelled and the exponent falls
+       (36 to 28 in fixed point). Its entry, ``NOISE1`` and ``EXP1`` equal
+       the record of ``K`` = 0, so ``POWER`` is read at ``EXP1``.
+   * - γ and the own profile
+     - L = 139, four roots, one preamble 40 dB above the noise and
+       γ = 186.3, above 4L/3. The preamble is selected, although its power
+       is below γ times the mean noise floor of the other three roots.
+   * - Skirt
+     - One path on the last bin of a window, at five offsets from -1/4 to
+       1/4 bin (estimate errors of 0.06 to 0.38 bin), and a second path one
+       bin later at -6 dB, in the next preamble's window. No entry for the
+       next preamble. Without the skirt rule all five offsets fail.
+   * - Two on one root
+     - Two preambles 20 dB apart on one root with ``K`` = 2. With the
+       default γ the weaker one is no candidate, because the skirt of the
+       stronger one sets its noise floor (12.4 dB), and it is reported by the
+       second search. With γ = 4 both are cancelled.
+   * - Bound
+     - The bound of an occasion on an empty schedule equals the formula of
+       :doc:`timing` and stays within its limit (table below).
+   * - Store halves
+     - Halves alternate, L = 839 with FDM 8 takes both, and the third of
+       three occasions behind a long correlator queue is rejected with
+       ``BUDGET`` by the release rule while the limits are at their maximum.
+
+.. list-table:: Latency bound of one occasion, in clocks
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Occasion
+     - ``K`` = 0
+     - ``K`` = 4
+     - Limit
+   * - Format 0, FDM 1, 8 streams, 8 roots, 64 preambles
+     - 27,116
+     - 53,408
+     - 73,728
+   * - L = 139, 30 kHz, FDM 2, 8 streams, 4 roots, 64 preambles
+     - 10,283
+     - 18,606
+     - 24,576
+
+Both include the default fabric allowance of 4,096 clocks.
+
+``make model-cancel`` measures two targets and fails when one is missed. It
+takes about 13 seconds. The first is the cancellation depth: a single-path
+preamble 30 dB above the noise in its band, on one stream with ``K`` = 1, at
+32 fractional delays from 5 to 5 31/32 bins. The power at the first search's
+peak bin in the second search, brought to the first search's exponent, must
+be at least 20 dB below the first search's peak.
+
+.. list-table:: Cancellation depth in dB over 32 delays
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Mode
+     - Min, fixed
+     - Median, fixed
+     - Min, double
+     - Median, double
+   * - L = 139, 15 kHz
+     - 57.4
+     - 70.8
+     - 57.3
+     - 75.9
+   * - L = 139, 30 kHz
+     - 54.1
+     - 67.7
+     - 59.3
+     - 75.3
+   * - L = 571, 30 kHz
+     - 58.5
+     - 73.7
+     - 65.7
+     - 82.2
+   * - L = 839, 1.25 kHz
+     - 52.0
+     - 63.6
+     - 59.2
+     - 70.4
+   * - L = 839, 5 kHz
+     - 51.9
+     - 67.2
+     - 67.6
+     - 79.4
+   * - L = 1151, 15 kHz
+     - 56.7
+     - 73.4
+     - 68.4
+     - 82.1
+
+The depth is bounded by the noise at the peak bin, which lies about 50 dB
+below a peak of this level, so every mode meets the target with a wide
+margin.
+
+The second target is near-far resolution. With L = 139 at 30 kHz, one stream
+and ten preambles on each of two roots, 100 draws place a preamble 40 dB
+above the noise on the first root and a weaker one on the second, each on a
+random preamble of its root at a random delay up to 0.6 of its window. The
+ratio is chosen in the double-precision mode with ``K`` = 0: from -6 dB down
+in 1 dB steps, the first ratio at which the single search finds the weak
+preamble in at most 10 of the draws. The leakage of the strong preamble
+raises the noise floor of the other root, and the single search found the
+weak one in 100, 100, 97, 90, 73, 61, 43, 27, 13 and 7 draws from -6 to
+-15 dB, so the ratio is -15 dB. With ``K`` = 1 the weak preamble must be
+found in at least 90 draws, and the strong one must be reported as cancelled
+in every draw.
+
+.. list-table:: Near-far at -15 dB, 100 draws
+   :header-rows: 1
+   :widths: 20 10 25 25 20
+
+   * - Model
+     - ``K``
+     - Weak found
+     - Strong reported
+     - Other entries
+   * - Fixed
+     - 0
+     - 7
+     - 100
+     - 0
+   * - Fixed
+     - 1
+     - 100
+     - 100
+     - 0
+   * - Double
+     - 0
+     - 7
+     - 100
+     - 0
+   * - Double
+     - 1
+     - 100
+     - 100
+     - 0
