@@ -103,8 +103,10 @@ typedef struct {
   bit vary;
 } di_desc_t;
 
-// K of each descriptor of the sequence, zero where not given
+// K of each descriptor of the sequence, zero where not given, and a cancellation level
+// committed before each run when not negative
 int di_k[$];
+int di_gamma = -1;
 
 // occasions, B response after the last sample and NDET of every record, by run
 ipr_tb_occ di_occs[DI_RUNS][$];
@@ -159,6 +161,11 @@ task automatic di_run(di_desc_t seq[$], int seed, int cookie);
     ipr_gen_reset(seed + run);
     ipr_gen_set_noise(-30.0);
     if (run == DI_CLIPPED) ipr_gen_set_gain(24.0);
+    if (di_gamma >= 0) begin
+      env.stage(REG_GAMMA, di_gamma);
+      env.commit();
+      while (env.commit_pending) env.wait_cycles(1000);
+    end
     first_log = env.mem.log.size();
     first_detections = env.detections;
     first_clips = ipr_gen_clip_count();

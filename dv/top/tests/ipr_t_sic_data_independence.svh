@@ -8,8 +8,8 @@ task automatic test_sic_data_independence();
   int fdm_log2[6] = '{1, 2, 0, 1, 0, 0};
   int smask[6] = '{'hFF, 'h0F, 'h33, 'hF0, 'hFF, 'h3C};
   int root[6] = '{37, 11, 129, 70, 23, 100};
-  int ncs[6] = '{8, 13, 13, 8, 4, 8};
-  int npre[6] = '{16, 8, 64, 12, 32, 64};
+  int ncs[6] = '{8, 13, 13, 8, 8, 8};
+  int npre[6] = '{16, 8, 64, 12, 12, 64};
   int k[6] = '{4, 1, 3, 2, 4, 2};
   di_desc_t seq[$];
 
@@ -19,6 +19,10 @@ task automatic test_sic_data_independence();
     di_k.push_back(k[n]);
   end
   env.test_name = "sic_data_independence";
+
+  // a level of 0 dB makes every main-window detection a candidate, so the strong run has more
+  // candidates than K
+  di_gamma = 'h000100;
   di_run(seq, 61, 'hD400);
 
   // no candidate on noise, K cancelled preambles on strong preambles, in the model's records

@@ -3,18 +3,23 @@ localparam int SIC_T_XG = 40;
 localparam int SIC_T_XE = 64;
 localparam int SIC_T_REC = 48;
 
-// C0 at L = 139, FDM 8, 8 streams, 4 roots, K = 4, two UEs on every frequency occasion
-task automatic sic_reset_occasion(int k_slot, int l0, int k, int cookie, output ipr_tb_occ occ);
+localparam int SIC_RESET_LIMIT = 100_000;
+
+// C0 at L = 139, 8 streams, 4 roots, two UEs on every frequency occasion
+task automatic sic_reset_occasion(int k_slot, int l0, int fdm_log2, int k, int cookie,
+                                  output ipr_tb_occ occ);
   int unsigned desc[256];
   int num = env.rx.plan_slot[k_slot];
-  env.make_short(desc, FMT_C0, SCS_30K, 3, 8'hFF, cookie, env.rx.plan_sfn[k_slot], num / 2,
-                 num % 2, l0, 0, -1, 37, 8, 64);
+  env.make_short(desc, FMT_C0, SCS_30K, fdm_log2, 8'hFF, cookie, env.rx.plan_sfn[k_slot],
+                 num / 2, num % 2, l0, 0, -1, 37, 8, 64);
   env.set_k(desc, k);
-  for (int f = 0; f < 8; f++) begin
+  for (int f = 0; f < 1 << fdm_log2; f++) begin
     env.add_ue(desc, f, (7 * f + cookie) % 64, 16.0 * f, -22.0, 8'hFF);
     env.add_ue(desc, f, (7 * f + cookie + 30) % 64, 40.0, -28.0, 8'hFF);
   end
   env.push(desc, occ);
+  if (occ.reason != R_ACCEPT)
+    env.fail($sformatf("testbench: occasion %0d is %s", occ.dindex, reason_name(occ.reason)));
 endtask
 
 // middle of the cancellation phase by the bound's terms: the first search ends where the
@@ -35,10 +40,11 @@ function automatic longint sic_cancel_cycle(ipr_tb_occ occ, int bound0, output l
   return first + t_x / 4;
 endfunction
 
+// FDM 2, accepted under the reset limits
 task automatic sic_reset_traffic(int k_slot, int cookie);
   ipr_tb_occ occ;
-  for (int i = 0; i < 3; i++) sic_reset_occasion(k_slot + i / 2, 2 + 6 * (i % 2), 4 - i, cookie + i,
-                                                 occ);
+  for (int i = 0; i < 3; i++)
+    sic_reset_occasion(k_slot + i / 2, 2 + 6 * (i % 2), 1, 4 - i, cookie + i, occ);
   env.publish();
 endtask
 
@@ -56,18 +62,20 @@ task automatic test_sic_reset(bit soft_kind);
   env.bring_up();
   ipr_gen_set_noise(-40.0);
   env.stage(REG_GAMMA, 'h001000);
+  env.stage(REG_LIMIT_SHORT, SIC_RESET_LIMIT);
   env.commit();
-  while (env.commit_pending) env.wait_cycles(1000);
+  while (env.held_pending || env.commit_pending) env.wait_cycles(1000);
+  env.wait_cycles(1000);
 
-  // an occasion whose cancellation phase is cut, and one queued behind it
+  // an FDM 8 occasion, whose cancellation phase is long, is cut, and one is queued behind it
   begin
     int k_slot = env.rx.slot_of_cycle(env.cycle) + 1;
     int num = env.rx.plan_slot[k_slot];
     env.make_short(desc, FMT_C0, SCS_30K, 3, 8'hFF, 'h5A00, env.rx.plan_sfn[k_slot], num / 2,
                    num % 2, 2, 0, -1, 37, 8, 64);
     bound0 = ipr_model_bound(desc);
-    sic_reset_occasion(k_slot, 2, 4, 'h5A00, occ);
-    sic_reset_occasion(k_slot, 8, 4, 'h5A01, occ);
+    sic_reset_occasion(k_slot, 2, 3, 4, 'h5A00, occ);
+    sic_reset_occasion(k_slot, 8, 3, 4, 'h5A01, occ);
     env.publish();
     target = sic_cancel_cycle(env.occs[env.occs.size()-2], bound0, first, last);
   end
