@@ -897,8 +897,10 @@ Occasions pass the correlator and the detector in order, with an occasion's
 second search before the next occasion's first search. The arithmetic is
 given in :doc:`arithmetic`, section Successive cancellation.
 
-A damaged occasion runs all four phases and gets error records. A dropped
-occasion, a soft reset and ``rst_n`` behave as for ``K`` = 0, and ``K`` may
+A damaged occasion runs all four phases and gets error records. The results
+of an occasion arrive at the report buffer after its second search, and the
+drop rule of `Errors`_ applies at that point. A dropped occasion, a soft reset
+and ``rst_n`` behave as for ``K`` = 0, and ``K`` may
 change from one descriptor to the next like any other field. Only the
 strongest path of a selected preamble is cancelled. Its other paths, a
 frequency offset and its alias peaks stay in the residual, and they are

@@ -229,7 +229,9 @@ constants:
 
     X_end = D1_end + T_SEL + T_X
 
-    T_X = F·(K + 1)·(max(G_L, W_L) + (S - 1)·W_L + T_XG) + T_XE
+    T_X = T_RG + F·(G' + (S - 1)·W_S + T_XG)
+          + F·K·(G' + (max(S, 2) - 1)·W_S + T_XG) + W_S + T_XE,
+    G' = max(G_L, W_S)
 
     C2_end = X_end + T_CS + S·W
 
@@ -237,12 +239,18 @@ constants:
 
     D_end = S2_end + T_DL + T_MG
 
-and ``R_end`` and ``BOUND`` follow from this ``D_end`` as above. W_L is
-ceil(L/4) + 1, the store words of one (frequency occasion, stream), and G_L
-is max(ceil(L/4), 20 + 5·n_L), the root generator's time for one sequence
+and ``R_end`` and ``BOUND`` follow from this ``D_end`` as above. W_S is
+ceil(L/4) + 1, the store words of one (frequency occasion, stream), G_L is
+max(ceil(L/4), 20 + 5·n_L), the root generator's time for one sequence, and
+T_RG = 24 + 5·n_L the time from a root request to its first beat
 (:doc:`units/det`, Root generator). The canceller makes K + 1 passes for
 each frequency occasion, each over the S streams: pass t subtracts slot t
-(from t = 1) and estimates slot t + 1 (up to t = K - 1). The second search
+(from t = 1) and estimates slot t + 1 (up to t = K - 1). A pass that writes
+reads and writes every word of a stream on the stream's one-port banks, so
+with one stream it takes two words' time a word, and with more streams the
+writes of one stream go beside the reads of the next, leaving one stream's
+writes after the last pass. The canceller keeps two sequences in a buffer,
+so each root is generated once per frequency occasion and slot. The second search
 finds every spectrum in the store, so its correlator work is S·W without
 waiting for the forward transform, and the detector is free because the
 first search of the same occasion was its last work.
@@ -278,8 +286,21 @@ first search of the same occasion was its last work.
      -
 
 On accept the schedule takes ``corr_free`` = C2_end and ``det_free`` =
-S2_end. The worked numbers of the targets with ``K`` = 4 are given with
-their tests in :doc:`verification`.
+S2_end.
+
+Format 0, FDM 1, 8 streams, 8 roots, ``K`` = 4 (W_S = 211, G_L = 210,
+T_RG = 74): D1_end = 22,972 as in the long target below, T_X = 74 + 1,728 +
+4·1,728 + 211 + 64 = 8,989, X_end = 32,009, C2_end = 32,009 + 112 + 16,384 =
+48,505, S2_end = 48,505 + 328 + 544 + 28 = 49,405, D_end = 49,549,
+R_end = 49,597 and ``BOUND`` = 53,693 against 73,728.
+
+L_RA = 139 at 30 kHz, FDM 2, 8 streams, 4 roots of 16 preambles, ``K`` = 4
+(W_S = 36, G_L = 60, T_RG = 64, P = 8, W = 512): C_end = 192 + 584 + 112 +
+528 + 512 + 7·528 = 5,624, S_end = 5,624 + 136 + 160 + 7·4 = 5,948,
+D1_end = 6,100, T_X = 64 + 2·352 + 8·352 + 36 + 64 = 3,684,
+X_end = 9,832, C2_end = 9,832 + 112 + 4,096 = 14,040, S2_end = 14,040 + 136
++ 160 + 28 = 14,364, D_end = 14,532, R_end = 14,628 and ``BOUND`` = 18,724
+against 24,576.
 
 Spectrum store halves
 ~~~~~~~~~~~~~~~~~~~~~
@@ -290,7 +311,11 @@ L_RA = 1151 with FDM 4). The others alternate between the halves in
 acceptance order, starting with half 0 after reset, after a soft reset and
 after a two-half occasion. The schedule holds the release time of each half,
 ``rel_free[0]`` and ``rel_free[1]``, at minus infinity after reset and soft
-reset. An occasion is rejected with ``BUDGET`` when a half that it takes has
+reset, and each is held at the count once the count passes it, like the
+other free times. At a strobe off its period the count moves by d clocks,
+and when d is positive both release times move forward by d, because the
+occasions in flight keep their real times. An occasion is rejected with
+``BUDGET`` when a half that it takes has
 
     rel_free[h] > E + N/4
 

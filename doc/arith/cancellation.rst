@@ -20,21 +20,24 @@ peak's bin and refined position (see `Interpolation`_), and P_rep its record
 power ``P_w >> (E - e_p)`` with the first search's record exponent E of f.
 Preamble p is a candidate when all three hold:
 
-1. The strongest kept peak of p was found by its main window (κ = 0), so a
-   preamble seen only through an alias window is never cancelled.
-2. P_w ≥ T_γ with T_γ = (γ·noise_p) >> 8 (u32 by u24, an unsigned 48-bit
+1. The strongest kept peak of p is held by its main window (κ = 0) after
+   the assignment to a window, so a preamble seen only through an alias
+   window is never cancelled.
+2. P_w ≥ T_γ with T_γ = (γ·noise_p) >> 8 (u32 by u24, an unsigned 56-bit
    product shifted to 48 bits), γ being the occasion's copy of ``GAMMA``.
 3. p is below ``NPRE``.
 
 The selected preambles are the K candidates with the largest P_rep, ties
-going to the lower p. They fill slots j = 1 to K in decreasing P_rep, and
+going to the lower p. P_rep is the power that the first search's record would
+carry, so it is known when the detector passes over the entries of f after
+the last profile of f. They fill slots j = 1 to K in decreasing P_rep, and
 slots beyond the number of candidates are empty. A slot carries the root slot
 r_j of p and its position
 
     x_j = x256 mod 2^(m + 8)
 
 the refined position in 1/256 of a bin taken modulo the profile
-(x256 = 256·b_w + q_c can be negative at b_w = 0 or reach 256·M at b_w = M - 1).
+(x256 = 256·b_w + q_c is negative at b_w = 0 when q_c is).
 
 Phase ramp
 ~~~~~~~~~~
@@ -109,7 +112,9 @@ For every element,
     r^(j)_Q[n] = sat18( r^(j-1)_Q[n] - ((s_Q + 2^16) >> 17) )
 
 sat18 clips to [-131072, 131071]. An empty slot leaves every word as it was,
-because its h is zero. The residual r^(K) replaces the stored words of (f, s)
+because its h is zero. It still takes the time of a full slot, root sequence
+included (root slot 0 of the occasion is requested for it), so that the
+phase lasts the same whatever the first search found. The residual r^(K) replaces the stored words of (f, s)
 in place. Words of the store that hold no element of f (the bins before
 ``BIN[f]`` in the first word and after element L - 1 in the last) keep their
 values.
@@ -148,7 +153,10 @@ peak (a distance below M/L bins, which always includes the neighbouring
 bins). The rule removes the skirt left by a delay error and the further
 paths next to the cancelled path, as far as the mask reaches. It is applied
 together with the leakage mask of the second search's own peaks, and a peak
-removed by either is no detection. The masking set of the second search's
+removed by either is no detection. Every slot of the frequency occasion is
+tested, empty slots and slots of other roots giving no removal, so the test
+takes the same time whatever was selected, and the detector's constants
+C_D, T_DS and T_DL hold for the second search as for the first. The masking set of the second search's
 own peaks is formed as in the first search, from its own peaks only.
 
 Merge
