@@ -59,8 +59,7 @@ module ipr_sc_extract #(
   localparam SBW = BW + 1;
   localparam DIFW = BW + 2;
   localparam MAGW = DW - 1;
-  localparam HALF_WORDS = 844;
-
+  
   // stage 1: beat with its context
   reg                       s1_valid_reg;
   reg [           8*DW-1:0] s1_data_reg;
@@ -132,9 +131,6 @@ module ipr_sc_extract #(
     endcase
   end
 
-  wire    [             11:0] region_words = group_words * fdm_count;
-  wire                        occ_double = (region_words > HALF_WORDS);
-
   // lowest stream of the mask
   reg     [`IPR_STREAM_W-1:0] first_stream;
   integer                     i;
@@ -147,25 +143,9 @@ module ipr_sc_extract #(
     end
   end
 
-  // half assignment, made on the first beat of the occasion
-  reg  next_half_reg;
-  reg  job_half_reg;
-  reg  job_double_reg;
-  wire occ_start = s1_valid_reg && s1_first_reg && (s1_stream_reg == first_stream);
-  wire beat_half = occ_start ? (occ_double ? 1'b0 : next_half_reg) : job_half_reg;
-  wire beat_double = occ_start ? occ_double : job_double_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      next_half_reg  <= 1'b0;
-      job_half_reg   <= 1'b0;
-      job_double_reg <= 1'b0;
-    end else if (occ_start) begin
-      job_half_reg   <= beat_half;
-      job_double_reg <= occ_double;
-      next_half_reg  <= occ_double ? 1'b0 : ~next_half_reg;
-    end
-  end
+  // store half assigned by admission
+  wire beat_half = sc_rd_hdr[`IPR_CX_HALF];
+  wire beat_double = sc_rd_hdr[`IPR_CX_DOUBLE];
 
   // signed bins, offsets into every occasion, magnitudes and sub-banks
   wire    [        BW:0] fft_size = {{BW{1'b0}}, 1'b1} << s1_log2n_reg;

@@ -4,9 +4,12 @@ module ipr_corr_extract_chk (
     input logic       s3_valid_reg,
     input logic [3:0] s3_kept_reg,
     input logic [7:0] s3_sub_bank_reg,
-    input logic       occ_start,
-    input logic       occ_double,
-    input logic       next_half_reg,
+    input logic       s1_valid_reg,
+    input logic       s1_first_reg,
+    input logic [2:0] s1_stream_reg,
+    input logic [2:0] first_stream,
+    input logic       beat_half,
+    input logic       beat_double,
     input logic       rel_valid,
     input logic       rel_half,
     input logic       rel_double
@@ -29,7 +32,8 @@ module ipr_corr_extract_chk (
 
   // a new occasion only takes a half that the correlator has released
   logic [1:0] busy;
-  wire  [1:0] claim = !occ_start ? 2'b00 : (occ_double ? 2'b11 : (2'b01 << next_half_reg));
+  wire        occ_start = s1_valid_reg && s1_first_reg && (s1_stream_reg == first_stream);
+  wire  [1:0] claim = !occ_start ? 2'b00 : (beat_double ? 2'b11 : (2'b01 << beat_half));
   wire  [1:0] release_mask = !rel_valid ? 2'b00 : (rel_double ? 2'b11 : (2'b01 << rel_half));
 
   always @(posedge clk) begin

@@ -229,7 +229,12 @@ module correlator_bench #(
     int smask;
     int nroot;
     int first_bins[8];
+    int half;
+    int double_half;
   } occasion_t;
+
+  // store halves as admission assigns them
+  int next_half = 0;
 
   occasion_t occasions[$];
   occasion_t by_tag[16];
@@ -265,6 +270,11 @@ module correlator_bench #(
     ));
     void'(corr_ref_compute(tag));
     h = '0;
+    o.double_half = (((seq_len(lcode) + 3) / 4 + 1) << fdm_log2) > 844;
+    o.half = o.double_half ? 0 : next_half;
+    next_half = o.double_half ? 0 : 1 - next_half;
+    h[`IPR_CX_HALF] = o.half;
+    h[`IPR_CX_DOUBLE] = o.double_half;
     h[`IPR_CX_LCODE] = lcode;
     h[`IPR_CX_FDM_LOG2] = fdm_log2;
     h[`IPR_CX_SMASK] = smask;
@@ -293,11 +303,9 @@ module correlator_bench #(
   profile_t expected[$];
 
   task automatic wait_for_half(input occasion_t o);
-    int words;
     bit [1:0] needed;
-    words = ((seq_len(o.lcode) + 3) / 4 + 1) * (1 << o.fdm_log2);
     forever begin
-      needed = (words > 844) ? 2'b11 : (2'b01 << u_sc_extract.next_half_reg);
+      needed = o.double_half ? 2'b11 : (2'b01 << o.half);
       if ((u_sc_extract.u_corr_extract_chk.busy & needed) == 2'b00) break;
       @(negedge clk);
     end
@@ -458,6 +466,7 @@ module correlator_bench #(
 
   task automatic reset_dut(input int cycles);
     rst_n = 1'b0;
+    next_half = 0;
     fout_valid = 1'b0;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;

@@ -117,7 +117,12 @@ module tb_sc_extract;
     int log2n;
     int smask;
     int first_bins[8];
+    int half;
+    int double_half;
   } occasion_t;
+
+  // store halves as admission assigns them
+  int next_half = 0;
 
   occasion_t occasions[$];
   occasion_t by_tag[16];
@@ -138,6 +143,11 @@ module tb_sc_extract;
                          o.first_bins[5], o.first_bins[6], o.first_bins[7]));
     void'(corr_ref_compute(tag));
     h = '0;
+    o.double_half = (((seq_len(lcode) + 3) / 4 + 1) << fdm_log2) > 844;
+    o.half = o.double_half ? 0 : next_half;
+    next_half = o.double_half ? 0 : 1 - next_half;
+    h[`IPR_CX_HALF] = o.half;
+    h[`IPR_CX_DOUBLE] = o.double_half;
     h[`IPR_CX_LCODE] = lcode;
     h[`IPR_CX_FDM_LOG2] = fdm_log2;
     h[`IPR_CX_SMASK] = smask;
@@ -168,7 +178,7 @@ module tb_sc_extract;
     bit [1:0] needed;
     n = 1 << o.log2n;
     forever begin
-      needed = (region_words(o) > 844) ? 2'b11 : (2'b01 << dut.next_half_reg);
+      needed = o.double_half ? 2'b11 : (2'b01 << o.half);
       if ((dut.u_corr_extract_chk.busy & needed) == 2'b00) break;
       @(negedge clk);
     end
@@ -221,6 +231,7 @@ module tb_sc_extract;
       end
       check($signed(sx_exp) == corr_ref_fout_exp(sx_tag, sx_stream), "stream exponent");
       check(sx_double == (region_words(o) > 844), "double-half occasion");
+      check(sx_double || sx_half == o.half, "store half of the occasion");
       a.tag = sx_tag;
       a.stream = sx_stream;
       a.half = sx_half;
@@ -307,6 +318,7 @@ module tb_sc_extract;
     join_any
     disable fork;
     rst_n = 1'b0;
+    next_half = 0;
     fout_valid = 1'b0;
     repeat (3) @(negedge clk);
     announced.delete();
