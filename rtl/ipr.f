@@ -55,6 +55,7 @@ rtl/ipr_ram_sp.v
 rtl/ipr_report_writer.v
 rtl/ipr_rg_inv.v
 rtl/ipr_rg_modmul.v
+rtl/ipr_rg_share.v
 rtl/ipr_rg_table.v
 rtl/ipr_root_gen.v
 rtl/ipr_rw_issue.v

@@ -27,6 +27,7 @@ module ipr_combiner #(
     input wire                        ix_first_stream,
     input wire                        ix_last_stream,
     input wire                        ix_pf_last,
+    input wire                        ix_pass,
 
     // running sums
     output wire            acc_rd_en,
@@ -52,7 +53,8 @@ module ipr_combiner #(
     output wire [ `IPR_FFT_LOG2_W-1:0] pf_log2n,
     output wire [      `IPR_EXP_W-1:0] pf_exp,
     output wire [ `IPR_PROF_SUM_W-1:0] pf_sum,
-    output wire                        pf_last
+    output wire                        pf_last,
+    output wire                        pf_pass
 );
 
   localparam EW = `IPR_EXP_W;
@@ -116,7 +118,8 @@ module ipr_combiner #(
   localparam C_PF_LAST = C_ROOT + 6;
   localparam C_JOB_FIRST = C_PF_LAST + 1;
   localparam C_SUM_ADDR = C_JOB_FIRST + 1;
-  localparam C_W = C_SUM_ADDR + AW;
+  localparam C_PASS = C_SUM_ADDR + AW;
+  localparam C_W = C_PASS + 1;
 
   // Running sums are kept in beat order, so that every pass reads and writes
   // them in ascending runs of rows of two words.
@@ -132,6 +135,7 @@ module ipr_combiner #(
   end
 
   wire [C_W-1:0] c0 = {
+    ix_pass,
     slot_base + beat,
     ix_first,
     ix_pf_last,
@@ -355,7 +359,8 @@ module ipr_combiner #(
       10'sd128
   )) ? -8'sd128 : c10_e[EW-1:0];
 
-  wire [PF_W-1:0] pf_in = {
+  wire [PF_W:0] pf_in = {
+    c10_reg[C_PASS],
     c10_reg[C_TAG+:TW],
     c10_reg[C_FO+:3],
     c10_reg[C_ROOT+:6],
@@ -365,7 +370,7 @@ module ipr_combiner #(
     c10_sum_reg,
     c10_reg[C_PF_LAST]
   };
-  wire [PF_W-1:0] pf_out;
+  wire [PF_W:0] pf_out;
 
   // at most one announcement per claimed slot is outstanding, so the queue never fills
   /* verilator lint_off UNUSEDSIGNAL */
@@ -374,7 +379,7 @@ module ipr_combiner #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   ipr_fifo #(
-      .WIDTH(PF_W),
+      .WIDTH(PF_W + 1),
       .DEPTH(NSLOT)
   ) u_announce (
       .clk      (clk),
@@ -396,5 +401,6 @@ module ipr_combiner #(
   assign pf_exp   = pf_out[PF_W-TW-26-:EW];
   assign pf_sum   = pf_out[1+:48];
   assign pf_last  = pf_out[0];
+  assign pf_pass  = pf_out[PF_W];
 
 endmodule

@@ -24,6 +24,27 @@ module ipr_corr_path #(
     output wire [ TW-1:0] cr_rd_tag,
     input  wire [CXW-1:0] cr_rd_hdr,
 
+    // canceller
+    output wire                        cf_valid,
+    output wire [              TW-1:0] cf_tag,
+    input  wire                        cx_sh_valid,
+    input  wire [              TW-1:0] cx_sh_tag,
+    input  wire [       `IPR_FO_W-1:0] cx_sh_fo,
+    input  wire [   `IPR_STREAM_W-1:0] cx_sh_stream,
+    input  wire [    `IPR_SHIFT_W-1:0] cx_sh_value,
+    input  wire                        cx_done_valid,
+    input  wire [              TW-1:0] cx_done_tag,
+    input  wire                        cx_rd_en,
+    input  wire                        cx_rd_half,
+    input  wire [   `IPR_STREAM_W-1:0] cx_rd_stream,
+    input  wire [ `IPR_SPEC_ADDR_W-1:0] cx_rd_addr,
+    output wire [4*2*`IPR_FFT_OUT_W-1:0] cx_rd_data,
+    input  wire [                 3:0] cx_wr_en,
+    input  wire                        cx_wr_half,
+    input  wire [   `IPR_STREAM_W-1:0] cx_wr_stream,
+    input  wire [4*`IPR_SPEC_ADDR_W-1:0] cx_wr_addr,
+    input  wire [4*2*`IPR_FFT_OUT_W-1:0] cx_wr_data,
+
     // root sequences
     output wire                        rg_req_valid,
     input  wire                        rg_req_ready,
@@ -46,6 +67,7 @@ module ipr_corr_path #(
     output wire [      `IPR_EXP_W-1:0] pf_exp,
     output wire [ `IPR_PROF_SUM_W-1:0] pf_sum,
     output wire                        pf_last,
+    output wire                        pf_pass,
     input  wire                        pf_done,
     input  wire                        pb_rd_en,
     input  wire [  `IPR_PB_ADDR_W-1:0] pb_rd_addr,
@@ -70,6 +92,10 @@ module ipr_corr_path #(
   wire [   `IPR_STREAM_W-1:0] st_rd_stream;
   wire [         SADDR_W-1:0] st_rd_addr;
   wire [          4*2*DW-1:0] st_rd_data;
+  wire                        cor_rd_en;
+  wire                        cor_rd_half;
+  wire [   `IPR_STREAM_W-1:0] cor_rd_stream;
+  wire [         SADDR_W-1:0] cor_rd_addr;
 
   // extraction to correlator
   wire                        sx_valid;
@@ -99,6 +125,7 @@ module ipr_corr_path #(
   wire                        ix_first_stream;
   wire                        ix_last_stream;
   wire                        ix_pf_last;
+  wire                        ix_pass;
 
   // profile storage
   wire                        acc_rd_en;
@@ -164,12 +191,25 @@ module ipr_corr_path #(
       .wr_stream(st_wr_stream),
       .wr_addr  (st_wr_addr),
       .wr_data  (st_wr_data),
+      .cx_wr_en    (cx_wr_en),
+      .cx_wr_half  (cx_wr_half),
+      .cx_wr_stream(cx_wr_stream),
+      .cx_wr_addr  (cx_wr_addr),
+      .cx_wr_data  (cx_wr_data),
       .rd_en    (st_rd_en),
       .rd_half  (st_rd_half),
       .rd_stream(st_rd_stream),
       .rd_addr  (st_rd_addr),
       .rd_data  (st_rd_data)
   );
+
+  // The canceller reads the store only between the searches of an occasion,
+  // when the correlator does not. A read of the correlator would win.
+  assign st_rd_en     = cor_rd_en || cx_rd_en;
+  assign st_rd_half   = cor_rd_en ? cor_rd_half : cx_rd_half;
+  assign st_rd_stream = cor_rd_en ? cor_rd_stream : cx_rd_stream;
+  assign st_rd_addr   = cor_rd_en ? cor_rd_addr : cx_rd_addr;
+  assign cx_rd_data   = st_rd_data;
 
   ipr_correlator #(
       .TW     (TW),
@@ -191,12 +231,21 @@ module ipr_corr_path #(
       .rel_valid      (rel_valid),
       .rel_half       (rel_half),
       .rel_double     (rel_double),
+      .cf_valid       (cf_valid),
+      .cf_tag         (cf_tag),
+      .cx_sh_valid    (cx_sh_valid),
+      .cx_sh_tag      (cx_sh_tag),
+      .cx_sh_fo       (cx_sh_fo),
+      .cx_sh_stream   (cx_sh_stream),
+      .cx_sh_value    (cx_sh_value),
+      .cx_done_valid  (cx_done_valid),
+      .cx_done_tag    (cx_done_tag),
       .cr_rd_tag      (cr_rd_tag),
       .cr_rd_hdr      (cr_rd_hdr),
-      .st_rd_en       (st_rd_en),
-      .st_rd_half     (st_rd_half),
-      .st_rd_stream   (st_rd_stream),
-      .st_rd_addr     (st_rd_addr),
+      .st_rd_en       (cor_rd_en),
+      .st_rd_half     (cor_rd_half),
+      .st_rd_stream   (cor_rd_stream),
+      .st_rd_addr     (cor_rd_addr),
       .st_rd_data     (st_rd_data),
       .rg_req_valid   (rg_req_valid),
       .rg_req_ready   (rg_req_ready),
@@ -223,7 +272,8 @@ module ipr_corr_path #(
       .ix_slot        (ix_slot),
       .ix_first_stream(ix_first_stream),
       .ix_last_stream (ix_last_stream),
-      .ix_pf_last     (ix_pf_last)
+      .ix_pf_last     (ix_pf_last),
+      .ix_pass        (ix_pass)
   );
 
   ipr_combiner #(
@@ -248,6 +298,7 @@ module ipr_corr_path #(
       .ix_first_stream(ix_first_stream),
       .ix_last_stream (ix_last_stream),
       .ix_pf_last     (ix_pf_last),
+      .ix_pass        (ix_pass),
       .acc_rd_en      (acc_rd_en),
       .acc_rd_addr    (acc_rd_addr),
       .acc_rd_data    (acc_rd_data),
@@ -267,7 +318,8 @@ module ipr_corr_path #(
       .pf_log2n       (pf_log2n),
       .pf_exp         (pf_exp),
       .pf_sum         (pf_sum),
-      .pf_last        (pf_last)
+      .pf_last        (pf_last),
+      .pf_pass        (pf_pass)
   );
 
   ipr_prof_buf #(

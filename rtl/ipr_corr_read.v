@@ -1,6 +1,7 @@
 `include "ipr_defs.vh"
 
 module ipr_corr_read #(
+    parameter TW      = `IPR_TAG_W,
     parameter DW      = `IPR_FFT_OUT_W,
     parameter ADDR_W  = `IPR_SPEC_ADDR_W,
     parameter SHIFT_W = `IPR_SHIFT_W
@@ -11,7 +12,9 @@ module ipr_corr_read #(
     // issued profiles
     input  wire                        pr_valid,
     output wire                        pr_ready,
+    input  wire [              TW-1:0] pr_tag,
     input  wire                        pr_occ_last,
+    input  wire                        pr_search_end,
     input  wire                        pr_double,
     input  wire                        pr_half,
     input  wire [          ADDR_W-1:0] pr_base,
@@ -30,6 +33,10 @@ module ipr_corr_read #(
     output reg rel_valid,
     output reg rel_half,
     output reg rel_double,
+
+    // first search read out
+    output reg          cf_valid,
+    output reg [TW-1:0] cf_tag,
 
     // spectrum store reads, five-cycle latency
     output reg                      st_rd_en,
@@ -92,6 +99,8 @@ module ipr_corr_read #(
   reg rd_half_reg;
   reg rd_double_reg;
   reg rd_occ_last_reg;
+  reg rd_search_end_reg;
+  reg [TW-1:0] rd_tag_reg;
   reg [`IPR_STREAM_W-1:0] rd_stream_reg;
   reg [`IPR_SEQ_LEN_W-1:0] rd_seq_len_reg;
   reg [SHIFT_W-1:0] rd_shift_reg;
@@ -133,6 +142,8 @@ module ipr_corr_read #(
       rd_half_reg     <= pr_half;
       rd_double_reg   <= pr_double;
       rd_occ_last_reg <= pr_occ_last;
+      rd_search_end_reg <= pr_search_end;
+      rd_tag_reg      <= pr_tag;
       rd_stream_reg   <= pr_stream;
       rd_seq_len_reg  <= pr_seq_len;
       rd_shift_reg    <= pr_shift;
@@ -155,12 +166,14 @@ module ipr_corr_read #(
   localparam A_SEQ_LEN = A_INDEX + 11;
   localparam A_HALF = A_SEQ_LEN + 11;
   localparam A_DOUBLE = A_HALF + 1;
-  localparam A_ROOT = A_DOUBLE + 1;
+  localparam A_TAG = A_DOUBLE + 1;
+  localparam A_ROOT = A_TAG + TW;
   localparam A_W = A_ROOT + 8 * RW;
 
   reg [ST_LAT:0] a_valid_reg;
   reg [ST_LAT:0] a_produce_reg;
   reg [ST_LAT:0] a_release_reg;
+  reg [ST_LAT:0] a_search_end_reg;
   reg [(ST_LAT+1)*A_W-1:0] a_reg;
 
 
@@ -175,6 +188,7 @@ module ipr_corr_read #(
 
   wire [A_W-1:0] a0 = {
     rg_head,
+    rd_tag_reg,
     rd_double_reg,
     rd_half_reg,
     rd_seq_len_reg,
@@ -191,11 +205,13 @@ module ipr_corr_read #(
       a_valid_reg   <= {(ST_LAT + 1) {1'b0}};
       a_produce_reg <= {(ST_LAT + 1) {1'b0}};
       a_release_reg <= {(ST_LAT + 1) {1'b0}};
+      a_search_end_reg <= {(ST_LAT + 1) {1'b0}};
     end else begin
       st_rd_en      <= rd_go;
       a_valid_reg   <= {a_valid_reg[ST_LAT-1:0], rd_go};
       a_produce_reg <= {a_produce_reg[ST_LAT-1:0], rd_go && rd_producing};
       a_release_reg <= {a_release_reg[ST_LAT-1:0], rd_done && rd_occ_last_reg};
+      a_search_end_reg <= {a_search_end_reg[ST_LAT-1:0], rd_done && rd_search_end_reg};
     end
   end
 
@@ -210,6 +226,7 @@ module ipr_corr_read #(
   wire           ar_valid = a_valid_reg[ST_LAT];
   wire           ar_produce = a_produce_reg[ST_LAT];
   wire           ar_release = a_release_reg[ST_LAT];
+  wire           ar_search_end = a_search_end_reg[ST_LAT];
   wire [A_W-1:0] ar_word = a_reg[ST_LAT*A_W+:A_W];
 
   // the half is free once its last read has left the banks
@@ -224,6 +241,19 @@ module ipr_corr_read #(
   always @(posedge clk) begin
     rel_half   <= ar_word[A_HALF];
     rel_double <= ar_word[A_DOUBLE];
+  end
+
+  // the same point ends the first search of an occasion with cancellation
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cf_valid <= 1'b0;
+    end else begin
+      cf_valid <= ar_search_end;
+    end
+  end
+
+  always @(posedge clk) begin
+    cf_tag <= ar_word[A_TAG+:TW];
   end
 
   // undo the sub-bank rotation, then realign to element groups

@@ -19,6 +19,18 @@ module ipr_corr_seq #(
     input wire [    8*SHIFT_W-1:0] sx_shift,
     input wire [   `IPR_EXP_W-1:0] sx_exp,
 
+    // residual shifts and end of cancellation
+    input wire                     cx_sh_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // shifts arrive only while the sequencer waits on the occasion, which the checker asserts
+    input wire [           TW-1:0] cx_sh_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [    `IPR_FO_W-1:0] cx_sh_fo,
+    input wire [`IPR_STREAM_W-1:0] cx_sh_stream,
+    input wire [      SHIFT_W-1:0] cx_sh_value,
+    input wire                     cx_done_valid,
+    input wire [           TW-1:0] cx_done_tag,
+
     // context read
     output wire [ TW-1:0] cr_rd_tag,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -43,6 +55,8 @@ module ipr_corr_seq #(
     input  wire                        pr_ready,
     output wire [              TW-1:0] pr_tag,
     output wire                        pr_occ_last,
+    output wire                        pr_search_end,
+    output wire                        pr_pass,
     output wire                        pr_double,
     output wire                        pr_half,
     output wire [          ADDR_W-1:0] pr_base,
@@ -66,15 +80,19 @@ module ipr_corr_seq #(
   localparam EW = `IPR_EXP_W;
 
   // sequencer states
-  localparam [1:0] SEQ_IDLE = 2'd0;
-  localparam [1:0] SEQ_TAG = 2'd1;
-  localparam [1:0] SEQ_LOAD = 2'd2;
-  localparam [1:0] SEQ_RUN = 2'd3;
+  localparam [2:0] SEQ_IDLE = 3'd0;
+  localparam [2:0] SEQ_TAG = 3'd1;
+  localparam [2:0] SEQ_LOAD = 3'd2;
+  localparam [2:0] SEQ_RUN = 3'd3;
+  localparam [2:0] SEQ_WAIT = 3'd4;
 
   integer                     i;
 
-  reg     [              1:0] seq_state_reg;
+  reg     [              2:0] seq_state_reg;
   reg                         cur_entry_reg;
+  reg                         pass_reg;
+  reg     [    `IPR_K_W-1:0] k_reg;
+  reg                         done_seen_reg;
 
   // occasion entries, one per store half
   reg     [         2*TW-1:0] ent_tag_reg;
@@ -109,6 +127,9 @@ module ipr_corr_seq #(
       ent_double_reg[sx_entry] <= sx_double;
       ent_shift_reg[(sx_entry*8+sx_stream)*8*SHIFT_W+:8*SHIFT_W] <= sx_shift;
       ent_exp_reg[(sx_entry*8+sx_stream)*EW+:EW] <= sx_exp;
+    end
+    if (cx_sh_valid) begin
+      ent_shift_reg[((cur_entry_reg*8+cx_sh_stream)*8+cx_sh_fo)*SHIFT_W+:SHIFT_W] <= cx_sh_value;
     end
   end
 
@@ -236,15 +257,30 @@ module ipr_corr_seq #(
   wire issue = (seq_state_reg == SEQ_RUN) && spectrum_ready && storage_ready && read_queue_ready
         && rg_queue_ready;
 
-  assign occasion_end = issue && on_last_stream && last_profile;
+  // an occasion with cancellation runs the loop nest twice, with the
+  // canceller's phase between the passes
+  wire cancel = (k_reg != {`IPR_K_W{1'b0}});
+  wire pass_end = issue && on_last_stream && last_profile;
+  wire search_end = pass_end && cancel && !pass_reg;
+  wire cur_done = cx_done_valid && (cx_done_tag == ent_tag_reg[cur_entry_reg*TW+:TW]);
+  wire second_start = (seq_state_reg == SEQ_WAIT) && (done_seen_reg || cur_done);
+
+  assign occasion_end = pass_end && !search_end;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       seq_state_reg <= SEQ_IDLE;
       cur_entry_reg <= 1'b0;
+      pass_reg      <= 1'b0;
+      done_seen_reg <= 1'b0;
       rsv_valid     <= 1'b0;
     end else begin
       rsv_valid <= issue && on_last_stream;
+      if (seq_state_reg == SEQ_LOAD) begin
+        done_seen_reg <= 1'b0;
+      end else if (cur_done && !pass_reg) begin
+        done_seen_reg <= 1'b1;
+      end
       case (seq_state_reg)
         SEQ_IDLE: begin
           if (order_valid) begin
@@ -256,12 +292,24 @@ module ipr_corr_seq #(
           seq_state_reg <= SEQ_LOAD;
         end
         SEQ_LOAD: begin
+          pass_reg      <= 1'b0;
           seq_state_reg <= SEQ_RUN;
         end
         SEQ_RUN: begin
-          if (occasion_end) begin
+          if (search_end) begin
+            seq_state_reg <= SEQ_WAIT;
+          end else if (occasion_end) begin
             seq_state_reg <= SEQ_IDLE;
           end
+        end
+        SEQ_WAIT: begin
+          if (second_start) begin
+            pass_reg      <= 1'b1;
+            seq_state_reg <= SEQ_RUN;
+          end
+        end
+        default: begin
+          seq_state_reg <= SEQ_IDLE;
         end
       endcase
     end
@@ -277,6 +325,7 @@ module ipr_corr_seq #(
       log2n_reg <= cr_rd_hdr[`IPR_CX_FFT_LOG2];
       fdm_log2_reg <= cr_rd_hdr[`IPR_CX_FDM_LOG2];
       nroot_reg <= cr_rd_hdr[`IPR_CX_NROOT];
+      k_reg <= cr_rd_hdr[`IPR_CX_K];
       smask_reg <= hdr_smask;
       bins_reg <= {
         cr_rd_hdr[`IPR_CX_BIN7],
@@ -297,6 +346,13 @@ module ipr_corr_seq #(
       root_reg <= 6'd0;
       slot_reg <= 5'd0;
       stream_reg <= hdr_first_stream;
+    end else if (second_start) begin
+      group_f_reg <= 3'd0;
+      group_r_reg <= 6'd0;
+      fo_reg <= 3'd0;
+      root_reg <= 6'd0;
+      slot_reg <= 5'd0;
+      stream_reg <= first_stream_reg;
     end else if (issue) begin
       if (!last_in_group) begin
         slot_reg <= slot_reg + 5'd1;
@@ -356,7 +412,9 @@ module ipr_corr_seq #(
   // issued profile fields
   localparam P_TAG = 0;
   localparam P_OCC_LAST = P_TAG + TW;
-  localparam P_DOUBLE = P_OCC_LAST + 1;
+  localparam P_SEARCH_END = P_OCC_LAST + 1;
+  localparam P_PASS = P_SEARCH_END + 1;
+  localparam P_DOUBLE = P_PASS + 1;
   localparam P_HALF = P_DOUBLE + 1;
   localparam P_BASE = P_HALF + 1;
   localparam P_BIN = P_BASE + ADDR_W;
@@ -393,7 +451,9 @@ module ipr_corr_seq #(
     fo_base,
     fo_half,
     double_reg,
-    last_profile && on_last_stream,
+    pass_reg,
+    search_end,
+    occasion_end,
     ent_tag_reg[cur_entry_reg*TW+:TW]
   };
   wire [PRQ_W-1:0] prq_out;
@@ -415,6 +475,8 @@ module ipr_corr_seq #(
 
   assign pr_tag          = prq_out[P_TAG+:TW];
   assign pr_occ_last     = prq_out[P_OCC_LAST];
+  assign pr_search_end   = prq_out[P_SEARCH_END];
+  assign pr_pass         = prq_out[P_PASS];
   assign pr_double       = prq_out[P_DOUBLE];
   assign pr_half         = prq_out[P_HALF];
   assign pr_base         = prq_out[P_BASE+:ADDR_W];

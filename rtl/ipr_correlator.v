@@ -25,6 +25,17 @@ module ipr_correlator #(
     output reg rel_half,
     output reg rel_double,
 
+    // cancellation between the searches
+    output wire                     cf_valid,
+    output wire [           TW-1:0] cf_tag,
+    input  wire                     cx_sh_valid,
+    input  wire [           TW-1:0] cx_sh_tag,
+    input  wire [    `IPR_FO_W-1:0] cx_sh_fo,
+    input  wire [`IPR_STREAM_W-1:0] cx_sh_stream,
+    input  wire [      SHIFT_W-1:0] cx_sh_value,
+    input  wire                     cx_done_valid,
+    input  wire [           TW-1:0] cx_done_tag,
+
     // context read
     output wire [ TW-1:0] cr_rd_tag,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -72,18 +83,21 @@ module ipr_correlator #(
     output wire [  `IPR_PB_SLOT_W-1:0] ix_slot,
     output wire                        ix_first_stream,
     output wire                        ix_last_stream,
-    output wire                        ix_pf_last
+    output wire                        ix_pf_last,
+    output wire                        ix_pass
 );
 
   localparam EW = `IPR_EXP_W;
   localparam BW = `IPR_BIN_W;
-  localparam META_W = TW + 3 + 6 + 5 + 3;
+  localparam META_W = 1 + TW + 3 + 6 + 5 + 3;
 
   // issued profiles
   wire                        pr_valid;
   wire                        pr_ready;
   wire [              TW-1:0] pr_tag;
   wire                        pr_occ_last;
+  wire                        pr_search_end;
+  wire                        pr_pass;
   wire                        pr_double;
   wire                        pr_half;
   wire [          ADDR_W-1:0] pr_base;
@@ -118,6 +132,13 @@ module ipr_correlator #(
       .sx_first       (sx_first),
       .sx_shift       (sx_shift),
       .sx_exp         (sx_exp),
+      .cx_sh_valid    (cx_sh_valid),
+      .cx_sh_tag      (cx_sh_tag),
+      .cx_sh_fo       (cx_sh_fo),
+      .cx_sh_stream   (cx_sh_stream),
+      .cx_sh_value    (cx_sh_value),
+      .cx_done_valid  (cx_done_valid),
+      .cx_done_tag    (cx_done_tag),
       .cr_rd_tag      (cr_rd_tag),
       .cr_rd_hdr      (cr_rd_hdr),
       .rg_req_valid   (rg_req_valid),
@@ -132,6 +153,8 @@ module ipr_correlator #(
       .pr_ready       (pr_ready),
       .pr_tag         (pr_tag),
       .pr_occ_last    (pr_occ_last),
+      .pr_search_end  (pr_search_end),
+      .pr_pass        (pr_pass),
       .pr_double      (pr_double),
       .pr_half        (pr_half),
       .pr_base        (pr_base),
@@ -158,6 +181,7 @@ module ipr_correlator #(
   wire [8*DW-1:0] prod_head;
 
   ipr_corr_read #(
+      .TW     (TW),
       .DW     (DW),
       .ADDR_W (ADDR_W),
       .SHIFT_W(SHIFT_W)
@@ -166,7 +190,9 @@ module ipr_correlator #(
       .rst_n       (rst_n),
       .pr_valid    (pr_valid),
       .pr_ready    (pr_ready),
+      .pr_tag      (pr_tag),
       .pr_occ_last (pr_occ_last),
+      .pr_search_end(pr_search_end),
       .pr_double   (pr_double),
       .pr_half     (pr_half),
       .pr_base     (pr_base),
@@ -181,6 +207,8 @@ module ipr_correlator #(
       .rel_valid   (rel_valid),
       .rel_half    (rel_half),
       .rel_double  (rel_double),
+      .cf_valid    (cf_valid),
+      .cf_tag      (cf_tag),
       .st_rd_en    (st_rd_en),
       .st_rd_half  (st_rd_half),
       .st_rd_stream(st_rd_stream),
@@ -197,7 +225,7 @@ module ipr_correlator #(
   // transform jobs
   localparam JOB_W = EW + 4 + 9 + META_W;
   wire [META_W-1:0] job_meta = {
-    pr_tag, pr_fo, pr_root, pr_slot, pr_first_stream, pr_last_stream, pr_occ_last
+    pr_pass, pr_tag, pr_fo, pr_root, pr_slot, pr_first_stream, pr_last_stream, pr_occ_last || pr_search_end
   };
   wire [JOB_W-1:0] job_in = {pr_exp, pr_log2m, pr_words - 9'd1, job_meta};
   wire [JOB_W-1:0] job_head;
@@ -293,6 +321,7 @@ module ipr_correlator #(
       .out_exp   (ix_exp)
   );
 
+  assign ix_pass         = core_out_meta[17+TW];
   assign ix_tag          = core_out_meta[17+:TW];
   assign ix_fo           = core_out_meta[14+:3];
   assign ix_root         = core_out_meta[8+:6];

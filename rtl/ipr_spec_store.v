@@ -9,12 +9,19 @@ module ipr_spec_store #(
     input wire clk,
     input wire rst_n,
 
-    // writes, one port per sub-bank
+    // extraction writes, one port per sub-bank
     input wire [              3:0] wr_en,
     input wire [              3:0] wr_half,
     input wire [`IPR_STREAM_W-1:0] wr_stream,
     input wire [     4*ADDR_W-1:0] wr_addr,
     input wire [     4*DATA_W-1:0] wr_data,
+
+    // canceller writes, one half and stream, one port per sub-bank
+    input wire [              3:0] cx_wr_en,
+    input wire                     cx_wr_half,
+    input wire [`IPR_STREAM_W-1:0] cx_wr_stream,
+    input wire [     4*ADDR_W-1:0] cx_wr_addr,
+    input wire [     4*DATA_W-1:0] cx_wr_data,
 
     // reads, one word of every sub-bank, five clocks later
     input  wire                     rd_en,
@@ -35,6 +42,11 @@ module ipr_spec_store #(
   reg [`IPR_STREAM_W-1:0] wr_stream_reg;
   reg [  NSUB*ADDR_W-1:0] wr_addr_reg;
   reg [  NSUB*DATA_W-1:0] wr_data_reg;
+  reg [         NSUB-1:0] cx_wr_en_reg;
+  reg                     cx_wr_half_reg;
+  reg [`IPR_STREAM_W-1:0] cx_wr_stream_reg;
+  reg [  NSUB*ADDR_W-1:0] cx_wr_addr_reg;
+  reg [  NSUB*DATA_W-1:0] cx_wr_data_reg;
   reg                     rd_en_reg;
   reg                     rd_half_reg;
   reg [`IPR_STREAM_W-1:0] rd_stream_reg;
@@ -42,11 +54,13 @@ module ipr_spec_store #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wr_en_reg <= {NSUB{1'b0}};
-      rd_en_reg <= 1'b0;
+      wr_en_reg    <= {NSUB{1'b0}};
+      cx_wr_en_reg <= {NSUB{1'b0}};
+      rd_en_reg    <= 1'b0;
     end else begin
-      wr_en_reg <= wr_en;
-      rd_en_reg <= rd_en;
+      wr_en_reg    <= wr_en;
+      cx_wr_en_reg <= cx_wr_en;
+      rd_en_reg    <= rd_en;
     end
   end
 
@@ -55,6 +69,10 @@ module ipr_spec_store #(
     wr_stream_reg <= wr_stream;
     wr_addr_reg   <= wr_addr;
     wr_data_reg   <= wr_data;
+    cx_wr_half_reg   <= cx_wr_half;
+    cx_wr_stream_reg <= cx_wr_stream;
+    cx_wr_addr_reg   <= cx_wr_addr;
+    cx_wr_data_reg   <= cx_wr_data;
     rd_half_reg   <= rd_half;
     rd_stream_reg <= rd_stream;
     rd_addr_reg   <= rd_addr;
@@ -74,6 +92,7 @@ module ipr_spec_store #(
         for (c = 0; c < NSUB; c = c + 1) begin : g_sub
           localparam GROUP = (h * NBLOCK + b) * NSUB + c;
           localparam [0:0] HALF = h;
+          localparam [0:0] BLOCK = b;
 
           reg     [              DATA_W-1:0] wdata_reg;
           wire    [GROUP_STREAMS*DATA_W-1:0] bank_rdata;
@@ -83,15 +102,27 @@ module ipr_spec_store #(
           reg                                hit_reg;
           integer                            k;
 
+          // The group has one write data register. A canceller write that
+          // meets an extraction write in the group is dropped, because the
+          // extraction cannot wait; the schedule keeps them in different
+          // halves, and the checker flags a meeting.
+          wire group_write = wr_en_reg[c] && (wr_half_reg[c] == HALF)
+                && (wr_stream_reg[2] == BLOCK);
+          wire group_cx_write = cx_wr_en_reg[c] && (cx_wr_half_reg == HALF)
+                && (cx_wr_stream_reg[2] == BLOCK) && !group_write;
+
           // bank stage, write data
           always @(posedge clk) begin
-            wdata_reg <= wr_data_reg[c*DATA_W+:DATA_W];
+            wdata_reg <= group_write ? wr_data_reg[c*DATA_W+:DATA_W]
+                : cx_wr_data_reg[c*DATA_W+:DATA_W];
           end
 
           for (i = 0; i < GROUP_STREAMS; i = i + 1) begin : g_bank
             localparam [2:0] STREAM = b * GROUP_STREAMS + i;
 
-            wire write = wr_en_reg[c] && (wr_half_reg[c] == HALF) && (wr_stream_reg == STREAM);
+            wire ex_write = group_write && (wr_stream_reg == STREAM);
+            wire cx_write = group_cx_write && (cx_wr_stream_reg == STREAM);
+            wire write = ex_write || cx_write;
             wire read = rd_en_reg && (rd_half_reg == HALF) && (rd_stream_reg == STREAM);
 
             reg en_reg;
@@ -114,7 +145,13 @@ module ipr_spec_store #(
             end
 
             always @(posedge clk) begin
-              addr_reg <= write ? wr_addr_reg[c*ADDR_W+:ADDR_W] : rd_addr_reg;
+              if (ex_write) begin
+                addr_reg <= wr_addr_reg[c*ADDR_W+:ADDR_W];
+              end else if (cx_write) begin
+                addr_reg <= cx_wr_addr_reg[c*ADDR_W+:ADDR_W];
+              end else begin
+                addr_reg <= rd_addr_reg;
+              end
             end
 
             ipr_ram_sp #(

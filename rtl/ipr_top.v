@@ -236,6 +236,27 @@ module ipr_top (
   wire                                rg_ready;
   wire [           8*`IPR_ROOT_W-1:0] rg_data;
   wire                                rg_last;
+  wire                                cr_rg_req_valid;
+  wire                                cr_rg_req_ready;
+  wire [                      TW-1:0] cr_rg_req_tag;
+  wire [        `IPR_ROOT_SLOT_W-1:0] cr_rg_req_root;
+  wire [            `IPR_LCODE_W-1:0] cr_rg_req_lcode;
+  wire                                cr_rg_valid;
+  wire                                cr_rg_ready;
+  wire [           8*`IPR_ROOT_W-1:0] cr_rg_data;
+  wire                                cr_rg_last;
+
+  // canceller ports of the correlation path, idle until the canceller is placed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                cf_valid;
+  wire [                      TW-1:0] cf_tag;
+  wire [      4*2*`IPR_FFT_OUT_W-1:0] cx_rd_data;
+  wire                                pf_pass;
+  wire                                cx_rg_req_ready;
+  wire                                cx_rg_valid;
+  wire [           8*`IPR_ROOT_W-1:0] cx_rg_data;
+  wire                                cx_rg_last;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // profiles
   wire                                pf_valid;
@@ -299,6 +320,8 @@ module ipr_top (
       extract_header[`IPR_CX_FDM_LOG2] = fields[`IPR_HS_FDM_LOG2];
       extract_header[`IPR_CX_LCODE] = fields[`IPR_HS_LCODE];
       extract_header[`IPR_CX_SMASK] = fields[`IPR_HS_SMASK];
+      extract_header[`IPR_CX_HALF] = fields[`IPR_HS_HALF];
+      extract_header[`IPR_CX_DOUBLE] = fields[`IPR_HS_DOUBLE];
     end
   endfunction
 
@@ -312,6 +335,7 @@ module ipr_top (
       corr_header[`IPR_CX_LCODE] = fields[`IPR_HC_LCODE];
       corr_header[`IPR_CX_NROOT] = fields[`IPR_HC_NROOT];
       corr_header[`IPR_CX_SMASK] = fields[`IPR_HC_SMASK];
+      corr_header[`IPR_CX_K] = fields[`IPR_HC_K];
     end
   endfunction
 
@@ -653,15 +677,34 @@ module ipr_top (
       .sc_rd_hdr   (extract_hdr),
       .cr_rd_tag   (corr_rd_tag),
       .cr_rd_hdr   (corr_hdr),
-      .rg_req_valid(rg_req_valid),
-      .rg_req_ready(rg_req_ready),
-      .rg_req_tag  (rg_req_tag),
-      .rg_req_root (rg_req_root),
-      .rg_req_lcode(rg_req_lcode),
-      .rg_valid    (rg_valid),
-      .rg_ready    (rg_ready),
-      .rg_data     (rg_data),
-      .rg_last     (rg_last),
+      .cf_valid    (cf_valid),
+      .cf_tag      (cf_tag),
+      .cx_sh_valid (1'b0),
+      .cx_sh_tag   ({TW{1'b0}}),
+      .cx_sh_fo    ({`IPR_FO_W{1'b0}}),
+      .cx_sh_stream({`IPR_STREAM_W{1'b0}}),
+      .cx_sh_value ({`IPR_SHIFT_W{1'b0}}),
+      .cx_done_valid(1'b0),
+      .cx_done_tag ({TW{1'b0}}),
+      .cx_rd_en    (1'b0),
+      .cx_rd_half  (1'b0),
+      .cx_rd_stream({`IPR_STREAM_W{1'b0}}),
+      .cx_rd_addr  ({`IPR_SPEC_ADDR_W{1'b0}}),
+      .cx_rd_data  (cx_rd_data),
+      .cx_wr_en    (4'd0),
+      .cx_wr_half  (1'b0),
+      .cx_wr_stream({`IPR_STREAM_W{1'b0}}),
+      .cx_wr_addr  ({4 * `IPR_SPEC_ADDR_W{1'b0}}),
+      .cx_wr_data  ({8 * `IPR_FFT_OUT_W{1'b0}}),
+      .rg_req_valid(cr_rg_req_valid),
+      .rg_req_ready(cr_rg_req_ready),
+      .rg_req_tag  (cr_rg_req_tag),
+      .rg_req_root (cr_rg_req_root),
+      .rg_req_lcode(cr_rg_req_lcode),
+      .rg_valid    (cr_rg_valid),
+      .rg_ready    (cr_rg_ready),
+      .rg_data     (cr_rg_data),
+      .rg_last     (cr_rg_last),
       .pf_valid    (pf_valid),
       .pf_ready    (pf_ready),
       .pf_tag      (pf_tag),
@@ -672,10 +715,43 @@ module ipr_top (
       .pf_exp      (pf_exp),
       .pf_sum      (pf_sum),
       .pf_last     (pf_last),
+      .pf_pass     (pf_pass),
       .pf_done     (pf_done),
       .pb_rd_en    (pb_rd_en),
       .pb_rd_addr  (pb_rd_addr),
       .pb_rd_data  (pb_rd_data)
+  );
+
+  ipr_rg_share u_rg_share (
+      .clk         (clk),
+      .rst_n       (core_rst_n),
+      .cr_req_valid(cr_rg_req_valid),
+      .cr_req_ready(cr_rg_req_ready),
+      .cr_req_tag  (cr_rg_req_tag),
+      .cr_req_root (cr_rg_req_root),
+      .cr_req_lcode(cr_rg_req_lcode),
+      .cr_valid    (cr_rg_valid),
+      .cr_ready    (cr_rg_ready),
+      .cr_data     (cr_rg_data),
+      .cr_last     (cr_rg_last),
+      .cx_req_valid(1'b0),
+      .cx_req_ready(cx_rg_req_ready),
+      .cx_req_tag  ({TW{1'b0}}),
+      .cx_req_root ({`IPR_ROOT_SLOT_W{1'b0}}),
+      .cx_req_lcode({`IPR_LCODE_W{1'b0}}),
+      .cx_valid    (cx_rg_valid),
+      .cx_ready    (1'b0),
+      .cx_data     (cx_rg_data),
+      .cx_last     (cx_rg_last),
+      .rg_req_valid(rg_req_valid),
+      .rg_req_ready(rg_req_ready),
+      .rg_req_tag  (rg_req_tag),
+      .rg_req_root (rg_req_root),
+      .rg_req_lcode(rg_req_lcode),
+      .rg_valid    (rg_valid),
+      .rg_ready    (rg_ready),
+      .rg_data     (rg_data),
+      .rg_last     (rg_last)
   );
 
   ipr_root_gen u_root_gen (

@@ -24,6 +24,7 @@ module tb_combiner;
   reg          ix_first_stream;
   reg          ix_last_stream;
   reg          ix_pf_last;
+  reg          ix_pass;
 
   wire          acc_rd_en;
   wire [  10:0] acc_rd_addr;
@@ -49,6 +50,7 @@ module tb_combiner;
   wire [   7:0] pf_exp;
   wire [  47:0] pf_sum;
   wire          pf_last;
+  wire          pf_pass;
   reg           pf_done = 1'b0;
   reg           pb_rd_en = 1'b0;
   reg  [  11:0] pb_rd_addr;
@@ -71,6 +73,7 @@ module tb_combiner;
       .ix_first_stream(ix_first_stream),
       .ix_last_stream (ix_last_stream),
       .ix_pf_last     (ix_pf_last),
+      .ix_pass        (ix_pass),
       .acc_rd_en      (acc_rd_en),
       .acc_rd_addr    (acc_rd_addr),
       .acc_rd_data    (acc_rd_data),
@@ -90,7 +93,8 @@ module tb_combiner;
       .pf_log2n       (pf_log2n),
       .pf_exp         (pf_exp),
       .pf_sum         (pf_sum),
-      .pf_last        (pf_last)
+      .pf_last        (pf_last),
+      .pf_pass        (pf_pass)
   );
 
   ipr_prof_buf u_prof_buf (
@@ -125,6 +129,7 @@ module tb_combiner;
     int exp;
     longint sum;
     bit last;
+    bit pass;
     int unsigned words[];
   } profile_t;
 
@@ -170,6 +175,7 @@ module tb_combiner;
       p.exp = corr_ref_comb_exp(slot);
       p.sum = corr_ref_comb_sum(slot, log2m);
       p.last = pf_last_flag;
+      p.pass = tag % 2;
       p.words = new[m];
       for (int k = 0; k < m; k++) p.words[k] = corr_ref_comb_word(slot, k);
       if (extreme) begin
@@ -204,6 +210,7 @@ module tb_combiner;
       ix_first_stream = first;
       ix_last_stream  = last;
       ix_pf_last      = pf_last_flag;
+      ix_pass         = tag % 2;
       for (int q = 0; q < 4; q++) begin
         ix_data[2*q*18+:18]     = wi[q*m/4+kq];
         ix_data[(2*q+1)*18+:18] = wq[q*m/4+kq];
@@ -251,6 +258,7 @@ module tb_combiner;
           check(pf_base == e.slot * (1 << e.log2m) / 4,
                 $sformatf("profile base %0d for slot %0d", pf_base, e.slot));
           check(pf_log2n == e.log2m, "profile size");
+          check(pf_pass == e.pass, "pass bit of the profile");
           check($signed(pf_exp) == e.exp,
                 $sformatf("profile exponent %0d, expected %0d", $signed(pf_exp), e.exp));
           check(pf_sum == e.sum, $sformatf("profile sum %0d, expected %0d", pf_sum, e.sum));

@@ -180,19 +180,15 @@ int corr_ref_setup(int tag, int seed, int lcode, int fdm_log2, int log2n,
 }
 
 
-/* fills shifts, jobs and profiles; called once the spectra are final */
-int corr_ref_compute(int tag)
+/* jobs and profiles from the spectra and shifts as they stand */
+static void compute_profiles(struct occasion *o)
 {
     static int zi[MAX_IFFT], zq[MAX_IFFT], wi[MAX_IFFT], wq[MAX_IFFT];
-    struct occasion *o = &occ[tag & (MAX_OCC - 1)];
     int m = 1 << o->log2m;
     int nprof = o->fdm * o->nroot;
     int group = 8192 >> o->log2m;
     int running_exp[MAX_PROF];
     o->nprof = nprof;
-    for (int f = 0; f < 8; f++)
-        for (int s = 0; s < 8; s++)
-            o->shift[f][s] = (f < o->fdm && ((o->smask >> s) & 1)) ? shift_of(o, f, s) : 0;
     for (int j = 0; j < nprof; j++) {
         free(o->prof[j]);
         o->prof[j] = calloc(m, sizeof(uint32_t));
@@ -223,7 +219,54 @@ int corr_ref_compute(int tag)
         o->prof_sum[j] = sum;
         o->prof_exp[j] = (int)sat(running_exp[j], -128, 127);
     }
+}
+
+/* fills shifts, jobs and profiles; called once the spectra are final */
+int corr_ref_compute(int tag)
+{
+    struct occasion *o = &occ[tag & (MAX_OCC - 1)];
+    for (int f = 0; f < 8; f++)
+        for (int s = 0; s < 8; s++)
+            o->shift[f][s] = (f < o->fdm && ((o->smask >> s) & 1)) ? shift_of(o, f, s) : 0;
+    compute_profiles(o);
     return o->njob;
+}
+
+/* second search: a copy of an occasion whose spectra and shifts the canceller changes */
+int corr_ref_clone(int tag, int copy)
+{
+    struct occasion *o = &occ[tag & (MAX_OCC - 1)];
+    struct occasion *c = &occ[copy & (MAX_OCC - 1)];
+    int n = 1 << o->log2n;
+    corr_ref_free(copy & (MAX_OCC - 1));
+    memcpy(c, o, sizeof(*c));
+    for (int s = 0; s < 8; s++) {
+        c->spec_i[s] = malloc(n * sizeof(int32_t));
+        c->spec_q[s] = malloc(n * sizeof(int32_t));
+        memcpy(c->spec_i[s], o->spec_i[s], n * sizeof(int32_t));
+        memcpy(c->spec_q[s], o->spec_q[s], n * sizeof(int32_t));
+    }
+    for (int j = 0; j < MAX_PROF; j++)
+        c->prof[j] = NULL;
+    compute_profiles(c);
+    return c->njob;
+}
+
+void corr_ref_set_point(int tag, int s, int b, int v_i, int v_q)
+{
+    struct occasion *o = &occ[tag & (MAX_OCC - 1)];
+    o->spec_i[s][b & ((1 << o->log2n) - 1)] = v_i;
+    o->spec_q[s][b & ((1 << o->log2n) - 1)] = v_q;
+}
+
+int corr_ref_fresh_shift(int tag, int f, int s) { return shift_of(&occ[tag & (MAX_OCC - 1)], f, s); }
+
+void corr_ref_set_shift(int tag, int f, int s, int sh) { occ[tag & (MAX_OCC - 1)].shift[f][s] = sh; }
+
+int corr_ref_recompute(int tag)
+{
+    compute_profiles(&occ[tag & (MAX_OCC - 1)]);
+    return occ[tag & (MAX_OCC - 1)].njob;
 }
 
 /* stimulus access */

@@ -18,6 +18,29 @@ package corr_tb_pkg;
     input int bin7
   );
   import "DPI-C" function int corr_ref_compute(input int tag);
+  import "DPI-C" function int corr_ref_clone(
+    input int tag,
+    input int copy
+  );
+  import "DPI-C" function void corr_ref_set_point(
+    input int tag,
+    input int s,
+    input int b,
+    input int v_i,
+    input int v_q
+  );
+  import "DPI-C" function int corr_ref_fresh_shift(
+    input int tag,
+    input int f,
+    input int s
+  );
+  import "DPI-C" function void corr_ref_set_shift(
+    input int tag,
+    input int f,
+    input int s,
+    input int sh
+  );
+  import "DPI-C" function int corr_ref_recompute(input int tag);
   import "DPI-C" function int corr_ref_fout_exp(
     input int tag,
     input int s

@@ -52,7 +52,8 @@ module ipr_fft_core #(
   task automatic finish_job();
     int tag, k, m, out_exp_value, kq;
     beat_t b;
-    tag = in_meta[META_W-1-:4];
+    // the model keeps a second-search occasion under its tag plus 8
+    tag = in_meta[20:17] | (in_meta[21] << 3);
     k   = job_count[tag]++;
     m   = 1 << in_log2n;
     if (k >= corr_ref_njob(tag)) begin

@@ -34,6 +34,27 @@ module corr_path_bench;
     cr_rd_hdr <= header[cr_rd_tag];
   end
 
+  // canceller
+  wire                          cf_valid;
+  wire [                TW-1:0] cf_tag;
+  reg                           cx_sh_valid = 1'b0;
+  reg  [                TW-1:0] cx_sh_tag;
+  reg  [                   2:0] cx_sh_fo;
+  reg  [                   2:0] cx_sh_stream;
+  reg  [                   4:0] cx_sh_value;
+  reg                           cx_done_valid = 1'b0;
+  reg  [                TW-1:0] cx_done_tag;
+  reg                           cx_rd_en = 1'b0;
+  reg                           cx_rd_half;
+  reg  [                   2:0] cx_rd_stream;
+  reg  [                   9:0] cx_rd_addr;
+  wire [4*2*`IPR_FFT_OUT_W-1:0] cx_rd_data;
+  reg  [                   3:0] cx_wr_en = 4'd0;
+  reg                           cx_wr_half;
+  reg  [                   2:0] cx_wr_stream;
+  reg  [                4*10-1:0] cx_wr_addr;
+  reg  [4*2*`IPR_FFT_OUT_W-1:0] cx_wr_data;
+
   // root generator
   wire                     rg_req_valid;
   reg                      rg_req_ready = 1'b0;
@@ -56,6 +77,7 @@ module corr_path_bench;
   wire [   `IPR_EXP_W-1:0] pf_exp;
   wire [             47:0] pf_sum;
   wire                     pf_last;
+  wire                     pf_pass;
   reg                      pf_done = 1'b0;
   reg                      pb_rd_en = 1'b0;
   reg  [             11:0] pb_rd_addr;
@@ -77,6 +99,25 @@ module corr_path_bench;
       .sc_rd_hdr   (sc_rd_hdr),
       .cr_rd_tag   (cr_rd_tag),
       .cr_rd_hdr   (cr_rd_hdr),
+      .cf_valid    (cf_valid),
+      .cf_tag      (cf_tag),
+      .cx_sh_valid (cx_sh_valid),
+      .cx_sh_tag   (cx_sh_tag),
+      .cx_sh_fo    (cx_sh_fo),
+      .cx_sh_stream(cx_sh_stream),
+      .cx_sh_value (cx_sh_value),
+      .cx_done_valid(cx_done_valid),
+      .cx_done_tag (cx_done_tag),
+      .cx_rd_en    (cx_rd_en),
+      .cx_rd_half  (cx_rd_half),
+      .cx_rd_stream(cx_rd_stream),
+      .cx_rd_addr  (cx_rd_addr),
+      .cx_rd_data  (cx_rd_data),
+      .cx_wr_en    (cx_wr_en),
+      .cx_wr_half  (cx_wr_half),
+      .cx_wr_stream(cx_wr_stream),
+      .cx_wr_addr  (cx_wr_addr),
+      .cx_wr_data  (cx_wr_data),
       .rg_req_valid(rg_req_valid),
       .rg_req_ready(rg_req_ready),
       .rg_req_tag  (rg_req_tag),
@@ -96,6 +137,7 @@ module corr_path_bench;
       .pf_exp      (pf_exp),
       .pf_sum      (pf_sum),
       .pf_last     (pf_last),
+      .pf_pass     (pf_pass),
       .pf_done     (pf_done),
       .pb_rd_en    (pb_rd_en),
       .pb_rd_addr  (pb_rd_addr),
@@ -113,7 +155,11 @@ module corr_path_bench;
     int first_bins[8];
     int half;
     int double_half;
+    int k;
   } occasion_t;
+
+  // K of the occasions added next; the model keeps the second search of tag t under t + 8
+  int occasion_k = 0;
 
   // store halves as admission assigns them
   int next_half = 0;
@@ -157,6 +203,9 @@ module corr_path_bench;
     next_half = o.double_half ? 0 : 1 - next_half;
     h[`IPR_CX_HALF] = o.half;
     h[`IPR_CX_DOUBLE] = o.double_half;
+    o.k = occasion_k;
+    h[`IPR_CX_K] = o.k;
+    if (o.k > 0) void'(corr_ref_clone(tag, tag + 8));
     h[`IPR_CX_LCODE] = lcode;
     h[`IPR_CX_FDM_LOG2] = fdm_log2;
     h[`IPR_CX_SMASK] = smask;
@@ -180,6 +229,7 @@ module corr_path_bench;
   typedef struct {
     int tag;
     int j;
+    int pass;
   } profile_t;
 
   profile_t expected[$];
@@ -330,8 +380,9 @@ module corr_path_bench;
         if (expected.size() == 0) begin
           check(0, "profile announced beyond the expected ones");
         end else begin
-          int nroot, fo, root;
+          int nroot, fo, root, mt;
           e = expected.pop_front();
+          mt = e.pass ? e.tag + 8 : e.tag;
           nroot = by_tag[e.tag].nroot;
           fo = e.j / nroot;
           root = e.j % nroot;
@@ -347,7 +398,9 @@ module corr_path_bench;
           check(pf_last == (root == nroot - 1 && fo == (1 << by_tag[e.tag].fdm_log2) - 1),
                 "pf_last");
           check(pf_log2n == ifft_log2(by_tag[e.tag].lcode), "pf_log2n");
-          check($signed(pf_exp) == corr_ref_prof_exp(e.tag, e.j), $sformatf(
+          check(pf_pass == e.pass, $sformatf("tag %0d profile %0d: pass %0d, expected %0d", e.tag,
+                                              e.j, pf_pass, e.pass));
+          check($signed(pf_exp) == corr_ref_prof_exp(mt, e.j), $sformatf(
                 "tag %0d profile %0d: exponent %0d, expected %0d",
                 e.tag,
                 e.j,
@@ -355,19 +408,19 @@ module corr_path_bench;
                     pf_exp
                 ),
                 corr_ref_prof_exp(
-                    e.tag, e.j
+                    mt, e.j
                 )
                 ));
-          check(pf_sum == corr_ref_prof_sum(e.tag, e.j), $sformatf(
+          check(pf_sum == corr_ref_prof_sum(mt, e.j), $sformatf(
                 "tag %0d profile %0d: sum %0d, expected %0d",
                 e.tag,
                 e.j,
                 pf_sum,
                 corr_ref_prof_sum(
-                    e.tag, e.j
+                    mt, e.j
                 )
                 ));
-          h.tag = e.tag;
+          h.tag = mt;
           h.j = e.j;
           h.base = pf_base;
           h.words = (1 << pf_log2n) / 4;
@@ -458,9 +511,229 @@ module corr_path_bench;
     end
   end
 
+  // canceller stand-in: it answers the cf pulse with reads, new words, new
+  // shifts and done, and the model takes the same changes for the second search
+  int release_order[$];
+  int cancel_state[16];
+  int cf_queue[$];
+  longint pass_reads[$];
+  longint done_cycle;
+  bit done_pending;
+  int cs2_worst;
+  int cancellations;
+
+  typedef struct {
+    longint due;
+    int sub;
+    logic [35:0] word;
+  } cx_read_t;
+
+  cx_read_t cx_reads[$];
+
+  typedef struct {
+    int half;
+    int stream;
+    int addr;
+    int sub;
+    int bin;
+  } place_t;
+
+  place_t written[$];
+  place_t place;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cf_queue.delete();
+      pass_reads.delete();
+      cx_reads.delete();
+      done_pending = 1'b0;
+    end else begin
+      if (dut.u_correlator.u_read.rd_done && (dut.u_correlator.u_read.rd_occ_last_reg
+          || dut.u_correlator.u_read.rd_search_end_reg))
+        pass_reads.push_back(cycles);
+      if (dut.cor_rd_en) begin
+        foreach (cancel_state[t])
+          check(cancel_state[t] != 1, $sformatf("correlator reads while tag %0d is cancelled", t));
+      end
+      if (cf_valid) begin
+        check(release_order.size() != 0 && cf_tag == release_order[0], $sformatf(
+              "cf for tag %0d out of order", cf_tag));
+        check(by_tag[cf_tag].k > 0, $sformatf("cf for tag %0d without cancellation", cf_tag));
+        check(cancel_state[cf_tag] == 0, $sformatf("second cf for tag %0d", cf_tag));
+        check(pass_reads.size() != 0 && cycles - pass_reads.pop_front() == 7,
+              "cf not 7 clocks after the issue of the last first-search read");
+        cancel_state[cf_tag] = 1;
+        cf_queue.push_back(cf_tag);
+      end
+      if (dut.rel_valid) begin
+        int t;
+        check(release_order.size() != 0, "release without an occasion");
+        if (release_order.size() != 0) begin
+          t = release_order.pop_front();
+          check(by_tag[t].k == 0 || cancel_state[t] == 2, $sformatf(
+                "tag %0d released before its second search", t));
+          check(pass_reads.size() != 0 && cycles - pass_reads.pop_front() == 7,
+                "release not 7 clocks after the issue of the last read");
+        end
+      end
+      if (cx_done_valid) begin
+        done_cycle   = cycles;
+        done_pending = 1'b1;
+      end
+      if (done_pending && dut.u_correlator.u_ifft.in_valid && dut.u_correlator.u_ifft.in_ready
+          && dut.u_correlator.u_ifft.in_first) begin
+        check(dut.u_correlator.u_ifft.in_meta[21], "first job after done is not of the second search");
+        if (int'(cycles - done_cycle) > cs2_worst) cs2_worst = int'(cycles - done_cycle);
+        done_pending = 1'b0;
+      end
+      if (cx_reads.size() != 0 && cx_reads[0].due == cycles) begin
+        cx_read_t r;
+        r = cx_reads.pop_front();
+        check(cx_rd_data[r.sub*36+:36] == r.word, $sformatf(
+              "canceller read sub-bank %0d: %h, expected %h", r.sub, cx_rd_data[r.sub*36+:36],
+              r.word));
+      end
+    end
+  end
+
+  // store place of element e of (f, s)
+  task automatic element_place(input occasion_t o, input int f, input int e, output int b,
+                               output int sub, output int addr, output int half);
+    int n, b0, wl, fdm;
+    n = 1 << o.log2n;
+    fdm = 1 << o.fdm_log2;
+    wl = (seq_len(o.lcode) + 3) / 4 + 1;
+    b0 = ((o.first_bins[f] % n) + n) % n;
+    b = (b0 + e) % n;
+    sub = (b + b / (n / 4)) % 4;
+    addr = (o.double_half ? f % (fdm / 2) : f) * wl + (b0 % 4 + e) / 4;
+    half = o.double_half ? (f >= fdm / 2) : o.half;
+  endtask
+
+  task automatic cancel_occasion(input int tag);
+    occasion_t o;
+    int len, fdm, mt, wl;
+    o = by_tag[tag];
+    len = seq_len(o.lcode);
+    fdm = 1 << o.fdm_log2;
+    wl = (len + 3) / 4 + 1;
+    mt = tag + 8;
+    repeat ($urandom_range(3, 20)) @(negedge clk);
+
+    // reads through the shared port, compared with the stored spectrum
+    for (int k = 0; k < 16; k++) begin
+      int f, s, e, b, sub, addr, half;
+      cx_read_t r;
+      f = $urandom_range(fdm - 1);
+      do s = $urandom_range(7); while (!o.smask[s]);
+      e = $urandom_range(len - 1);
+      element_place(o, f, e, b, sub, addr, half);
+      cx_rd_en     = 1'b1;
+      cx_rd_half   = half;
+      cx_rd_stream = s;
+      cx_rd_addr   = addr;
+      r.due = cycles + 5;
+      r.sub = sub;
+      r.word = {18'(corr_ref_fout_q(mt, s, b)), 18'(corr_ref_fout_i(mt, s, b))};
+      cx_reads.push_back(r);
+      @(negedge clk);
+      cx_rd_en = 1'b0;
+      if ($urandom_range(3) == 0) @(negedge clk);
+    end
+    repeat (8) @(negedge clk);
+
+    // whole words of new elements, lanes outside the occasion left alone
+    for (int k = 0; k < 24; k++) begin
+      int f, s, w;
+      f = $urandom_range(fdm - 1);
+      do s = $urandom_range(7); while (!o.smask[s]);
+      w = $urandom_range(wl - 1);
+      cx_wr_en = 4'd0;
+      for (int j = 0; j < 4; j++) begin
+        int e, b, sub, addr, half, v_i, v_q, amp;
+        e = 4 * w + j - ((o.first_bins[f] % (1 << o.log2n)) + (1 << o.log2n)) % 4;
+        if (e < 0 || e >= len) continue;
+        element_place(o, f, e, b, sub, addr, half);
+        amp = (k % 3 == 0) ? 131071 : 4095;
+        v_i = $urandom_range(2 * amp) - amp;
+        v_q = $urandom_range(2 * amp) - amp;
+        cx_wr_en[sub] = 1'b1;
+        cx_wr_half = half;
+        cx_wr_stream = s;
+        cx_wr_addr[sub*10+:10] = addr;
+        cx_wr_data[sub*36+:36] = {18'(v_q), 18'(v_i)};
+        corr_ref_set_point(mt, s, b, v_i, v_q);
+        place.half = half;
+        place.stream = s;
+        place.addr = addr;
+        place.sub = sub;
+        place.bin = b;
+        written.push_back(place);
+      end
+      @(negedge clk);
+      cx_wr_en = 4'd0;
+    end
+
+    // every written word read back
+    repeat (2) @(negedge clk);
+    foreach (written[i]) begin
+      cx_read_t r;
+      cx_rd_en     = 1'b1;
+      cx_rd_half   = written[i].half;
+      cx_rd_stream = written[i].stream;
+      cx_rd_addr   = written[i].addr;
+      r.due = cycles + 5;
+      r.sub = written[i].sub;
+      r.word = {18'(corr_ref_fout_q(mt, written[i].stream, written[i].bin)),
+                18'(corr_ref_fout_i(mt, written[i].stream, written[i].bin))};
+      cx_reads.push_back(r);
+      @(negedge clk);
+      cx_rd_en = 1'b0;
+    end
+    written.delete();
+    repeat (8) @(negedge clk);
+
+    // residual shifts, some below the fresh value so that the model must use them; one
+    // above it would let the normalisation overflow 18 bits, which the contract excludes
+    for (int f = 0; f < fdm; f++) begin
+      for (int s = 0; s < 8; s++) begin
+        int value;
+        if (!o.smask[s]) continue;
+        value = corr_ref_fresh_shift(mt, f, s) - $urandom_range(1);
+        if (value < 0) value = 0;
+        corr_ref_set_shift(mt, f, s, value);
+        cx_sh_valid  = 1'b1;
+        cx_sh_tag    = tag;
+        cx_sh_fo     = f;
+        cx_sh_stream = s;
+        cx_sh_value  = value;
+        @(negedge clk);
+        cx_sh_valid = 1'b0;
+        if ($urandom_range(2) == 0) @(negedge clk);
+      end
+    end
+    void'(corr_ref_recompute(mt));
+
+    repeat ($urandom_range(0, 12)) @(negedge clk);
+    cx_done_valid = 1'b1;
+    cx_done_tag   = tag;
+    cancel_state[tag] = 2;
+    cancellations++;
+    @(negedge clk);
+    cx_done_valid = 1'b0;
+  endtask
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n && cf_queue.size() != 0) cancel_occasion(cf_queue.pop_front());
+    end
+  end
+
   // scenarios
   task automatic setup_scenario(input int which);
     occasions.delete();
+    release_order.delete();
     case (which)
       // one occasion, a few streams and roots
       0: add_occasion(1, 0, 1, 11, 8'b1011_0010, 3, -300, 211);
@@ -481,15 +754,39 @@ module corr_path_bench;
         add_occasion(10, 0, 2, 11, 8'b0110_0110, 9, -801, 402);
         add_occasion(11, 0, 3, 13, 8'b1111_1110, 5, -3000, 750);
       end
+      // cancellation: K of 1 to 4 beside K = 0, one occasion on both halves
+      7: begin
+        occasion_k = 2;
+        add_occasion(1, 0, 1, 11, 8'b1011_0010, 3, -300, 211);
+        occasion_k = 1;
+        add_occasion(2, 2, 3, 13, 8'b0000_0101, 2, -3400, 845);
+        occasion_k = 0;
+        add_occasion(3, 0, 0, 11, 8'b0100_0000, 5, 17, 0);
+        occasion_k = 4;
+        add_occasion(4, 1, 2, 12, 8'b0001_0000, 1, -1500, 700);
+        occasion_k = 3;
+        add_occasion(5, 0, 1, 12, 8'b1000_0001, 3, -70, 301);
+        occasion_k = 0;
+      end
       default: add_occasion(12, 1, 2, 12, 8'b0011_1100, 2, -1200, 600);
     endcase
     foreach (occasions[i]) begin
       for (int j = 0; j < corr_ref_nprof(occasions[i].tag); j++) begin
         profile_t p;
-        p.tag = occasions[i].tag;
-        p.j   = j;
+        p.tag  = occasions[i].tag;
+        p.j    = j;
+        p.pass = 0;
         expected.push_back(p);
       end
+      for (int j = 0; occasions[i].k > 0 && j < corr_ref_nprof(occasions[i].tag + 8); j++) begin
+        profile_t p;
+        p.tag  = occasions[i].tag;
+        p.j    = j;
+        p.pass = 1;
+        expected.push_back(p);
+      end
+      release_order.push_back(occasions[i].tag);
+      cancel_state[occasions[i].tag] = 0;
     end
   endtask
 
@@ -529,7 +826,7 @@ module corr_path_bench;
     end else if (dut.u_correlator.u_ifft.in_valid && dut.u_correlator.u_ifft.in_ready) begin
       if (dut.u_correlator.u_ifft.in_first && jobs_seen == 0) first_start = cycles;
       if (dut.u_correlator.u_ifft.in_last) begin
-        core_jobs[dut.u_correlator.u_ifft.in_meta[20:17]]++;
+        core_jobs[dut.u_correlator.u_ifft.in_meta[20:17]|(dut.u_correlator.u_ifft.in_meta[21]<<3)]++;
         jobs_seen++;
         last_end = cycles;
       end
@@ -573,9 +870,11 @@ module corr_path_bench;
       "corr_path_fdm": begin scenario = 3; seed = 14; end
       "corr_path_reset": begin scenario = 5; seed = 15; end
       "corr_path_reset_held": begin scenario = 6; seed = 16; end
+      "corr_path_sic": begin scenario = 7; seed = 17; end
       "corr_path_core_basic": begin scenario = 0; seed = 31; end
       "corr_path_core_latency": begin scenario = 1; seed = 32; end
       "corr_path_core_sizes": begin scenario = 2; seed = 33; end
+      "corr_path_core_sic": begin scenario = 7; seed = 34; end
       default: begin
         $display("TEST FAILED: no scenario for test '%s'", name);
         $fatal(1, "unknown test");
@@ -588,6 +887,8 @@ module corr_path_bench;
     pick_test();
     cycles = 0;
     cl_worst = 0;
+    cs2_worst = 0;
+    cancellations = 0;
     profiles_checked = 0;
     if (scenario == 1) begin
       rg_stall = 0;
@@ -647,6 +948,21 @@ module corr_path_bench;
                 occasions[i].tag
             )
             ));
+      if (occasions[i].k > 0)
+        check(core_jobs[occasions[i].tag+8] == corr_ref_njob(occasions[i].tag + 8), $sformatf(
+              "tag %0d: %0d second-search jobs, expected %0d",
+              occasions[i].tag,
+              core_jobs[occasions[i].tag+8],
+              corr_ref_njob(
+                  occasions[i].tag + 8
+              )
+              ));
+    end
+    check(release_order.size() == 0, "a store half not released");
+    if (scenario == 7) begin
+      $display("T_CS of the second search up to %0d clocks after done, limit 112", cs2_worst);
+      check(cs2_worst <= 112, $sformatf("T_CS of the second search %0d clocks", cs2_worst));
+      check(cancellations == 4, $sformatf("%0d cancellations, expected 4", cancellations));
     end
     if (scenario == 1) begin
       longint span;

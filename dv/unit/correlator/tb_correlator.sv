@@ -118,6 +118,11 @@ module correlator_bench #(
       .wr_stream(st_wr_stream),
       .wr_addr  (st_wr_addr),
       .wr_data  (st_wr_data),
+      .cx_wr_en    (4'd0),
+      .cx_wr_half  (1'b0),
+      .cx_wr_stream(3'd0),
+      .cx_wr_addr  ({4 * `IPR_SPEC_ADDR_W{1'b0}}),
+      .cx_wr_data  ({8 * `IPR_FFT_OUT_W{1'b0}}),
       .rd_en    (st_rd_en),
       .rd_half  (st_rd_half),
       .rd_stream(st_rd_stream),
@@ -152,6 +157,15 @@ module correlator_bench #(
       .rel_valid      (rel_valid),
       .rel_half       (rel_half),
       .rel_double     (rel_double),
+      .cf_valid       (),
+      .cf_tag         (),
+      .cx_sh_valid    (1'b0),
+      .cx_sh_tag      (4'd0),
+      .cx_sh_fo       (3'd0),
+      .cx_sh_stream   (3'd0),
+      .cx_sh_value    (5'd0),
+      .cx_done_valid  (1'b0),
+      .cx_done_tag    (4'd0),
       .cr_rd_tag      (cr_rd_tag),
       .cr_rd_hdr      (cr_rd_hdr),
       .st_rd_en       (st_rd_en),
@@ -184,7 +198,8 @@ module correlator_bench #(
       .ix_slot        (),
       .ix_first_stream(),
       .ix_last_stream (ix_last_stream),
-      .ix_pf_last     ()
+      .ix_pf_last     (),
+      .ix_pass        ()
   );
 
   // final storage held by a slow detector: blocks claimed at issue are

@@ -17,6 +17,11 @@ module tb_spec_store;
   logic [         2:0] wr_stream = '0;
   logic [4*ADDR_W-1:0] wr_addr = '0;
   logic [4*DATA_W-1:0] wr_data = '0;
+  logic [         3:0] cx_wr_en = '0;
+  logic                cx_wr_half = 1'b0;
+  logic [         2:0] cx_wr_stream = '0;
+  logic [4*ADDR_W-1:0] cx_wr_addr = '0;
+  logic [4*DATA_W-1:0] cx_wr_data = '0;
   logic                rd_en = 1'b0;
   logic                rd_half = 1'b0;
   logic [         2:0] rd_stream = '0;
@@ -31,6 +36,11 @@ module tb_spec_store;
       .wr_stream(wr_stream),
       .wr_addr  (wr_addr),
       .wr_data  (wr_data),
+      .cx_wr_en    (cx_wr_en),
+      .cx_wr_half  (cx_wr_half),
+      .cx_wr_stream(cx_wr_stream),
+      .cx_wr_addr  (cx_wr_addr),
+      .cx_wr_data  (cx_wr_data),
       .rd_en    (rd_en),
       .rd_half  (rd_half),
       .rd_stream(rd_stream),
