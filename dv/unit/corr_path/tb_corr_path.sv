@@ -383,6 +383,7 @@ module corr_path_bench;
           int nroot, fo, root, mt;
           e = expected.pop_front();
           mt = e.pass ? e.tag + 8 : e.tag;
+          if (!e.pass) first_announced[e.tag]++;
           nroot = by_tag[e.tag].nroot;
           fo = e.j / nroot;
           root = e.j % nroot;
@@ -515,6 +516,7 @@ module corr_path_bench;
   // shifts and done, and the model takes the same changes for the second search
   int release_order[$];
   int cancel_state[16];
+  int first_announced[16];
   int cf_queue[$];
   longint pass_reads[$];
   longint done_cycle;
@@ -620,6 +622,9 @@ module corr_path_bench;
     mt = tag + 8;
     repeat ($urandom_range(3, 20)) @(negedge clk);
 
+    // selection follows the detector's first search, so done never comes before the last
+    // first-search profile has left the inverse transform
+
     // reads through the shared port, compared with the stored spectrum
     for (int k = 0; k < 16; k++) begin
       int f, s, e, b, sub, addr, half;
@@ -714,6 +719,7 @@ module corr_path_bench;
     end
     void'(corr_ref_recompute(mt));
 
+    while (first_announced[tag] < corr_ref_nprof(tag)) @(negedge clk);
     repeat ($urandom_range(0, 12)) @(negedge clk);
     cx_done_valid = 1'b1;
     cx_done_tag   = tag;
@@ -786,6 +792,7 @@ module corr_path_bench;
         expected.push_back(p);
       end
       release_order.push_back(occasions[i].tag);
+      first_announced[occasions[i].tag] = 0;
       cancel_state[occasions[i].tag] = 0;
     end
   endtask
