@@ -94,3 +94,49 @@ module ipr_corr_read_chk (
 endmodule
 
 bind ipr_corr_read ipr_corr_read_chk u_corr_read_chk (.*);
+
+module ipr_corr_seq_chk #(
+    parameter int TW = 4
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic [     2:0] seq_state_reg,
+    input logic            pass_reg,
+    input logic [     2:0] k_reg,
+    input logic            cur_entry_reg,
+    input logic [2*TW-1:0] ent_tag_reg,
+    input logic            cx_sh_valid,
+    input logic [  TW-1:0] cx_sh_tag,
+    input logic            cx_done_valid,
+    input logic [  TW-1:0] cx_done_tag,
+    input logic            issue
+);
+
+  localparam logic [2:0] SEQ_RUN = 3'd3;
+  localparam logic [2:0] SEQ_WAIT = 3'd4;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  wire [TW-1:0] cur_tag = ent_tag_reg[cur_entry_reg*TW+:TW];
+
+  // the canceller works only between the two searches of the current occasion
+  a_shift_between :
+  assert property (cx_sh_valid |-> seq_state_reg == SEQ_WAIT && cx_sh_tag == cur_tag)
+  else $error("residual shift for tag %0d outside the cancellation of tag %0d", cx_sh_tag, cur_tag);
+
+  a_done_between :
+  assert property (cx_done_valid |-> seq_state_reg == SEQ_WAIT && cx_done_tag == cur_tag)
+  else $error("done for tag %0d outside the cancellation of tag %0d", cx_done_tag, cur_tag);
+
+  // a second search belongs to an occasion with cancellation
+  a_second_has_k :
+  assert property (seq_state_reg == SEQ_RUN && pass_reg |-> k_reg != 3'd0);
+
+  a_no_issue_waiting :
+  assert property (seq_state_reg == SEQ_WAIT |-> !issue);
+
+endmodule
+
+bind ipr_corr_seq ipr_corr_seq_chk #(.TW(TW)) u_corr_seq_chk (.*);

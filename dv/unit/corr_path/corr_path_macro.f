@@ -22,6 +22,7 @@ dv/unit/corr_path/tb_corr_path.sv
 dv/checkers/ipr_ctrl_fifo_chk.sv
 dv/checkers/ipr_corr_store_chk.sv
 dv/checkers/ipr_corr_store_bind.sv
+dv/checkers/ipr_corr_share_chk.sv
 dv/checkers/ipr_spec_store_chk.sv
 dv/checkers/ipr_spec_store_bind.sv
 dv/checkers/ipr_corr_extract_chk.sv
