@@ -26,12 +26,28 @@ module ipr_corr_stage_chk #(
     input logic          core_last,
     input logic [TW-1:0] core_tag,
     input logic          core_last_stream,
+    input logic          core_pass,
+    // cancellation
+    input logic          cf_valid,
+    input logic [TW-1:0] cf_tag,
+    input logic          sel_valid,
+    input logic          sel_ready,
+    input logic          sel_last,
+    input logic [TW-1:0] sel_tag,
+    input logic          cx_done_valid,
+    input logic [TW-1:0] cx_done_tag,
+    input logic [   2:0] seq_k,
+    input logic [   1:0] seq_fdm_log2,
+    input logic [   7:0] seq_smask,
+    input logic [   8:0] seq_words,
+    input logic [   1:0] seq_lcode,
     // profiles and detector
     input logic          pf_valid,
     input logic          pf_ready,
     input logic [TW-1:0] pf_tag,
     input logic [   3:0] pf_log2n,
     input logic          pf_last,
+    input logic          pf_pass,
     input logic          pf_done,
     input logic          dr_occ_done,
     input logic [TW-1:0] dr_occ_tag
@@ -45,6 +61,8 @@ module ipr_corr_stage_chk #(
   localparam int T_CL_BASE = 72;
   localparam int C_D_BASE = 4;
   localparam int T_DL_WINDOW = 3;
+  localparam int T_XG = 40;
+  localparam int T_XE = 64;
   localparam int NONE = -1000000;
 
   // the nominal cycle of sample c is 4c
@@ -64,6 +82,15 @@ module ipr_corr_stage_chk #(
   longint first_spectrum[1<<TW];
   bit corr_seen[1<<TW];
   longint last_done[1<<TW];
+  bit last_second[1<<TW];
+  longint first_done[1<<TW];
+  longint cf_time[1<<TW];
+  longint sel_time[1<<TW];
+  longint cx_done_time[1<<TW];
+  bit cf_seen[1<<TW];
+  bit sel_seen[1<<TW];
+  bit second_waits[1<<TW];
+  int tx_limit[1<<TW];
 
   longint fin_end_q[$];
   int fin_quarter_q[$];
@@ -76,6 +103,7 @@ module ipr_corr_stage_chk #(
   int announce_quarter_q[$];
   int announce_tag_q[$];
   bit announce_last_q[$];
+  bit announce_pass_q[$];
   bit announce_held;
   longint done_prev;
 
@@ -87,6 +115,12 @@ module ipr_corr_stage_chk #(
   int worst_ds;
   int worst_pass;
   int worst_dl;
+  int worst_tx;
+  int least_tx_margin;
+  int worst_cs2;
+  int worst_dl_sel;
+  int worst_dl_mg;
+  int tx_unseen;
   int checked;
   int slow_passes;
   int waited_cl;
@@ -99,6 +133,12 @@ module ipr_corr_stage_chk #(
     worst_ds = NONE;
     worst_pass = NONE;
     worst_dl = NONE;
+    worst_tx = NONE;
+    least_tx_margin = -NONE;
+    worst_cs2 = NONE;
+    worst_dl_sel = NONE;
+    worst_dl_mg = NONE;
+    tx_unseen = 0;
     checked = 0;
     slow_passes = 0;
     waited_cl = 0;
@@ -107,6 +147,22 @@ module ipr_corr_stage_chk #(
     core_prev_end = 0;
     done_prev = 0;
   end
+
+  // T_X of the occasion the correlator holds between its searches
+  function automatic int cancel_limit();
+    int len, words, gen, streams;
+    case (seq_lcode)
+      2'd0: len = 139;
+      2'd1: len = 571;
+      2'd2: len = 839;
+      default: len = 1151;
+    endcase
+    words = seq_words;
+    gen = (len + 3) / 4 > 20 + 5 * $clog2(len + 1) ? (len + 3) / 4 : 20 + 5 * $clog2(len + 1);
+    streams = $countones(seq_smask);
+    return (1 << seq_fdm_log2) * (seq_k + 1) * ((gen > words ? gen : words) + (streams - 1) * words
+        + T_XG) + T_XE;
+  endfunction
 
   task automatic fail(string what);
     $error("stage limit: %s", what);
@@ -122,8 +178,12 @@ module ipr_corr_stage_chk #(
       announce_quarter_q.delete();
       announce_tag_q.delete();
       announce_last_q.delete();
+      announce_pass_q.delete();
       announce_held = 1'b0;
       foreach (started[t]) started[t] = 1'b0;
+      foreach (cf_seen[t]) cf_seen[t] = 1'b0;
+      foreach (sel_seen[t]) sel_seen[t] = 1'b0;
+      foreach (second_waits[t]) second_waits[t] = 1'b0;
     end else begin
       // occasion origin E
       if (adm_push) begin
@@ -167,6 +227,47 @@ module ipr_corr_stage_chk #(
         if (excess > T_FL_BASE) fail($sformatf("T_FL of N/4 + %0d", excess));
       end
 
+      // cancellation: T_X from the later of cf and the last selection slot,
+      // T_CS of the second search from done
+      if (cf_valid) begin
+        cf_time[cf_tag] = now;
+        cf_seen[cf_tag] = 1'b1;
+        tx_limit[cf_tag] = cancel_limit();
+      end
+      if (sel_valid && sel_ready && sel_last) begin
+        sel_time[sel_tag] = now;
+        sel_seen[sel_tag] = 1'b1;
+        if (int'(now - first_done[sel_tag]) - T_DL_WINDOW * windows_of[sel_tag] > worst_dl_sel)
+          worst_dl_sel = int'(now - first_done[sel_tag]) - T_DL_WINDOW * windows_of[sel_tag];
+      end
+      if (cx_done_valid) begin
+        if (cf_seen[cx_done_tag] && sel_seen[cx_done_tag]) begin
+          automatic longint start = cf_time[cx_done_tag] > sel_time[cx_done_tag] ?
+              cf_time[cx_done_tag] : sel_time[cx_done_tag];
+          automatic int span = int'(now - start);
+          checked++;
+          if (span > worst_tx) worst_tx = span;
+          if (tx_limit[cx_done_tag] - span < least_tx_margin)
+            least_tx_margin = tx_limit[cx_done_tag] - span;
+          if (span > tx_limit[cx_done_tag])
+            fail($sformatf("T_X %0d of tag %0d above %0d", span, cx_done_tag,
+                           tx_limit[cx_done_tag]));
+        end else begin
+          tx_unseen++;
+        end
+        cf_seen[cx_done_tag] = 1'b0;
+        sel_seen[cx_done_tag] = 1'b0;
+        cx_done_time[cx_done_tag] = now;
+        second_waits[cx_done_tag] = 1'b1;
+      end
+      if (core_valid && core_ready && core_pass && second_waits[core_tag]) begin
+        automatic int span = int'(now - cx_done_time[core_tag]);
+        checked++;
+        second_waits[core_tag] = 1'b0;
+        if (span > worst_cs2) worst_cs2 = span;
+        if (span > T_CS) fail($sformatf("T_CS %0d of the second search of tag %0d", span, core_tag));
+      end
+
       // T_CS when the correlator waited for the first spectrum
       if (core_valid && core_ready) begin
         if (!corr_seen[core_tag]) begin
@@ -202,6 +303,7 @@ module ipr_corr_stage_chk #(
         announce_quarter_q.push_back((1 << pf_log2n) / 4);
         announce_tag_q.push_back(pf_tag);
         announce_last_q.push_back(pf_last);
+        announce_pass_q.push_back(pf_pass);
       end
       announce_held = pf_valid && !pf_ready;
       if (announce_held) foreach (held_q[i]) held_q[i] = 1'b1;
@@ -213,6 +315,7 @@ module ipr_corr_stage_chk #(
         automatic int quarter = announce_quarter_q.pop_front();
         automatic int tag = announce_tag_q.pop_front();
         automatic bit last = announce_last_q.pop_front();
+        automatic bit second = announce_pass_q.pop_front();
         if (announced >= done_prev) begin
           if (int'(now - announced) - 2 * quarter > worst_ds)
             worst_ds = int'(now - announced) - 2 * quarter;
@@ -222,13 +325,21 @@ module ipr_corr_stage_chk #(
           if (now - done_prev > quarter + C_D_BASE) slow_passes++;
         end
         done_prev = now;
-        if (last) last_done[tag] = now;
+        if (last) begin
+          last_done[tag] = now;
+          last_second[tag] = second;
+          if (!second) first_done[tag] = now;
+        end
       end
 
+      // with cancellation the record follows the merge
       if (dr_occ_done) begin
-        automatic int span = int'(now - last_done[dr_occ_tag]);
-        if (span - T_DL_WINDOW * windows_of[dr_occ_tag] > worst_dl)
-          worst_dl = span - T_DL_WINDOW * windows_of[dr_occ_tag];
+        automatic int span = int'(now - last_done[dr_occ_tag]) - T_DL_WINDOW * windows_of[dr_occ_tag];
+        if (last_second[dr_occ_tag]) begin
+          if (span > worst_dl_mg) worst_dl_mg = span;
+        end else if (span > worst_dl) begin
+          worst_dl = span;
+        end
       end
     end
   end
@@ -249,6 +360,12 @@ module ipr_corr_stage_chk #(
       $display("MEASURE stage_pass M/4 + %s clocks, %0d passes above M/4 + %0d", seen(worst_pass),
                slow_passes, C_D_BASE);
       $display("MEASURE stage_t_dl %s + 3 W_L clocks", seen(worst_dl));
+      $display("MEASURE stage_t_x %s clocks, least margin %s, %0d phases without a selection seen",
+               seen(worst_tx), least_tx_margin == -NONE ? "none" : $sformatf("%0d", least_tx_margin),
+               tx_unseen);
+      $display("MEASURE stage_t_cs2 %s clocks", seen(worst_cs2));
+      $display("MEASURE stage_t_dl_sel %s + 3 W_L clocks (T_DL + T_SEL)", seen(worst_dl_sel));
+      $display("MEASURE stage_t_dl_mg %s + 3 W_L clocks (T_DL + T_MG)", seen(worst_dl_mg));
     end
   end
 
@@ -277,11 +394,27 @@ bind ipr_top ipr_corr_stage_chk u_corr_stage_chk (
     .core_last       (u_corr_path.u_correlator.u_ifft.in_last),
     .core_tag        (u_corr_path.u_correlator.u_ifft.in_meta[20:17]),
     .core_last_stream(u_corr_path.u_correlator.u_ifft.in_meta[1]),
+    .core_pass       (u_corr_path.u_correlator.u_ifft.in_meta[21]),
+    .cf_valid        (u_corr_path.cf_valid),
+    .cf_tag          (u_corr_path.cf_tag),
+    // tied off while the detector has no selection port
+    .sel_valid       (1'b0),
+    .sel_ready       (1'b0),
+    .sel_last        (1'b0),
+    .sel_tag         ({TW{1'b0}}),
+    .cx_done_valid   (u_corr_path.cx_done_valid),
+    .cx_done_tag     (u_corr_path.cx_done_tag),
+    .seq_k           (u_corr_path.u_correlator.u_seq.k_reg),
+    .seq_fdm_log2    (u_corr_path.u_correlator.u_seq.fdm_log2_reg),
+    .seq_smask       (u_corr_path.u_correlator.u_seq.smask_reg),
+    .seq_words       (u_corr_path.u_correlator.u_seq.group_words_reg),
+    .seq_lcode       (u_corr_path.u_correlator.u_seq.lcode_reg),
     .pf_valid        (pf_valid),
     .pf_ready        (pf_ready),
     .pf_tag          (pf_tag),
     .pf_log2n        (pf_log2n),
     .pf_last         (pf_last),
+    .pf_pass         (u_corr_path.pf_pass),
     .pf_done         (pf_done),
     .dr_occ_done     (dr_occ_done),
     .dr_occ_tag      (dr_occ_tag)

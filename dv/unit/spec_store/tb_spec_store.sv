@@ -94,6 +94,9 @@ module tb_spec_store;
   int read_pct = 70;
   int addr_span = 8;
   int raw_pct = 30;
+  // canceller writes, drawn only by spec_store_cx
+  int cx_pct = 0;
+  int cx_writes = 0;
 
   function automatic int pick_addr();
     if ($urandom_range(99) < 10) return DEPTH - 1 - $urandom_range(addr_span - 1);
@@ -127,10 +130,26 @@ module tb_spec_store;
         if (wr_en[c] && wr_half[c] == rd_half && wr_stream == rd_stream) wr_en[c] = 1'b0;
       end
     end
+
+    // canceller writes stay out of the read's bank and out of every group that the
+    // extraction writes in the same clock, as the schedule keeps them
+    cx_wr_en     = '0;
+    if (cx_pct == 0) return;
+    cx_wr_half   = 1'($urandom_range(1));
+    cx_wr_stream = 3'($urandom_range(NSTREAM - 1));
+    for (int c = 0; c < 4; c++) begin
+      cx_wr_addr[c*ADDR_W+:ADDR_W] = ADDR_W'(pick_addr());
+      cx_wr_data[c*DATA_W+:DATA_W] = {$urandom, $urandom};
+      cx_wr_en[c] = ($urandom_range(99) < cx_pct);
+      if (rd_en && cx_wr_half == rd_half && cx_wr_stream == rd_stream) cx_wr_en[c] = 1'b0;
+      if (wr_en[c] && wr_half[c] == cx_wr_half && wr_stream[2] == cx_wr_stream[2])
+        cx_wr_en[c] = 1'b0;
+    end
   endtask
 
   task automatic idle();
     wr_en = '0;
+    cx_wr_en = '0;
     rd_en = 1'b0;
   endtask
 
@@ -156,6 +175,12 @@ module tb_spec_store;
         if (wr_en[c]) begin
           model[wr_half[c]][wr_stream][c][wr_addr[c*ADDR_W+:ADDR_W]] = wr_data[c*DATA_W+:DATA_W];
           known[wr_half[c]][wr_stream][c][wr_addr[c*ADDR_W+:ADDR_W]] = 1'b1;
+        end
+        if (cx_wr_en[c]) begin
+          model[cx_wr_half][cx_wr_stream][c][cx_wr_addr[c*ADDR_W+:ADDR_W]] =
+              cx_wr_data[c*DATA_W+:DATA_W];
+          known[cx_wr_half][cx_wr_stream][c][cx_wr_addr[c*ADDR_W+:ADDR_W]] = 1'b1;
+          cx_writes++;
         end
       end
       last_en     <= wr_en;
@@ -238,6 +263,8 @@ module tb_spec_store;
   endtask
 
   initial begin
+    string name;
+    if ($value$plusargs("IPR_TEST=%s", name) && name == "spec_store_cx") cx_pct = 40;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -304,8 +331,9 @@ module tb_spec_store;
 
     $display("%0d reads, %0d words compared, %0d reads right behind a write, %0d resets, %0d errors",
              compared, words_compared, raw_hits, resets, errors);
+    $display("%0d canceller writes", cx_writes);
     if (errors == 0 && compared > 1000 && raw_hits > 100 && first_after_reset == 3 &&
-        pending.size() == 0)
+        pending.size() == 0 && (cx_pct == 0 || cx_writes > 1000))
       $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
