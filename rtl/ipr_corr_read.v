@@ -136,20 +136,20 @@ module ipr_corr_read #(
 
   always @(posedge clk) begin
     if (rd_start) begin
-      rd_log2n_reg    <= pr_log2n;
-      rd_words_reg    <= pr_words;
-      rd_base_reg     <= pr_base;
-      rd_half_reg     <= pr_half;
-      rd_double_reg   <= pr_double;
-      rd_occ_last_reg <= pr_occ_last;
+      rd_log2n_reg      <= pr_log2n;
+      rd_words_reg      <= pr_words;
+      rd_base_reg       <= pr_base;
+      rd_half_reg       <= pr_half;
+      rd_double_reg     <= pr_double;
+      rd_occ_last_reg   <= pr_occ_last;
       rd_search_end_reg <= pr_search_end;
-      rd_tag_reg      <= pr_tag;
-      rd_stream_reg   <= pr_stream;
-      rd_seq_len_reg  <= pr_seq_len;
-      rd_shift_reg    <= pr_shift;
-      rd_offset_reg   <= pr_offset;
-      rd_group_reg    <= 9'd0;
-      rd_bin_reg      <= pr_bin;
+      rd_tag_reg        <= pr_tag;
+      rd_stream_reg     <= pr_stream;
+      rd_seq_len_reg    <= pr_seq_len;
+      rd_shift_reg      <= pr_shift;
+      rd_offset_reg     <= pr_offset;
+      rd_group_reg      <= 9'd0;
+      rd_bin_reg        <= pr_bin;
     end else if (rd_go) begin
       rd_group_reg <= rd_group_reg + 9'd1;
       rd_bin_reg   <= (rd_bin_reg + {{(BW - 3) {1'b0}}, 3'd4}) & rd_mask;
@@ -201,16 +201,16 @@ module ipr_corr_read #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      st_rd_en      <= 1'b0;
-      a_valid_reg   <= {(ST_LAT + 1) {1'b0}};
-      a_produce_reg <= {(ST_LAT + 1) {1'b0}};
-      a_release_reg <= {(ST_LAT + 1) {1'b0}};
+      st_rd_en         <= 1'b0;
+      a_valid_reg      <= {(ST_LAT + 1) {1'b0}};
+      a_produce_reg    <= {(ST_LAT + 1) {1'b0}};
+      a_release_reg    <= {(ST_LAT + 1) {1'b0}};
       a_search_end_reg <= {(ST_LAT + 1) {1'b0}};
     end else begin
-      st_rd_en      <= rd_go;
-      a_valid_reg   <= {a_valid_reg[ST_LAT-1:0], rd_go};
-      a_produce_reg <= {a_produce_reg[ST_LAT-1:0], rd_go && rd_producing};
-      a_release_reg <= {a_release_reg[ST_LAT-1:0], rd_done && rd_occ_last_reg};
+      st_rd_en         <= rd_go;
+      a_valid_reg      <= {a_valid_reg[ST_LAT-1:0], rd_go};
+      a_produce_reg    <= {a_produce_reg[ST_LAT-1:0], rd_go && rd_producing};
+      a_release_reg    <= {a_release_reg[ST_LAT-1:0], rd_done && rd_occ_last_reg};
       a_search_end_reg <= {a_search_end_reg[ST_LAT-1:0], rd_done && rd_search_end_reg};
     end
   end

@@ -91,7 +91,7 @@ module ipr_corr_seq #(
   reg     [              2:0] seq_state_reg;
   reg                         cur_entry_reg;
   reg                         pass_reg;
-  reg     [    `IPR_K_W-1:0] k_reg;
+  reg     [     `IPR_K_W-1:0] k_reg;
   reg                         done_seen_reg;
 
   // occasion entries, one per store half

@@ -59,7 +59,7 @@ module ipr_sc_extract #(
   localparam SBW = BW + 1;
   localparam DIFW = BW + 2;
   localparam MAGW = DW - 1;
-  
+
   // stage 1: beat with its context
   reg                       s1_valid_reg;
   reg [           8*DW-1:0] s1_data_reg;
@@ -144,8 +144,8 @@ module ipr_sc_extract #(
   end
 
   // store half assigned by admission
-  wire beat_half = sc_rd_hdr[`IPR_CX_HALF];
-  wire beat_double = sc_rd_hdr[`IPR_CX_DOUBLE];
+  wire                   beat_half = sc_rd_hdr[`IPR_CX_HALF];
+  wire                   beat_double = sc_rd_hdr[`IPR_CX_DOUBLE];
 
   // signed bins, offsets into every occasion, magnitudes and sub-banks
   wire    [        BW:0] fft_size = {{BW{1'b0}}, 1'b1} << s1_log2n_reg;

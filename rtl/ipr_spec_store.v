@@ -65,17 +65,17 @@ module ipr_spec_store #(
   end
 
   always @(posedge clk) begin
-    wr_half_reg   <= wr_half;
-    wr_stream_reg <= wr_stream;
-    wr_addr_reg   <= wr_addr;
-    wr_data_reg   <= wr_data;
+    wr_half_reg      <= wr_half;
+    wr_stream_reg    <= wr_stream;
+    wr_addr_reg      <= wr_addr;
+    wr_data_reg      <= wr_data;
     cx_wr_half_reg   <= cx_wr_half;
     cx_wr_stream_reg <= cx_wr_stream;
     cx_wr_addr_reg   <= cx_wr_addr;
     cx_wr_data_reg   <= cx_wr_data;
-    rd_half_reg   <= rd_half;
-    rd_stream_reg <= rd_stream;
-    rd_addr_reg   <= rd_addr;
+    rd_half_reg      <= rd_half;
+    rd_stream_reg    <= rd_stream;
+    rd_addr_reg      <= rd_addr;
   end
 
   // Every access takes the same two request stages to its bank, so the banks
@@ -100,15 +100,17 @@ module ipr_spec_store #(
           reg     [              DATA_W-1:0] selected;
           reg     [              DATA_W-1:0] rdata_reg;
           reg                                hit_reg;
+          wire                               group_write;
+          wire                               group_cx_write;
           integer                            k;
 
           // The group has one write data register. A canceller write that
           // meets an extraction write in the group is dropped, because the
           // extraction cannot wait; the schedule keeps them in different
           // halves, and the checker flags a meeting.
-          wire group_write = wr_en_reg[c] && (wr_half_reg[c] == HALF)
+          assign group_write = wr_en_reg[c] && (wr_half_reg[c] == HALF)
                 && (wr_stream_reg[2] == BLOCK);
-          wire group_cx_write = cx_wr_en_reg[c] && (cx_wr_half_reg == HALF)
+          assign group_cx_write = cx_wr_en_reg[c] && (cx_wr_half_reg == HALF)
                 && (cx_wr_stream_reg[2] == BLOCK) && !group_write;
 
           // bank stage, write data

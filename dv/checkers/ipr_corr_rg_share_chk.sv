@@ -33,8 +33,9 @@ module ipr_corr_rg_share_chk #(
 
   // the generator sees a request held until it takes it
   a_req_hold :
-  assert property (rg_req_valid && !rg_req_ready |=> rg_req_valid
-                   && $stable({rg_req_tag, rg_req_root, rg_req_lcode}));
+  assert property (rg_req_valid && !rg_req_ready |=> rg_req_valid && $stable(
+      {rg_req_tag, rg_req_root, rg_req_lcode}
+  ));
 
   // a taken request is the one its requester offered
   a_cr_take :

@@ -28,8 +28,13 @@ module ipr_corr_share_chk #(
     a_cx_bank_conflict :
     assert property (!(cx_wr_en[c] && st_rd_en && cx_wr_half == st_rd_half
                        && cx_wr_stream == st_rd_stream))
-    else $error("spectrum store sub-bank %0d half %0d stream %0d read during a canceller write",
-                c, st_rd_half, st_rd_stream);
+    else
+      $error(
+          "spectrum store sub-bank %0d half %0d stream %0d read during a canceller write",
+          c,
+          st_rd_half,
+          st_rd_stream
+      );
 
     a_cx_write_range :
     assert property (cx_wr_en[c] |-> cx_wr_addr[c*ADDR_W+:ADDR_W] < DEPTH);

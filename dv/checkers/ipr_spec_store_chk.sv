@@ -44,13 +44,22 @@ module ipr_spec_store_chk #(
 
     a_write_meet :
     assert property (!(meet_group && wr_stream_reg == cx_wr_stream_reg))
-    else $error("spectrum store sub-bank %0d: extraction and canceller write bank %0d of half %0d",
-                c, wr_stream_reg, cx_wr_half_reg);
+    else
+      $error(
+          "spectrum store sub-bank %0d: extraction and canceller write bank %0d of half %0d",
+          c,
+          wr_stream_reg,
+          cx_wr_half_reg
+      );
 
     a_write_group :
     assert property (!meet_group)
-    else $error("spectrum store sub-bank %0d: extraction and canceller write one group of half %0d",
-                c, cx_wr_half_reg);
+    else
+      $error(
+          "spectrum store sub-bank %0d: extraction and canceller write one group of half %0d",
+          c,
+          cx_wr_half_reg
+      );
   end
 
   a_hit_has_read :

@@ -13,15 +13,15 @@ module tb_rg_share;
   logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
-  logic                     req_valid   [2];
-  wire                      req_ready   [2];
-  logic [           TW-1:0] req_tag     [2];
-  logic [              5:0] req_root    [2];
-  logic [              1:0] req_lcode   [2];
-  wire                      beat_valid  [2];
-  logic                     beat_ready  [2];
-  wire  [8*`IPR_ROOT_W-1:0] beat_data   [2];
-  wire                      beat_last   [2];
+  logic                     req_valid    [2];
+  wire                      req_ready    [2];
+  logic [           TW-1:0] req_tag      [2];
+  logic [              5:0] req_root     [2];
+  logic [              1:0] req_lcode    [2];
+  wire                      beat_valid   [2];
+  logic                     beat_ready   [2];
+  wire  [8*`IPR_ROOT_W-1:0] beat_data    [2];
+  wire                      beat_last    [2];
 
   wire                      rg_req_valid;
   logic                     rg_req_ready;
@@ -83,7 +83,7 @@ module tb_rg_share;
 
   // a beat names its sequence and its number
   function automatic logic [8*`IPR_ROOT_W-1:0] beat_word(input int side, input int id,
-                                                          input int beat);
+                                                         input int beat);
     return {96'd0, 8'(side), 16'(id), 8'(beat)};
   endfunction
 
@@ -103,9 +103,9 @@ module tb_rg_share;
       if (!rst_n) begin
         req_valid[side]  <= 1'b0;
         beat_ready[side] <= 1'b0;
-        issued[side] = 0;
+        issued[side]   = 0;
         received[side] = 0;
-        beat_no[side] = 0;
+        beat_no[side]  = 0;
         asked[side].delete();
       end else begin
         if (req_valid[side] && req_ready[side]) begin
@@ -121,10 +121,14 @@ module tb_rg_share;
             open_t o;
             o = asked[side][0];
             check(beat_data[side] == beat_word(side, o.id, beat_no[side]), $sformatf(
-                  "requester %0d sequence %0d beat %0d: %h", side, o.id, beat_no[side],
-                  beat_data[side]));
-            check(beat_last[side] == (beat_no[side] == beats_of(o.lcode) - 1),
-                  $sformatf("requester %0d sequence %0d: last flag", side, o.id));
+                  "requester %0d sequence %0d beat %0d: %h",
+                  side,
+                  o.id,
+                  beat_no[side],
+                  beat_data[side]
+                  ));
+            check(beat_last[side] == (beat_no[side] == beats_of(o.lcode) - 1), $sformatf(
+                  "requester %0d sequence %0d: last flag", side, o.id));
             beat_no[side]++;
             if (beat_no[side] == beats_of(o.lcode)) begin
               void'(asked[side].pop_front());
@@ -135,9 +139,11 @@ module tb_rg_share;
         end
         if (!(req_valid[side] && !req_ready[side])) begin
           req_valid[side] <= (issued[side] + (req_valid[side] && req_ready[side]) < SEQUENCES)
-              && ($urandom_range(99) < 40);
-          req_tag[side]   <= TW'($urandom);
-          req_root[side]  <= 6'($urandom);
+              && ($urandom_range(
+              99
+          ) < 40);
+          req_tag[side] <= TW'($urandom);
+          req_root[side] <= 6'($urandom);
           req_lcode[side] <= 2'($urandom);
         end
         beat_ready[side] <= ($urandom_range(99) < 75);
@@ -163,7 +169,7 @@ module tb_rg_share;
       jobs.delete();
       next_id[0] = 0;
       next_id[1] = 0;
-      out_beat = 0;
+      out_beat   = 0;
       rg_req_ready <= 1'b0;
       rg_valid <= 1'b0;
     end else begin
@@ -173,8 +179,10 @@ module tb_rg_share;
         j.side = req_valid[1] && req_ready[1];
         check((req_valid[0] && req_ready[0]) != (req_valid[1] && req_ready[1]),
               "one requester per taken request");
-        check(rg_req_tag == req_tag[j.side] && rg_req_root == req_root[j.side]
-              && rg_req_lcode == req_lcode[j.side], "request fields of its requester");
+        check(
+            rg_req_tag == req_tag[j.side] && rg_req_root == req_root[j.side]
+              && rg_req_lcode == req_lcode[j.side],
+            "request fields of its requester");
         j.id = next_id[j.side]++;
         j.lcode = rg_req_lcode;
         jobs.push_back(j);
@@ -186,10 +194,14 @@ module tb_rg_share;
           out_beat = 0;
         end
       end
-      rg_req_ready <= (jobs.size() + (rg_req_valid && rg_req_ready) < 3) && ($urandom_range(99) < 60);
+      rg_req_ready <= (jobs.size() + (rg_req_valid && rg_req_ready) < 3) && ($urandom_range(
+          99
+      ) < 60);
       if (!(rg_valid && !rg_ready)) begin
         if (jobs.size() != 0 && !(rg_valid && rg_ready && rg_last && jobs.size() == 0)
-            && $urandom_range(99) < 70) begin
+            && $urandom_range(
+                99
+            ) < 70) begin
           rg_valid <= 1'b1;
           rg_data  <= beat_word(jobs[0].side, jobs[0].id, out_beat);
           rg_last  <= (out_beat == beats_of(jobs[0].lcode) - 1);
