@@ -150,18 +150,22 @@ module ipr_corr_stage_chk #(
 
   // T_X of the occasion the correlator holds between its searches
   function automatic int cancel_limit();
-    int len, words, gen, streams;
+    int len, bits, words, gen, pass, streams, first_beat;
     case (seq_lcode)
       2'd0: len = 139;
       2'd1: len = 571;
       2'd2: len = 839;
       default: len = 1151;
     endcase
+    bits = $clog2(len + 1);
     words = seq_words;
-    gen = (len + 3) / 4 > 20 + 5 * $clog2(len + 1) ? (len + 3) / 4 : 20 + 5 * $clog2(len + 1);
+    gen = (len + 3) / 4 > 20 + 5 * bits ? (len + 3) / 4 : 20 + 5 * bits;
+    pass = gen > words ? gen : words;
     streams = $countones(seq_smask);
-    return (1 << seq_fdm_log2) * (seq_k + 1) * ((gen > words ? gen : words) + (streams - 1) * words
-        + T_XG) + T_XE;
+    first_beat = 24 + 5 * bits;
+    return first_beat + (1 << seq_fdm_log2) * (pass + (streams - 1) * words + T_XG)
+        + (1 << seq_fdm_log2) * seq_k * (pass + ((streams > 2 ? streams : 2) - 1) * words + T_XG)
+        + words + T_XE;
   endfunction
 
   task automatic fail(string what);
