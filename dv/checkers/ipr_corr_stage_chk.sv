@@ -84,6 +84,7 @@ module ipr_corr_stage_chk #(
   longint last_done[1<<TW];
   bit last_second[1<<TW];
   longint first_done[1<<TW];
+  bit first_ended[1<<TW];
   longint cf_time[1<<TW];
   longint sel_time[1<<TW];
   longint cx_done_time[1<<TW];
@@ -186,6 +187,7 @@ module ipr_corr_stage_chk #(
       announce_held = 1'b0;
       foreach (started[t]) started[t] = 1'b0;
       foreach (cf_seen[t]) cf_seen[t] = 1'b0;
+      foreach (first_ended[t]) first_ended[t] = 1'b0;
       foreach (sel_seen[t]) sel_seen[t] = 1'b0;
       foreach (second_waits[t]) second_waits[t] = 1'b0;
     end else begin
@@ -241,8 +243,10 @@ module ipr_corr_stage_chk #(
       if (sel_valid && sel_ready && sel_last) begin
         sel_time[sel_tag] = now;
         sel_seen[sel_tag] = 1'b1;
-        if (int'(now - first_done[sel_tag]) - T_DL_WINDOW * windows_of[sel_tag] > worst_dl_sel)
+        if (first_ended[sel_tag] &&
+            int'(now - first_done[sel_tag]) - T_DL_WINDOW * windows_of[sel_tag] > worst_dl_sel)
           worst_dl_sel = int'(now - first_done[sel_tag]) - T_DL_WINDOW * windows_of[sel_tag];
+        first_ended[sel_tag] = 1'b0;
       end
       if (cx_done_valid) begin
         if (cf_seen[cx_done_tag] && sel_seen[cx_done_tag]) begin
@@ -332,7 +336,10 @@ module ipr_corr_stage_chk #(
         if (last) begin
           last_done[tag] = now;
           last_second[tag] = second;
-          if (!second) first_done[tag] = now;
+          if (!second) begin
+            first_done[tag]  = now;
+            first_ended[tag] = 1'b1;
+          end
         end
       end
 
@@ -374,52 +381,3 @@ module ipr_corr_stage_chk #(
   end
 
 endmodule
-
-bind ipr_top ipr_corr_stage_chk u_corr_stage_chk (
-    .clk             (clk),
-    .rst_n           (core_rst_n),
-    .tm_count        (tm_count),
-    .adm_push        (u_admission.arm_valid && u_admission.arm_ready),
-    .adm_tag         (u_admission.arm_tag),
-    .adm_last        (u_admission.occ_last),
-    .adm_dec         (u_admission.dec),
-    .adm_fft_log2    (u_admission.fft_log2),
-    .adm_ifft_log2   (u_admission.ifft_log2),
-    .adm_windows     (u_admission.last_windows_reg),
-    .fin_valid       (fin_valid),
-    .fin_ready       (fin_ready),
-    .fin_last        (fin_last),
-    .fin_tag         (fin_tag),
-    .fout_valid      (fout_valid),
-    .fout_last       (fout_last),
-    .fout_tag        (fout_tag),
-    .core_valid      (u_corr_path.u_correlator.u_ifft.in_valid),
-    .core_ready      (u_corr_path.u_correlator.u_ifft.in_ready),
-    .core_last       (u_corr_path.u_correlator.u_ifft.in_last),
-    .core_tag        (u_corr_path.u_correlator.u_ifft.in_meta[20:17]),
-    .core_last_stream(u_corr_path.u_correlator.u_ifft.in_meta[1]),
-    .core_pass       (u_corr_path.u_correlator.u_ifft.in_meta[21]),
-    .cf_valid        (u_corr_path.cf_valid),
-    .cf_tag          (u_corr_path.cf_tag),
-    // tied off while the detector has no selection port
-    .sel_valid       (1'b0),
-    .sel_ready       (1'b0),
-    .sel_last        (1'b0),
-    .sel_tag         ({TW{1'b0}}),
-    .cx_done_valid   (u_corr_path.cx_done_valid),
-    .cx_done_tag     (u_corr_path.cx_done_tag),
-    .seq_k           (u_corr_path.u_correlator.u_seq.k_reg),
-    .seq_fdm_log2    (u_corr_path.u_correlator.u_seq.fdm_log2_reg),
-    .seq_smask       (u_corr_path.u_correlator.u_seq.smask_reg),
-    .seq_words       (u_corr_path.u_correlator.u_seq.group_words_reg),
-    .seq_lcode       (u_corr_path.u_correlator.u_seq.lcode_reg),
-    .pf_valid        (pf_valid),
-    .pf_ready        (pf_ready),
-    .pf_tag          (pf_tag),
-    .pf_log2n        (pf_log2n),
-    .pf_last         (pf_last),
-    .pf_pass         (u_corr_path.pf_pass),
-    .pf_done         (pf_done),
-    .dr_occ_done     (dr_occ_done),
-    .dr_occ_tag      (dr_occ_tag)
-);

@@ -15,6 +15,7 @@ dv/checkers/ipr_corr_correlator_chk.sv
 dv/checkers/ipr_corr_combiner_chk.sv
 dv/checkers/ipr_corr_profile_chk.sv
 dv/checkers/ipr_corr_stage_chk.sv
+dv/checkers/ipr_corr_stage_bind.sv
 dv/checkers/ipr_corr_share_chk.sv
 dv/checkers/ipr_corr_rg_share_chk.sv
 dv/checkers/ipr_det_chk.sv

@@ -37,3 +37,4 @@ dv/checkers/ipr_corr_combiner_chk.sv
 dv/checkers/ipr_corr_profile_chk.sv
 dv/checkers/ipr_ram_pair_chk.sv
 dv/checkers/ipr_fft_core_checker.sv
+dv/checkers/ipr_corr_stage_chk.sv

@@ -532,6 +532,64 @@ module corr_path_bench;
 
   cx_read_t cx_reads[$];
 
+  // the stage checker of the top, on the bench's clock and the stand-in's selection;
+  // it fails the test on its own when T_X or the second search's T_CS is exceeded
+  reg          sel_last = 1'b0;
+  reg [TW-1:0] sel_tag = '0;
+  reg [  31:0] tm_count = 32'd0;
+  always @(posedge clk) if (cycles % 4 == 3) tm_count <= tm_count + 32'd1;
+
+  ipr_corr_stage_chk #(
+      .TW(TW)
+  ) u_stage_chk (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tm_count        (tm_count),
+      .adm_push        (1'b0),
+      .adm_tag         ('0),
+      .adm_last        (32'd0),
+      .adm_dec         (2'd0),
+      .adm_fft_log2    (4'd0),
+      .adm_ifft_log2   (4'd0),
+      .adm_windows     (9'd0),
+      .fin_valid       (1'b0),
+      .fin_ready       (1'b0),
+      .fin_last        (1'b0),
+      .fin_tag         ('0),
+      .fout_valid      (fout_valid),
+      .fout_last       (fout_last),
+      .fout_tag        (fout_tag),
+      .core_valid      (dut.u_correlator.u_ifft.in_valid),
+      .core_ready      (dut.u_correlator.u_ifft.in_ready),
+      .core_last       (dut.u_correlator.u_ifft.in_last),
+      .core_tag        (dut.u_correlator.u_ifft.in_meta[20:17]),
+      // T_CL and the detector stages need the inverse transform and the detector of the top
+      .core_last_stream(1'b0),
+      .core_pass       (dut.u_correlator.u_ifft.in_meta[21]),
+      .cf_valid        (cf_valid),
+      .cf_tag          (cf_tag),
+      .sel_valid       (sel_last),
+      .sel_ready       (1'b1),
+      .sel_last        (sel_last),
+      .sel_tag         (sel_tag),
+      .cx_done_valid   (cx_done_valid),
+      .cx_done_tag     (cx_done_tag),
+      .seq_k           (dut.u_correlator.u_seq.k_reg),
+      .seq_fdm_log2    (dut.u_correlator.u_seq.fdm_log2_reg),
+      .seq_smask       (dut.u_correlator.u_seq.smask_reg),
+      .seq_words       (dut.u_correlator.u_seq.group_words_reg),
+      .seq_lcode       (dut.u_correlator.u_seq.lcode_reg),
+      .pf_valid        (pf_valid),
+      .pf_ready        (pf_ready),
+      .pf_tag          (pf_tag),
+      .pf_log2n        (pf_log2n),
+      .pf_last         (pf_last),
+      .pf_pass         (pf_pass),
+      .pf_done         (pf_done),
+      .dr_occ_done     (1'b0),
+      .dr_occ_tag      ('0)
+  );
+
   typedef struct {
     int half;
     int stream;
@@ -620,10 +678,15 @@ module corr_path_bench;
     fdm = 1 << o.fdm_log2;
     wl = (len + 3) / 4 + 1;
     mt = tag + 8;
-    repeat ($urandom_range(3, 20)) @(negedge clk);
 
-    // selection follows the detector's first search, so done never comes before the last
-    // first-search profile has left the inverse transform
+    // the last selection slot follows the detector's first search, so the phase never
+    // starts before the last first-search profile has left the inverse transform
+    while (first_announced[tag] < corr_ref_nprof(tag)) @(negedge clk);
+    repeat ($urandom_range(3, 20)) @(negedge clk);
+    sel_last = 1'b1;
+    sel_tag  = tag;
+    @(negedge clk);
+    sel_last = 1'b0;
 
     // reads through the shared port, compared with the stored spectrum
     for (int k = 0; k < 16; k++) begin
@@ -719,7 +782,6 @@ module corr_path_bench;
     end
     void'(corr_ref_recompute(mt));
 
-    while (first_announced[tag] < corr_ref_nprof(tag)) @(negedge clk);
     repeat ($urandom_range(0, 12)) @(negedge clk);
     cx_done_valid = 1'b1;
     cx_done_tag   = tag;
