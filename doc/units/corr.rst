@@ -46,6 +46,9 @@ Units
    * - ``ipr_prof_buf``
      - Running-sum array and final-profile array (each 2,048 words of four
        u32 bins, one read and one write port), storage claims.
+   * - ``ipr_rg_share``
+     - Root generator requests of the correlator and the canceller, placed
+       in ``ipr_top`` beside ``ipr_corr_path``.
 
 Subcarrier extraction
 ---------------------
@@ -64,10 +67,9 @@ after the last beat. The announcement (``sx_*``) carries the tag, the stream,
 the store half, the eight shifts and ``fout_exp``. It is raised four cycles
 after the last beat, when the last write has been issued.
 
-An occasion starts on the first beat of the lowest stream of its mask and
-takes the next half, or both halves if its region is larger than one half
-(see below). Occasions that need one half alternate between the halves, and
-the one after a two-half occasion starts in half 0.
+The store half of an occasion is assigned by admission and read from the
+context with the other fields (``IPR_HS_HALF``, ``IPR_HS_DOUBLE``). An
+occasion whose region is larger than one half takes both (see below).
 
 Spectrum store
 --------------
@@ -133,6 +135,8 @@ Both access patterns are free of bank conflicts:
   correlator reads a stream only after its announcement, and a half is
   rewritten only after the correlator has released it. The bound checker
   asserts both.
+- The canceller writes only the half of the occasion between its searches,
+  and the extraction writes only another half (see `Canceller ports`_).
 
 The half is released (``rel_*``) seven cycles after the last read of the
 occasion's final profile is issued, when the data of that read have left the
@@ -162,6 +166,14 @@ registers of its bank and group stages placed next to them.
    * - Output
      - ``rd_data``, the word of the one group of each sub-bank that was read.
        It holds its value until the next read returns.
+
+The canceller has a second write port (``cx_wr_*``) with one enable, address
+and word a sub-bank, all of one half and stream. Its requests take the same
+two stages as the extraction's. A group has one write data register, so a
+canceller write that meets an extraction write in the same group (half,
+sub-bank and block of four streams) is dropped and the extraction write is
+done. The schedule keeps the two in different halves, and the store's
+checker flags a write of each in one group or one bank.
 
 Writes and reads take the same two request stages, so every bank sees the
 accesses in port order. A read issued in the cycle after a write of its word
@@ -233,6 +245,8 @@ beat is taken. The job carries, in ``in_meta``:
 
    * - Bits
      - Field
+   * - [21]
+     - Pass, 1 for the second search (``pf_pass``)
    * - [20:17]
      - Tag
    * - [16:14]
@@ -247,6 +261,28 @@ beat is taken. The job carries, in ``in_meta``:
      - Last stream of the mask
    * - [0]
      - Last profile of the occasion (``pf_last``)
+
+Second search
+~~~~~~~~~~~~~
+
+The sequencer reads ``K`` from the header (``IPR_HC_K``). With ``K`` = 0 an
+occasion runs as described above. With ``K`` above zero the loop nest is
+the first search (pass bit 0), and the read of its last profile raises
+``cf_valid`` with the tag instead of the half release, seven clocks after
+the read is issued. The sequencer then waits. Each ``cx_sh_valid`` replaces
+the shift of one (frequency occasion, stream) of the waiting occasion, and
+the stream exponent is kept. After ``cx_done_valid`` with the occasion's tag
+the whole loop nest runs again with the pass bit set. Every spectrum is
+already announced, so profiles are issued without waiting for the forward
+transform. The half is released after the last read of the second search,
+and the next occasion's first search starts only after the second search
+has issued its last profile.
+
+The normalisation shifts an element left by the shift in 18 bits before the
+rounding, as in the first search. A shift above the one formed from the
+stored words (17 less the bit length of their magnitudes) would overflow, so
+the canceller must send exactly the shift of the residual, as its
+arithmetic requires.
 
 Per-profile timing
 ~~~~~~~~~~~~~~~~~~
@@ -272,6 +308,56 @@ ahead of each job, so the feeder does not pause inside a job, and no pause
 was seen in the unit or top-level tests. The time from the announcement of
 the first spectrum of an occasion to its first transform beat, with an idle
 correlator, is part of T_CS in :doc:`../timing`.
+
+Canceller ports
+---------------
+
+The canceller connects to ``ipr_corr_path`` through the ports below. Its
+reads share the store's read port with the correlator's. The enables are
+ORed, the correlator's fields win if both read in one clock, which the
+checker forbids, and the read data go to both five clocks later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``cf_valid``, ``cf_tag``
+     - out
+     - Pulse when the last read of the first search has left the store.
+   * - ``cx_sh_valid``, ``cx_sh_tag``, ``cx_sh_fo``, ``cx_sh_stream``,
+       ``cx_sh_value``
+     - in
+     - New shift of one (frequency occasion, stream) for the second search.
+   * - ``cx_done_valid``, ``cx_done_tag``
+     - in
+     - Pulse after the last shift and the last write of the occasion.
+   * - ``cx_rd_en``, ``cx_rd_half``, ``cx_rd_stream``, ``cx_rd_addr``,
+       ``cx_rd_data``
+     - in, out
+     - Store reads, one word of every sub-bank, data five clocks later.
+   * - ``cx_wr_en[3:0]``, ``cx_wr_half``, ``cx_wr_stream``,
+       ``cx_wr_addr``, ``cx_wr_data``
+     - in
+     - Store writes, one enable, address and word a sub-bank.
+   * - ``pf_pass``
+     - out
+     - Pass bit of an announced profile, beside ``pf_tag``.
+
+Root generator sharing
+----------------------
+
+``ipr_rg_share`` passes the requests of the correlator (``cr_*``) and the
+canceller (``cx_*``) to the one root generator and returns the beats of each
+sequence, up to ``rg_last``, to the requester that asked for it. The
+correlator has priority. A request that the generator has not yet taken
+keeps its grant, so the generator sees it unchanged. The owner of every
+accepted request is kept in a queue of four entries, and a request is held
+while the queue is full. The head owner gets the beats, and its ready is the
+generator's ready. The two requesters do not work at the same time in the
+chip, but the arbiter is correct for any overlap.
 
 Profile buffer
 --------------
@@ -356,6 +442,8 @@ Combiner
      - First-pass sum of the final words (the carry out of the low 32 bits
        is added one cycle later), then the announcement.
 
+The pass bit of the job travels with it to the announcement (``pf_pass``).
+
 Announcements wait in a 32-entry queue for ``pf_ready``. There are never more
 than 32 outstanding, because each holds at least one claimed block.
 
@@ -385,6 +473,9 @@ instead, and the model then takes the core's own reference
        read is compared five cycles after the request and while it is held.
        Covers resets in mid-traffic with an access in the first cycle after.
        ``spec_store_pipe_macro`` runs the same bench on the macro models.
+   * - ``spec_store_cx``
+     - The same bench with canceller writes in 40 % of the sub-banks of a
+       clock, kept out of the read's bank and the extraction's groups.
    * - ``sc_extract``
      - Extraction and store alone. Every element is read back at the
        place the bank map gives. Shifts, exponents and two-half
@@ -416,6 +507,24 @@ instead, and the model then takes the core's own reference
      - The ``combiner`` test and the six ``corr_path`` tests above with
        ``IPR_MACROS`` and the macro models, so that the profile buffer's
        read data is valid for one clock only.
+   * - ``corr_path_sic``, ``_sic_macro``, ``corr_path_core_sic``
+     - Five back-to-back occasions with ``K`` of 0 to 4, one on both halves.
+       The bench plays the canceller: after ``cf_valid`` and the last
+       first-search profile it reads words through the shared port, writes
+       24 words through ``cx_wr_*`` and reads them back, sends new shifts
+       (the shift of the changed words or one less) and ``cx_done_valid``.
+       The model takes the same words and shifts, and the second-search
+       jobs and profiles are checked bit-exact against it, with
+       ``pf_pass`` on every profile. It also checks that ``cf_valid`` and
+       the release come seven clocks after the issue of the last read of
+       their search, that the release follows the second search, that the
+       correlator does not read between ``cf_valid`` and done, and that the
+       second search starts within T_CS of done (measured: 17 to 20 clocks
+       with the bench's root generator).
+   * - ``rg_share``
+     - ``ipr_rg_share`` alone. Both requesters ask at random, often in the
+       same clock, and the generator model keeps up to three sequences in
+       flight. Every beat is checked at its requester.
    * - ``corr_path_core_basic``, ``_latency``, ``_sizes``
      - The whole path with the real inverse transform core, bit-exact at
        the detector's port. The latency case requires its 256 jobs to run
@@ -432,7 +541,12 @@ and core input are held until taken, that the product queue cannot
 overflow, that final storage is claimed only when free and written only when
 claimed, that the detector reads only claimed blocks, that rg_last falls on
 the last beat, and that no running sum is read while its update is in
-flight. The profile buffer's checker also holds the detector port to its
+flight. For cancellation they assert that the correlator and the canceller
+never read in one clock, that a canceller write meets neither a read of its
+bank nor an extraction write in its group, that shifts and done arrive only
+while the sequencer waits on the same occasion, and, for ``ipr_rg_share``,
+that the generator's request is held until taken and each beat reaches the
+requester of the oldest open sequence. The profile buffer's checker also holds the detector port to its
 rules, computes the bank and row of every final write and read, asserts
 that each word reaches its bank in its clock or the next with no bank
 accessed twice in a clock, and compares every read with the last word
@@ -444,6 +558,17 @@ is met (an idle transform input for T_FE, an idle correlator for T_CS). It
 also measures the detector stages T_DS, C_D and T_DL, which the detector's
 own tests check, and prints the worst case of every stage as a ``MEASURE``
 line.
+
+For an occasion with ``K`` above zero it holds T_X, from the later of
+``cf_valid`` and the last selection slot to ``cx_done_valid``, to the value
+of :doc:`../timing` for the occasion's F, K, S and L, and the second
+search's T_CS, from ``cx_done_valid`` to the first input beat of its first
+inverse job, to 112. T_SEL starts and T_MG ends inside the detector, so
+they are measured together with T_DL: from the end of the first search's
+last pass to the last selection slot (``stage_t_dl_sel``) and from the end
+of the second search's last pass to ``dr_occ_done`` (``stage_t_dl_mg``). The
+checker takes the selection slots from the canceller's ``sel_*`` port. The
+``corr_path_sic`` tests run the same checker on the bench's stand-in.
 
 The core scales every job by 1/(2M) and requires ``in_exp`` at or below 113.
 The extraction shift keeps the products near full scale, so ``in_exp`` stays
