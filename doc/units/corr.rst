@@ -521,6 +521,9 @@ instead, and the model then takes the core's own reference
        correlator does not read between ``cf_valid`` and done, and that the
        second search starts within T_CS of done (measured: 17 to 20 clocks
        with the bench's root generator).
+   * - ``corr_path_sic_reset``
+     - Reset while the correlator waits for done and the stand-in writes the
+       store, then the ``corr_path_sic`` scenario.
    * - ``rg_share``
      - ``ipr_rg_share`` alone. Both requesters ask at random, often in the
        same clock, and the generator model keeps up to three sequences in

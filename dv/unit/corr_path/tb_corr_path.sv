@@ -940,6 +940,7 @@ module corr_path_bench;
       "corr_path_reset": begin scenario = 5; seed = 15; end
       "corr_path_reset_held": begin scenario = 6; seed = 16; end
       "corr_path_sic": begin scenario = 7; seed = 17; end
+      "corr_path_sic_reset": begin scenario = 8; seed = 18; end
       "corr_path_core_basic": begin scenario = 0; seed = 31; end
       "corr_path_core_latency": begin scenario = 1; seed = 32; end
       "corr_path_core_sizes": begin scenario = 2; seed = 33; end
@@ -998,6 +999,31 @@ module corr_path_bench;
       checking = 1'b1;
       check(held, "no final word held before the reset");
       setup_scenario(2);
+    end else if (scenario == 8) begin
+      // reset while the canceller changes the store, then a clean run
+      bit waited;
+      checking = 1'b0;
+      setup_scenario(7);
+      fork
+        run_occasions();
+        begin
+          wait (cancel_state[1] == 1);
+          repeat (40) @(negedge clk);
+        end
+      join_any
+      disable fork;
+      waited = (dut.u_correlator.u_seq.seq_state_reg == 3'd4);
+      disable cancel_occasion;
+      cx_rd_en = 1'b0;
+      cx_wr_en = 4'd0;
+      cx_sh_valid = 1'b0;
+      cx_done_valid = 1'b0;
+      reset_dut(3);
+      expected.delete();
+      cancellations = 0;
+      checking = 1'b1;
+      check(waited, "the reset missed the cancellation phase");
+      setup_scenario(7);
     end else begin
       setup_scenario(scenario);
     end
@@ -1028,7 +1054,7 @@ module corr_path_bench;
               ));
     end
     check(release_order.size() == 0, "a store half not released");
-    if (scenario == 7) begin
+    if (scenario == 7 || scenario == 8) begin
       $display("T_CS of the second search up to %0d clocks after done, limit 112", cs2_worst);
       check(cs2_worst <= 112, $sformatf("T_CS of the second search %0d clocks", cs2_worst));
       check(cancellations == 4, $sformatf("%0d cancellations, expected 4", cancellations));
