@@ -290,7 +290,11 @@ write are handled at a time.
      - ``GAMMA``
      - RW
      - 0x006400
-     - [23:0] staged cancellation level γ, unsigned, 8 fraction bits.
+     - [23:0] staged cancellation level γ, unsigned, 8 fraction bits. A
+       preamble is cancelled only when its peak is at least γ times the
+       noise floor of its own profile, which its own sidelobes raise, so a
+       preamble reaches about 33 dB over that floor at L_RA = 139 however
+       strong it is. Useful values lie between β and about 30 dB.
    * - 0x080 to 0x098
      - ``ACT_*``
      - RO

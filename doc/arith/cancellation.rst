@@ -157,7 +157,9 @@ removed by either is no detection. Every slot of the frequency occasion is
 tested, empty slots and slots of other roots giving no removal, so the test
 takes the same time whatever was selected, and the detector's constants
 C_D, T_DS and T_DL hold for the second search as for the first. The masking set of the second search's
-own peaks is formed as in the first search, from its own peaks only.
+own peaks is formed as in the first search, from its own peaks only, and a
+peak removed by the skirt rule stays in it, as a peak removed by the mask
+does in the first search.
 
 Merge
 ~~~~~
