@@ -1126,8 +1126,8 @@ Successive cancellation
 
 The reference model runs an occasion with ``K`` above zero in both modes as
 the interface and the arithmetic describe it. The first search keeps, for
-each detected preamble, the bin, the refined position and the window kind of
-its strongest kept peak, and the selection takes its candidates from these
+each detected preamble, the bin, the refined position and the kind of the
+window that holds its strongest kept peak, and the selection takes its candidates from these
 and from the noise floor of each preamble's own profile. The cancellation
 calls the canceller's reference functions, the same ones that the canceller's
 unit testbench uses, on the 18-bit store words (fixed point) or on the
@@ -1171,6 +1171,9 @@ compared with the model before these changes and were identical.
    * - Bound
      - The bound of an occasion on an empty schedule equals the formula of
        :doc:`timing` and stays within its limit (table below).
+   * - Alias window
+     - A preamble whose strongest kept peak is held by its alias window is
+       not selected and keeps the entry of ``K`` = 0.
    * - Store halves
      - Halves alternate, L = 839 with FDM 8 takes both, and the third of
        three occasions behind a long correlator queue is rejected with
@@ -1186,14 +1189,15 @@ compared with the model before these changes and were identical.
      - Limit
    * - Format 0, FDM 1, 8 streams, 8 roots, 64 preambles
      - 27,116
-     - 53,408
+     - 53,693
      - 73,728
-   * - L = 139, 30 kHz, FDM 2, 8 streams, 4 roots, 64 preambles
-     - 10,283
-     - 18,606
+   * - L = 139, 30 kHz, FDM 2, 8 streams, 4 roots of 16 preambles
+     - 10,292
+     - 18,724
      - 24,576
 
-Both include the default fabric allowance of 4,096 clocks.
+Both include the default fabric allowance of 4,096 clocks, and both values
+with ``K`` = 4 equal the worked numbers of :doc:`timing`.
 
 ``make model-cancel`` measures two targets and fails when one is missed. It
 takes about 13 seconds. The first is the cancellation depth: a single-path

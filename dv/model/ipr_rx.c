@@ -416,7 +416,7 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
         out->power[pre] = peaks[best].power;
         out->bin[pre] = peaks[best].bin;
         out->x256[pre] = peaks[best].x256;
-        out->kind[pre] = peaks[best].found_by % 3;
+        out->kind[pre] = windows[peaks[best].held_by].ordinal % 3;
         if (fixed) {
             long long t256 = (long long)peaks[best].t256;
             int f = c->log2n;

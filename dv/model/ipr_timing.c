@@ -139,9 +139,11 @@ long long ipr_bound(ipr_sched *s, const ipr_desc_t *d, long long last,
     /* second search after selection and cancellation */
     if (d->k > 0) {
         long long words = ipr_store_words(d->length);
-        long long quarter = (d->length + 3) / 4;
-        long long gen = max2(quarter, 20 + 5 * bit_length(d->length));
-        long long t_x = d->nfo * (d->k + 1) * (max2(gen, words) + (streams - 1) * words + T_XG) + T_XE;
+        long long n_l = bit_length(d->length);
+        long long gen = max2(max2((d->length + 3) / 4, 20 + 5 * n_l), words);
+        long long first_beat = 24 + 5 * n_l;
+        long long t_x = first_beat + d->nfo * (gen + (streams - 1) * words + T_XG) +
+                        d->nfo * d->k * (gen + (max2(streams, 2) - 1) * words + T_XG) + words + T_XE;
         long long x_end = d_end + T_SEL + t_x;
 
         c_last = x_end + T_CS + streams * work;

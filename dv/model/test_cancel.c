@@ -359,7 +359,9 @@ static long long formula_bound(const unsigned int *d, int k)
             n_l++;
         store = (length + 3) / 4 + 1;
         gen = (length + 3) / 4 > 20 + 5 * n_l ? (length + 3) / 4 : 20 + 5 * n_l;
-        t_x = f * (k + 1) * ((gen > store ? gen : store) + (s - 1) * store + 40) + 64;
+        gen = gen > store ? gen : store;
+        t_x = 24 + 5 * n_l + f * (gen + (s - 1) * store + 40) +
+              f * k * (gen + ((s > 2 ? s : 2) - 1) * store + 40) + store + 64;
         c_end = d_end + 48 + t_x + 112 + s * w;
         s_end = c_end + (m / 4 + 72) + t_ds + (p - 1) * (c_d - c);
         d_end = s_end + t_dl + 16;
@@ -369,8 +371,10 @@ static long long formula_bound(const unsigned int *d, int k)
 
 static void test_bounds(void)
 {
+    static const int worked[2] = {53693, 18724};
     unsigned int d[256];
     int k;
+    int p;
     int roots;
     int bound;
     char name[80];
@@ -388,13 +392,20 @@ static void test_bounds(void)
                k, bound, formula_bound(d, k));
         sprintf(name, "bound format 0 K %d formula", k);
         expect(name, bound, formula_bound(d, k));
+        if (k == 4) {
+            sprintf(name, "bound format 0 K %d worked number", k);
+            expect(name, bound, worked[0]);
+        }
         sprintf(name, "bound format 0 K %d within 73728", k);
         expect(name, bound <= 73728, 1);
     }
 
     /* L = 139 at 30 kHz, two frequency occasions, 8 streams, 4 roots */
     desc_139(d, 1, 0xff, 1, 0, 4, 0);
-    roots = ipr_desc_set_preambles(d, 1, 8, 64);
+    for (p = 0; p < 64; p++)
+        ipr_desc_set_preamble(d, p, p / 16, 8 * (p % 16), 8, 0, 0, 0);
+    d[1] = (d[1] & ~0x7f7fu) | 4u | (64u << 8);
+    roots = ipr_desc_field(d, "NROOT");
     expect("bound 139 roots", roots, 4);
     for (k = 0; k <= 4; k += 4) {
         ipr_desc_set_k(d, k);
@@ -404,6 +415,10 @@ static void test_bounds(void)
                k, bound, formula_bound(d, k));
         sprintf(name, "bound 139 K %d formula", k);
         expect(name, bound, formula_bound(d, k));
+        if (k == 4) {
+            sprintf(name, "bound 139 K %d worked number", k);
+            expect(name, bound, worked[1]);
+        }
         sprintf(name, "bound 139 K %d within 24576", k);
         expect(name, bound <= 24576, 1);
     }
@@ -462,6 +477,43 @@ static void test_halves(void)
     ipr_model_set_active(0, 24576, 73728, 4096);
 }
 
+/* a preamble held only by its alias window is no candidate */
+static void test_alias(void)
+{
+    static unsigned int r[IPR_RECS_WORDS];
+    static unsigned int zero[IPR_RECS_WORDS];
+    unsigned int d[256];
+    int f;
+    int mode;
+
+    ipr_desc_build(d, IPR_FMT_C2, 3, 0, 0, 0, 0x1, 0x78);
+    ipr_desc_set_time(d, 20, 2, 0, 0, 0, -1);
+    for (f = 0; f < IPR_MAX_FO; f++)
+        ipr_desc_set_bin(d, f, -560 + 140 * f);
+    ipr_desc_set_preambles(d, 5, 13, 1);
+    ipr_desc_set_preamble(d, 0, 0, 0, 13, 1, 119, 0);
+    ipr_gen_reset(61);
+    ipr_gen_set_noise(NOISE_DBFS);
+    ipr_gen_add_ue(d, 0, 0, 25.3 * 4096.0 / 139.0, power_over_noise(d, 30.0), 0.0, 1, 0x1);
+    for (mode = 0; mode < 2; mode++) {
+        char name[64];
+        const ipr_det_result *first;
+        ipr_desc_set_k(d, 0);
+        ipr_model_run(d, 0, ALPHA, BETA, mode, zero);
+        ipr_desc_set_k(d, 1);
+        ipr_model_run(d, 0, ALPHA, BETA, mode, r);
+        first = mode ? &ipr_first_double[0][0] : &ipr_first_fixed[0][0];
+        sprintf(name, "alias mode %d held by the alias window", mode);
+        expect(name, first->det[0] && first->kind[0] == 1, 1);
+        sprintf(name, "alias mode %d not selected", mode);
+        expect(name, ipr_sic_probe[mode][0].nsel, 0);
+        sprintf(name, "alias mode %d reported by the second search", mode);
+        expect(name, ipr_rec_preamble(r, 0, NULL, NULL) && !ipr_rec_cancelled(r, 0), 1);
+        sprintf(name, "alias mode %d entry as with K 0", mode);
+        expect(name, r[8] == zero[8] && r[9] == zero[9], 1);
+    }
+}
+
 int main(void)
 {
     test_field();
@@ -472,6 +524,7 @@ int main(void)
     test_two();
     test_bounds();
     test_halves();
+    test_alias();
     printf("test_cancel: %d passed, %d failed\n", passed, failed);
     return failed != 0;
 }
