@@ -1174,6 +1174,12 @@ compared with the model before these changes and were identical.
    * - Alias window
      - A preamble whose strongest kept peak is held by its alias window is
        not selected and keeps the entry of ``K`` = 0.
+   * - Random
+     - 40 occasions in five modes with ``K`` = 1 to 4, one or two frequency
+       occasions and two to six UEs. Every ``CANCELLED`` entry, ``NOISE1``
+       and ``EXP1`` equal the record of ``K`` = 0, at most K entries are
+       cancelled, and the two modes agree on ``DET`` and ``CANCELLED`` of
+       every entry (3,776 entries, 148 cancelled).
    * - Store halves
      - Halves alternate, L = 839 with FDM 8 takes both, and the third of
        three occasions behind a long correlator queue is rejected with

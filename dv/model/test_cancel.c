@@ -514,6 +514,99 @@ static void test_alias(void)
     }
 }
 
+/* random occasions: the merge against the record of K = 0, and the two modes against each other */
+static void test_random(void)
+{
+    static const int modes[][5] = {
+        {IPR_FMT_A1, 3, 0, 0, 139}, {IPR_FMT_A2, 2, 0, 0, 139}, {IPR_FMT_C2, 3, 1, 0, 571},
+        {IPR_FMT_B4, 2, 3, 1, 1151}, {IPR_FMT_3, 1, 2, 0, 839},
+    };
+    static unsigned int r[2][IPR_RECS_WORDS];
+    static unsigned int zero[IPR_RECS_WORDS];
+    unsigned long long state = 0x5851f42d4c957f2dull;
+    unsigned int d[256];
+    int decisions = 0;
+    int agree = 0;
+    int cancelled = 0;
+    int bad = 0;
+    int n;
+
+    for (n = 0; n < 40; n++) {
+        int pick[12];
+        int c;
+        int k;
+        int f;
+        int nfo;
+        int length;
+        int mode;
+        int u;
+
+        for (c = 0; c < 12; c++) {
+            state ^= state << 13;
+            state ^= state >> 7;
+            state ^= state << 17;
+            pick[c] = (int)(state % 1000003ull);
+        }
+        c = pick[0] % 5;
+        length = modes[c][4];
+        nfo = 1 + pick[1] % 2;
+        k = 1 + pick[2] % 4;
+        ipr_desc_build(d, modes[c][0], modes[c][1], modes[c][2], modes[c][3], nfo - 1, 0x3 << (pick[3] % 3), n);
+        ipr_desc_set_time(d, pick[4] % 1024, pick[5] % 10, 0, 0, 0, -1);
+        for (f = 0; f < nfo; f++)
+            ipr_desc_set_bin(d, f, -length - 3 + f * (length + 7));
+        ipr_desc_set_preambles(d, 1 + pick[6] % (length / 3), 13 + 20 * (pick[7] % 2), 24);
+        ipr_desc_set_k(d, k);
+        ipr_gen_reset(700 + n);
+        ipr_gen_set_noise(NOISE_DBFS);
+        for (u = 0; u < 2 + pick[8] % 5; u++) {
+            state ^= state << 13;
+            state ^= state >> 7;
+            state ^= state << 17;
+            ipr_gen_add_ue(d, (int)(state % (unsigned)nfo), (int)((state >> 8) % 24), (double)((state >> 20) % 300),
+                           power_over_noise(d, (double)((state >> 32) % 40)), 0.0, 1 + (int)((state >> 40) % 2), 0xff);
+        }
+
+        for (mode = 0; mode < 2; mode++) {
+            ipr_desc_set_k(d, 0);
+            ipr_model_run(d, n, ALPHA, BETA, mode, zero);
+            ipr_desc_set_k(d, k);
+            ipr_model_run(d, n, ALPHA, BETA, mode, r[mode]);
+            for (f = 0; f < nfo; f++) {
+                const unsigned int *rec = &r[mode][f * IPR_REC_WORDS];
+                const unsigned int *ref = &zero[f * IPR_REC_WORDS];
+                int count = 0;
+                int p;
+                if (rec[6] != ref[4] || rec[7] != ref[5])
+                    bad++;
+                for (p = 0; p < 64; p++) {
+                    if (!ipr_rec_cancelled(rec, p))
+                        continue;
+                    count++;
+                    if (rec[8 + 2 * p] != (ref[8 + 2 * p] | 2u) || rec[9 + 2 * p] != ref[9 + 2 * p])
+                        bad++;
+                }
+                if (count > k || count != ipr_sic_probe[mode][f].nsel ||
+                    (int)ipr_rec_field(rec, "NDET") != entry_count(rec))
+                    bad++;
+                cancelled += count;
+            }
+        }
+        for (f = 0; f < nfo; f++) {
+            int p;
+            for (p = 0; p < 64; p++) {
+                decisions++;
+                agree += (r[0][f * IPR_REC_WORDS + 8 + 2 * p] & 3u) == (r[1][f * IPR_REC_WORDS + 8 + 2 * p] & 3u);
+            }
+        }
+    }
+    printf("random: %d cancelled entries, fixed and double agree on %d of %d entries (%.2f%%)\n", cancelled,
+           agree, decisions, 100.0 * agree / decisions);
+    expect("random merges as the record of K 0", bad, 0);
+    expect("random cancelled entries", cancelled > 40, 1);
+    expect("random agreement of the modes at least 99%", 100 * agree >= 99 * decisions, 1);
+}
+
 int main(void)
 {
     test_field();
@@ -525,6 +618,7 @@ int main(void)
     test_bounds();
     test_halves();
     test_alias();
+    test_random();
     printf("test_cancel: %d passed, %d failed\n", passed, failed);
     return failed != 0;
 }
