@@ -218,7 +218,9 @@ void ipr_model_advance(int frames);
  * clocks (0 when not computed, the context field saturates at 1,048,575).
  * The occasion is placed on the count by its frame difference to now.
  * Every decision updates the committed schedule that the order check and
- * the bound of later occasions see. Returns IPR_ERR_FULL when the model
+ * the bound of later occasions see. BUDGET is also returned when a store
+ * half that the occasion takes is released too late for its first
+ * spectrum. Returns IPR_ERR_FULL when the model
  * runs out of memory. */
 int ipr_model_admit(const unsigned int desc[256], int dindex, int now_sfn,
                     int now_fsample, int locked, int *seq_start, int *last,
