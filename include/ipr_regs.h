@@ -29,12 +29,14 @@
 #define IPR_LIMIT_LONG          0x06Cu
 #define IPR_TIMING_OFFSET       0x070u
 #define IPR_FABRIC_ALLOW        0x074u
+#define IPR_GAMMA               0x078u
 #define IPR_ACT_ALPHA           0x080u
 #define IPR_ACT_BETA            0x084u
 #define IPR_ACT_LIMIT_SHORT     0x088u
 #define IPR_ACT_LIMIT_LONG      0x08Cu
 #define IPR_ACT_TIMING_OFFSET   0x090u
 #define IPR_ACT_FABRIC_ALLOW    0x094u
+#define IPR_ACT_GAMMA           0x098u
 #define IPR_CNT_ACCEPT          0x0A0u
 #define IPR_CNT_REJECT          0x0A4u
 #define IPR_CNT_RECORD          0x0A8u
@@ -56,6 +58,7 @@
 #define IPR_LIMIT_LONG_RESET    73728u
 #define IPR_TIMING_OFFSET_RESET 0u
 #define IPR_FABRIC_ALLOW_RESET  4096u
+#define IPR_GAMMA_RESET         0x006400u
 
 /* CTRL */
 #define IPR_CTRL_ENABLE         (1u << 0)
@@ -95,6 +98,7 @@
 #define IPR_LIMIT_MASK          0xFFFFFu
 #define IPR_TIMING_OFFSET_MASK  0x3FFFFu
 #define IPR_FABRIC_ALLOW_MASK   0xFFFFu
+#define IPR_GAMMA_MASK          0xFFFFFFu
 #define IPR_Q8_ONE              0x0100u
 
 /* descriptor ring entry */
@@ -117,6 +121,9 @@
 #define IPR_D0_FDM_LOG2_WIDTH   2
 #define IPR_D0_NREP_SHIFT       8
 #define IPR_D0_NREP_WIDTH       4
+#define IPR_D0_K_SHIFT          12
+#define IPR_D0_K_WIDTH          3
+#define IPR_D0_K_MAX            4u
 #define IPR_D0_SMASK_SHIFT      16
 #define IPR_D0_SMASK_WIDTH      8
 
@@ -216,10 +223,12 @@
 #define IPR_R2_NT_SHIFT         24
 #define IPR_R2_NT_WIDTH         3
 
-/* record words 3 to 5 */
+/* record words 3 to 7 */
 #define IPR_R3_SMASK_WIDTH      8
 #define IPR_R4_NOISE_WORD       4u
 #define IPR_R5_EXP_WIDTH        8
+#define IPR_R6_NOISE1_WORD      6u
+#define IPR_R7_EXP1_WIDTH       8
 
 /* record status and reasons */
 #define IPR_REC_VALID           0u
@@ -237,6 +246,8 @@
 /* record preamble entry, 64 bits */
 #define IPR_RE_DET_SHIFT        0
 #define IPR_RE_DET_WIDTH        1
+#define IPR_RE_CANCELLED_SHIFT  1
+#define IPR_RE_CANCELLED_WIDTH  1
 #define IPR_RE_DELAY_SHIFT      8
 #define IPR_RE_DELAY_WIDTH      24
 #define IPR_RE_POWER_SHIFT      32

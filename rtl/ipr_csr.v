@@ -83,12 +83,14 @@ module ipr_csr (
   localparam [WA-1:0] A_LIM_LONG = 10'h01B;
   localparam [WA-1:0] A_TOFFSET = 10'h01C;
   localparam [WA-1:0] A_FABRIC = 10'h01D;
+  localparam [WA-1:0] A_GAMMA = 10'h01E;
   localparam [WA-1:0] A_ACT_ALPHA = 10'h020;
   localparam [WA-1:0] A_ACT_BETA = 10'h021;
   localparam [WA-1:0] A_ACT_LIM_SHORT = 10'h022;
   localparam [WA-1:0] A_ACT_LIM_LONG = 10'h023;
   localparam [WA-1:0] A_ACT_TOFFSET = 10'h024;
   localparam [WA-1:0] A_ACT_FABRIC = 10'h025;
+  localparam [WA-1:0] A_ACT_GAMMA = 10'h026;
   localparam [WA-1:0] A_CNT_BASE = 10'h028;
   localparam [WA-1:0] A_CNT_STREAM = 10'h030;
 
@@ -111,6 +113,7 @@ module ipr_csr (
   localparam [`IPR_LIMIT_W-1:0] RST_LIM_LONG = 20'd73728;
   localparam [`IPR_TOFFSET_W-1:0] RST_TOFFSET = 18'd0;
   localparam [`IPR_FABRIC_W-1:0] RST_FABRIC = 16'd4096;
+  localparam [`IPR_GAMMA_W-1:0] RST_GAMMA = 24'h006400;
 
   // ctrl and status bits
   localparam B_ENABLE = 0;
@@ -172,7 +175,7 @@ module ipr_csr (
     case (aw_addr_reg)
       A_CTRL, A_INT_STATUS, A_INT_ENABLE, A_DESC_BASE_LO, A_DESC_BASE_HI, A_DESC_SIZE,
       A_DESC_PROD, A_RPT_BASE_LO, A_RPT_BASE_HI, A_RPT_SIZE, A_RPT_CONS, A_ALPHA,
-      A_BETA, A_LIM_SHORT, A_LIM_LONG, A_TOFFSET, A_FABRIC:
+      A_BETA, A_LIM_SHORT, A_LIM_LONG, A_TOFFSET, A_FABRIC, A_GAMMA:
       wr_ok = 1'b1;
       default: wr_ok = 1'b0;
     endcase
@@ -201,6 +204,7 @@ module ipr_csr (
       A_LIM_LONG: wr_old = {12'd0, stage_reg[`IPR_SH_LIM_LONG]};
       A_TOFFSET: wr_old = {14'd0, stage_reg[`IPR_SH_TOFFSET]};
       A_FABRIC: wr_old = {16'd0, stage_reg[`IPR_SH_FABRIC]};
+      A_GAMMA: wr_old = {8'd0, stage_reg[`IPR_SH_GAMMA]};
       default: wr_old = {DW{1'b0}};
     endcase
   end
@@ -286,12 +290,14 @@ module ipr_csr (
       A_LIM_LONG: rd_value = {12'd0, stage_reg[`IPR_SH_LIM_LONG]};
       A_TOFFSET: rd_value = {14'd0, stage_reg[`IPR_SH_TOFFSET]};
       A_FABRIC: rd_value = {16'd0, stage_reg[`IPR_SH_FABRIC]};
+      A_GAMMA: rd_value = {8'd0, stage_reg[`IPR_SH_GAMMA]};
       A_ACT_ALPHA: rd_value = {16'd0, act_reg[`IPR_SH_ALPHA]};
       A_ACT_BETA: rd_value = {16'd0, act_reg[`IPR_SH_BETA]};
       A_ACT_LIM_SHORT: rd_value = {12'd0, act_reg[`IPR_SH_LIM_SHORT]};
       A_ACT_LIM_LONG: rd_value = {12'd0, act_reg[`IPR_SH_LIM_LONG]};
       A_ACT_TOFFSET: rd_value = {14'd0, act_reg[`IPR_SH_TOFFSET]};
       A_ACT_FABRIC: rd_value = {16'd0, act_reg[`IPR_SH_FABRIC]};
+      A_ACT_GAMMA: rd_value = {8'd0, act_reg[`IPR_SH_GAMMA]};
       default: begin
         if (rd_addr_reg[WA-1:4] == A_CNT_BASE[WA-1:4] && rd_addr_reg[3]) begin
           rd_value = cnt_reg[{1'b0, rd_addr_reg[2:0]}];
@@ -405,7 +411,7 @@ module ipr_csr (
 
   // staged set and commit
   wire [`IPR_SH_W-1:0] stage_reset = {
-    RST_FABRIC, RST_TOFFSET, RST_LIM_LONG, RST_LIM_SHORT, RST_BETA, RST_ALPHA
+    RST_FABRIC, RST_TOFFSET, RST_LIM_LONG, RST_LIM_SHORT, RST_GAMMA, RST_BETA, RST_ALPHA
   };
   wire apply_ab = tm_strobe && pend_ab_reg;
   wire apply_rest = tm_strobe && pend_rest_reg && commit_idle;
@@ -425,6 +431,7 @@ module ipr_csr (
           A_LIM_LONG: stage_reg[`IPR_SH_LIM_LONG] <= wr_merged[19:0];
           A_TOFFSET: stage_reg[`IPR_SH_TOFFSET] <= wr_merged[17:0];
           A_FABRIC: stage_reg[`IPR_SH_FABRIC] <= wr_merged[15:0];
+          A_GAMMA: stage_reg[`IPR_SH_GAMMA] <= wr_merged[23:0];
           default: ;
         endcase
       end
@@ -432,6 +439,7 @@ module ipr_csr (
       if (apply_ab) begin
         act_reg[`IPR_SH_ALPHA] <= stage_reg[`IPR_SH_ALPHA];
         act_reg[`IPR_SH_BETA]  <= stage_reg[`IPR_SH_BETA];
+        act_reg[`IPR_SH_GAMMA] <= stage_reg[`IPR_SH_GAMMA];
       end
       if (apply_rest) begin
         act_reg[`IPR_SH_LIM_SHORT] <= stage_reg[`IPR_SH_LIM_SHORT];

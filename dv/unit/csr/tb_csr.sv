@@ -115,27 +115,36 @@ module tb_csr #(
   logic [7:0] m_desc_base_hi, m_rpt_base_hi;
   logic [3:0] m_desc_size, m_rpt_size;
   logic [15:0] m_desc_prod, m_rpt_cons;
-  logic [31:0] m_stage[6];
-  logic [31:0] m_act[6];
+  logic [31:0] m_stage[7];
+  logic [31:0] m_act[7];
   logic [31:0] m_cnt[16];
   int m_slip_late;
 
-  localparam logic [31:0] STAGE_RESET[6] = '{
+  localparam NSTAGE = 7;
+  localparam GAMMA = 6;
+  localparam logic [31:0] STAGE_RESET[NSTAGE] = '{
       32'h0300,
       32'h0A00,
       32'd24576,
       32'd73728,
       32'd0,
-      32'd4096
+      32'd4096,
+      32'h006400
   };
-  localparam logic [31:0] STAGE_MASK[6] = '{
+  localparam logic [31:0] STAGE_MASK[NSTAGE] = '{
       32'hFFFF,
       32'hFFFF,
       32'hFFFFF,
       32'hFFFFF,
       32'h3FFFF,
-      32'hFFFF
+      32'hFFFF,
+      32'hFFFFFF
   };
+
+  // gamma cases that must be reached
+  int unsigned n_gamma_apply = 0;
+  int unsigned n_gamma_race = 0;
+  int unsigned n_gamma_reset_read = 0;
 
   task automatic model_reset();
     m_enable = 0;
@@ -156,7 +165,7 @@ module tb_csr #(
     m_rpt_size = 0;
     m_desc_prod = 0;
     m_rpt_cons = 0;
-    for (int k = 0; k < 6; k++) begin
+    for (int k = 0; k < NSTAGE; k++) begin
       m_stage[k] = STAGE_RESET[k];
       m_act[k]   = STAGE_RESET[k];
     end
@@ -194,8 +203,8 @@ module tb_csr #(
       10'h013: return {16'd0, st_rpt_prod};
       10'h014: return {16'd0, m_rpt_cons};
       default: begin
-        if (w >= 10'h018 && w <= 10'h01D) return m_stage[w-10'h018];
-        if (w >= 10'h020 && w <= 10'h025) return m_act[w-10'h020];
+        if (w >= 10'h018 && w <= 10'h01E) return m_stage[w-10'h018];
+        if (w >= 10'h020 && w <= 10'h026) return m_act[w-10'h020];
         if (w >= 10'h028 && w <= 10'h037) return m_cnt[w-10'h028];
         ok = 0;
         return 0;
@@ -212,7 +221,7 @@ module tb_csr #(
       10'h001, 10'h004, 10'h008, 10'h009, 10'h00A, 10'h00B, 10'h010, 10'h011, 10'h012, 10'h014:
       return RW;
       10'h003: return W1C;
-      default: return (addr[11:2] >= 10'h018 && addr[11:2] <= 10'h01D) ? RW : RO;
+      default: return (addr[11:2] >= 10'h018 && addr[11:2] <= 10'h01E) ? RW : RO;
     endcase
   endfunction
 
@@ -238,7 +247,8 @@ module tb_csr #(
   function automatic logic [11:0] pick_addr();
     int r;
     r = $urandom_range(0, 99);
-    if (MODE == 1 && r < 60) return 12'h060 + 4 * $urandom_range(0, 5);
+    if (MODE == 1 && r < 60) return 12'h060 + 4 * $urandom_range(0, NSTAGE - 1);
+    if (MODE == 1 && r < 70) return 12'h080 + 4 * $urandom_range(0, NSTAGE - 1);
     if (MODE == 1 && r < 80) return 12'h004;
     if (MODE == 2 && r < 30) return 12'h004;
     if (r < 5) return 12'h000 + 4 * $urandom_range(0, 1023);
@@ -311,12 +321,13 @@ module tb_csr #(
 
   // one model step per clock, on the values presented before the edge
   logic in_reset;
+  logic rst_read_gamma = 1'b0;
   always @(posedge clk) begin
     logic [31:0] snap;
     logic snap_ok;
     logic write_now;
     logic [7:0] ev;
-    logic [31:0] st0[6];
+    logic [31:0] st0[NSTAGE];
     logic pab, prest, enter, commit_w;
     logic [31:0] ctrl_bits;
     if (!rst_n) begin
@@ -341,6 +352,7 @@ module tb_csr #(
             m_act[4][17:0],
             m_act[3][19:0],
             m_act[2][19:0],
+            m_act[GAMMA][23:0],
             m_act[1][15:0],
             m_act[0][15:0]
             });
@@ -357,6 +369,11 @@ module tb_csr #(
       if (rvalid && rready) begin
         logic [31:0] e;
         logic eok;
+        if (rst_read_gamma && r_expect_q.size() != 0) begin
+          check("GAMMA after reset", rdata, STAGE_RESET[GAMMA]);
+          n_gamma_reset_read++;
+        end
+        rst_read_gamma <= 1'b0;
         if (r_expect_q.size() == 0) begin
           errors++;
           $error("read data without a request");
@@ -374,7 +391,7 @@ module tb_csr #(
       // state updates of this edge, from the values held before it
       m_irq = |(m_int_status & m_int_enable);
       m_qreset = 0;
-      for (int k = 0; k < 6; k++) st0[k] = m_stage[k];
+      for (int k = 0; k < NSTAGE; k++) st0[k] = m_stage[k];
       pab = m_pend_ab;
       prest = m_pend_rest;
       enter = m_soft && !m_hold && axi_idle;
@@ -399,6 +416,9 @@ module tb_csr #(
       if (tm_strobe && pab) begin
         m_act[0] = st0[0];
         m_act[1] = st0[1];
+        if (m_act[GAMMA] != st0[GAMMA]) n_gamma_apply++;
+        m_act[GAMMA] = st0[GAMMA];
+        if (write_now && w_addr_q[11:2] == 10'h01E) n_gamma_race++;
         if (!commit_w) m_pend_ab = 0;
       end
       if (tm_strobe && prest && commit_idle) begin
@@ -547,7 +567,10 @@ module tb_csr #(
       $error("no access was made in the first cycle after reset");
     end
     $display("soft reset entries: %0d, full commits: %0d", n_enter, n_apply_rest);
-    if ((MODE == 1 && n_apply_rest == 0) || (MODE == 2 && n_enter == 0)) begin
+    $display("gamma applied: %0d, with a gamma write at the strobe: %0d, read after reset: %0d",
+             n_gamma_apply, n_gamma_race, n_gamma_reset_read);
+    if ((MODE == 1 && (n_apply_rest == 0 || n_gamma_apply == 0 || n_gamma_race == 0))
+        || (MODE == 2 && n_enter == 0) || n_gamma_reset_read == 0) begin
       errors++;
       $error("the scenario of this mode was never reached");
     end
@@ -570,7 +593,8 @@ module tb_csr #(
   always @(negedge clk) begin
     if (rst_n && !rst_n_prev) begin
       arvalid = 1'b1;
-      araddr  = 12'h060;
+      araddr  = (first_reads == 0) ? 12'h060 : 12'h078;
+      rst_read_gamma = (first_reads != 0);
     end
   end
 
