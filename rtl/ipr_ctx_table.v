@@ -40,6 +40,8 @@ module ipr_ctx_table (
     input  wire [             `IPR_TAG_W-1:0] det_rd_tag,
     output wire [              `IPR_HD_W-1:0] det_rd_hdr,
     output wire [              `IPR_AX_W-1:0] det_rd_ax,
+    input  wire [             `IPR_TAG_W-1:0] cx_rd_tag,
+    output wire [              `IPR_HX_W-1:0] cx_rd_hdr,
     input  wire                               rt_rd_en,
     input  wire [         `IPR_RT_ADDR_W-1:0] rt_rd_addr,
     output wire [              `IPR_RT_W-1:0] rt_rd_data,
@@ -160,11 +162,12 @@ module ipr_ctx_table (
     end
   endgenerate
 
-  // arm-time copy of alpha and beta
+  // arm-time copy of alpha, beta and gamma
   always @(posedge clk) begin
     if (arm_fire) begin
       ax_reg[arm_tag][`IPR_AX_ALPHA] <= shadow_act[`IPR_SH_ALPHA];
       ax_reg[arm_tag][`IPR_AX_BETA]  <= shadow_act[`IPR_SH_BETA];
+      ax_reg[arm_tag][`IPR_AX_GAMMA] <= shadow_act[`IPR_SH_GAMMA];
     end
   end
 
@@ -181,11 +184,17 @@ module ipr_ctx_table (
   localparam K_NCO = 40;
   localparam K_ARM_T = 72;
   localparam K_BINS = 104;
-  localparam KW = 208;
+  localparam K_K = 208;
+  localparam K_HALF = 211;
+  localparam K_DOUBLE = 212;
+  localparam KW = 213;
 
   reg [KW-1:0] kept_reg[0:NC-1];
 
   wire [KW-1:0] wr_kept = {
+    wr_hdr[`IPR_CX_DOUBLE],
+    wr_hdr[`IPR_CX_HALF],
+    wr_hdr[`IPR_CX_K],
     wr_hdr[`IPR_CX_BINS],
     wr_hdr[`IPR_CX_ARM_T],
     wr_hdr[`IPR_CX_NCO],
@@ -222,11 +231,19 @@ module ipr_ctx_table (
   endfunction
 
   function [`IPR_HS_W-1:0] extract_fields(input [KW-1:0] kept);
-    extract_fields = {kept[K_SMASK+:8], kept[K_LCODE+:2], kept[K_FDM_LOG2+:2], kept[K_BINS+:104]};
+    extract_fields = {
+      kept[K_DOUBLE],
+      kept[K_HALF],
+      kept[K_SMASK+:8],
+      kept[K_LCODE+:2],
+      kept[K_FDM_LOG2+:2],
+      kept[K_BINS+:104]
+    };
   endfunction
 
   function [`IPR_HC_W-1:0] corr_fields(input [KW-1:0] kept);
     corr_fields = {
+      kept[K_K+:3],
       kept[K_SMASK+:8],
       kept[K_NROOT+:7],
       kept[K_LCODE+:2],
@@ -239,7 +256,26 @@ module ipr_ctx_table (
 
   function [`IPR_HD_W-1:0] det_fields(input [KW-1:0] kept);
     det_fields = {
-      kept[K_NROOT+:7], kept[K_NPRE+:7], kept[K_LCODE+:2], kept[K_FFT_LOG2+:4], kept[K_DEC+:2]
+      kept[K_K+:3],
+      kept[K_NROOT+:7],
+      kept[K_NPRE+:7],
+      kept[K_LCODE+:2],
+      kept[K_FFT_LOG2+:4],
+      kept[K_DEC+:2]
+    };
+  endfunction
+
+  function [`IPR_HX_W-1:0] cx_fields(input [KW-1:0] kept);
+    cx_fields = {
+      kept[K_FFT_LOG2+:4],
+      kept[K_DOUBLE],
+      kept[K_HALF],
+      kept[K_K+:3],
+      kept[K_SMASK+:8],
+      kept[K_IFFT_LOG2+:4],
+      kept[K_LCODE+:2],
+      kept[K_FDM_LOG2+:2],
+      kept[K_BINS+:104]
     };
   endfunction
 
@@ -249,6 +285,7 @@ module ipr_ctx_table (
   reg [`IPR_HC_W-1:0] corr_hdr_reg;
   reg [`IPR_HD_W-1:0] det_hdr_reg;
   reg [AXW-1:0] det_ax_reg;
+  reg [`IPR_HX_W-1:0] cx_hdr_reg;
 
   // A read of the context written in the same clock returns the new header,
   // so a reader never sees the occasion that held the tag before.
@@ -263,6 +300,7 @@ module ipr_ctx_table (
     corr_hdr_reg <= corr_fields((wr && wr_tag == corr_rd_tag) ? wr_kept : kept_reg[corr_rd_tag]);
     det_hdr_reg <= det_fields((wr && wr_tag == det_rd_tag) ? wr_kept : kept_reg[det_rd_tag]);
     det_ax_reg <= ax_reg[det_rd_tag];
+    cx_hdr_reg <= cx_fields((wr && wr_tag == cx_rd_tag) ? wr_kept : kept_reg[cx_rd_tag]);
   end
 
   assign band_rd_hdr = band_hdr_reg;
@@ -271,6 +309,7 @@ module ipr_ctx_table (
   assign corr_rd_hdr = corr_hdr_reg;
   assign det_rd_hdr = det_hdr_reg;
   assign det_rd_ax = det_ax_reg;
+  assign cx_rd_hdr = cx_hdr_reg;
 
   // root and preamble tables, address {tag, slot}
   // Root generation reads one entry at most every second clock, so the root
@@ -310,7 +349,7 @@ module ipr_ctx_table (
       .rd_data (pt_rd_data)
   );
 
-  // only alpha and beta are taken at the arm point, and no reader takes the
+  // only alpha, beta and gamma are taken at the arm point, and no reader takes the
   // rest of the header
   wire unused_ok = &{
     1'b0,

@@ -21,17 +21,19 @@ module ipr_formal_ctx_chk (
     input logic [15:0] st_done,
     input logic [15:0] st_bad,
     input logic [63:0] st_reason,
-    input logic [370:0] wr_hdr,
+    input logic [375:0] wr_hdr,
     input logic [3:0] band_rd_tag,
     input logic [81:0] band_rd_hdr,
     input logic [3:0] window_rd_tag,
     input logic [15:0] window_rd_hdr,
     input logic [3:0] extract_rd_tag,
-    input logic [115:0] extract_rd_hdr,
+    input logic [117:0] extract_rd_hdr,
     input logic [3:0] corr_rd_tag,
-    input logic [130:0] corr_rd_hdr,
+    input logic [133:0] corr_rd_hdr,
     input logic [3:0] det_rd_tag,
-    input logic [21:0] det_rd_hdr
+    input logic [24:0] det_rd_hdr,
+    input logic [3:0] cx_rd_tag,
+    input logic [128:0] cx_rd_hdr
 );
 
   default clocking cb @(posedge clk);
@@ -106,30 +108,33 @@ module ipr_formal_ctx_chk (
   // header reads: the fields of the last allocation of the tag, an
   // allocation in the read cycle included; the registers keep their contents
   // through a reset, and so does this reference
-  logic [370:0] hdr_m[16];
+  logic [375:0] hdr_m[16];
   logic [15:0] known_m = '0;
-  logic [370:0] seen[5];
-  logic seen_ok[5] = '{5{1'b0}};
-  wire [3:0] rd_tags[5] = '{band_rd_tag, window_rd_tag, extract_rd_tag, corr_rd_tag, det_rd_tag};
+  logic [375:0] seen[6];
+  logic seen_ok[6] = '{6{1'b0}};
+  wire [3:0] rd_tags[6] = '{band_rd_tag, window_rd_tag, extract_rd_tag, corr_rd_tag, det_rd_tag, cx_rd_tag};
 
-  function automatic logic [81:0] band_of(input logic [370:0] h);
+  function automatic logic [81:0] band_of(input logic [375:0] h);
     band_of = {h[19:12], h[11:8], h[39:36], h[35:34], h[130:99], h[162:131]};
   endfunction
-  function automatic logic [15:0] window_of(input logic [370:0] h);
+  function automatic logic [15:0] window_of(input logic [375:0] h);
     window_of = {h[19:12], h[11:8], h[39:36]};
   endfunction
-  function automatic logic [115:0] extract_of(input logic [370:0] h);
-    extract_of = {h[19:12], h[3:2], h[7:6], h[350:247]};
+  function automatic logic [117:0] extract_of(input logic [375:0] h);
+    extract_of = {h[375], h[374], h[19:12], h[3:2], h[7:6], h[350:247]};
   endfunction
-  function automatic logic [130:0] corr_of(input logic [370:0] h);
-    corr_of = {h[19:12], h[26:20], h[3:2], h[43:40], h[39:36], h[7:6], h[350:247]};
+  function automatic logic [133:0] corr_of(input logic [375:0] h);
+    corr_of = {h[373:371], h[19:12], h[26:20], h[3:2], h[43:40], h[39:36], h[7:6], h[350:247]};
   endfunction
-  function automatic logic [21:0] det_of(input logic [370:0] h);
-    det_of = {h[26:20], h[33:27], h[3:2], h[39:36], h[35:34]};
+  function automatic logic [24:0] det_of(input logic [375:0] h);
+    det_of = {h[373:371], h[26:20], h[33:27], h[3:2], h[39:36], h[35:34]};
+  endfunction
+  function automatic logic [128:0] cx_of(input logic [375:0] h);
+    cx_of = {h[39:36], h[375], h[374], h[373:371], h[19:12], h[43:40], h[3:2], h[7:6], h[350:247]};
   endfunction
 
   always @(posedge clk) begin
-    for (int p = 0; p < 5; p++) begin
+    for (int p = 0; p < 6; p++) begin
       seen[p] <= (wr === 1'b1 && wr_tag == rd_tags[p]) ? wr_hdr : hdr_m[rd_tags[p]];
       seen_ok[p] <= known_m[rd_tags[p]] || (wr === 1'b1 && wr_tag == rd_tags[p]);
     end
@@ -142,11 +147,11 @@ module ipr_formal_ctx_chk (
   logic kept_ok;
 
   always @(*) begin
-    logic [370:0] h;
+    logic [375:0] h;
     kept_ok = 1'b1;
     for (int t = 0; t < 16; t++) begin
       h = hdr_m[t];
-      if (known_m[t] && ipr_ctx_table.kept_reg[t] !== {h[350:247], h[162:131], h[130:99], h[43:40], h[39:36],
+      if (known_m[t] && ipr_ctx_table.kept_reg[t] !== {h[375:371], h[350:247], h[162:131], h[130:99], h[43:40], h[39:36],
                                                        h[35:34], h[33:27], h[26:20], h[19:12], h[11:8], h[7:6],
                                                        h[3:2]}) begin
         kept_ok = 1'b0;
@@ -161,7 +166,8 @@ module ipr_formal_ctx_chk (
                    (!seen_ok[1] || window_rd_hdr == window_of(seen[1])) &&
                    (!seen_ok[2] || extract_rd_hdr == extract_of(seen[2])) &&
                    (!seen_ok[3] || corr_rd_hdr == corr_of(seen[3])) &&
-                   (!seen_ok[4] || det_rd_hdr == det_of(seen[4])));
+                   (!seen_ok[4] || det_rd_hdr == det_of(seen[4])) &&
+                   (!seen_ok[5] || cx_rd_hdr == cx_of(seen[5])));
 
 endmodule
 

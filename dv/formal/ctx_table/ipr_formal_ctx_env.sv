@@ -37,6 +37,7 @@ module ipr_formal_ctx_env (
   logic [`IPR_HC_W-1:0] corr_rd_hdr;
   logic [`IPR_HD_W-1:0] det_rd_hdr;
   logic [`IPR_AX_W-1:0] det_rd_ax;
+  logic [`IPR_HX_W-1:0] cx_rd_hdr;
   logic [      15:0] rt_rd_data;
   logic [`IPR_PT_W-1:0] pt_rd_data;
 
@@ -80,6 +81,8 @@ module ipr_formal_ctx_env (
       .det_rd_tag    (rd_tag),
       .det_rd_hdr    (det_rd_hdr),
       .det_rd_ax     (det_rd_ax),
+      .cx_rd_tag     (rd_tag),
+      .cx_rd_hdr     (cx_rd_hdr),
       .rt_rd_en    (1'b0),
       .rt_rd_addr  (10'd0),
       .rt_rd_data  (rt_rd_data),
@@ -194,16 +197,21 @@ module ipr_formal_ctx_env (
   };
   wire [`IPR_HW_W-1:0] window_expect = {e[`IPR_CX_SMASK], e[`IPR_CX_NREP], e[`IPR_CX_FFT_LOG2]};
   wire [`IPR_HS_W-1:0] extract_expect = {
-    e[`IPR_CX_SMASK], e[`IPR_CX_LCODE], e[`IPR_CX_FDM_LOG2], e[`IPR_CX_BIN7], e[`IPR_CX_BIN6], e[`IPR_CX_BIN5],
+    e[`IPR_CX_DOUBLE], e[`IPR_CX_HALF], e[`IPR_CX_SMASK], e[`IPR_CX_LCODE], e[`IPR_CX_FDM_LOG2], e[`IPR_CX_BIN7], e[`IPR_CX_BIN6], e[`IPR_CX_BIN5],
     e[`IPR_CX_BIN4], e[`IPR_CX_BIN3], e[`IPR_CX_BIN2], e[`IPR_CX_BIN1], e[`IPR_CX_BIN0]
   };
   wire [`IPR_HC_W-1:0] corr_expect = {
-    e[`IPR_CX_SMASK], e[`IPR_CX_NROOT], e[`IPR_CX_LCODE], e[`IPR_CX_IFFT_LOG2], e[`IPR_CX_FFT_LOG2],
+    e[`IPR_CX_K], e[`IPR_CX_SMASK], e[`IPR_CX_NROOT], e[`IPR_CX_LCODE], e[`IPR_CX_IFFT_LOG2], e[`IPR_CX_FFT_LOG2],
     e[`IPR_CX_FDM_LOG2], e[`IPR_CX_BIN7], e[`IPR_CX_BIN6], e[`IPR_CX_BIN5], e[`IPR_CX_BIN4], e[`IPR_CX_BIN3],
     e[`IPR_CX_BIN2], e[`IPR_CX_BIN1], e[`IPR_CX_BIN0]
   };
   wire [`IPR_HD_W-1:0] det_expect = {
-    e[`IPR_CX_NROOT], e[`IPR_CX_NPRE], e[`IPR_CX_LCODE], e[`IPR_CX_FFT_LOG2], e[`IPR_CX_DEC]
+    e[`IPR_CX_K], e[`IPR_CX_NROOT], e[`IPR_CX_NPRE], e[`IPR_CX_LCODE], e[`IPR_CX_FFT_LOG2], e[`IPR_CX_DEC]
+  };
+
+  wire [`IPR_HX_W-1:0] cx_expect = {
+    e[`IPR_CX_FFT_LOG2], e[`IPR_CX_DOUBLE], e[`IPR_CX_HALF], e[`IPR_CX_K], e[`IPR_CX_SMASK], e[`IPR_CX_IFFT_LOG2],
+    e[`IPR_CX_LCODE], e[`IPR_CX_FDM_LOG2], e[`IPR_CX_BINS]
   };
 
   logic [NC*4-1:0] reasons;
@@ -219,6 +227,9 @@ module ipr_formal_ctx_env (
     if (started) begin
       hc_kept :
       assert (!hdr_known_reg || dut.kept_reg[follow] == {
+        hdr_reg[`IPR_CX_DOUBLE],
+        hdr_reg[`IPR_CX_HALF],
+        hdr_reg[`IPR_CX_K],
         hdr_reg[`IPR_CX_BINS],
         hdr_reg[`IPR_CX_ARM_T],
         hdr_reg[`IPR_CX_NCO],
@@ -250,7 +261,7 @@ module ipr_formal_ctx_env (
       ctx_header_read :
       assert (!expect_valid_reg || (band_rd_hdr == band_expect && window_rd_hdr == window_expect &&
                                     extract_rd_hdr == extract_expect && corr_rd_hdr == corr_expect &&
-                                    det_rd_hdr == det_expect));
+                                    det_rd_hdr == det_expect && cx_rd_hdr == cx_expect));
     end
   end
 

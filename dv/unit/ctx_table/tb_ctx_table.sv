@@ -3,7 +3,7 @@
 
 module tb_ctx_table;
 
-  localparam int NRD = 5;
+  localparam int NRD = 6;
   localparam int NC = `IPR_NCTX;
   localparam int TW = `IPR_TAG_W;
   localparam int CXW = `IPR_CX_W;
@@ -35,6 +35,7 @@ module tb_ctx_table;
   wire [`IPR_HC_W-1:0] corr_rd_hdr;
   wire [`IPR_HD_W-1:0] det_rd_hdr;
   wire [AXW-1:0] det_rd_ax;
+  wire [`IPR_HX_W-1:0] cx_rd_hdr;
   wire [15:0] rt_rd_data;
   wire [63:0] pt_rd_data;
   wire [NC-1:0] st_done, st_bad;
@@ -80,6 +81,8 @@ module tb_ctx_table;
       .det_rd_tag    (rd_tag[4]),
       .det_rd_hdr    (det_rd_hdr),
       .det_rd_ax     (det_rd_ax),
+      .cx_rd_tag     (rd_tag[5]),
+      .cx_rd_hdr     (cx_rd_hdr),
       .rt_rd_en     (rt_rd_en),
       .rt_rd_addr   (rt_rd_addr),
       .rt_rd_data   (rt_rd_data),
@@ -104,23 +107,54 @@ module tb_ctx_table;
 
   // the fields of every read port, as listed for its reader
   function automatic logic [CXW-1:0] port_fields(int p, logic [CXW-1:0] h);
+    logic [CXW-1:0] r;
+    r = '0;
     case (p)
       0: return CXW'({h[`IPR_CX_SMASK], h[`IPR_CX_NREP], h[`IPR_CX_FFT_LOG2], h[`IPR_CX_DEC], h[`IPR_CX_NCO],
                       h[`IPR_CX_ARM_T]});
       1: return CXW'({h[`IPR_CX_SMASK], h[`IPR_CX_NREP], h[`IPR_CX_FFT_LOG2]});
-      2: return CXW'({h[`IPR_CX_SMASK], h[`IPR_CX_LCODE], h[`IPR_CX_FDM_LOG2], h[`IPR_CX_BIN7], h[`IPR_CX_BIN6],
-                      h[`IPR_CX_BIN5], h[`IPR_CX_BIN4], h[`IPR_CX_BIN3], h[`IPR_CX_BIN2], h[`IPR_CX_BIN1],
-                      h[`IPR_CX_BIN0]});
-      3: return CXW'({h[`IPR_CX_SMASK], h[`IPR_CX_NROOT], h[`IPR_CX_LCODE], h[`IPR_CX_IFFT_LOG2],
-                      h[`IPR_CX_FFT_LOG2], h[`IPR_CX_FDM_LOG2], h[`IPR_CX_BIN7], h[`IPR_CX_BIN6], h[`IPR_CX_BIN5],
-                      h[`IPR_CX_BIN4], h[`IPR_CX_BIN3], h[`IPR_CX_BIN2], h[`IPR_CX_BIN1], h[`IPR_CX_BIN0]});
-      default: return CXW'({h[`IPR_CX_NROOT], h[`IPR_CX_NPRE], h[`IPR_CX_LCODE], h[`IPR_CX_FFT_LOG2],
-                            h[`IPR_CX_DEC]});
+      2: begin
+        r = CXW'({h[`IPR_CX_SMASK], h[`IPR_CX_LCODE], h[`IPR_CX_FDM_LOG2], h[`IPR_CX_BIN7], h[`IPR_CX_BIN6],
+                  h[`IPR_CX_BIN5], h[`IPR_CX_BIN4], h[`IPR_CX_BIN3], h[`IPR_CX_BIN2], h[`IPR_CX_BIN1],
+                  h[`IPR_CX_BIN0]});
+        r[`IPR_HS_HALF] = h[`IPR_CX_HALF];
+        r[`IPR_HS_DOUBLE] = h[`IPR_CX_DOUBLE];
+        return r;
+      end
+      3: begin
+        r = CXW'({h[`IPR_CX_SMASK], h[`IPR_CX_NROOT], h[`IPR_CX_LCODE], h[`IPR_CX_IFFT_LOG2],
+                  h[`IPR_CX_FFT_LOG2], h[`IPR_CX_FDM_LOG2], h[`IPR_CX_BIN7], h[`IPR_CX_BIN6], h[`IPR_CX_BIN5],
+                  h[`IPR_CX_BIN4], h[`IPR_CX_BIN3], h[`IPR_CX_BIN2], h[`IPR_CX_BIN1], h[`IPR_CX_BIN0]});
+        r[`IPR_HC_K] = h[`IPR_CX_K];
+        return r;
+      end
+      4: begin
+        r = CXW'({h[`IPR_CX_NROOT], h[`IPR_CX_NPRE], h[`IPR_CX_LCODE], h[`IPR_CX_FFT_LOG2], h[`IPR_CX_DEC]});
+        r[`IPR_HD_K] = h[`IPR_CX_K];
+        return r;
+      end
+      default: begin
+        r[`IPR_HX_BINS] = h[`IPR_CX_BINS];
+        r[`IPR_HX_FDM_LOG2] = h[`IPR_CX_FDM_LOG2];
+        r[`IPR_HX_LCODE] = h[`IPR_CX_LCODE];
+        r[`IPR_HX_IFFT_LOG2] = h[`IPR_CX_IFFT_LOG2];
+        r[`IPR_HX_SMASK] = h[`IPR_CX_SMASK];
+        r[`IPR_HX_K] = h[`IPR_CX_K];
+        r[`IPR_HX_HALF] = h[`IPR_CX_HALF];
+        r[`IPR_HX_DOUBLE] = h[`IPR_CX_DOUBLE];
+        r[`IPR_HX_FFT_LOG2] = h[`IPR_CX_FFT_LOG2];
+        return r;
+      end
     endcase
   endfunction
 
   wire [CXW-1:0] rd_hdr[NRD] = '{
-      CXW'(band_rd_hdr), CXW'(window_rd_hdr), CXW'(extract_rd_hdr), CXW'(corr_rd_hdr), CXW'(det_rd_hdr)
+      CXW'(band_rd_hdr),
+      CXW'(window_rd_hdr),
+      CXW'(extract_rd_hdr),
+      CXW'(corr_rd_hdr),
+      CXW'(det_rd_hdr),
+      CXW'(cx_rd_hdr)
   };
 
   // expected read results of the previous edge
@@ -190,7 +224,7 @@ module tb_ctx_table;
       t = random_busy(f);
       arm_fire <= f && ($urandom_range(0, 3) == 0);
       arm_tag <= t;
-      shadow_act <= {$urandom, $urandom, $urandom, $urandom};
+      shadow_act <= `IPR_SH_W'({$urandom, $urandom, $urandom, $urandom, $urandom});
       t = random_busy(f);
       bad_set <= f && ($urandom_range(0, 5) == 0);
       bad_tag <= t;
@@ -386,7 +420,9 @@ module tb_ctx_table;
       // writes and marks of this edge; a cancel's reason wins over a stream mark
       table_writes();
       if (arm_fire) begin
-        m_ax[arm_tag] = shadow_act[31:0];
+        m_ax[arm_tag][`IPR_AX_ALPHA] = shadow_act[`IPR_SH_ALPHA];
+        m_ax[arm_tag][`IPR_AX_BETA] = shadow_act[`IPR_SH_BETA];
+        m_ax[arm_tag][`IPR_AX_GAMMA] = shadow_act[`IPR_SH_GAMMA];
         m_ax_known[arm_tag] = 1;
         m_armed[arm_tag] = 1;
       end
