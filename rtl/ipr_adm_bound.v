@@ -12,6 +12,8 @@ module ipr_adm_bound (
     input  wire [     `IPR_FDM_LOG2_W-1:0] fdm_log2,
     input  wire [        `IPR_NROOT_W-1:0] nroot,
     input  wire [        `IPR_SMASK_W-1:0] smask,
+    input  wire [        `IPR_LCODE_W-1:0] lcode,
+    input  wire [            `IPR_K_W-1:0] cancel_count,
     input  wire                            long_class,
     input  wire [        `IPR_LIMIT_W-1:0] limit_short,
     input  wire [        `IPR_LIMIT_W-1:0] limit_long,
@@ -25,7 +27,9 @@ module ipr_adm_bound (
     output reg                             header_done,
     output wire                            done,
     output reg  [        `IPR_CYCLE_W-1:0] bound,
-    output reg                             over
+    output reg                             over,
+    output reg                             store_half,
+    output reg                             store_double
 );
 
   localparam STAGES = 16;
@@ -48,6 +52,11 @@ module ipr_adm_bound (
   localparam TAIL_STAGES = 13;
   localparam [DW-1:0] PEND_MAX = {DW{1'b1}};
   localparam [`IPR_FFT_LOG2_W-1:0] FFT_LOG2_MAX = 4'd13;
+  localparam [DW-1:0] MERGE = 24'd16;
+  // selection, canceller end and correlator start of the second search
+  localparam [DW-1:0] CANCEL_FIXED = 24'd48 + 24'd64 + 24'd112;
+  localparam [DW-1:0] CANCEL_GAP = 24'd40;
+  localparam [11:0] HALF_WORDS = 12'd844;
 
   function [CW-1:0] later;
     input [CW-1:0] a;
@@ -67,6 +76,8 @@ module ipr_adm_bound (
   reg [CW-1:0] det_free_reg;
   reg [CW-1:0] rec_free_reg;
   reg [DW-1:0] rec_pend_reg;
+  reg [CW-1:0] rel_free_reg[0:1];
+  reg next_half_reg;
   reg [CW-1:0] now_reg;
 
   // valid chain
@@ -114,6 +125,11 @@ module ipr_adm_bound (
   reg [DW-1:0] det_tail_reg;
   reg [DW-1:0] rec_work_reg;
   reg [3:0] streams_reg;
+  reg [DW-1:0] quarter_n_reg;
+  reg [8:0] store_words_reg;
+  reg [8:0] pass_words_reg;
+  reg [3:0] passes_reg;
+  reg cancel_reg;
 
   wire [DW-1:0] quarter_n = {{(DW - 1) {1'b0}}, 1'b1} << (fft_log2 - 4'd2);
   wire [DW-1:0] three_quarter_m = {{(DW - 2) {1'b0}}, 2'b11} << (ifft_log2 - 4'd2);
@@ -121,6 +137,35 @@ module ipr_adm_bound (
   wire [DW-1:0] fo_count = {{(DW - 1) {1'b0}}, 1'b1} << fdm_log2;
   wire [3:0] stream_count = {3'd0, smask[0]} + {3'd0, smask[1]} + {3'd0, smask[2]} +
       {3'd0, smask[3]} + {3'd0, smask[4]} + {3'd0, smask[5]} + {3'd0, smask[6]} + {3'd0, smask[7]};
+
+  // store words of one frequency occasion and stream, ceil(L/4) + 1, and the
+  // longer of them and the root generator time, max(ceil(L/4), 20 + 5 n_L)
+  reg [8:0] store_words;
+  reg [8:0] pass_words;
+
+  always @(*) begin
+    case (lcode)
+      `IPR_L_139: begin
+        store_words = 9'd36;
+        pass_words  = 9'd60;
+      end
+      `IPR_L_571: begin
+        store_words = 9'd144;
+        pass_words  = 9'd144;
+      end
+      `IPR_L_839: begin
+        store_words = 9'd211;
+        pass_words  = 9'd211;
+      end
+      default: begin
+        store_words = 9'd289;
+        pass_words  = 9'd289;
+      end
+    endcase
+  end
+
+  wire [11:0] occasion_words = {3'd0, store_words} << fdm_log2;
+  wire two_halves = occasion_words > HALF_WORDS;
 
   always @(posedge clk) begin
     origin_reg <= {last_time, 2'b00};
@@ -136,6 +181,13 @@ module ipr_adm_bound (
     det_tail_reg <= three_quarter_m + (CORR_LATENCY + DET_START - DET_GAP);
     rec_work_reg <= (fo_count << 5) + (fo_count << 4);
     streams_reg <= stream_count;
+    quarter_n_reg <= quarter_n;
+    store_words_reg <= store_words;
+    pass_words_reg <= pass_words;
+    passes_reg <= {1'b0, cancel_count} + 4'd1;
+    cancel_reg <= cancel_count != {`IPR_K_W{1'b0}};
+    store_double <= two_halves;
+    store_half <= !two_halves && next_half_reg;
   end
 
   // detector excess
@@ -184,6 +236,39 @@ module ipr_adm_bound (
     first_spectrum_reg <= corr_lead_reg + fft_job_reg + stream_work_reg;
     det_work_reg <= stream_work_reg + det_gaps_reg;
     corr_tail_reg <= det_tail_reg + det_gaps_reg;
+  end
+
+  // cancellation phase
+  // T_X = F (K + 1) (max(G_L, W) + (S - 1) W + T_XG) + T_XE with W the store
+  // words, then selection, correlator start and the second search's work
+  reg [12:0] stream_words_reg;
+  reg [12:0] pass_all_reg;
+  reg [16:0] cancel_passes_reg;
+  reg [DW-1:0] cancel_work_reg;
+  reg [DW-1:0] second_corr_reg;
+
+  wire [3:0] other_streams = streams_reg - 4'd1;
+
+  always @(posedge clk) begin
+    stream_words_reg <= {4'd0, store_words_reg} * {9'd0, other_streams};
+    pass_all_reg <= stream_words_reg + {4'd0, pass_words_reg} + CANCEL_GAP[12:0];
+    cancel_passes_reg <= {4'd0, pass_all_reg} * {13'd0, passes_reg};
+    cancel_work_reg <= ({{(DW - 17) {1'b0}}, cancel_passes_reg} << fdm_log2) + CANCEL_FIXED;
+    second_corr_reg <= cancel_work_reg + corr_all_reg;
+  end
+
+  // store halves
+  // the first spectrum word of an occasion can be written N/4 clocks after E
+  reg [CW-1:0] first_write_reg;
+  reg half_late_reg;
+
+  wire [CW-1:0] wait_half0 = first_write_reg - rel_free_reg[0];
+  wire [CW-1:0] wait_half1 = first_write_reg - rel_free_reg[1];
+
+  always @(posedge clk) begin
+    first_write_reg <= origin_reg + {{(CW - DW) {1'b0}}, quarter_n_reg};
+    half_late_reg <= store_double ? (wait_half0[CW-1] || wait_half1[CW-1]) :
+        (store_half ? wait_half1[CW-1] : wait_half0[CW-1]);
   end
 
   // stage 3
@@ -240,6 +325,34 @@ module ipr_adm_bound (
     rec_free_up_reg   <= rec_free_reg[CW-1:DW] + {{(CW - DW - 1) {1'b0}}, 1'b1};
   end
 
+  // second search
+  // With K above zero the detector end moves on by T_SEL + T_X, the second
+  // correlator pass, its detector tail, another T_DL and the merge. The offsets
+  // are formed in step with scan_end_reg so that the counts still pass
+  // thirteen registers up to over.
+  reg [DW-1:0] det_latency_q_reg;
+  reg [DW-1:0] det_twice_reg;
+  reg [DW-1:0] second_tail_reg;
+  reg [DW-1:0] second_scan_reg;
+  reg [DW-1:0] det_offset_reg;
+  reg [DW-1:0] second_corr_offset_reg;
+  reg [DW-1:0] second_scan_offset_reg;
+  reg [CW-1:0] second_corr_end_reg;
+  reg [CW-1:0] second_scan_end_reg;
+
+  always @(posedge clk) begin
+    det_latency_q_reg <= {{(DW - LW) {1'b0}}, det_latency_reg};
+    det_twice_reg <= {{(DW - LW - 1) {1'b0}}, det_latency_reg, 1'b0} + MERGE;
+    second_scan_reg <= det_tail_all_reg + det_latency_q_reg;
+    second_tail_reg <= det_tail_all_reg + det_twice_reg;
+    det_offset_reg <= cancel_reg ? second_tail_reg + second_corr_reg :
+        {{(DW - LW) {1'b0}}, det_latency_reg};
+    second_corr_offset_reg <= {{(DW - LW) {1'b0}}, det_latency_reg} + second_corr_reg;
+    second_scan_offset_reg <= second_scan_reg + second_corr_reg;
+    second_corr_end_reg <= scan_end_reg + {{(CW - DW) {1'b0}}, second_corr_offset_reg};
+    second_scan_end_reg <= scan_end_reg + {{(CW - DW) {1'b0}}, second_scan_offset_reg};
+  end
+
   // stage 8 to 11: records
   reg [CW-1:0] det_end_reg;
   reg [CW-1:0] rec_after_reg;
@@ -249,7 +362,7 @@ module ipr_adm_bound (
   reg [CW-1:0] rec_end_reg;
 
   always @(posedge clk) begin
-    det_end_reg <= scan_end_reg + {{(CW - LW) {1'b0}}, det_latency_reg};
+    det_end_reg <= scan_end_reg + {{(CW - DW) {1'b0}}, det_offset_reg};
     rec_after_reg[DW-1:0] <= rec_after_low_reg[DW-1:0];
     rec_after_reg[CW-1:DW] <= rec_after_low_reg[DW] ? rec_free_up_reg : rec_free_high_reg;
     rec_after_origin_reg <= origin_reg + {{(CW - DW) {1'b0}}, rec_pend_reg};
@@ -264,7 +377,7 @@ module ipr_adm_bound (
   always @(posedge clk) begin
     span_reg <= rec_end_reg - origin_reg;
     bound <= span_reg + {{(CW - 16) {1'b0}}, fabric_allow};
-    over <= bound > {{(CW - 20) {1'b0}}, (long_class ? limit_long : limit_short)};
+    over <= bound > {{(CW - 20) {1'b0}}, (long_class ? limit_long : limit_short)} || half_late_reg;
   end
 
   // schedule update
@@ -272,6 +385,7 @@ module ipr_adm_bound (
   // keeps the modulo comparisons valid and cannot change a later bound
   // because every term they are compared with lies after the count
   wire [DW-1:0] pend_sum = rec_pend_reg + rec_work_reg;
+  wire [CW-1:0] corr_done = cancel_reg ? second_corr_end_reg : corr_end_reg;
 
   always @(posedge clk) begin
     now_reg <= {tm_count, 2'b00};
@@ -283,15 +397,23 @@ module ipr_adm_bound (
       det_free_reg  <= {CW{1'b0}};
       rec_free_reg  <= {CW{1'b0}};
       rec_pend_reg  <= {DW{1'b0}};
+      rel_free_reg[0] <= {CW{1'b0}};
+      rel_free_reg[1] <= {CW{1'b0}};
+      next_half_reg <= 1'b0;
     end else if (commit) begin
       fft_free_reg  <= fft_next_reg;
       fft_drain_reg <= fft_drained_reg;
       fft_size_reg  <= fft_log2;
-      corr_free_reg <= corr_end_reg;
-      det_free_reg  <= scan_end_reg;
+      corr_free_reg <= corr_done;
+      det_free_reg  <= cancel_reg ? second_scan_end_reg : scan_end_reg;
       rec_free_reg  <= rec_end_reg;
       rec_pend_reg  <= {DW{1'b0}};
+      rel_free_reg[0] <= (store_double || !store_half) ? corr_done : later(rel_free_reg[0], now_reg);
+      rel_free_reg[1] <= (store_double || store_half) ? corr_done : later(rel_free_reg[1], now_reg);
+      next_half_reg <= !store_double && !store_half;
     end else begin
+      rel_free_reg[0] <= later(rel_free_reg[0], now_reg);
+      rel_free_reg[1] <= later(rel_free_reg[1], now_reg);
       fft_free_reg  <= later(fft_free_reg, now_reg);
       fft_drain_reg <= later(fft_drain_reg, now_reg);
       corr_free_reg <= later(corr_free_reg, now_reg);

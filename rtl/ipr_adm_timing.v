@@ -46,6 +46,7 @@ module ipr_adm_timing (
   wire [`IPR_FDM_LOG2_W-1:0] fdm_log2 = word0[`IPR_D0_FDM_LOG2];
   wire [    `IPR_NREP_W-1:0] nrep = word0[`IPR_D0_NREP];
   wire [   `IPR_SMASK_W-1:0] smask = word0[`IPR_D0_SMASK];
+  wire [       `IPR_K_W-1:0] cancel_count = word0[`IPR_D0_K];
   wire [   `IPR_NROOT_W-1:0] nroot = word1[`IPR_D1_NROOT];
   wire [    `IPR_NPRE_W-1:0] npre = word1[`IPR_D1_NPRE];
   wire [     `IPR_SFN_W-1:0] sfn = word2[`IPR_D2_SFN];
@@ -168,7 +169,7 @@ module ipr_adm_timing (
     else rep_len_reg <= {4'd0, nrep, 13'd0};
     field_bad_reg <= !mode_ok || nu != mode_nu || nrep == 4'd0 || nrep > 4'd12 || smask == 8'd0 ||
         nroot == 7'd0 || nroot > 7'd64 || npre == 7'd0 || npre > 7'd64 || (nslot && !mode_mu) ||
-        l0 > 4'd13 || subframe > 4'd9;
+        l0 > 4'd13 || subframe > 4'd9 || cancel_count > `IPR_K_MAX;
     long_class <= mode_long;
     dec <= mode_dec;
     fft_log2 <= mode_fft;

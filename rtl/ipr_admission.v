@@ -9,7 +9,7 @@ module ipr_admission (
     input  wire [        `IPR_AXI_DW-1:0] desc_data,
     input  wire                           desc_last,
     input  wire [  `IPR_RING_INDEX_W-1:0] desc_index,
-    // alpha and beta of the shadow set are taken at the arm point instead
+    // alpha, beta and gamma of the shadow set are taken at the arm point instead
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [          `IPR_SH_W-1:0] shadow_act,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -172,6 +172,8 @@ module ipr_admission (
   wire bound_done;
   wire bound_over;
   wire [`IPR_CYCLE_W-1:0] bound;
+  wire store_half;
+  wire store_double;
   wire push;
   wire accept;
 
@@ -187,6 +189,8 @@ module ipr_admission (
       .fdm_log2     (fdm_log2),
       .nroot        (nroot),
       .smask        (word0_reg[`IPR_D0_SMASK]),
+      .lcode        (word0_reg[`IPR_D0_LCODE]),
+      .cancel_count (word0_reg[`IPR_D0_K]),
       .long_class   (long_class),
       .limit_short  (limit_short),
       .limit_long   (limit_long),
@@ -200,7 +204,9 @@ module ipr_admission (
       .header_done  (bound_header_done),
       .done         (bound_done),
       .bound        (bound),
-      .over         (bound_over)
+      .over         (bound_over),
+      .store_half   (store_half),
+      .store_double (store_double)
   );
 
   // beat intake
@@ -570,6 +576,9 @@ module ipr_admission (
     ctx_hdr[`IPR_CX_BIN6] <= bin_reg[108:96];
     ctx_hdr[`IPR_CX_BIN7] <= bin_reg[124:112];
     ctx_hdr[`IPR_CX_KEPT] <= kept;
+    ctx_hdr[`IPR_CX_K] <= word0_reg[`IPR_D0_K];
+    ctx_hdr[`IPR_CX_HALF] <= store_half;
+    ctx_hdr[`IPR_CX_DOUBLE] <= store_double;
   end
 
 endmodule
