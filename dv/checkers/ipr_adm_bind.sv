@@ -36,7 +36,16 @@ bind ipr_adm_bound ipr_adm_sched_chk u_adm_sched_chk (
     .rst_n    (rst_n),
     .fft_free (fft_free_reg),
     .fft_drain(fft_drain_reg),
-    .fft_size (fft_size_reg)
+    .fft_size (fft_size_reg),
+    .commit   (commit),
+    .lcode    (lcode),
+    .fdm_log2 (fdm_log2),
+    .store_half  (store_half),
+    .store_double(store_double),
+    .next_half   (next_half_reg),
+    .rel_free0   (rel_free_reg[0]),
+    .rel_free1   (rel_free_reg[1]),
+    .corr_done   (corr_done)
 );
 
 bind ipr_admission ipr_adm_order_chk u_adm_order_chk (

@@ -1,6 +1,6 @@
 /*
  * Reference for admission: field checks, region, occasion timing, late and
- * order rules, and the latency bound with its schedule.
+ * order rules, the latency bound with its schedule, and the store halves.
  */
 #include <stdint.h>
 #include <stdio.h>
@@ -12,7 +12,8 @@ enum { R_NONE, R_INVALID, R_REGION, R_LATE, R_ORDER, R_BUDGET };
 enum {
   G_ARM, G_SEQ, G_LAST, G_LSYM, G_BOUND, G_DEC, G_FFT, G_IFFT, G_LONG, G_KEPT,
   G_BOUND_FIELD, G_CP_EXT, G_T0, G_LAST_WINDOWS, G_DRAIN, G_ORDER_END,
-  G_MOST_WINDOWS
+  G_MOST_WINDOWS, G_K, G_HALF, G_DOUBLE, G_HALF_LATE, G_CORR_END, G_DET_FREE, G_OVER_LIMIT,
+  G_COUNT
 };
 
 static uint32_t word[176];
@@ -27,7 +28,10 @@ static uint32_t pend_arm[PEND_MAX], pend_end[PEND_MAX];
 static int pend_n;
 static int armed_valid;
 static uint32_t armed_end;
-static int64_t out[17];
+static int64_t out[G_COUNT];
+/* store halves: release times, minus infinity while unset, and the next half */
+static int64_t rel_free[2];
+static int next_half;
 
 struct mode {
   int ok, lng, mu, dec, nfft, nifft, nu, len;
@@ -72,6 +76,8 @@ void adm_ref_reset(void) {
   pend_n = 0;
   armed_valid = 0;
   armed_end = 0;
+  rel_free[0] = rel_free[1] = NEVER;
+  next_half = 0;
 }
 
 void adm_ref_word(int i, int w) {
@@ -107,13 +113,15 @@ void adm_ref_jump(int now) {
   order_end = armed_end;
 }
 
-int64_t adm_ref_get(int what) { return (what >= 0 && what < 17) ? out[what] : 0; }
+int64_t adm_ref_get(int what) { return (what >= 0 && what < G_COUNT) ? out[what] : 0; }
 
 /* bound of the occasion in clocks; fills the new schedule */
+/* store words of one (frequency occasion, stream), ceil(L/4) + 1 */
+static int64_t store_words(int len) { return (len + 3) / 4 + 1; }
+
 static int64_t bound_of(int64_t e, const struct mode *m, int streams, int fo, int roots,
-                        int last_windows, int most_windows, int fabric, int64_t *nf, int64_t *nc,
-                        int64_t *nd,
-                        int64_t *nr) {
+                        int last_windows, int most_windows, int fabric, int k, int64_t *nf,
+                        int64_t *nc, int64_t *nd, int64_t *nr) {
   int64_t fe = (m->dec <= 2) ? 192 : 1152;
   int64_t j = m->nfft / 4 + 16;
   int64_t tfl = m->nfft / 4 + 72;
@@ -132,11 +140,24 @@ static int64_t bound_of(int64_t e, const struct mode *m, int streams, int fo, in
   int64_t c_end =
       max64(corr_free + streams * w, a + tfl + tcs + j + w + (streams - 1) * max64(j, w));
   int64_t t_dl = 104 + 3 * (int64_t)(excess > 0 ? most_windows : last_windows);
-  int64_t d_end = max64(det_free + p * cd, c_end + tcl + tds + (p - 1) * (cd - c)) + t_dl;
+  int64_t s_end = max64(det_free + p * cd, c_end + tcl + tds + (p - 1) * (cd - c));
+  int64_t d_end = s_end + t_dl;
+  if (k > 0) {
+    /* first search, selection, cancellation and second search */
+    int64_t w_l = store_words(m->len);
+    int n_l = 0;
+    while ((1 << n_l) <= m->len) n_l++;
+    int64_t g_l = max64((m->len + 3) / 4, 20 + 5 * n_l);
+    int64_t t_x = (int64_t)fo * (k + 1) * (max64(g_l, w_l) + (streams - 1) * w_l + 40) + 64;
+    int64_t x_end = d_end + 48 + t_x;
+    c_end = x_end + 112 + streams * w;
+    s_end = c_end + tcl + tds + (p - 1) * (cd - c);
+    d_end = s_end + t_dl + 16;
+  }
   int64_t r_end = max64(max64(d_end, rec_free + rec_pend), e + rec_pend) + fo * 48;
   *nf = a + streams * j;
   *nc = c_end;
-  *nd = d_end - t_dl;
+  *nd = s_end;
   *nr = r_end;
   return r_end - e + fabric;
 }
@@ -183,6 +204,7 @@ int adm_ref_decide(int map_count, int map_sfn, int map_fsample, int now, int loc
   uint32_t w0 = word[0], w1 = word[1], w2 = word[2], w3 = word[3], w4 = word[4];
   int scs = bits(w0, 1, 0), lcode = bits(w0, 3, 2), wide = bits(w0, 4, 4);
   int fdm_log2 = bits(w0, 6, 5), nrep = bits(w0, 11, 8), smask = bits(w0, 23, 16);
+  int k = bits(w0, 14, 12);
   int nroot = bits(w1, 6, 0), npre = bits(w1, 14, 8);
   int sfn = bits(w2, 9, 0), subframe = bits(w2, 13, 10), nslot = bits(w2, 14, 14);
   int l0 = bits(w2, 19, 16), nt = bits(w2, 22, 20), ndur = bits(w2, 27, 24);
@@ -193,12 +215,12 @@ int adm_ref_decide(int map_count, int map_sfn, int map_fsample, int now, int loc
   int l = l0 + nt * ndur + 14 * nslot;
   int reason = R_NONE;
 
-  for (int k = 0; k < 16; k++) out[k] = 0;
+  for (int i = 0; i < G_COUNT; i++) out[i] = 0;
 
   /* fields */
   int invalid = !m.ok || nu != m.nu || nrep < 1 || nrep > 12 || smask == 0 || nroot < 1 ||
                 nroot > 64 || npre < 1 || npre > 64 || (nslot && m.mu == 0) || l0 > 13 ||
-                l >= 14 * (1 << m.mu) || subframe > 9;
+                l >= 14 * (1 << m.mu) || subframe > 9 || k > 4;
   for (int r = 0; r < nroot && r < 64; r++) {
     int u = (word[16 + r / 2] >> (16 * (r & 1))) & 0x7ff;
     if (u == 0 || u >= len) invalid = 1;
@@ -268,9 +290,20 @@ int adm_ref_decide(int map_count, int map_sfn, int map_fsample, int now, int loc
   int64_t nf = 0, nc = 0, nd = 0, nr = 0, bound = 0;
   if (m.ok) {
     bound = bound_of(4 * (int64_t)last, &m, streams, fo, nroot, last_windows, most_windows, fabric,
-                     &nf, &nc, &nd, &nr);
+                     k, &nf, &nc, &nd, &nr);
   }
-  int budget = bound > (m.lng ? limit_long : limit_short);
+
+  /* store halves: the occasion's first spectrum word can be written N/4 after E */
+  int two = fo * store_words(len) > 844;
+  int half = two ? 0 : next_half;
+  int64_t first_write = 4 * (int64_t)last + m.nfft / 4;
+  int half_late = 0;
+  if (m.ok) {
+    if (two) half_late = rel_free[0] > first_write || rel_free[1] > first_write;
+    else half_late = rel_free[half] > first_write;
+  }
+  int over_limit = bound > (m.lng ? limit_long : limit_short);
+  int budget = over_limit || half_late;
 
   if (invalid) reason = R_INVALID;
   else if (region) reason = R_REGION;
@@ -295,8 +328,18 @@ int adm_ref_decide(int map_count, int map_sfn, int map_fsample, int now, int loc
   out[G_MOST_WINDOWS] = most_windows;
   out[G_DRAIN] = m.ok ? drain_set : 0;
   out[G_ORDER_END] = (uint32_t)(last + ((m.dec <= 2) ? 128 : 1024) + 1);
+  out[G_K] = k;
+  out[G_HALF] = half;
+  out[G_DOUBLE] = two;
+  out[G_HALF_LATE] = half_late;
+  out[G_CORR_END] = nc - 4 * (int64_t)last;
+  out[G_DET_FREE] = nd - 4 * (int64_t)last;
+  out[G_OVER_LIMIT] = over_limit;
 
   if (reason == R_NONE) {
+    if (two || half == 0) rel_free[0] = nc;
+    if (two || half == 1) rel_free[1] = nc;
+    next_half = two ? 0 : !half;
     fft_free = nf;
     fft_prev = m.nfft;
     corr_free = nc;
@@ -338,7 +381,7 @@ int adm_ref_selftest(void) {
     adm_ref_reset();
     m = decode_mode(cases[k].scs, cases[k].lcode, cases[k].wide);
     int64_t v = bound_of(1000000, &m, cases[k].streams, cases[k].fo, cases[k].roots,
-                         cases[k].last_windows, cases[k].last_windows, 4096, &a, &b, &c, &d);
+                         cases[k].last_windows, cases[k].last_windows, 4096, 0, &a, &b, &c, &d);
     if (v != cases[k].bound) {
       printf("adm_ref: bound case %u gives %lld, expected %d\n", k, (long long)v, cases[k].bound);
       bad++;
@@ -347,7 +390,7 @@ int adm_ref_selftest(void) {
   /* one root of 64 preambles with two alias windows each */
   adm_ref_reset();
   m = decode_mode(3, 0, 0);
-  if (bound_of(1000000, &m, 8, 8, 1, 192, 192, 4096, &a, &b, &c, &d) != 12240) {
+  if (bound_of(1000000, &m, 8, 8, 1, 192, 192, 4096, 0, &a, &b, &c, &d) != 12240) {
     printf("adm_ref: bound with 192 windows a profile\n");
     bad++;
   }
@@ -355,7 +398,7 @@ int adm_ref_selftest(void) {
      later, where the drain has passed, and 18,000 clocks later, where it has not */
   adm_ref_reset();
   m = decode_mode(0, 2, 0);
-  bound_of(1000000, &m, 8, 1, 1, 1, 1, 4096, &a, &b, &c, &d);
+  bound_of(1000000, &m, 8, 1, 1, 1, 1, 4096, 0, &a, &b, &c, &d);
   if (a != 1000000 + 17664 || b != 1000000 + 20152) {
     printf("adm_ref: size change schedule %lld %lld\n", (long long)(a - 1000000),
            (long long)(b - 1000000));
@@ -367,12 +410,12 @@ int adm_ref_selftest(void) {
   rec_free = d;
   fft_prev = m.nfft;
   m = decode_mode(3, 0, 0);
-  int64_t v = bound_of(1000000 + 21504, &m, 8, 1, 1, 1, 1, 4096, &a, &b, &c, &d);
+  int64_t v = bound_of(1000000 + 21504, &m, 8, 1, 1, 1, 1, 4096, 0, &a, &b, &c, &d);
   if (v != 9723) {
     printf("adm_ref: size change bound %lld, expected 9723\n", (long long)v);
     bad++;
   }
-  v = bound_of(1000000 + 18000, &m, 8, 1, 1, 1, 1, 4096, &a, &b, &c, &d);
+  v = bound_of(1000000 + 18000, &m, 8, 1, 1, 1, 1, 4096, 0, &a, &b, &c, &d);
   if (v != 11315) {
     printf("adm_ref: size change bound with drain %lld, expected 11315\n", (long long)v);
     bad++;

@@ -29,7 +29,7 @@ module tb_admission;
   );
   import "DPI-C" function int adm_ref_selftest();
 
-  localparam int MAXD = 600;
+  localparam int MAXD = 800;
   localparam int FRAME = 1228800;
   localparam int SUBFRAME = 122880;
   localparam longint WATCHDOG = 8000000;
@@ -37,7 +37,8 @@ module tb_admission;
   localparam int G_ARM = 0, G_SEQ = 1, G_LAST = 2, G_LSYM = 3, G_BOUND = 4, G_DEC = 5;
   localparam int G_FFT = 6, G_IFFT = 7, G_LONG = 8, G_KEPT = 9, G_BOUND_FIELD = 10;
   localparam int G_CP_EXT = 11, G_LAST_WINDOWS = 13, G_DRAIN = 14, G_ORDER_END = 15;
-  localparam int G_MOST_WINDOWS = 16;
+  localparam int G_MOST_WINDOWS = 16, G_K = 17, G_HALF = 18, G_DOUBLE = 19, G_HALF_LATE = 20;
+  localparam int G_CORR_END = 21, G_DET_FREE = 22, G_OVER_LIMIT = 23;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -370,6 +371,12 @@ module tb_admission;
   longint last_of[MAXD];
   longint arm_of[MAXD];
   longint end_of[MAXD];
+  int half_of[MAXD];
+  bit double_of[MAXD];
+  bit half_late_of[MAXD];
+  bit over_limit_of[MAXD];
+  longint reference_bound[MAXD];
+  longint corr_end_of[MAXD];
   int drain_seen = 0;
 
   // frame mapping sample of the descriptor in flight
@@ -473,6 +480,12 @@ module tb_admission;
       arm_of[d] = adm_ref_get(G_ARM);
       end_of[d] = adm_ref_get(G_ORDER_END);
       drain_of[d] = (adm_ref_get(G_DRAIN) != 0);
+      half_of[d] = int'(adm_ref_get(G_HALF));
+      double_of[d] = (adm_ref_get(G_DOUBLE) != 0);
+      half_late_of[d] = (adm_ref_get(G_HALF_LATE) != 0);
+      over_limit_of[d] = (adm_ref_get(G_OVER_LIMIT) != 0);
+      reference_bound[d] = adm_ref_get(G_BOUND);
+      corr_end_of[d] = adm_ref_get(G_CORR_END);
       if (reason == 0 && adm_ref_get(G_DRAIN) != 0) drain_seen++;
       check("accept flag", tok_data[`IPR_TK_ACCEPT], reason == 0);
       check("token lsym", tok_data[`IPR_TK_LSYM], adm_ref_get(G_LSYM));
@@ -520,6 +533,9 @@ module tb_admission;
       check("cx ifft", ctx_hdr[`IPR_CX_IFFT_LOG2], adm_ref_get(G_IFFT));
       check("cx long", ctx_hdr[`IPR_CX_LONG], adm_ref_get(G_LONG));
       check("cx kept", ctx_hdr[`IPR_CX_KEPT], adm_ref_get(G_KEPT));
+      check("cx k", ctx_hdr[`IPR_CX_K], adm_ref_get(G_K));
+      check("cx half", ctx_hdr[`IPR_CX_HALF], adm_ref_get(G_HALF));
+      check("cx double", ctx_hdr[`IPR_CX_DOUBLE], adm_ref_get(G_DOUBLE));
       check("cx scs", ctx_hdr[`IPR_CX_SCS], dmem[d][0][1:0]);
       check("cx lcode", ctx_hdr[`IPR_CX_LCODE], dmem[d][0][3:2]);
       check("cx wide", ctx_hdr[`IPR_CX_WIDE], dmem[d][0][4]);
@@ -546,6 +562,7 @@ module tb_admission;
     int scs, lcode, wide, fdm_log2, nrep, smask, nroot, npre;
     int sfn, subframe, nslot, l0, nt, ndur, cp, nu;
     int bin0;
+    int k;
   } desc_t;
 
   function automatic int seq_len(int lcode);
@@ -593,6 +610,7 @@ module tb_admission;
     x.cp = cp;
     x.nu = nu_of(scs);
     x.bin0 = -(seq_len(lcode) / 2);
+    x.k = 0;
     return x;
   endfunction
 
@@ -619,7 +637,7 @@ module tb_admission;
     for (int i = 0; i < 176; i++) dmem[d][i] = $urandom();
     for (int i = 0; i < 16; i++) dmem[d][i] = 32'd0;
     dmem[d][0] = x.scs | (x.lcode << 2) | (x.wide << 4) | (x.fdm_log2 << 5) | (x.nrep << 8) |
-        (x.smask << 16);
+        (x.k << 12) | (x.smask << 16);
     dmem[d][1] = x.nroot | (x.npre << 8) | (($urandom() & 32'hffff) << 16);
     dmem[d][2] = x.sfn | (x.subframe << 10) | (x.nslot << 14) | (x.l0 << 16) | (x.nt << 20) |
         (x.ndur << 24);
@@ -659,7 +677,7 @@ module tb_admission;
   endtask
 
   // invalid and region variants, numbered from 1
-  localparam int N_MUTATIONS = 25;
+  localparam int N_MUTATIONS = 26;
   task automatic apply_mutation(input int d, input int mutate, input int len);
     int nroot;
     int npre;
@@ -706,6 +724,7 @@ module tb_admission;
       23: dmem[d][7][15:0] = 16'(870 - len + 2);  // region, one bin above
       25: dmem[d][7][15:0] = 16'(870 - len + 1);  // highest bin on the limit
       24: dmem[d][2][14] = 1'b1;  // nslot with mu 0 on a 15 kHz mode
+      26: dmem[d][0][14:12] = 3'($urandom_range(5, 7));
       default: ;
     endcase
   endtask
@@ -806,6 +825,67 @@ module tb_admission;
     return x;
   endfunction
 
+  // descriptors of the cancellation cases and their preambles on the last root
+  function automatic desc_t sic_desc(input int m);
+    desc_t x;
+    case (m)
+      0: begin
+        x = base_desc(0, 2, 0, 1, 4 * 3168);
+        x.smask = 8'hff;
+        x.nroot = 8;
+      end
+      1: begin
+        x = base_desc(3, 0, 0, 2, 576);
+        x.fdm_log2 = 1;
+        x.smask = 8'hff;
+        x.nroot = 4;
+      end
+      2: begin
+        x = base_desc(3, 1, 1, 2, 576);
+        x.fdm_log2 = 2;
+        x.smask = 8'h0f;
+        x.nroot = 2;
+      end
+      3: begin
+        x = base_desc(2, 3, 1, 2, 4 * 288);
+        x.fdm_log2 = 1;
+        x.smask = 8'h03;
+        x.nroot = 2;
+      end
+      default: x = short_target();
+    endcase
+    x.npre = (m == 2 || m == 3) ? 16 : 64;
+    return x;
+  endfunction
+
+  function automatic int sic_last(input int m);
+    case (m)
+      0: return 8;
+      2, 3: return 8;
+      default: return 16;
+    endcase
+  endfunction
+
+  // the store half rule, F (ceil(L/4) + 1) above 844 words takes both halves
+  function automatic bit takes_both(input desc_t x);
+    return ((1 << x.fdm_log2) * ((seq_len(x.lcode) + 3) / 4 + 1)) > 844;
+  endfunction
+
+  // the core reset, alone or as a soft reset that stops the intake first
+  task automatic unit_reset(input bit stop_first);
+    wait_idle();
+    if (stop_first) begin
+      soft_stop <= 1'b1;
+      repeat (10) @(posedge clk);
+    end
+    rst_n <= 1'b0;
+    repeat (5) @(posedge clk);
+    adm_ref_reset();
+    rst_n <= 1'b1;
+    soft_stop <= 1'b0;
+    repeat (5) @(posedge clk);
+  endtask
+
   task automatic wait_done(input int target);
     while (n_done < target) @(posedge clk);
   endtask
@@ -838,6 +918,9 @@ module tb_admission;
   int armed_index;
   int order_index[2];
   int size_index[4][2];
+  int sic_index[5][5];
+  int sic_late_seen;
+  int sic_accept_seen;
 
   initial begin
     for (int t = 0; t < 16; t++) begin
@@ -1082,6 +1165,124 @@ module tb_admission;
     check("L 1151 FDM 4 over budget", reason_of[worked_index[6]], 5);
     check("L 1151 FDM 4 on its bound", reason_of[worked_index[7]], 0);
     check("L 1151 FDM 4 bound", bound_seen[worked_index[7]], 76164);
+
+    // cancellation bounds for K = 1 to 4, each also run with the limit at its
+    // bound and one below, and K above 4 invalid
+    for (int k = 1; k <= 4; k++) begin
+      for (int m = 0; m < 5; m++) begin
+        int d;
+        bit long_mode;
+        x = sic_desc(m);
+        x.k = k;
+        long_mode = (x.scs <= 1);
+        place(x, 40000, 4);
+        d = n_built;
+        sic_index[k][m] = d;
+        build_last_root(x, sic_last(m), 0);
+        wait_idle();
+        $display("cancellation bound K %0d case %0d: %0d (reason %0d)", k, m, reference_bound[d],
+                 reason_of[d]);
+        for (int side = 0; side < 2; side++) begin
+          int e;
+          if (long_mode) limit_long = int'(reference_bound[d]) - 1 + side;
+          else limit_short = int'(reference_bound[d]) - 1 + side;
+          place(x, 40000, 4);
+          e = n_built;
+          build_last_root(x, sic_last(m), 0);
+          // the same tables, so that only the limit differs
+          for (int i = 16; i < 176; i++) dmem[e][i] = dmem[d][i];
+          wait_idle();
+          check($sformatf("K %0d case %0d repeat bound", k, m), reference_bound[e], reference_bound[d]);
+          check($sformatf("K %0d case %0d limit %0d", k, m, side), reason_of[e], side ? 0 : 5);
+          if (side) check($sformatf("K %0d case %0d bound", k, m), bound_seen[e], reference_bound[d]);
+        end
+        limit_short = 24576;
+        limit_long = 73728;
+      end
+      check("format 0 target with cancellation accepted", reason_of[sic_index[k][0]], 0);
+      check("L 139 FDM 2 with cancellation accepted", reason_of[sic_index[k][1]], 0);
+    end
+    for (int k = 5; k <= 7; k++) begin
+      x = short_target();
+      x.k = k;
+      place(x, 40000, 4);
+      build(x);
+      wait_idle();
+      check($sformatf("K %0d invalid", k), reason_of[n_built-1], 1);
+    end
+
+    // store halves after a reset: one-half occasions alternate, a two-half
+    // occasion takes both and restarts the sequence, a rejected descriptor
+    // changes nothing, and a reset or soft reset restarts at half 0
+    begin
+      int steps[18] = '{-1, 0, 0, 1, 0, 0, 3, 0, 2, 0, -1, 0, 0, -2, 0, 1, 2, 0};
+      int expect_half;
+      expect_half = 0;
+      for (int n = 0; n < 18; n++) begin
+        int d;
+        if (steps[n] < 0) begin
+          unit_reset(steps[n] == -2);
+          expect_half = 0;
+          continue;
+        end
+        case (steps[n])
+          1: begin
+            x = base_desc(2, 3, 1, 2, 4 * 288);
+            x.fdm_log2 = 2;
+          end
+          2: begin
+            x = base_desc(0, 2, 0, 1, 4 * 3168);
+            x.fdm_log2 = 3;
+          end
+          default: x = base_desc(3, 0, 0, 2, 576);
+        endcase
+        if (steps[n] == 3) x.k = 5;
+        place(x, 40000, 4);
+        d = n_built;
+        build(x);
+        wait_idle();
+        if (steps[n] == 3) begin
+          check($sformatf("half step %0d rejected", n), reason_of[d], 1);
+          continue;
+        end
+        check($sformatf("half step %0d accepted", n), reason_of[d], 0);
+        check($sformatf("half step %0d double", n), double_of[d], takes_both(x));
+        check($sformatf("half step %0d half", n), half_of[d], takes_both(x) ? 0 : expect_half);
+        expect_half = takes_both(x) ? 0 : 1 - expect_half;
+      end
+    end
+
+    // back-to-back two-symbol occasions at 30 kHz with K = 4 and the limit
+    // raised: the correlator falls behind, and an occasion whose half is
+    // released after E + N/4 is rejected while the others pass
+    limit_short = 20'hfffff;
+    sic_late_seen = 0;
+    sic_accept_seen = 0;
+    row_start = n_built;
+    for (int n = 0; n < 14; n++) begin
+      x = short_target();
+      x.k = 4;
+      place(x, 40000, 0);
+      x.l0 = (2 * n) % 14;
+      x.nslot = (2 * n) / 14;
+      build(x);
+    end
+    plan_pos += 2 * SUBFRAME;
+    wait_idle();
+    for (int d = row_start; d < n_built; d++) begin
+      check($sformatf("back-to-back %0d under the raised limit", d - row_start), over_limit_of[d], 0);
+      check($sformatf("back-to-back %0d verdict", d - row_start), reason_of[d],
+            half_late_of[d] ? 5 : 0);
+      if (half_late_of[d]) sic_late_seen++;
+      else sic_accept_seen++;
+      $display("back-to-back %0d: half %0d, correlator end E + %0d, reason %0d", d - row_start,
+               half_of[d], corr_end_of[d], reason_of[d]);
+    end
+    if (sic_late_seen == 0 || sic_accept_seen == 0) fail("back-to-back case without a late half or an accept");
+    compares++;
+    limit_short = 24576;
+    tok_ready_pct = 80;
+    arm_ready_pct = 80;
 
     // 1, 16 and 64 preambles on the last root with 0 to 2 alias windows,
     // each three clocks a window away from the short target
