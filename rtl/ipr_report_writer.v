@@ -39,11 +39,14 @@ module ipr_report_writer #(
     input  wire                               dr_detect,
     input  wire [           `IPR_DELAY_W-1:0] dr_delay,
     input  wire [           `IPR_POWER_W-1:0] dr_power,
+    input  wire                               dr_cancel,
     input  wire                               dr_fo_valid,
     input  wire [             `IPR_TAG_W-1:0] dr_fo_tag,
     input  wire [              `IPR_FO_W-1:0] dr_fo_index,
     input  wire [           `IPR_POWER_W-1:0] dr_noise,
     input  wire [             `IPR_EXP_W-1:0] dr_exp,
+    input  wire [           `IPR_POWER_W-1:0] dr_noise1,
+    input  wire [             `IPR_EXP_W-1:0] dr_exp1,
     input  wire [              `IPR_NCTX-1:0] st_ctx_done,
     input  wire [              `IPR_NCTX-1:0] st_ctx_bad,
     input  wire [`IPR_NCTX*`IPR_REASON_W-1:0] st_ctx_reason,
@@ -81,6 +84,8 @@ module ipr_report_writer #(
   wire [`IPR_NPRE_W-1:0] look_ndet;
   wire [`IPR_POWER_W-1:0] look_noise;
   wire [`IPR_EXP_W-1:0] look_exp;
+  wire [`IPR_POWER_W-1:0] look_noise1;
+  wire [`IPR_EXP_W-1:0] look_exp1;
 
   // prepared record
   wire prep_valid;
@@ -130,6 +135,8 @@ module ipr_report_writer #(
       .look_ndet     (look_ndet),
       .look_noise    (look_noise),
       .look_exp      (look_exp),
+      .look_noise1   (look_noise1),
+      .look_exp1     (look_exp1),
       .prep_valid    (prep_valid),
       .prep_hdr0     (prep_hdr0),
       .prep_hdr1     (prep_hdr1),
@@ -162,11 +169,14 @@ module ipr_report_writer #(
       .dr_detect    (dr_detect),
       .dr_delay     (dr_delay),
       .dr_power     (dr_power),
+      .dr_cancel    (dr_cancel),
       .dr_fo_valid  (dr_fo_valid),
       .dr_fo_tag    (dr_fo_tag),
       .dr_fo_index  (dr_fo_index),
       .dr_noise     (dr_noise),
       .dr_exp       (dr_exp),
+      .dr_noise1    (dr_noise1),
+      .dr_exp1      (dr_exp1),
       .st_ctx_done  (st_ctx_done),
       .ctx_done     (ctx_done),
       .drop_set     (drop_set),
@@ -180,6 +190,8 @@ module ipr_report_writer #(
       .look_ndet    (look_ndet),
       .look_noise   (look_noise),
       .look_exp     (look_exp),
+      .look_noise1  (look_noise1),
+      .look_exp1    (look_exp1),
       .buf_rd_en    (buf_rd_en),
       .buf_rd_addr  (buf_rd_addr),
       .buf_rd_data  (buf_rd_data),

@@ -25,6 +25,8 @@ module ipr_rw_queue #(
     input  wire [            `IPR_NPRE_W-1:0] look_ndet,
     input  wire [           `IPR_POWER_W-1:0] look_noise,
     input  wire [             `IPR_EXP_W-1:0] look_exp,
+    input  wire [           `IPR_POWER_W-1:0] look_noise1,
+    input  wire [             `IPR_EXP_W-1:0] look_exp1,
     output wire                               prep_valid,
     output wire [            `IPR_AXI_DW-1:0] prep_hdr0,
     output wire [            `IPR_AXI_DW-1:0] prep_hdr1,
@@ -98,6 +100,8 @@ module ipr_rw_queue #(
   wire [`IPR_NPRE_W-1:0] p_ndet = p_use_buf ? look_ndet : 7'd0;
   wire [`IPR_POWER_W-1:0] p_noise = p_use_buf ? look_noise : {`IPR_POWER_W{1'b0}};
   wire [`IPR_EXP_W-1:0] p_exp = p_use_buf ? look_exp : {`IPR_EXP_W{1'b0}};
+  wire [`IPR_POWER_W-1:0] p_noise1 = p_use_buf ? look_noise1 : {`IPR_POWER_W{1'b0}};
+  wire [`IPR_EXP_W-1:0] p_exp1 = p_use_buf ? look_exp1 : {`IPR_EXP_W{1'b0}};
   wire [`IPR_STATUS_W-1:0] p_status = head_err_reg ? `IPR_RS_ERROR : `IPR_RS_OK;
   wire [`IPR_REASON_W-1:0] p_reason = head_err_reg ? head_reason_reg : `IPR_RR_NONE;
 
@@ -117,6 +121,7 @@ module ipr_rw_queue #(
   };
   wire [31:0] p_word3 = {24'd0, head_tok_reg[`IPR_TK_SMASK]};
   wire [31:0] p_word5 = {{(32 - `IPR_EXP_W) {1'b0}}, p_exp};
+  wire [31:0] p_word7 = {{(32 - `IPR_EXP_W) {1'b0}}, p_exp1};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -194,7 +199,7 @@ module ipr_rw_queue #(
     end
     if (prep_take) begin
       prep_hdr0_reg <= {p_word3, p_word2, p_word1, p_word0};
-      prep_hdr1_reg <= {64'd0, p_word5, p_noise};
+      prep_hdr1_reg <= {p_word7, p_noise1, p_word5, p_noise};
       prep_use_buf_reg <= p_use_buf;
       prep_slot_reg <= look_slot;
       prep_npre_reg <= p_use_buf ? look_npre : 7'd0;

@@ -19,11 +19,14 @@ module ipr_rw_store #(
     input  wire                        dr_detect,
     input  wire [    `IPR_DELAY_W-1:0] dr_delay,
     input  wire [    `IPR_POWER_W-1:0] dr_power,
+    input  wire                        dr_cancel,
     input  wire                        dr_fo_valid,
     input  wire [      `IPR_TAG_W-1:0] dr_fo_tag,
     input  wire [       `IPR_FO_W-1:0] dr_fo_index,
     input  wire [    `IPR_POWER_W-1:0] dr_noise,
     input  wire [      `IPR_EXP_W-1:0] dr_exp,
+    input  wire [    `IPR_POWER_W-1:0] dr_noise1,
+    input  wire [      `IPR_EXP_W-1:0] dr_exp1,
     input  wire [       `IPR_NCTX-1:0] st_ctx_done,
     output wire [       `IPR_NCTX-1:0] ctx_done,
     output wire                        drop_set,
@@ -37,6 +40,8 @@ module ipr_rw_store #(
     output wire [     `IPR_NPRE_W-1:0] look_ndet,
     output wire [    `IPR_POWER_W-1:0] look_noise,
     output wire [      `IPR_EXP_W-1:0] look_exp,
+    output wire [    `IPR_POWER_W-1:0] look_noise1,
+    output wire [      `IPR_EXP_W-1:0] look_exp1,
     input  wire                        buf_rd_en,
     input  wire [`IPR_RBUF_ADDR_W-1:0] buf_rd_addr,
     output wire [     `IPR_AXI_DW-1:0] buf_rd_data,
@@ -68,6 +73,8 @@ module ipr_rw_store #(
   reg [`IPR_NPRE_W-1:0] slot_ndet_reg[0:NSLOT-1];
   reg [`IPR_POWER_W-1:0] slot_noise_reg[0:NSLOT-1];
   reg [`IPR_EXP_W-1:0] slot_exp_reg[0:NSLOT-1];
+  reg [`IPR_POWER_W-1:0] slot_noise1_reg[0:NSLOT-1];
+  reg [`IPR_EXP_W-1:0] slot_exp1_reg[0:NSLOT-1];
   reg [SW-1:0] free_list_reg[0:NSLOT-1];
   reg [SW-1:0] free_head_reg;
   reg [SW-1:0] free_tail_reg;
@@ -81,11 +88,14 @@ module ipr_rw_store #(
   reg r_detect_reg;
   reg [`IPR_DELAY_W-1:0] r_delay_reg;
   reg [`IPR_POWER_W-1:0] r_power_reg;
+  reg r_cancel_reg;
   reg f_valid_reg;
   reg [TW-1:0] f_tag_reg;
   reg [`IPR_FO_W-1:0] f_index_reg;
   reg [`IPR_POWER_W-1:0] f_noise_reg;
   reg [`IPR_EXP_W-1:0] f_exp_reg;
+  reg [`IPR_POWER_W-1:0] f_noise1_reg;
+  reg [`IPR_EXP_W-1:0] f_exp1_reg;
   reg [NC-1:0] done_reg;
   reg ev_drop_reg;
 
@@ -102,7 +112,7 @@ module ipr_rw_store #(
   wire r_mapped = tag_mapped_reg[rt][r_fo_reg];
   wire r_write = r_open || (r_live && r_mapped);
   wire [SW-1:0] r_slot = r_open ? free_list_reg[free_head_reg] : slot_map_reg[map_index];
-  wire [63:0] r_entry = r_detect_reg ? {r_power_reg, r_delay_reg, 7'd0, 1'b1} : 64'd0;
+  wire [63:0] r_entry = r_detect_reg ? {r_power_reg, r_delay_reg, 6'd0, r_cancel_reg, 1'b1} : 64'd0;
   wire [`IPR_RBUF_ADDR_W-1:0] buf_wr_addr = {r_slot, r_pre_reg[5:1]};
 
   wire f_live = f_valid_reg && tag_started_reg[f_tag_reg] && tag_mapped_reg[f_tag_reg][f_index_reg];
@@ -147,10 +157,13 @@ module ipr_rw_store #(
     r_detect_reg <= dr_detect;
     r_delay_reg <= dr_delay;
     r_power_reg <= dr_power;
+    r_cancel_reg <= dr_cancel;
     f_tag_reg <= dr_fo_tag;
     f_index_reg <= dr_fo_index;
     f_noise_reg <= dr_noise;
     f_exp_reg <= dr_exp;
+    f_noise1_reg <= dr_noise1;
+    f_exp1_reg <= dr_exp1;
   end
 
   // occasion state
@@ -231,6 +244,8 @@ module ipr_rw_store #(
     if (f_live) begin
       slot_noise_reg[f_slot] <= f_noise_reg;
       slot_exp_reg[f_slot]   <= f_exp_reg;
+      slot_noise1_reg[f_slot] <= f_noise1_reg;
+      slot_exp1_reg[f_slot] <= f_exp1_reg;
     end
   end
 
@@ -249,6 +264,8 @@ module ipr_rw_store #(
   assign look_ndet = slot_ndet_reg[look_slot];
   assign look_noise = slot_noise_reg[look_slot];
   assign look_exp = slot_exp_reg[look_slot];
+  assign look_noise1 = slot_noise1_reg[look_slot];
+  assign look_exp1 = slot_exp1_reg[look_slot];
 
   // report buffer, one beat of an even and an odd entry a word, two beats a
   // row of the one-port array

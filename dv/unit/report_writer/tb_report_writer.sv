@@ -42,13 +42,13 @@ module tb_report_writer #(
   logic tok_valid;
   wire tok_ready;
   logic [TKW-1:0] tok_data;
-  logic dr_valid, dr_detect, dr_fo_valid, dr_occ_done;
+  logic dr_valid, dr_detect, dr_cancel, dr_fo_valid, dr_occ_done;
   logic [3:0] dr_tag, dr_fo_tag, dr_occ_tag;
   logic [2:0] dr_fo, dr_fo_index;
   logic [ 5:0] dr_pre;
   logic [23:0] dr_delay;
-  logic [31:0] dr_power, dr_noise;
-  logic [7:0] dr_exp;
+  logic [31:0] dr_power, dr_noise, dr_noise1;
+  logic [7:0] dr_exp, dr_exp1;
   logic [NC-1:0] st_ctx_done, st_ctx_bad;
   logic [NC*4-1:0] st_ctx_reason;
   wire rel_valid;
@@ -93,11 +93,14 @@ module tb_report_writer #(
       .dr_detect    (dr_detect),
       .dr_delay     (dr_delay),
       .dr_power     (dr_power),
+      .dr_cancel    (dr_cancel),
       .dr_fo_valid  (dr_fo_valid),
       .dr_fo_tag    (dr_fo_tag),
       .dr_fo_index  (dr_fo_index),
       .dr_noise     (dr_noise),
       .dr_exp       (dr_exp),
+      .dr_noise1    (dr_noise1),
+      .dr_exp1      (dr_exp1),
       .st_ctx_done  (st_ctx_done),
       .st_ctx_bad   (st_ctx_bad),
       .st_ctx_reason(st_ctx_reason),
@@ -144,6 +147,8 @@ module tb_report_writer #(
     logic [63:0] entry[8][64];
     logic [31:0] noise[8];
     logic [7:0] exp[8];
+    logic [31:0] noise1[8];
+    logic [7:0] exp1[8];
     int ndet[8];
     int acked;
     logic released;
@@ -184,7 +189,9 @@ module tb_report_writer #(
     occ_t o;
     int tag;
     logic [1:0] fdm;
+    bit sic;
     tag = -1;
+    sic = $urandom_range(0, 1);
     for (int k = NC - 1; k >= 0; k--) if (!busy[k]) tag = k;
     o.accept = (tag >= 0) && ($urandom_range(0, 4) != 0);
     fdm = (MODE == 1) ? 2'($urandom_range(2, 3)) : 2'($urandom_range(0, 3));
@@ -202,10 +209,16 @@ module tb_report_writer #(
       o.ndet[f]  = 0;
       o.noise[f] = $urandom;
       o.exp[f]   = 8'($urandom);
+      // an occasion with cancellation carries the first search's noise and
+      // exponent and marks some detections as cancelled
+      o.noise1[f] = sic ? $urandom : 32'd0;
+      o.exp1[f] = sic ? 8'($urandom) : 8'd0;
       for (int p = 0; p < o.npre; p++) begin
         logic det;
+        logic cancelled;
         det = $urandom_range(0, 2) == 0;
-        o.entry[f][p] = det ? {$urandom, 24'($urandom), 7'd0, 1'b1} : 64'd0;
+        cancelled = sic && ($urandom_range(0, 2) == 0);
+        o.entry[f][p] = det ? {$urandom, 24'($urandom), 6'd0, cancelled, 1'b1} : 64'd0;
         o.ndet[f] += det;
       end
     end
@@ -268,7 +281,7 @@ module tb_report_writer #(
       w[3] = {24'd0, o.tok[`IPR_TK_SMASK]};
       return {w[3], w[2], w[1], w[0]};
     end
-    if (beat == 1) return err ? '0 : {64'd0, 24'd0, o.exp[f], o.noise[f]};
+    if (beat == 1) return err ? '0 : {24'd0, o.exp1[f], o.noise1[f], 24'd0, o.exp[f], o.noise[f]};
     if (err) return '0;
     return {
       (2 * (beat - 2) + 1 < o.npre) ? o.entry[f][2*(beat-2)+1] : 64'd0,
@@ -298,6 +311,8 @@ module tb_report_writer #(
   int   rec_launched;
   logic [15:0] used_prev, used_prev2;
   int unsigned n_reuse = 0;
+  int unsigned n_first_noise = 0;
+  int unsigned n_cancelled = 0;
 
   task automatic tb_reset();
     occ.delete();
@@ -336,6 +351,9 @@ module tb_report_writer #(
       dr_valid <= 0;
       dr_fo_valid <= 0;
       dr_occ_done <= 0;
+      dr_cancel <= 0;
+      dr_noise1 <= 0;
+      dr_exp1 <= 0;
       awready <= 0;
       wready <= 0;
       bvalid <= 0;
@@ -431,8 +449,11 @@ module tb_report_writer #(
           id = rec_occ.pop_front();
           f  = rec_fo.pop_front();
           for (int b = 0; b < RBEATS; b++) begin
-            check($sformatf("occasion %0d fo %0d beat %0d", id, f, b), w_beats.pop_front(),
-                  expected_beat(id, f, b));
+            logic [DW-1:0] beat;
+            beat = w_beats.pop_front();
+            check($sformatf("occasion %0d fo %0d beat %0d", id, f, b), beat, expected_beat(id, f, b));
+            if (b == 1 && beat[127:64] != 0) n_first_noise++;
+            if (b >= 2 && (beat[1] || beat[65])) n_cancelled++;
           end
           b_delay.push_back($urandom_range(0, 30));
           b_err.push_back($urandom_range(0, 19) == 0);
@@ -486,6 +507,10 @@ module tb_report_writer #(
       dr_valid <= 0;
       dr_fo_valid <= 0;
       dr_occ_done <= 0;
+      // payload of idle cycles is junk, so only the valid cycles may count
+      dr_cancel <= 1'($urandom);
+      dr_noise1 <= $urandom;
+      dr_exp1 <= 8'($urandom);
       if (det_state == 0 && det_next < tok_next) begin
         if (!occ[det_next].accept) begin
           det_next++;
@@ -520,6 +545,7 @@ module tb_report_writer #(
             dr_detect <= o.entry[det_fo][det_pre][0];
             dr_delay <= o.entry[det_fo][det_pre][0] ? o.entry[det_fo][det_pre][31:8] : 24'($urandom);
             dr_power <= o.entry[det_fo][det_pre][0] ? o.entry[det_fo][det_pre][63:32] : $urandom;
+            dr_cancel <= o.entry[det_fo][det_pre][1];
             if (det_fo == 0 && det_pre == 0) first_pipe[0] = det_next;
             det_pre++;
           end else begin
@@ -528,6 +554,8 @@ module tb_report_writer #(
             dr_fo_index <= 3'(det_fo);
             dr_noise <= o.noise[det_fo];
             dr_exp <= o.exp[det_fo];
+            dr_noise1 <= o.noise1[det_fo];
+            dr_exp1 <= o.exp1[det_fo];
             det_pre = 0;
             det_fo++;
             if (det_fo == o.nfo) begin
@@ -609,7 +637,9 @@ module tb_report_writer #(
         n_records, n_drops, n_werr, n_bad, n_cancel, n_reject);
     $display("soft stops: %0d, cycles waiting on the ring: %0d, tags reused behind a drop: %0d",
              n_stop, n_wait, n_reuse);
-    if (n_records < 100 || n_werr == 0 || n_reject == 0 || n_bad == 0 || n_cancel == 0 || first_tok != 2 ||
+    $display("records with first-search noise: %0d, cancelled entries: %0d", n_first_noise,
+             n_cancelled);
+    if (n_records < 100 || n_first_noise == 0 || n_cancelled == 0 || n_werr == 0 || n_reject == 0 || n_bad == 0 || n_cancel == 0 || first_tok != 2 ||
         (MODE == 1 && (n_drops == 0 || n_reuse == 0)) || (MODE == 0 && (n_stop == 0 || n_wait == 0))) begin
       errors++;
       $error("scenario not reached");
