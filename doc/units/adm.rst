@@ -6,8 +6,8 @@ checks it, writes its tables into a free context while it streams in, and
 ends it with exactly one order token. An accepted descriptor also gets its
 context header and an arm queue entry. The unit contains two submodules:
 ``ipr_adm_timing`` decodes the mode and computes the occasion timing, and
-``ipr_adm_bound`` computes the latency bound of :doc:`../timing` and holds
-the committed schedule.
+``ipr_adm_bound`` computes the latency bound of :doc:`../timing`, holds
+the committed schedule and assigns the spectrum store half.
 
 Descriptor flow
 ---------------
@@ -67,7 +67,8 @@ pipeline one cycle after ``tm_jump`` when the header is loaded.
    * - Stage
      - Work
    * - 1
-     - Mode table, l = L0 + NT·NDUR + 14·NSLOT, field checks, frame base
+     - Mode table, l = L0 + NT·NDUR + 14·NSLOT, field checks (``K`` above 4
+       among them), frame base
        (count minus frame sample), frame difference, NREP·NU, region
        compares of the eight bins, end of each frequency occasion
        (``BIN[f]`` + L_RA).
@@ -213,9 +214,86 @@ Stage 1 takes ``fft_free_reg`` when the occasion's forward size equals
 ``fft_size_reg`` and ``fft_drain_reg`` otherwise.
 
 Every entry that falls behind four times the count is pulled up to it each
-cycle. This cannot change a bound, because every term it is compared with
+cycle, the release times of the store halves included. This cannot change a bound, because every term it is compared with
 lies after the count, and it keeps every stored time within reach of the
 modulo comparison. The schedule is kept through a time jump.
+
+Cancellation terms
+~~~~~~~~~~~~~~~~~~
+
+With ``K`` above zero the detector end moves on by T_SEL + T_X, the second
+correlator pass S·W after T_CS, the second detector tail, another T_DL and
+T_MG. T_X depends on the header only and is formed in five registers beside
+the other stage terms: the store words W_L and max(G_L, W_L) are looked up
+from ``LCODE``, (S - 1)·W_L is a 9 by 4 bit product, the factor K + 1 a 13
+by 4 bit product and F a shift. The window-dependent parts (the detector
+tail and T_DL) are added into three offsets that are ready with
+``scan_end_reg``, so ``det_end_reg`` takes its usual single add and the
+counts still pass thirteen registers up to ``over``. With ``K`` = 0 the
+offset is T_DL and every term is that of release 1.0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Register
+     - Bits
+     - Content
+   * - ``cancel_work_reg``
+     - 24
+     - T_SEL + T_X + T_CS.
+   * - ``second_corr_reg``
+     - 24
+     - ``cancel_work_reg`` plus S·W.
+   * - ``det_offset_reg``
+     - 24
+     - T_DL, or with ``K`` above zero the whole distance from S_end of the
+       first search to D_end.
+   * - ``second_corr_end_reg``
+     - 34
+     - C2_end, taken by ``corr_free_reg`` at a commit with ``K`` above zero.
+   * - ``second_scan_end_reg``
+     - 34
+     - S2_end, taken by ``det_free_reg`` at a commit with ``K`` above zero.
+
+Store halves
+~~~~~~~~~~~~
+
+The half is chosen in the first stage of the bound pipeline. An occasion
+whose F·W_L exceeds 844 words takes both halves (``DOUBLE``) and carries
+``HALF`` = 0. Any other occasion takes the half in ``next_half_reg``. A commit
+of a one-half occasion flips ``next_half_reg``, a commit of a two-half
+occasion clears it, and reset (which a soft reset drives through
+``core_rst_n``) clears it. Rejected descriptors leave it and the release
+times unchanged.
+
+``first_write_reg`` holds E + N/4 and is compared with the release time of
+every half the occasion takes by the sign of the 34-bit difference. A late
+half sets ``half_late_reg``, which joins the limit compare in ``over``, so
+the rejection is ``BUDGET`` and is known with the header verdict. At a commit
+the halves taken get C_end, or C2_end with ``K`` above zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Register
+     - Bits
+     - Content
+   * - ``rel_free_reg[0]``, ``rel_free_reg[1]``
+     - 34
+     - Release time of each half, cleared by reset and then held at the
+       count, which stands for minus infinity.
+   * - ``next_half_reg``
+     - 1
+     - Half of the next one-half occasion.
+   * - ``store_half``, ``store_double``
+     - 1
+     - Half and two-half flag of the occasion in the pipeline, written into
+       the context header as ``HALF`` and ``DOUBLE``.
+   * - ``half_late_reg``
+     - 1
+     - A half that the occasion takes is released after E + N/4.
 
 Late and order verdicts
 -----------------------
@@ -277,7 +355,8 @@ Outputs
 accepted token also needs ``arm_ready``. Token and arm entry therefore move in
 the same cycle, and the sinks must drive ready without waiting for valid.
 ``ctx_wr``, ``ctx_hdr``, ``ev_accept`` and ``ev_reject`` follow one cycle
-after the push. ``BOUND`` in the context holds 1,048,575 when the bound does
+after the push. The header carries ``K`` from descriptor word 0 and the
+store half. ``BOUND`` in the context holds 1,048,575 when the bound does
 not fit in 20 bits. ``LSYM`` is zero in the token when the reason is
 ``INVALID``. ``soft_stop`` holds ``desc_ready`` low and stops the push.
 
@@ -305,7 +384,10 @@ the context write. The checker ``ipr_adm_windows_chk`` covers the window
 count, which is zero while idle, stays unchanged once final and has been
 final for eight cycles at every push. The checker ``ipr_adm_sched_chk``
 covers the drain time, which lies 0 to 2,120 clocks after ``fft_free_reg``,
-and the stored size. The checker ``ipr_adm_order_chk`` covers the queue of
+the stored size, and the store halves: the two-half flag against the list of
+:doc:`../timing` (L_RA = 571 and 839 with FDM 8, 1151 with FDM 4 and 8), the
+alternation and its restart, and the release time written at each
+commit. The checker ``ipr_adm_order_chk`` covers the queue of
 ends (no overflow, no read while empty, never ``arm_fire`` with
 ``cancel_valid`` or ``tm_jump``) and keeps every valid reference less than
 2^30 samples ahead of the count or dropped one cycle after it falls behind.
@@ -343,6 +425,26 @@ one alias window each (W_max = 128, bound 11,536) or two (W_max = 192, bound
 12,240), two roots with 180 windows on the first and 4 on the last (bound
 17,148), and a time jump while a descriptor with W_L = 64 waits for the
 token queue (bound 23,392).
+
+The reference also computes the cancellation terms and the store halves from
+:doc:`../timing`. For ``K`` = 1 to 4 five descriptors are sent: the long
+target (format 0, FDM 1, 8 streams, 8 roots), L_RA = 139 at 30 kHz with
+FDM 2, 8 streams and 4 roots, L_RA = 571 with FDM 4, L_RA = 1151 with FDM 2
+and the short target. Each is then sent again with the same tables and the
+limit of its class at its reference bound, which must be accepted with that
+bound, and one below, which must give ``BUDGET``. The first two must be
+accepted under the default limits. ``K`` = 5, 6 and 7 must give
+``INVALID``, and a random mutation sets ``K`` above 4 as well.
+
+The half sequence is checked from a reset: one-half occasions at 30 kHz,
+two-half occasions (L_RA = 1151 with FDM 4, format 0 with FDM 8), an
+``INVALID`` descriptor in between, a second reset and a soft reset (intake
+stopped, then reset). The testbench tracks the expected half by the rule of
+:doc:`../timing`. Last, fourteen back-to-back two-symbol occasions at 30 kHz
+with FDM 8, 8 streams, 4 roots and ``K`` = 4 are sent with the limit raised
+to 1,048,575. The correlator falls behind, and every occasion whose half is
+released after E + N/4 must give ``BUDGET`` while all others are accepted.
+With seed 1 the fifth, ninth and thirteenth are rejected.
 
 The overlap cases then place the frequency occasions in a row in shuffled
 order, with the unused bins set onto occasion 0. For FDM 1, 2, 4 and 8 and

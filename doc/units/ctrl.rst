@@ -25,7 +25,7 @@ Sizes
      - 4 beats
      - ``ipr_fifo``
    * - Context headers
-     - 16 x 208 bits
+     - 16 x 213 bits
      - Registers, one read port per reader
    * - Root table
      - 1024 x 16 bits
@@ -56,6 +56,10 @@ open at a time and do not wait for each other.
 ``CNT_SLIP`` adds the number of streams that slipped in a cycle, one cycle
 after the slips, because several streams can slip together. Every other
 counter adds one in the cycle after its event.
+
+``GAMMA`` is staged and applied with ``ALPHA`` and ``BETA``, so a commit
+copies all three at its first strobe and the other four staged registers
+when the block holds no descriptor.
 
 A commit that was pending before a strobe applies at that strobe even when
 software writes ``COMMIT`` again in the same cycle. The new write keeps the
@@ -124,13 +128,14 @@ while a read of it is in flight. Root reads must be at least two clocks
 apart, while preamble reads may come every clock in ascending runs from any
 slot.
 
-The table keeps only the header fields that some reader takes, 208 of the
-371 bits, in one register array that every allocation writes. Each reader has
+The table keeps only the header fields that some reader takes, 213 of the
+376 bits, in one register array that every allocation writes. Each reader has
 a read port of its own that returns its fields one cycle after the tag. A
 read of the context that is allocated in the same cycle returns the new
-header. α and β are copied from ``shadow_act`` by ``arm_fire`` into registers
-and are read through the detector's port only, where an arm in the cycle of
-the read returns the old values. The field positions of every port are
+header. α, β and γ are copied from ``shadow_act`` by ``arm_fire`` into
+registers (``IPR_AX_*``) and are read through the detector's port only, where
+an arm in the cycle of the read returns the old values. ``K``, ``HALF`` and
+``DOUBLE`` come from admission with the rest of the header. The field positions of every port are
 defined in ``rtl/ipr_defs.vh``, and the top places each port back at the
 header positions of its reader, with zero in every other field.
 
@@ -152,18 +157,24 @@ header positions of its reader, with zero in every other field.
      - 16
    * - ``extract_rd``
      - ``ipr_sc_extract``
-     - ``BIN0`` to ``BIN7``, ``FDM_LOG2``, ``LCODE``, ``SMASK``
-     - 116
+     - ``BIN0`` to ``BIN7``, ``FDM_LOG2``, ``LCODE``, ``SMASK``, ``HALF``,
+       ``DOUBLE``
+     - 118
    * - ``corr_rd``
      - ``ipr_correlator``
      - ``BIN0`` to ``BIN7``, ``FDM_LOG2``, ``FFT_LOG2``, ``IFFT_LOG2``,
-       ``LCODE``, ``NROOT``, ``SMASK``
-     - 131
+       ``LCODE``, ``NROOT``, ``SMASK``, ``K``
+     - 134
    * - ``det_rd``
      - ``ipr_detector``
-     - ``DEC``, ``FFT_LOG2``, ``LCODE``, ``NPRE``, ``NROOT``, and α and β on
-       ``det_rd_ax``
-     - 22 + 32
+     - ``DEC``, ``FFT_LOG2``, ``LCODE``, ``NPRE``, ``NROOT``, ``K``, and α,
+       β and γ on ``det_rd_ax``
+     - 25 + 56
+   * - ``cx_rd``
+     - ``ipr_canceller``
+     - ``BIN0`` to ``BIN7``, ``FDM_LOG2``, ``LCODE``, ``IFFT_LOG2``,
+       ``SMASK``, ``K``, ``HALF``, ``DOUBLE``, ``FFT_LOG2``
+     - 129
 
 A stream mark counts only on an armed context. Allocation clears the armed
 state and an occasion is armed long after its allocation, so a slip mark
@@ -215,8 +226,15 @@ entries of an even preamble and the next odd one. It is one ``ipr_ram_pair``
 of 512 beats, two beats a row of the one-port array. The entry of an even
 preamble waits in a register and the beat is written with the odd entry, so
 at most one beat is written every second clock. The count of results, the
-count of detections, the noise and the exponent of a slot are kept in
-registers.
+count of detections, both noise values and both exponents of a slot are kept
+in registers.
+
+An entry takes ``CANCELLED`` (bit 1) from ``dr_cancel`` of its result, and
+only when ``dr_detect`` is set, because a cancelled preamble is always a
+detection of the first search. ``dr_noise1`` and ``dr_exp1`` are taken with
+``dr_fo_valid`` and go to header words 6 and 7. With ``K`` = 0 the detector
+drives all three low, so the records are those of ``K`` = 0 in every bit.
+Error records carry zero in words 4 to 7.
 
 The end of a frequency occasion (``dr_fo_valid``) writes a waiting even
 entry with a zero odd entry. Two clocks later it flushes a row that holds
@@ -260,7 +278,8 @@ Unit tests
 ----------
 
 Every test runs from a random register state, applies a reset in the middle
-of traffic and makes an access in the first cycle after each reset.
+of traffic and makes an access in the first cycle after each reset. The
+register tests read ``GAMMA`` in the first cycle after the second reset.
 
 .. list-table::
    :header-rows: 1
@@ -273,7 +292,9 @@ of traffic and makes an access in the first cycle after each reset.
        addresses, and events on every counter and interrupt bit.
    * - ``csr_commit``
      - Frequent commits, staged writes and strobes with a random
-       ``commit_idle``.
+       ``commit_idle``. It must apply a new γ at least once and see a write
+       of ``GAMMA`` in the cycle of an applying strobe, which keeps the old
+       value for that strobe.
    * - ``csr_soft_reset``
      - Frequent soft reset entries and exits with a random ``axi_idle``.
    * - ``ctx_lifecycle``
@@ -289,7 +310,10 @@ of traffic and makes an access in the first cycle after each reset.
        random read errors, queue resets and a reset in the middle of a burst.
    * - ``rw_flow``
      - Random tokens and results, a slow report ring, write back-pressure,
-       write errors, damaged and cancelled occasions and soft stops.
+       write errors, damaged and cancelled occasions and soft stops. Half of
+       the occasions carry first-search noise and exponents and cancelled
+       entries, and the result inputs carry random values in the cycles
+       without their valid.
    * - ``rw_drop``
      - Results faster than the records, so occasions are dropped and their
        tags reused behind the dropped tokens.
