@@ -177,6 +177,7 @@ module ipr_top (
   wire [                      TW-1:0] det_rd_tag;
   wire [               `IPR_HD_W-1:0] det_rd_hdr;
   wire [                     AXW-1:0] det_rd_ax;
+  wire [               `IPR_HX_W-1:0] cx_rd_hdr;
   wire                                bad_set;
   wire [                      TW-1:0] bad_tag;
   wire [               `IPR_NCTX-1:0] st_ctx_done;
@@ -299,6 +300,8 @@ module ipr_top (
       extract_header[`IPR_CX_FDM_LOG2] = fields[`IPR_HS_FDM_LOG2];
       extract_header[`IPR_CX_LCODE] = fields[`IPR_HS_LCODE];
       extract_header[`IPR_CX_SMASK] = fields[`IPR_HS_SMASK];
+      extract_header[`IPR_CX_HALF] = fields[`IPR_HS_HALF];
+      extract_header[`IPR_CX_DOUBLE] = fields[`IPR_HS_DOUBLE];
     end
   endfunction
 
@@ -312,6 +315,7 @@ module ipr_top (
       corr_header[`IPR_CX_LCODE] = fields[`IPR_HC_LCODE];
       corr_header[`IPR_CX_NROOT] = fields[`IPR_HC_NROOT];
       corr_header[`IPR_CX_SMASK] = fields[`IPR_HC_SMASK];
+      corr_header[`IPR_CX_K] = fields[`IPR_HC_K];
     end
   endfunction
 
@@ -323,6 +327,7 @@ module ipr_top (
       det_header[`IPR_CX_LCODE] = fields[`IPR_HD_LCODE];
       det_header[`IPR_CX_NPRE] = fields[`IPR_HD_NPRE];
       det_header[`IPR_CX_NROOT] = fields[`IPR_HD_NROOT];
+      det_header[`IPR_CX_K] = fields[`IPR_HD_K];
     end
   endfunction
 
@@ -508,6 +513,8 @@ module ipr_top (
       .det_rd_tag    (det_rd_tag),
       .det_rd_hdr    (det_rd_hdr),
       .det_rd_ax     (det_rd_ax),
+      .cx_rd_tag     ({TW{1'b0}}),
+      .cx_rd_hdr     (cx_rd_hdr),
       .rt_rd_en      (rt_rd_en),
       .rt_rd_addr    (rt_rd_addr),
       .rt_rd_data    (rt_rd_data),
@@ -773,11 +780,14 @@ module ipr_top (
       .dr_detect    (dr_detect),
       .dr_delay     (dr_delay),
       .dr_power     (dr_power),
+      .dr_cancel    (1'b0),
       .dr_fo_valid  (dr_fo_valid),
       .dr_fo_tag    (dr_fo_tag),
       .dr_fo_index  (dr_fo_index),
       .dr_noise     (dr_noise),
       .dr_exp       (dr_exp),
+      .dr_noise1    ({`IPR_POWER_W{1'b0}}),
+      .dr_exp1      ({`IPR_EXP_W{1'b0}}),
       .st_ctx_done  (st_ctx_done),
       .st_ctx_bad   (st_ctx_bad),
       .st_ctx_reason(st_ctx_reason),
