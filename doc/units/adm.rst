@@ -433,7 +433,9 @@ FDM 2, 8 streams and 4 roots, L_RA = 571 with FDM 4, L_RA = 1151 with FDM 2
 and the short target. Each is then sent again with the same tables and the
 limit of its class at its reference bound, which must be accepted with that
 bound, and one below, which must give ``BUDGET``. The first two must be
-accepted under the default limits. ``K`` = 5, 6 and 7 must give
+accepted under the default limits. With ``K`` = 4 the reference gives 53,408
+for the long target (C2_end = E + 48,220) and 18,624 for the L_RA = 139 case
+with 16 windows on the last root. ``K`` = 5, 6 and 7 must give
 ``INVALID``, and a random mutation sets ``K`` above 4 as well.
 
 The half sequence is checked from a reset: one-half occasions at 30 kHz,
@@ -444,7 +446,7 @@ stopped, then reset). The testbench tracks the expected half by the rule of
 with FDM 8, 8 streams, 4 roots and ``K`` = 4 are sent with the limit raised
 to 1,048,575. The correlator falls behind, and every occasion whose half is
 released after E + N/4 must give ``BUDGET`` while all others are accepted.
-With seed 1 the fifth, ninth and thirteenth are rejected.
+With every seed of the list the fifth, ninth and thirteenth are rejected.
 
 The overlap cases then place the frequency occasions in a row in shuffled
 order, with the unused bins set onto occasion 0. For FDM 1, 2, 4 and 8 and
