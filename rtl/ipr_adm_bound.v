@@ -397,9 +397,6 @@ module ipr_adm_bound (
       det_free_reg  <= {CW{1'b0}};
       rec_free_reg  <= {CW{1'b0}};
       rec_pend_reg  <= {DW{1'b0}};
-      rel_free_reg[0] <= {CW{1'b0}};
-      rel_free_reg[1] <= {CW{1'b0}};
-      next_half_reg <= 1'b0;
     end else if (commit) begin
       fft_free_reg  <= fft_next_reg;
       fft_drain_reg <= fft_drained_reg;
@@ -408,18 +405,29 @@ module ipr_adm_bound (
       det_free_reg  <= cancel_reg ? second_scan_end_reg : scan_end_reg;
       rec_free_reg  <= rec_end_reg;
       rec_pend_reg  <= {DW{1'b0}};
-      rel_free_reg[0] <= (store_double || !store_half) ? corr_done : later(rel_free_reg[0], now_reg);
-      rel_free_reg[1] <= (store_double || store_half) ? corr_done : later(rel_free_reg[1], now_reg);
-      next_half_reg <= !store_double && !store_half;
     end else begin
-      rel_free_reg[0] <= later(rel_free_reg[0], now_reg);
-      rel_free_reg[1] <= later(rel_free_reg[1], now_reg);
       fft_free_reg  <= later(fft_free_reg, now_reg);
       fft_drain_reg <= later(fft_drain_reg, now_reg);
       corr_free_reg <= later(corr_free_reg, now_reg);
       det_free_reg  <= later(det_free_reg, now_reg);
       rec_free_reg  <= later(rec_free_reg, now_reg);
       if (reject) rec_pend_reg <= (pend_sum < rec_pend_reg) ? PEND_MAX : pend_sum;
+    end
+  end
+
+  // store half release times, held at the count like the schedule
+  wire take_half0 = store_double || !store_half;
+  wire take_half1 = store_double || store_half;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rel_free_reg[0] <= {CW{1'b0}};
+      rel_free_reg[1] <= {CW{1'b0}};
+      next_half_reg   <= 1'b0;
+    end else begin
+      rel_free_reg[0] <= (commit && take_half0) ? corr_done : later(rel_free_reg[0], now_reg);
+      rel_free_reg[1] <= (commit && take_half1) ? corr_done : later(rel_free_reg[1], now_reg);
+      if (commit) next_half_reg <= !store_double && !store_half;
     end
   end
 
