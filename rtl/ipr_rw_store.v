@@ -243,7 +243,7 @@ module ipr_rw_store #(
     end
     if (f_live) begin
       slot_noise_reg[f_slot] <= f_noise_reg;
-      slot_exp_reg[f_slot]   <= f_exp_reg;
+      slot_exp_reg[f_slot] <= f_exp_reg;
       slot_noise1_reg[f_slot] <= f_noise1_reg;
       slot_exp1_reg[f_slot] <= f_exp1_reg;
     end

@@ -32,14 +32,14 @@ bind ipr_admission ipr_adm_windows_chk u_adm_windows_chk (
 );
 
 bind ipr_adm_bound ipr_adm_sched_chk u_adm_sched_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .fft_free (fft_free_reg),
-    .fft_drain(fft_drain_reg),
-    .fft_size (fft_size_reg),
-    .commit   (commit),
-    .lcode    (lcode),
-    .fdm_log2 (fdm_log2),
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .fft_free    (fft_free_reg),
+    .fft_drain   (fft_drain_reg),
+    .fft_size    (fft_size_reg),
+    .commit      (commit),
+    .lcode       (lcode),
+    .fdm_log2    (fdm_log2),
     .store_half  (store_half),
     .store_double(store_double),
     .next_half   (next_half_reg),

@@ -1192,9 +1192,11 @@ module tb_admission;
           // the same tables, so that only the limit differs
           for (int i = 16; i < 176; i++) dmem[e][i] = dmem[d][i];
           wait_idle();
-          check($sformatf("K %0d case %0d repeat bound", k, m), reference_bound[e], reference_bound[d]);
+          check($sformatf("K %0d case %0d repeat bound", k, m), reference_bound[e],
+                reference_bound[d]);
           check($sformatf("K %0d case %0d limit %0d", k, m, side), reason_of[e], side ? 0 : 5);
-          if (side) check($sformatf("K %0d case %0d bound", k, m), bound_seen[e], reference_bound[d]);
+          if (side)
+            check($sformatf("K %0d case %0d bound", k, m), bound_seen[e], reference_bound[d]);
         end
         limit_short = 24576;
         limit_long = 73728;
@@ -1270,7 +1272,8 @@ module tb_admission;
     plan_pos += 2 * SUBFRAME;
     wait_idle();
     for (int d = row_start; d < n_built; d++) begin
-      check($sformatf("back-to-back %0d under the raised limit", d - row_start), over_limit_of[d], 0);
+      check($sformatf("back-to-back %0d under the raised limit", d - row_start), over_limit_of[d],
+            0);
       check($sformatf("back-to-back %0d verdict", d - row_start), reason_of[d],
             half_late_of[d] ? 5 : 0);
       if (half_late_of[d]) sic_late_seen++;
@@ -1278,7 +1281,8 @@ module tb_admission;
       $display("back-to-back %0d: half %0d, correlator end E + %0d, reason %0d", d - row_start,
                half_of[d], corr_end_of[d], reason_of[d]);
     end
-    if (sic_late_seen == 0 || sic_accept_seen == 0) fail("back-to-back case without a late half or an accept");
+    if (sic_late_seen == 0 || sic_accept_seen == 0)
+      fail("back-to-back case without a late half or an accept");
     compares++;
     limit_short = 24576;
     tok_ready_pct = 80;

@@ -593,7 +593,7 @@ module tb_csr #(
   always @(negedge clk) begin
     if (rst_n && !rst_n_prev) begin
       arvalid = 1'b1;
-      araddr  = (first_reads == 0) ? 12'h060 : 12'h078;
+      araddr = (first_reads == 0) ? 12'h060 : 12'h078;
       rst_read_gamma = (first_reads != 0);
     end
   end

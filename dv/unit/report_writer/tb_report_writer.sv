@@ -451,7 +451,8 @@ module tb_report_writer #(
           for (int b = 0; b < RBEATS; b++) begin
             logic [DW-1:0] beat;
             beat = w_beats.pop_front();
-            check($sformatf("occasion %0d fo %0d beat %0d", id, f, b), beat, expected_beat(id, f, b));
+            check($sformatf("occasion %0d fo %0d beat %0d", id, f, b), beat,
+                  expected_beat(id, f, b));
             if (b == 1 && beat[127:64] != 0) n_first_noise++;
             if (b >= 2 && (beat[1] || beat[65])) n_cancelled++;
           end
