@@ -177,6 +177,7 @@ module ipr_top (
   wire [                      TW-1:0] det_rd_tag;
   wire [               `IPR_HD_W-1:0] det_rd_hdr;
   wire [                     AXW-1:0] det_rd_ax;
+  wire [               `IPR_HX_W-1:0] cx_rd_hdr;
   wire                                bad_set;
   wire [                      TW-1:0] bad_tag;
   wire [               `IPR_NCTX-1:0] st_ctx_done;
@@ -347,6 +348,7 @@ module ipr_top (
       det_header[`IPR_CX_LCODE] = fields[`IPR_HD_LCODE];
       det_header[`IPR_CX_NPRE] = fields[`IPR_HD_NPRE];
       det_header[`IPR_CX_NROOT] = fields[`IPR_HD_NROOT];
+      det_header[`IPR_CX_K] = fields[`IPR_HD_K];
     end
   endfunction
 
@@ -532,6 +534,8 @@ module ipr_top (
       .det_rd_tag    (det_rd_tag),
       .det_rd_hdr    (det_rd_hdr),
       .det_rd_ax     (det_rd_ax),
+      .cx_rd_tag     ({TW{1'b0}}),
+      .cx_rd_hdr     (cx_rd_hdr),
       .rt_rd_en      (rt_rd_en),
       .rt_rd_addr    (rt_rd_addr),
       .rt_rd_data    (rt_rd_data),
@@ -849,11 +853,14 @@ module ipr_top (
       .dr_detect    (dr_detect),
       .dr_delay     (dr_delay),
       .dr_power     (dr_power),
+      .dr_cancel    (1'b0),
       .dr_fo_valid  (dr_fo_valid),
       .dr_fo_tag    (dr_fo_tag),
       .dr_fo_index  (dr_fo_index),
       .dr_noise     (dr_noise),
       .dr_exp       (dr_exp),
+      .dr_noise1    ({`IPR_POWER_W{1'b0}}),
+      .dr_exp1      ({`IPR_EXP_W{1'b0}}),
       .st_ctx_done  (st_ctx_done),
       .st_ctx_bad   (st_ctx_bad),
       .st_ctx_reason(st_ctx_reason),
