@@ -312,9 +312,8 @@ acceptance order, starting with half 0 after reset, after a soft reset and
 after a two-half occasion. The schedule holds the release time of each half,
 ``rel_free[0]`` and ``rel_free[1]``, at minus infinity after reset and soft
 reset, and each is held at the count once the count passes it, like the
-other free times. At a strobe off its period the count moves by d clocks,
-and when d is positive both release times move forward by d, because the
-occasions in flight keep their real times. An occasion is rejected with
+other free times. The count runs on through realignments, so the release
+times stay valid across a strobe off its period. An occasion is rejected with
 ``BUDGET`` when a half that it takes has
 
     rel_free[h] > E + N/4

@@ -128,7 +128,8 @@ module ipr_adm_bound (
   reg [DW-1:0] quarter_n_reg;
   reg [8:0] store_words_reg;
   reg [8:0] pass_words_reg;
-  reg [3:0] passes_reg;
+  reg [6:0] rg_first_reg;
+  reg [`IPR_K_W-1:0] cancel_slots_reg;
   reg cancel_reg;
 
   wire [DW-1:0] quarter_n = {{(DW - 1) {1'b0}}, 1'b1} << (fft_log2 - 4'd2);
@@ -138,28 +139,34 @@ module ipr_adm_bound (
   wire [3:0] stream_count = {3'd0, smask[0]} + {3'd0, smask[1]} + {3'd0, smask[2]} +
       {3'd0, smask[3]} + {3'd0, smask[4]} + {3'd0, smask[5]} + {3'd0, smask[6]} + {3'd0, smask[7]};
 
-  // store words of one frequency occasion and stream, ceil(L/4) + 1, and the
-  // longer of them and the root generator time, max(ceil(L/4), 20 + 5 n_L)
+  // store words of one frequency occasion and stream, ceil(L/4) + 1, the
+  // longer of them and the root generator time, max(ceil(L/4), 20 + 5 n_L),
+  // and the time to a root's first beat, 24 + 5 n_L
   reg [8:0] store_words;
   reg [8:0] pass_words;
+  reg [6:0] rg_first;
 
   always @(*) begin
     case (lcode)
       `IPR_L_139: begin
         store_words = 9'd36;
         pass_words  = 9'd60;
+        rg_first    = 7'd64;
       end
       `IPR_L_571: begin
         store_words = 9'd144;
         pass_words  = 9'd144;
+        rg_first    = 7'd74;
       end
       `IPR_L_839: begin
         store_words = 9'd211;
         pass_words  = 9'd211;
+        rg_first    = 7'd74;
       end
       default: begin
         store_words = 9'd289;
         pass_words  = 9'd289;
+        rg_first    = 7'd79;
       end
     endcase
   end
@@ -184,7 +191,8 @@ module ipr_adm_bound (
     quarter_n_reg <= quarter_n;
     store_words_reg <= store_words;
     pass_words_reg <= pass_words;
-    passes_reg <= {1'b0, cancel_count} + 4'd1;
+    rg_first_reg <= rg_first;
+    cancel_slots_reg <= cancel_count;
     cancel_reg <= cancel_count != {`IPR_K_W{1'b0}};
     store_double <= two_halves;
     store_half <= !two_halves && next_half_reg;
@@ -239,21 +247,34 @@ module ipr_adm_bound (
   end
 
   // cancellation phase
-  // T_X = F (K + 1) (max(G_L, W) + (S - 1) W + T_XG) + T_XE with W the store
-  // words, then selection, correlator start and the second search's work
+  // T_X = T_RG + F (G' + (S - 1) W + T_XG) + F K (G' + (max(S, 2) - 1) W + T_XG)
+  // + W + T_XE with W the store words, then selection, correlator start and
+  // the second search's work
   reg [12:0] stream_words_reg;
+  reg [12:0] write_words_reg;
   reg [12:0] pass_all_reg;
+  reg [12:0] pass_write_reg;
   reg [16:0] cancel_passes_reg;
   reg [DW-1:0] cancel_work_reg;
   reg [DW-1:0] second_corr_reg;
+  reg [8:0] cancel_tail_reg;
+  reg [8:0] cancel_tail_q_reg;
+  reg [8:0] cancel_tail_q2_reg;
 
   wire [3:0] other_streams = streams_reg - 4'd1;
+  wire [3:0] write_streams = (streams_reg > 4'd2) ? other_streams : 4'd1;
 
   always @(posedge clk) begin
     stream_words_reg <= {4'd0, store_words_reg} * {9'd0, other_streams};
+    write_words_reg <= {4'd0, store_words_reg} * {9'd0, write_streams};
+    cancel_tail_reg <= store_words_reg + {2'd0, rg_first_reg};
     pass_all_reg <= stream_words_reg + {4'd0, pass_words_reg} + CANCEL_GAP[12:0];
-    cancel_passes_reg <= {4'd0, pass_all_reg} * {13'd0, passes_reg};
-    cancel_work_reg <= ({{(DW - 17) {1'b0}}, cancel_passes_reg} << fdm_log2) + CANCEL_FIXED;
+    pass_write_reg <= write_words_reg + {4'd0, pass_words_reg} + CANCEL_GAP[12:0];
+    cancel_tail_q_reg <= cancel_tail_reg;
+    cancel_passes_reg <= {4'd0, pass_all_reg} + {4'd0, pass_write_reg} * {14'd0, cancel_slots_reg};
+    cancel_tail_q2_reg <= cancel_tail_q_reg;
+    cancel_work_reg <= ({{(DW - 17) {1'b0}}, cancel_passes_reg} << fdm_log2) + CANCEL_FIXED +
+        {{(DW - 9) {1'b0}}, cancel_tail_q2_reg};
     second_corr_reg <= cancel_work_reg + corr_all_reg;
   end
 

@@ -433,9 +433,9 @@ FDM 2, 8 streams and 4 roots, L_RA = 571 with FDM 4, L_RA = 1151 with FDM 2
 and the short target. Each is then sent again with the same tables and the
 limit of its class at its reference bound, which must be accepted with that
 bound, and one below, which must give ``BUDGET``. The first two must be
-accepted under the default limits. With ``K`` = 4 the reference gives 53,408
-for the long target (C2_end = E + 48,220) and 18,624 for the L_RA = 139 case
-with 16 windows on the last root. ``K`` = 5, 6 and 7 must give
+accepted under the default limits. With ``K`` = 4 the reference gives 53,693
+for the long target (C2_end = E + 48,505) and 18,724 for the L_RA = 139 case
+with 16 windows on the last root, the worked numbers of :doc:`../timing`. ``K`` = 5, 6 and 7 must give
 ``INVALID``, and a random mutation sets ``K`` above 4 as well.
 
 The half sequence is checked from a reset: one-half occasions at 30 kHz,

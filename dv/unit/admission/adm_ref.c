@@ -148,7 +148,10 @@ static int64_t bound_of(int64_t e, const struct mode *m, int streams, int fo, in
     int n_l = 0;
     while ((1 << n_l) <= m->len) n_l++;
     int64_t g_l = max64((m->len + 3) / 4, 20 + 5 * n_l);
-    int64_t t_x = (int64_t)fo * (k + 1) * (max64(g_l, w_l) + (streams - 1) * w_l + 40) + 64;
+    int64_t t_rg = 24 + 5 * n_l;
+    int64_t g = max64(g_l, w_l);
+    int64_t t_x = t_rg + (int64_t)fo * (g + (streams - 1) * w_l + 40) +
+                  (int64_t)fo * k * (g + (max64(streams, 2) - 1) * w_l + 40) + w_l + 64;
     int64_t x_end = d_end + 48 + t_x;
     c_end = x_end + 112 + streams * w;
     s_end = c_end + tcl + tds + (p - 1) * (cd - c);
