@@ -177,6 +177,7 @@ module ipr_top (
   wire [                      TW-1:0] det_rd_tag;
   wire [               `IPR_HD_W-1:0] det_rd_hdr;
   wire [                     AXW-1:0] det_rd_ax;
+  wire [               `IPR_HX_W-1:0] cx_rd_hdr;
   wire                                bad_set;
   wire [                      TW-1:0] bad_tag;
   wire [               `IPR_NCTX-1:0] st_ctx_done;
@@ -236,6 +237,27 @@ module ipr_top (
   wire                                rg_ready;
   wire [           8*`IPR_ROOT_W-1:0] rg_data;
   wire                                rg_last;
+  wire                                cr_rg_req_valid;
+  wire                                cr_rg_req_ready;
+  wire [                      TW-1:0] cr_rg_req_tag;
+  wire [        `IPR_ROOT_SLOT_W-1:0] cr_rg_req_root;
+  wire [            `IPR_LCODE_W-1:0] cr_rg_req_lcode;
+  wire                                cr_rg_valid;
+  wire                                cr_rg_ready;
+  wire [           8*`IPR_ROOT_W-1:0] cr_rg_data;
+  wire                                cr_rg_last;
+
+  // canceller ports of the correlation path, idle until the canceller is placed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                cf_valid;
+  wire [                      TW-1:0] cf_tag;
+  wire [      4*2*`IPR_FFT_OUT_W-1:0] cx_rd_data;
+  wire                                pf_pass;
+  wire                                cx_rg_req_ready;
+  wire                                cx_rg_valid;
+  wire [           8*`IPR_ROOT_W-1:0] cx_rg_data;
+  wire                                cx_rg_last;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // profiles
   wire                                pf_valid;
@@ -299,6 +321,8 @@ module ipr_top (
       extract_header[`IPR_CX_FDM_LOG2] = fields[`IPR_HS_FDM_LOG2];
       extract_header[`IPR_CX_LCODE] = fields[`IPR_HS_LCODE];
       extract_header[`IPR_CX_SMASK] = fields[`IPR_HS_SMASK];
+      extract_header[`IPR_CX_HALF] = fields[`IPR_HS_HALF];
+      extract_header[`IPR_CX_DOUBLE] = fields[`IPR_HS_DOUBLE];
     end
   endfunction
 
@@ -312,6 +336,7 @@ module ipr_top (
       corr_header[`IPR_CX_LCODE] = fields[`IPR_HC_LCODE];
       corr_header[`IPR_CX_NROOT] = fields[`IPR_HC_NROOT];
       corr_header[`IPR_CX_SMASK] = fields[`IPR_HC_SMASK];
+      corr_header[`IPR_CX_K] = fields[`IPR_HC_K];
     end
   endfunction
 
@@ -323,6 +348,7 @@ module ipr_top (
       det_header[`IPR_CX_LCODE] = fields[`IPR_HD_LCODE];
       det_header[`IPR_CX_NPRE] = fields[`IPR_HD_NPRE];
       det_header[`IPR_CX_NROOT] = fields[`IPR_HD_NROOT];
+      det_header[`IPR_CX_K] = fields[`IPR_HD_K];
     end
   endfunction
 
@@ -508,6 +534,8 @@ module ipr_top (
       .det_rd_tag    (det_rd_tag),
       .det_rd_hdr    (det_rd_hdr),
       .det_rd_ax     (det_rd_ax),
+      .cx_rd_tag     ({TW{1'b0}}),
+      .cx_rd_hdr     (cx_rd_hdr),
       .rt_rd_en      (rt_rd_en),
       .rt_rd_addr    (rt_rd_addr),
       .rt_rd_data    (rt_rd_data),
@@ -638,21 +666,87 @@ module ipr_top (
   );
 
   ipr_corr_path u_corr_path (
+      .clk          (clk),
+      .rst_n        (core_rst_n),
+      .fout_valid   (fout_valid),
+      .fout_data    (fout_data),
+      .fout_bin     (fout_bin),
+      .fout_first   (fout_first),
+      .fout_last    (fout_last),
+      .fout_tag     (fout_tag),
+      .fout_stream  (fout_stream),
+      .fout_log2n   (fout_log2n),
+      .fout_exp     (fout_exp),
+      .sc_rd_tag    (extract_rd_tag),
+      .sc_rd_hdr    (extract_hdr),
+      .cr_rd_tag    (corr_rd_tag),
+      .cr_rd_hdr    (corr_hdr),
+      .cf_valid     (cf_valid),
+      .cf_tag       (cf_tag),
+      .cx_sh_valid  (1'b0),
+      .cx_sh_tag    ({TW{1'b0}}),
+      .cx_sh_fo     ({`IPR_FO_W{1'b0}}),
+      .cx_sh_stream ({`IPR_STREAM_W{1'b0}}),
+      .cx_sh_value  ({`IPR_SHIFT_W{1'b0}}),
+      .cx_done_valid(1'b0),
+      .cx_done_tag  ({TW{1'b0}}),
+      .cx_rd_en     (1'b0),
+      .cx_rd_half   (1'b0),
+      .cx_rd_stream ({`IPR_STREAM_W{1'b0}}),
+      .cx_rd_addr   ({`IPR_SPEC_ADDR_W{1'b0}}),
+      .cx_rd_data   (cx_rd_data),
+      .cx_wr_en     (4'd0),
+      .cx_wr_half   (1'b0),
+      .cx_wr_stream ({`IPR_STREAM_W{1'b0}}),
+      .cx_wr_addr   ({4 * `IPR_SPEC_ADDR_W{1'b0}}),
+      .cx_wr_data   ({8 * `IPR_FFT_OUT_W{1'b0}}),
+      .rg_req_valid (cr_rg_req_valid),
+      .rg_req_ready (cr_rg_req_ready),
+      .rg_req_tag   (cr_rg_req_tag),
+      .rg_req_root  (cr_rg_req_root),
+      .rg_req_lcode (cr_rg_req_lcode),
+      .rg_valid     (cr_rg_valid),
+      .rg_ready     (cr_rg_ready),
+      .rg_data      (cr_rg_data),
+      .rg_last      (cr_rg_last),
+      .pf_valid     (pf_valid),
+      .pf_ready     (pf_ready),
+      .pf_tag       (pf_tag),
+      .pf_fo        (pf_fo),
+      .pf_root      (pf_root),
+      .pf_base      (pf_base),
+      .pf_log2n     (pf_log2n),
+      .pf_exp       (pf_exp),
+      .pf_sum       (pf_sum),
+      .pf_last      (pf_last),
+      .pf_pass      (pf_pass),
+      .pf_done      (pf_done),
+      .pb_rd_en     (pb_rd_en),
+      .pb_rd_addr   (pb_rd_addr),
+      .pb_rd_data   (pb_rd_data)
+  );
+
+  ipr_rg_share u_rg_share (
       .clk         (clk),
       .rst_n       (core_rst_n),
-      .fout_valid  (fout_valid),
-      .fout_data   (fout_data),
-      .fout_bin    (fout_bin),
-      .fout_first  (fout_first),
-      .fout_last   (fout_last),
-      .fout_tag    (fout_tag),
-      .fout_stream (fout_stream),
-      .fout_log2n  (fout_log2n),
-      .fout_exp    (fout_exp),
-      .sc_rd_tag   (extract_rd_tag),
-      .sc_rd_hdr   (extract_hdr),
-      .cr_rd_tag   (corr_rd_tag),
-      .cr_rd_hdr   (corr_hdr),
+      .cr_req_valid(cr_rg_req_valid),
+      .cr_req_ready(cr_rg_req_ready),
+      .cr_req_tag  (cr_rg_req_tag),
+      .cr_req_root (cr_rg_req_root),
+      .cr_req_lcode(cr_rg_req_lcode),
+      .cr_valid    (cr_rg_valid),
+      .cr_ready    (cr_rg_ready),
+      .cr_data     (cr_rg_data),
+      .cr_last     (cr_rg_last),
+      .cx_req_valid(1'b0),
+      .cx_req_ready(cx_rg_req_ready),
+      .cx_req_tag  ({TW{1'b0}}),
+      .cx_req_root ({`IPR_ROOT_SLOT_W{1'b0}}),
+      .cx_req_lcode({`IPR_LCODE_W{1'b0}}),
+      .cx_valid    (cx_rg_valid),
+      .cx_ready    (1'b0),
+      .cx_data     (cx_rg_data),
+      .cx_last     (cx_rg_last),
       .rg_req_valid(rg_req_valid),
       .rg_req_ready(rg_req_ready),
       .rg_req_tag  (rg_req_tag),
@@ -661,21 +755,7 @@ module ipr_top (
       .rg_valid    (rg_valid),
       .rg_ready    (rg_ready),
       .rg_data     (rg_data),
-      .rg_last     (rg_last),
-      .pf_valid    (pf_valid),
-      .pf_ready    (pf_ready),
-      .pf_tag      (pf_tag),
-      .pf_fo       (pf_fo),
-      .pf_root     (pf_root),
-      .pf_base     (pf_base),
-      .pf_log2n    (pf_log2n),
-      .pf_exp      (pf_exp),
-      .pf_sum      (pf_sum),
-      .pf_last     (pf_last),
-      .pf_done     (pf_done),
-      .pb_rd_en    (pb_rd_en),
-      .pb_rd_addr  (pb_rd_addr),
-      .pb_rd_data  (pb_rd_data)
+      .rg_last     (rg_last)
   );
 
   ipr_root_gen u_root_gen (
@@ -773,11 +853,14 @@ module ipr_top (
       .dr_detect    (dr_detect),
       .dr_delay     (dr_delay),
       .dr_power     (dr_power),
+      .dr_cancel    (1'b0),
       .dr_fo_valid  (dr_fo_valid),
       .dr_fo_tag    (dr_fo_tag),
       .dr_fo_index  (dr_fo_index),
       .dr_noise     (dr_noise),
       .dr_exp       (dr_exp),
+      .dr_noise1    ({`IPR_POWER_W{1'b0}}),
+      .dr_exp1      ({`IPR_EXP_W{1'b0}}),
       .st_ctx_done  (st_ctx_done),
       .st_ctx_bad   (st_ctx_bad),
       .st_ctx_reason(st_ctx_reason),

@@ -28,6 +28,7 @@ dv/checkers/ipr_ctrl_fifo_chk.sv
 dv/checkers/ipr_ram_line_chk.sv
 dv/checkers/ipr_corr_store_chk.sv
 dv/checkers/ipr_corr_store_bind.sv
+dv/checkers/ipr_corr_share_chk.sv
 dv/checkers/ipr_spec_store_chk.sv
 dv/checkers/ipr_spec_store_bind.sv
 dv/checkers/ipr_corr_extract_chk.sv
@@ -36,3 +37,4 @@ dv/checkers/ipr_corr_combiner_chk.sv
 dv/checkers/ipr_corr_profile_chk.sv
 dv/checkers/ipr_ram_pair_chk.sv
 dv/checkers/ipr_fft_core_checker.sv
+dv/checkers/ipr_corr_stage_chk.sv

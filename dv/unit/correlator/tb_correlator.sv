@@ -118,6 +118,11 @@ module correlator_bench #(
       .wr_stream(st_wr_stream),
       .wr_addr  (st_wr_addr),
       .wr_data  (st_wr_data),
+      .cx_wr_en    (4'd0),
+      .cx_wr_half  (1'b0),
+      .cx_wr_stream(3'd0),
+      .cx_wr_addr  ({4 * `IPR_SPEC_ADDR_W{1'b0}}),
+      .cx_wr_data  ({8 * `IPR_FFT_OUT_W{1'b0}}),
       .rd_en    (st_rd_en),
       .rd_half  (st_rd_half),
       .rd_stream(st_rd_stream),
@@ -152,6 +157,15 @@ module correlator_bench #(
       .rel_valid      (rel_valid),
       .rel_half       (rel_half),
       .rel_double     (rel_double),
+      .cf_valid       (),
+      .cf_tag         (),
+      .cx_sh_valid    (1'b0),
+      .cx_sh_tag      (4'd0),
+      .cx_sh_fo       (3'd0),
+      .cx_sh_stream   (3'd0),
+      .cx_sh_value    (5'd0),
+      .cx_done_valid  (1'b0),
+      .cx_done_tag    (4'd0),
       .cr_rd_tag      (cr_rd_tag),
       .cr_rd_hdr      (cr_rd_hdr),
       .st_rd_en       (st_rd_en),
@@ -184,7 +198,8 @@ module correlator_bench #(
       .ix_slot        (),
       .ix_first_stream(),
       .ix_last_stream (ix_last_stream),
-      .ix_pf_last     ()
+      .ix_pf_last     (),
+      .ix_pass        ()
   );
 
   // final storage held by a slow detector: blocks claimed at issue are
@@ -229,7 +244,12 @@ module correlator_bench #(
     int smask;
     int nroot;
     int first_bins[8];
+    int half;
+    int double_half;
   } occasion_t;
+
+  // store halves as admission assigns them
+  int next_half = 0;
 
   occasion_t occasions[$];
   occasion_t by_tag[16];
@@ -265,6 +285,11 @@ module correlator_bench #(
     ));
     void'(corr_ref_compute(tag));
     h = '0;
+    o.double_half = (((seq_len(lcode) + 3) / 4 + 1) << fdm_log2) > 844;
+    o.half = o.double_half ? 0 : next_half;
+    next_half = o.double_half ? 0 : 1 - next_half;
+    h[`IPR_CX_HALF] = o.half;
+    h[`IPR_CX_DOUBLE] = o.double_half;
     h[`IPR_CX_LCODE] = lcode;
     h[`IPR_CX_FDM_LOG2] = fdm_log2;
     h[`IPR_CX_SMASK] = smask;
@@ -293,11 +318,9 @@ module correlator_bench #(
   profile_t expected[$];
 
   task automatic wait_for_half(input occasion_t o);
-    int words;
     bit [1:0] needed;
-    words = ((seq_len(o.lcode) + 3) / 4 + 1) * (1 << o.fdm_log2);
     forever begin
-      needed = (words > 844) ? 2'b11 : (2'b01 << u_sc_extract.next_half_reg);
+      needed = o.double_half ? 2'b11 : (2'b01 << o.half);
       if ((u_sc_extract.u_corr_extract_chk.busy & needed) == 2'b00) break;
       @(negedge clk);
     end
@@ -458,6 +481,7 @@ module correlator_bench #(
 
   task automatic reset_dut(input int cycles);
     rst_n = 1'b0;
+    next_half = 0;
     fout_valid = 1'b0;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
