@@ -22,18 +22,19 @@ task automatic sic_reset_occasion(int k_slot, int l0, int fdm_log2, int k, int c
     env.fail($sformatf("testbench: occasion %0d is %s", occ.dindex, reason_name(occ.reason)));
 endtask
 
-// middle of the cancellation phase by the bound's terms: the first search ends where the
+// a quarter into the cancellation phase by the bound's terms: the first search ends where the
 // bound of the same occasion with K = 0 puts its detector end
 function automatic longint sic_cancel_cycle(ipr_tb_occ occ, int bound0, output longint first,
                                             output longint last);
-  int length = 139;
-  int quarter = (length + 3) / 4;
-  int words = quarter + 1;
-  int gen = quarter > 20 + 5 * 8 ? quarter : 20 + 5 * 8;
+  int bits = 8;
+  int words = (139 + 3) / 4 + 1;
+  int gen = words - 1 > 20 + 5 * bits ? words - 1 : 20 + 5 * bits;
+  int pass = gen > words ? gen : words;
   int streams = $countones(occ.smask);
   int k = ipr_desc_field(occ.desc, "K");
-  int t_x = occ.fdm * (k + 1) * ((gen > words ? gen : words) + (streams - 1) * words + SIC_T_XG)
-      + SIC_T_XE;
+  int t_x = 24 + 5 * bits + occ.fdm * (pass + (streams - 1) * words + SIC_T_XG) +
+      occ.fdm * k * (pass + ((streams > 2 ? streams : 2) - 1) * words + SIC_T_XG) + words +
+      SIC_T_XE;
   longint d1_end = occ.last_cycle + bound0 - occ.fabric - occ.fdm * SIC_T_REC;
   first = d1_end + SIC_T_SEL;
   last = first + t_x;
