@@ -30,7 +30,10 @@ task automatic test_sic_data_independence();
     for (int f = 0; f < di_occs[DI_NOISE][n].fdm; f++) begin
       rec_t noise_rec;
       rec_t strong_rec;
-      if (di_occs[DI_NOISE][n].reason != R_ACCEPT || di_occs[DI_STRONG][n].reason != R_ACCEPT)
+      // records of each run are computed while its samples are set, so an occasion without
+      // records cannot be judged afterwards
+      if (di_occs[DI_NOISE][n].reason != R_ACCEPT || di_occs[DI_STRONG][n].reason != R_ACCEPT ||
+          !di_occs[DI_NOISE][n].computed || !di_occs[DI_STRONG][n].computed)
         continue;
       env.model_record(di_occs[DI_NOISE][n], f, noise_rec);
       env.model_record(di_occs[DI_STRONG][n], f, strong_rec);
