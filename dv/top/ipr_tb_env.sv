@@ -894,10 +894,10 @@ module ipr_tb_env;
     if (bad != 0 && ipr_desc_field(occ.desc, "K") != 0) begin
       rec_t expected;
       model_record(occ, fo, expected);
-      $display("  d%0d fo%0d K %0d: CANCELLED got {%s} expected {%s}, NOISE1 got %h expected %h, EXP1 got %0d expected %0d",
-               occ.dindex, fo, ipr_desc_field(occ.desc, "K"), cancelled_text(got),
-               cancelled_text(expected), got[6], expected[6], $signed(got[7][7:0]),
-               $signed(expected[7][7:0]));
+      $display({"  d%0d fo%0d K %0d: CANCELLED got {%s} expected {%s}, NOISE1 got %h ",
+                "expected %h, EXP1 got %0d expected %0d"}, occ.dindex, fo,
+               ipr_desc_field(occ.desc, "K"), cancelled_text(got), cancelled_text(expected),
+               got[6], expected[6], $signed(got[7][7:0]), $signed(expected[7][7:0]));
     end
     if (bad != 0)
       fail($sformatf("record of occasion %0d fo %0d (expected %s) differs in %0d words",

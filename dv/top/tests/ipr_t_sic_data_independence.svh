@@ -37,8 +37,9 @@ task automatic test_sic_data_independence();
         continue;
       env.model_record(di_occs[DI_NOISE][n], f, noise_rec);
       env.model_record(di_occs[DI_STRONG][n], f, strong_rec);
-      $display("sic_data_independence: occasion %0d K %0d fo %0d, cancelled {%s} on noise, {%s} on strong preambles",
-               n, k[n], f, env.cancelled_text(noise_rec), env.cancelled_text(strong_rec));
+      $display({"sic_data_independence: occasion %0d K %0d fo %0d, cancelled {%s} on noise, ",
+                "{%s} on strong preambles"}, n, k[n], f, env.cancelled_text(noise_rec),
+               env.cancelled_text(strong_rec));
       if (env.cancelled_count(noise_rec) != 0)
         env.fail($sformatf("testbench: occasion %0d fo %0d cancels on noise", n, f));
       if (env.cancelled_count(strong_rec) != k[n])

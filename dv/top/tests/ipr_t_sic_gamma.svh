@@ -51,13 +51,13 @@ task automatic test_sic_gamma();
     real level;
     env.model_record(all[i], 0, rec);
     level = 10.0 * $log10(real'(rec[9+2*pres[i]]) / real'(rec[6] == 0 ? 1 : rec[6]));
-    $display("sic_gamma: occasion %0d, preamble %0d at %0.1f dB over the occasion's first-search noise, cancelled {%s}",
-             all[i].dindex, pres[i], level, env.cancelled_text(rec));
+    $display({"sic_gamma: occasion %0d, preamble %0d at %0.1f dB over the first search's ",
+              "noise, cancelled {%s}"}, all[i].dindex, pres[i], level, env.cancelled_text(rec));
     if (!ipr_rec_cancelled(rec, pres[i]))
       env.fail($sformatf("testbench: occasion %0d, the model does not cancel preamble %0d",
                          all[i].dindex, pres[i]));
     if (level >= 25.0)
-      env.fail($sformatf("testbench: occasion %0d, preamble %0d already %0.1f dB over the occasion's noise",
+      env.fail($sformatf("testbench: occasion %0d, preamble %0d already %0.1f dB over the noise",
                          all[i].dindex, pres[i], level));
   end
   env.report_end();
