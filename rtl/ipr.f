@@ -11,6 +11,10 @@ rtl/ipr_bx_fir.v
 rtl/ipr_bx_mixer.v
 rtl/ipr_bx_sine_rom.v
 rtl/ipr_bx_slip.v
+rtl/ipr_canc_est.v
+rtl/ipr_canc_ref.v
+rtl/ipr_canc_update.v
+rtl/ipr_canceller.v
 rtl/ipr_combiner.v
 rtl/ipr_corr_cmul.v
 rtl/ipr_corr_path.v

@@ -3,7 +3,7 @@
 module ipr_canc_update #(
     parameter DW      = `IPR_FFT_OUT_W,
     parameter RW      = `IPR_ROOT_W,
-    parameter ADDR_W  = `IPR_SPEC_ADDR_W,
+    parameter WORD_W  = `IPR_OCC_WORDS_W,
     parameter SHIFT_W = `IPR_SHIFT_W,
     parameter ACC_W   = `IPR_CANC_ACC_W,
     parameter EST_W   = `IPR_CANC_EST_W
@@ -28,27 +28,20 @@ module ipr_canc_update #(
     input wire                     in_est,
     input wire                     in_hit,
     input wire                     in_shift,
-    input wire                     in_final,
-    input wire                     in_half,
+    input wire                     in_side,
     input wire [`IPR_STREAM_W-1:0] in_stream,
-    input wire [    `IPR_FO_W-1:0] in_fo,
-    input wire [       ADDR_W-1:0] in_addr,
+    input wire [       WORD_W-1:0] in_word,
 
-    // residual words
-    output reg  [              3:0] st_wr_en,
-    output reg                      st_wr_half,
-    output reg  [`IPR_STREAM_W-1:0] st_wr_stream,
-    output wire [     4*ADDR_W-1:0] st_wr_addr,
-    output reg  [       4*2*DW-1:0] st_wr_data,
+    // residual words in sub-bank order, with the enables of the lanes of f
+    output reg              res_valid,
+    output reg              res_side,
+    output reg [WORD_W-1:0] res_word,
+    output reg [       3:0] res_en,
+    output reg [4*2*DW-1:0] res_data,
 
-    // fresh normalisation shift
-    output reg                      sh_valid,
-    output reg  [    `IPR_FO_W-1:0] sh_fo,
-    output reg  [`IPR_STREAM_W-1:0] sh_stream,
-    output reg  [      SHIFT_W-1:0] sh_value,
-
-    // last write of the occasion has reached the banks
-    output wire final_done
+    // fresh normalisation shift of the stream
+    output reg               shift_valid,
+    output reg [SHIFT_W-1:0] shift_value
 );
 
   localparam LANES = 4;
@@ -88,11 +81,9 @@ module ipr_canc_update #(
   reg               x1_est_pass_reg;
   reg               x1_hit_reg;
   reg               x1_shift_reg;
-  reg               x1_final_reg;
-  reg               x1_half_reg;
+  reg               x1_side_reg;
   reg [     SW-1:0] x1_stream_reg;
-  reg [`IPR_FO_W-1:0] x1_fo_reg;
-  reg [ ADDR_W-1:0] x1_addr_reg;
+  reg [ WORD_W-1:0] x1_word_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -115,11 +106,9 @@ module ipr_canc_update #(
     x1_est_pass_reg <= in_est;
     x1_hit_reg      <= in_hit;
     x1_shift_reg    <= in_shift;
-    x1_final_reg    <= in_final;
-    x1_half_reg     <= in_half;
+    x1_side_reg     <= in_side;
     x1_stream_reg   <= in_stream;
-    x1_fo_reg       <= in_fo;
-    x1_addr_reg     <= in_addr;
+    x1_word_reg     <= in_word;
   end
 
   // x2: h times the reference of the slot being subtracted
@@ -135,11 +124,9 @@ module ipr_canc_update #(
   reg                 x2_est_pass_reg;
   reg                 x2_hit_reg;
   reg                 x2_shift_reg;
-  reg                 x2_final_reg;
-  reg                 x2_half_reg;
+  reg                 x2_side_reg;
   reg [     SW-1:0]   x2_stream_reg;
-  reg [`IPR_FO_W-1:0] x2_fo_reg;
-  reg [ ADDR_W-1:0]   x2_addr_reg;
+  reg [ WORD_W-1:0]   x2_word_reg;
 
   wire [EST_W-1:0] x1_est_i = x1_est_reg[EST_W-1:0];
   wire [EST_W-1:0] x1_est_q = x1_est_reg[2*EST_W-1:EST_W];
@@ -163,11 +150,9 @@ module ipr_canc_update #(
     x2_est_pass_reg <= x1_est_pass_reg;
     x2_hit_reg      <= x1_hit_reg;
     x2_shift_reg    <= x1_shift_reg;
-    x2_final_reg    <= x1_final_reg;
-    x2_half_reg     <= x1_half_reg;
+    x2_side_reg     <= x1_side_reg;
     x2_stream_reg   <= x1_stream_reg;
-    x2_fo_reg       <= x1_fo_reg;
-    x2_addr_reg     <= x1_addr_reg;
+    x2_word_reg     <= x1_word_reg;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       x2_product_reg[(4*lane+0)*HP_W+:HP_W] <= $signed(
           x1_est_i
@@ -205,11 +190,9 @@ module ipr_canc_update #(
   reg                  x3_est_pass_reg;
   reg                  x3_hit_reg;
   reg                  x3_shift_reg;
-  reg                  x3_final_reg;
-  reg                  x3_half_reg;
+  reg                 x3_side_reg;
   reg [     SW-1:0]    x3_stream_reg;
-  reg [`IPR_FO_W-1:0]  x3_fo_reg;
-  reg [ ADDR_W-1:0]    x3_addr_reg;
+  reg [ WORD_W-1:0]   x3_word_reg;
 
   function [S_W-1:0] widen_hp;
     input [HP_W-1:0] value;
@@ -237,11 +220,9 @@ module ipr_canc_update #(
     x3_est_pass_reg <= x2_est_pass_reg;
     x3_hit_reg      <= x2_hit_reg;
     x3_shift_reg    <= x2_shift_reg;
-    x3_final_reg    <= x2_final_reg;
-    x3_half_reg     <= x2_half_reg;
+    x3_side_reg     <= x2_side_reg;
     x3_stream_reg   <= x2_stream_reg;
-    x3_fo_reg       <= x2_fo_reg;
-    x3_addr_reg     <= x2_addr_reg;
+    x3_word_reg     <= x2_word_reg;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       x3_sum_reg[2*lane*S_W+:S_W] <=
           widen_hp(x2_product_reg[(4*lane+0)*HP_W+:HP_W]) -
@@ -287,11 +268,9 @@ module ipr_canc_update #(
   reg               x4_est_pass_reg;
   reg               x4_hit_reg;
   reg               x4_shift_reg;
-  reg               x4_final_reg;
-  reg               x4_half_reg;
+  reg                 x4_side_reg;
   reg [     SW-1:0] x4_stream_reg;
-  reg [`IPR_FO_W-1:0] x4_fo_reg;
-  reg [ ADDR_W-1:0] x4_addr_reg;
+  reg [ WORD_W-1:0]   x4_word_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -311,19 +290,16 @@ module ipr_canc_update #(
     x4_est_pass_reg <= x3_est_pass_reg;
     x4_hit_reg      <= x3_hit_reg;
     x4_shift_reg    <= x3_shift_reg;
-    x4_final_reg    <= x3_final_reg;
-    x4_half_reg     <= x3_half_reg;
+    x4_side_reg     <= x3_side_reg;
     x4_stream_reg   <= x3_stream_reg;
-    x4_fo_reg       <= x3_fo_reg;
-    x4_addr_reg     <= x3_addr_reg;
+    x4_word_reg     <= x3_word_reg;
     x4_data_reg     <= residual_next;
   end
 
-  // x5: write back in sub-bank order, only the lanes of the frequency occasion
+  // x5: residual words in sub-bank order, to wait for the stream's banks
   reg [1:0] lane_of_bank;
   reg [3:0] bank_en;
   reg [4*2*DW-1:0] bank_data;
-  reg [ADDR_W-1:0] wr_addr_reg;
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
@@ -335,20 +311,18 @@ module ipr_canc_update #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      st_wr_en <= 4'd0;
+      res_valid <= 1'b0;
     end else begin
-      st_wr_en <= (x4_valid_reg && x4_write_reg) ? bank_en : 4'd0;
+      res_valid <= x4_valid_reg && x4_write_reg;
     end
   end
 
   always @(posedge clk) begin
-    st_wr_half   <= x4_half_reg;
-    st_wr_stream <= x4_stream_reg;
-    wr_addr_reg  <= x4_addr_reg;
-    st_wr_data   <= bank_data;
+    res_side <= x4_side_reg;
+    res_word <= x4_word_reg;
+    res_en   <= bank_en;
+    res_data <= bank_data;
   end
-
-  assign st_wr_addr = {4{wr_addr_reg}};
 
   // residual magnitudes for the fresh shift
   reg [DW-2:0] magnitude_or;
@@ -365,9 +339,7 @@ module ipr_canc_update #(
     end
   end
 
-  reg              x5_shift_done_reg;
-  reg [`IPR_FO_W-1:0] x5_fo_reg;
-  reg [    SW-1:0] x5_stream_reg;
+  reg x5_shift_done_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -381,11 +353,9 @@ module ipr_canc_update #(
     if (x4_valid_reg) begin
       or_reg <= x4_first_reg ? magnitude_or : (or_reg | magnitude_or);
     end
-    x5_fo_reg     <= x4_fo_reg;
-    x5_stream_reg <= x4_stream_reg;
   end
 
-  // x6: shift announcement after the stream's last write
+  // x6: shift of the stream, 17 less the bit length of the OR
   reg [SHIFT_W-1:0] bit_length;
   integer           b;
 
@@ -400,16 +370,14 @@ module ipr_canc_update #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      sh_valid <= 1'b0;
+      shift_valid <= 1'b0;
     end else begin
-      sh_valid <= x5_shift_done_reg;
+      shift_valid <= x5_shift_done_reg;
     end
   end
 
   always @(posedge clk) begin
-    sh_fo     <= x5_fo_reg;
-    sh_stream <= x5_stream_reg;
-    sh_value  <= (DW[SHIFT_W-1:0] - 1'b1) - bit_length;
+    shift_value <= (DW[SHIFT_W-1:0] - 1'b1) - bit_length;
   end
 
   // x5 to x7: correlation with the reference of the next slot
@@ -418,7 +386,6 @@ module ipr_canc_update #(
   reg                   x5_last_reg;
   reg                   x5_est_pass_reg;
   reg                   x5_hit_reg;
-  reg                   x5_final_reg;
   reg [       SW-1:0]   x5_est_stream_reg;
   reg [LANES*4*EP_W-1:0] x5_product_reg;
 
@@ -435,7 +402,6 @@ module ipr_canc_update #(
     x5_last_reg       <= x4_last_reg;
     x5_est_pass_reg   <= x4_est_pass_reg;
     x5_hit_reg        <= x4_hit_reg;
-    x5_final_reg      <= x4_final_reg;
     x5_est_stream_reg <= x4_stream_reg;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       x5_product_reg[(4*lane+0)*EP_W+:EP_W] <= $signed(
@@ -473,7 +439,6 @@ module ipr_canc_update #(
   reg                   x6_last_reg;
   reg                   x6_est_pass_reg;
   reg                   x6_hit_reg;
-  reg                   x6_final_reg;
   reg [       SW-1:0]   x6_stream_reg;
   reg [LANES*2*ES_W-1:0] x6_sum_reg;
 
@@ -490,7 +455,6 @@ module ipr_canc_update #(
     x6_last_reg     <= x5_last_reg;
     x6_est_pass_reg <= x5_est_pass_reg;
     x6_hit_reg      <= x5_hit_reg;
-    x6_final_reg    <= x5_final_reg;
     x6_stream_reg   <= x5_est_stream_reg;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       x6_sum_reg[2*lane*ES_W+:ES_W] <=
@@ -514,7 +478,6 @@ module ipr_canc_update #(
   reg             x7_last_reg;
   reg             x7_est_pass_reg;
   reg             x7_hit_reg;
-  reg             x7_final_reg;
   reg [   SW-1:0] x7_stream_reg;
   reg [WS_W-1:0]  x7_sum_i_reg;
   reg [WS_W-1:0]  x7_sum_q_reg;
@@ -532,7 +495,6 @@ module ipr_canc_update #(
     x7_last_reg     <= x6_last_reg;
     x7_est_pass_reg <= x6_est_pass_reg;
     x7_hit_reg      <= x6_hit_reg;
-    x7_final_reg    <= x6_final_reg;
     x7_stream_reg   <= x6_stream_reg;
     x7_sum_i_reg <= widen_es(x6_sum_reg[0*ES_W+:ES_W]) + widen_es(x6_sum_reg[2*ES_W+:ES_W]) +
         widen_es(x6_sum_reg[4*ES_W+:ES_W]) + widen_es(x6_sum_reg[6*ES_W+:ES_W]);
@@ -545,7 +507,6 @@ module ipr_canc_update #(
   reg             x8_last_reg;
   reg             x8_est_pass_reg;
   reg             x8_hit_reg;
-  reg             x8_final_reg;
   reg [   SW-1:0] x8_stream_reg;
   reg [ACC_W-1:0] acc_i_reg;
   reg [ACC_W-1:0] acc_q_reg;
@@ -565,15 +526,12 @@ module ipr_canc_update #(
     x8_last_reg     <= x7_last_reg;
     x8_est_pass_reg <= x7_est_pass_reg;
     x8_hit_reg      <= x7_hit_reg;
-    x8_final_reg    <= x7_final_reg;
     x8_stream_reg   <= x7_stream_reg;
     if (x7_valid_reg) begin
       acc_i_reg <= x7_first_reg ? sum_i_wide : acc_i_reg + sum_i_wide;
       acc_q_reg <= x7_first_reg ? sum_q_wide : acc_q_reg + sum_q_wide;
     end
   end
-
-  assign final_done = x8_valid_reg && x8_final_reg;
 
   // channel estimate of the next slot, zero for an empty slot
   wire             est_start = x8_valid_reg && x8_last_reg && x8_est_pass_reg;

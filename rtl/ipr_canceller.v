@@ -47,18 +47,18 @@ module ipr_canceller #(
     input  wire [       4*2*DW-1:0] st_rd_data,
 
     // store writes
-    output wire [              3:0] st_wr_en,
-    output wire                     st_wr_half,
-    output wire [`IPR_STREAM_W-1:0] st_wr_stream,
+    output reg  [              3:0] st_wr_en,
+    output reg                      st_wr_half,
+    output reg  [`IPR_STREAM_W-1:0] st_wr_stream,
     output wire [     4*ADDR_W-1:0] st_wr_addr,
-    output wire [       4*2*DW-1:0] st_wr_data,
+    output reg  [       4*2*DW-1:0] st_wr_data,
 
     // fresh normalisation shifts
-    output wire                     sh_valid,
+    output reg                      sh_valid,
     output wire [   `IPR_TAG_W-1:0] sh_tag,
-    output wire [    `IPR_FO_W-1:0] sh_fo,
-    output wire [`IPR_STREAM_W-1:0] sh_stream,
-    output wire [      SHIFT_W-1:0] sh_value,
+    output reg  [    `IPR_FO_W-1:0] sh_fo,
+    output reg  [`IPR_STREAM_W-1:0] sh_stream,
+    output reg  [      SHIFT_W-1:0] sh_value,
 
     // occasion done
     output reg                  done_valid,
@@ -99,7 +99,9 @@ module ipr_canceller #(
   wire          sel_take = sel_valid && sel_ready;
   wire          trigger = (state_reg == S_IDLE) &&
       (sel_done_reg || (sel_take && sel_last)) && (cf_seen_reg || cf_valid);
-  wire          final_done;
+  // the last write reaches the banks two clocks after the ports
+  localparam DONE_DELAY = 3;
+  reg [DONE_DELAY-1:0] done_delay_reg;
   wire          active = (state_reg == S_INIT) || (state_reg == S_RUN);
 
   assign sel_ready = (state_reg == S_IDLE) && !sel_done_reg;
@@ -112,7 +114,7 @@ module ipr_canceller #(
       cf_seen_reg  <= 1'b0;
       done_valid   <= 1'b0;
     end else begin
-      done_valid <= final_done;
+      done_valid <= done_delay_reg[DONE_DELAY-1];
       case (state_reg)
         S_IDLE: begin
           if (trigger) begin
@@ -132,7 +134,7 @@ module ipr_canceller #(
         S_HDR: state_reg <= S_INIT;
         S_INIT: state_reg <= S_RUN;
         default: begin
-          if (final_done) begin
+          if (done_delay_reg[DONE_DELAY-1]) begin
             state_reg <= S_IDLE;
           end
         end
@@ -149,7 +151,7 @@ module ipr_canceller #(
     end else if (cf_valid && (state_reg == S_IDLE)) begin
       tag_reg <= cf_tag;
     end
-    if (final_done) begin
+    if (done_delay_reg[DONE_DELAY-1]) begin
       done_tag <= tag_reg;
     end
   end
@@ -238,7 +240,9 @@ module ipr_canceller #(
 
   assign rg_req_valid = active && (req_count_reg < seq_total);
   assign rg_req_tag   = tag_reg;
-  assign rg_req_root  = sel_root_reg[{req_fo_reg, req_slot_reg}];
+  // an empty slot asks for root slot 0 so that it takes the same time
+  assign rg_req_root  = sel_hit_reg[{req_fo_reg, req_slot_reg}] ?
+      sel_root_reg[{req_fo_reg, req_slot_reg}] : {ROOT_W{1'b0}};
   assign rg_req_lcode = lcode_reg;
 
   always @(posedge clk) begin
@@ -368,6 +372,7 @@ module ipr_canceller #(
   reg  [ADDR_W-1:0] base_reg;
   reg  [   BW-1:0] group_reg;
   reg  [   SW-1:0] hold_stream_reg;
+  reg              res_side_reg;
   reg  [      3:0] hold_count_reg;
 
   reg  [   SW-1:0] next_stream;
@@ -392,8 +397,9 @@ module ipr_canceller #(
 
   wire ref_ready = (ref_done_reg > est_seq) ||
       ((ref_done_reg == est_seq) && (ref_words_reg > {1'b0, word_reg}));
-  wire held = (word_reg == {WORD_W{1'b0}}) && (stream_reg == hold_stream_reg) &&
-      (hold_count_reg != 4'd0);
+  reg  [7:0] dirty_reg;
+  wire held = (word_reg == {WORD_W{1'b0}}) && (dirty_reg[stream_reg] ||
+      ((stream_reg == hold_stream_reg) && (hold_count_reg != 4'd0)));
   wire rd_go = reading_reg && (!est_pass || ref_ready) && !held;
 
   always @(posedge clk) begin
@@ -493,15 +499,12 @@ module ipr_canceller #(
   localparam A_EST = A_SUB + 1;
   localparam A_HIT = A_EST + 1;
   localparam A_SHIFT = A_HIT + 1;
-  localparam A_FINAL = A_SHIFT + 1;
-  localparam A_HALF = A_FINAL + 1;
-  localparam A_STREAM = A_HALF + 1;
-  localparam A_FO = A_STREAM + SW;
-  localparam A_ADDR = A_FO + FW;
-  localparam A_WORD = A_ADDR + ADDR_W;
+  localparam A_STREAM = A_SHIFT + 1;
+  localparam A_WORD = A_STREAM + SW;
   localparam A_SIDE_SUB = A_WORD + WORD_W;
   localparam A_SIDE_EST = A_SIDE_SUB + 1;
-  localparam A_RELEASE = A_SIDE_EST + 1;
+  localparam A_SIDE_RES = A_SIDE_EST + 1;
+  localparam A_RELEASE = A_SIDE_RES + 1;
   localparam A_W = A_RELEASE + 1;
 
   reg [ST_LAT:0] a_valid_reg;
@@ -512,14 +515,11 @@ module ipr_canceller #(
 
   wire [A_W-1:0] a0 = {
     sub_pass && last_stream,
+    res_side_reg,
     est_seq[0],
     !est_seq[0],
     word_reg,
-    rd_addr,
-    fo_reg,
     stream_reg,
-    fo_half,
-    last_pass && final_fo && last_stream && last_word,
     last_pass,
     est_pass && est_hit,
     est_pass,
@@ -571,10 +571,18 @@ module ipr_canceller #(
   wire [8*RW-1:0] ref_side0 = buf_rd_data[8*RW-1:0];
   wire [8*RW-1:0] ref_side1 = buf_rd_data[16*RW-1:8*RW];
 
+  wire               res_valid;
+  wire               res_side;
+  wire [ WORD_W-1:0] res_word;
+  wire [        3:0] res_en;
+  wire [ 4*2*DW-1:0] res_data;
+  wire               shift_valid;
+  wire [SHIFT_W-1:0] shift_value;
+
   ipr_canc_update #(
       .DW     (DW),
       .RW     (RW),
-      .ADDR_W (ADDR_W),
+      .WORD_W (WORD_W),
       .SHIFT_W(SHIFT_W)
   ) u_update (
       .clk         (clk),
@@ -593,25 +601,185 @@ module ipr_canceller #(
       .in_est      (a5[A_EST]),
       .in_hit      (a5[A_HIT]),
       .in_shift    (a5[A_SHIFT]),
-      .in_final    (a5[A_FINAL]),
-      .in_half     (a5[A_HALF]),
+      .in_side     (a5[A_SIDE_RES]),
       .in_stream   (a5[A_STREAM+:SW]),
-      .in_fo       (a5[A_FO+:FW]),
-      .in_addr     (a5[A_ADDR+:ADDR_W]),
-      .st_wr_en    (st_wr_en),
-      .st_wr_half  (st_wr_half),
-      .st_wr_stream(st_wr_stream),
-      .st_wr_addr  (st_wr_addr),
-      .st_wr_data  (st_wr_data),
-      .sh_valid    (sh_valid),
-      .sh_fo       (sh_fo),
-      .sh_stream   (sh_stream),
-      .sh_value    (sh_value),
-      .final_done  (final_done)
+      .in_word     (a5[A_WORD+:WORD_W]),
+      .res_valid   (res_valid),
+      .res_side    (res_side),
+      .res_word    (res_word),
+      .res_en      (res_en),
+      .res_data    (res_data),
+      .shift_valid (shift_valid),
+      .shift_value (shift_value)
   );
 
+  // residual words of two stream passes
+  localparam RES_W = 4 + 4 * 2 * DW;
+  localparam RES_AW = 10;
+
+  wire [RES_AW-1:0] res_wr_addr = (res_side ? BUF_DEPTH[RES_AW-1:0] : {RES_AW{1'b0}}) +
+      {{(RES_AW - WORD_W) {1'b0}}, res_word};
+  wire              res_rd_en;
+  wire [RES_AW-1:0] res_rd_addr;
+  wire [ RES_W-1:0] res_rd_data;
+
+  ipr_ram_dp #(
+      .DEPTH(2 * BUF_DEPTH),
+      .WIDTH(RES_W),
+      .AW   (RES_AW)
+  ) u_res_buf (
+      .clk    (clk),
+      .wr_en  (res_valid),
+      .wr_addr(res_wr_addr),
+      .wr_data({res_en, res_data}),
+      .rd_en  (res_rd_en),
+      .rd_addr(res_rd_addr),
+      .rd_data(res_rd_data)
+  );
+
+  // write-back of a stream pass, beside the reads of the next stream
+  wire post = (state_reg == S_RUN) && rd_go && last_word && sub_pass;
+
+  reg              job_valid_reg;
+  reg              job_side_reg;
+  reg              job_half_reg;
+  reg              job_shift_reg;
+  reg              job_final_reg;
+  reg [    SW-1:0] job_stream_reg;
+  reg [    FW-1:0] job_fo_reg;
+  reg [ADDR_W-1:0] job_base_reg;
+
+  reg              eng_active_reg;
+  reg [WORD_W-1:0] eng_word_reg;
+  reg              eng_side_reg;
+  reg              eng_half_reg;
+  reg              eng_shift_reg;
+  reg              eng_final_reg;
+  reg [    SW-1:0] eng_stream_reg;
+  reg [    FW-1:0] eng_fo_reg;
+  reg [ADDR_W-1:0] eng_base_reg;
+
+  wire eng_end = eng_active_reg && (eng_word_reg == words - 1'b1);
+  wire eng_start = job_valid_reg && (!eng_active_reg || eng_end);
+
+  always @(posedge clk) begin
+    if (!rst_n || !active) begin
+      job_valid_reg  <= 1'b0;
+      eng_active_reg <= 1'b0;
+      res_side_reg   <= 1'b0;
+    end else begin
+      if (post) begin
+        job_valid_reg <= 1'b1;
+        res_side_reg  <= !res_side_reg;
+      end else if (eng_start) begin
+        job_valid_reg <= 1'b0;
+      end
+      if (eng_start) begin
+        eng_active_reg <= 1'b1;
+      end else if (eng_end) begin
+        eng_active_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (post) begin
+      job_side_reg   <= res_side_reg;
+      job_half_reg   <= fo_half;
+      job_shift_reg  <= last_pass;
+      job_final_reg  <= last_pass && final_fo && last_stream;
+      job_stream_reg <= stream_reg;
+      job_fo_reg     <= fo_reg;
+      job_base_reg   <= base_reg;
+    end
+    if (eng_start) begin
+      eng_word_reg   <= {WORD_W{1'b0}};
+      eng_side_reg   <= job_side_reg;
+      eng_half_reg   <= job_half_reg;
+      eng_shift_reg  <= job_shift_reg;
+      eng_final_reg  <= job_final_reg;
+      eng_stream_reg <= job_stream_reg;
+      eng_fo_reg     <= job_fo_reg;
+      eng_base_reg   <= job_base_reg;
+    end else if (eng_active_reg) begin
+      eng_word_reg <= eng_word_reg + 1'b1;
+    end
+  end
+
+  assign res_rd_en = eng_active_reg;
+  assign res_rd_addr = (eng_side_reg ? BUF_DEPTH[RES_AW-1:0] : {RES_AW{1'b0}}) +
+      {{(RES_AW - WORD_W) {1'b0}}, eng_word_reg};
+
+  // w1: residual word read, w2: on the store ports
+  reg              w1_valid_reg;
+  reg              w1_last_reg;
+  reg              w1_half_reg;
+  reg              w1_shift_reg;
+  reg              w1_final_reg;
+  reg [    SW-1:0] w1_stream_reg;
+  reg [    FW-1:0] w1_fo_reg;
+  reg [ADDR_W-1:0] w1_addr_reg;
+  reg              w2_last_reg;
+  reg              w2_shift_reg;
+  reg              w2_final_reg;
+  reg [    FW-1:0] w2_fo_reg;
+  reg [ADDR_W-1:0] wr_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w1_valid_reg   <= 1'b0;
+      w2_last_reg    <= 1'b0;
+      st_wr_en       <= 4'd0;
+      sh_valid       <= 1'b0;
+      done_delay_reg <= {DONE_DELAY{1'b0}};
+    end else begin
+      w1_valid_reg   <= eng_active_reg;
+      w2_last_reg    <= w1_valid_reg && w1_last_reg;
+      st_wr_en       <= w1_valid_reg ? res_rd_data[RES_W-1:RES_W-4] : 4'd0;
+      sh_valid       <= w2_last_reg && w2_shift_reg;
+      done_delay_reg <= {done_delay_reg[DONE_DELAY-2:0], w2_last_reg && w2_final_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    w1_last_reg   <= eng_end;
+    w1_half_reg   <= eng_half_reg;
+    w1_shift_reg  <= eng_shift_reg;
+    w1_final_reg  <= eng_final_reg;
+    w1_stream_reg <= eng_stream_reg;
+    w1_fo_reg     <= eng_fo_reg;
+    w1_addr_reg   <= eng_base_reg + {{(ADDR_W - WORD_W) {1'b0}}, eng_word_reg};
+    w2_shift_reg  <= w1_shift_reg;
+    w2_final_reg  <= w1_final_reg;
+    w2_fo_reg     <= w1_fo_reg;
+    st_wr_half    <= w1_half_reg;
+    st_wr_stream  <= w1_stream_reg;
+    wr_addr_reg   <= w1_addr_reg;
+    st_wr_data    <= res_rd_data[4*2*DW-1:0];
+    sh_stream     <= st_wr_stream;
+    sh_fo         <= w2_fo_reg;
+    if (shift_valid) begin
+      sh_value <= shift_value;
+    end
+  end
+
+  assign st_wr_addr = {4{wr_addr_reg}};
   assign sh_tag = tag_reg;
 
-  wire unused_ok = &{1'b0, rg_last, a5[A_WORD+:WORD_W], a5[A_RELEASE]};
+  // a stream is read again only after the write-back of its last pass
+  always @(posedge clk) begin
+    if (!rst_n || !active) begin
+      dirty_reg <= 8'd0;
+    end else begin
+      if (post) begin
+        dirty_reg[stream_reg] <= 1'b1;
+      end
+      if (w1_valid_reg && w1_last_reg) begin
+        dirty_reg[w1_stream_reg] <= 1'b0;
+      end
+    end
+  end
+
+  wire unused_ok = &{1'b0, rg_last, a5[A_RELEASE]};
 
 endmodule
