@@ -79,8 +79,8 @@ void ipr_cancel_ramp(int log2m, unsigned pos, int n, int *e_i, int *e_q)
 
 void ipr_cancel_reference(int length, int log2m, int root, unsigned pos, int *g_i, int *g_q)
 {
-    int *x_i = malloc(sizeof(int) * (size_t)length);
-    int *x_q = malloc(sizeof(int) * (size_t)length);
+    int *x_i = (int *)malloc(sizeof(int) * (size_t)length);
+    int *x_q = (int *)malloc(sizeof(int) * (size_t)length);
     int n;
 
     if (x_i == NULL || x_q == NULL)
@@ -117,8 +117,8 @@ int ipr_cancel_shift(int length, const int *re, const int *im)
 int ipr_cancel_fixed_est(int length, int log2m, int k, const int *hit, const int *root,
                          const unsigned *pos, int *re, int *im, int *h_i, int *h_q)
 {
-    int *g_i = malloc(sizeof(int) * (size_t)length);
-    int *g_q = malloc(sizeof(int) * (size_t)length);
+    int *g_i = (int *)malloc(sizeof(int) * (size_t)length);
+    int *g_q = (int *)malloc(sizeof(int) * (size_t)length);
     int n_l = ipr_len_bits(length);
     long long r_l = ipr_len_r(length);
     int j;
@@ -175,8 +175,8 @@ void ipr_cancel_double_est(int length, int log2m, int k, const int *hit, const i
                            const double *pos, double *re, double *im, double *h_i,
                            double *h_q)
 {
-    double *g_i = malloc(sizeof(double) * (size_t)length);
-    double *g_q = malloc(sizeof(double) * (size_t)length);
+    double *g_i = (double *)malloc(sizeof(double) * (size_t)length);
+    double *g_q = (double *)malloc(sizeof(double) * (size_t)length);
     double m_size = (double)(1 << log2m);
     int j;
     int n;

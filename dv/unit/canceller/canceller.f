@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/ipr_canceller.v
+dv/unit/canceller/tb_canceller.sv
