@@ -47,7 +47,7 @@ module ipr_canc_ref #(
   reg [ POS_W-1:0] pos4_reg;
   reg [       1:0] offset_reg;
 
-  wire [POS_W-1:0] phase_mask = ({{(POS_W - 1) {1'b0}}, 1'b1} << (cfg_ifft_log2 + 4'd8)) - 1'b1;
+  wire [POS_W-1:0] phase_mask = ({{(POS_W - 1) {1'b0}}, 1'b1} << ({1'b0, cfg_ifft_log2} + 5'd8)) - 1'b1;
   wire [POS_W-1:0] cmd_pos_masked = cmd_pos & phase_mask;
   wire last_step = (word_reg == cfg_words - 1'b1);
   wire step_allowed = active_reg && ({1'b0, word_reg} < step_limit);

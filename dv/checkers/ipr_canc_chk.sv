@@ -158,7 +158,7 @@ module ipr_canc_chk (
         t_x = bound_of(f_count, k_value, s_count, len, LEN_BITS[h_lcode]);
         expected_writes = 0;
         for (int f = 0; f < f_count; f++) begin
-          expected_writes += k_value * s_count * (h_bins[f*13+:2] == 2'd0 ? words - 1 : words);
+          expected_writes += k_value * s_count * ((int'(h_bins[f*13+:2]) + len - 1) / 4 + 1);
         end
         reads = 0;
         write_words = 0;
