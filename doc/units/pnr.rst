@@ -238,6 +238,7 @@ parameters. ``ipr_bx_fir``, ``ipr_corr_cmul``, ``ipr_det_lane``,
 ``ipr_ram_pair`` and ``ipr_ram_line`` are laid out alone at their default
 parameters as well as inside their parents. For ``ipr_bx_fir`` these are the
 parameters of the third filter of band extraction (``u_hb``).
+``ipr_canceller`` is in the list, but no layout of it has been run yet.
 
 .. list-table::
    :header-rows: 1
@@ -257,6 +258,9 @@ parameters of the third filter of band extraction (``u_hb``).
      - ``ipr_ing_stream``, ``ipr_ram_dp``
    * - ``ipr_root_gen``
      - ``ipr_rg_inv``, ``ipr_rg_modmul``, ``ipr_rg_table``
+   * - ``ipr_canceller``
+     - ``ipr_canc_est``, ``ipr_canc_ref``, ``ipr_canc_update``,
+       ``ipr_rg_table``, ``ipr_ram_dp``
    * - ``ipr_report_writer``
      - ``ipr_ram_sp``, ``ipr_rw_issue``, ``ipr_rw_queue``,
        ``ipr_rw_store``

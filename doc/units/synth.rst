@@ -50,8 +50,8 @@ Results
 The top row is from ``make synth`` on the present RTL, with the three-bank
 peak store of the detector, the delay line reset and the named port widths.
 The other rows are from ``make synth-units`` on the release RTL, except
-``ipr_detector``, ``ipr_fft`` and ``ipr_correlator``, whose rows are from
-``make synth-units`` on the present RTL. The worst path
+``ipr_detector``, ``ipr_fft``, ``ipr_correlator`` and ``ipr_canceller``, whose
+rows are from ``make synth-units`` on the present RTL. The worst path
 of the top is in the third filter of band extraction, from the pair select
 ``u_hb.e2_select_reg`` through the add to a partial sum
 (``u_hb.g_acc[11].acc_reg``), with 1 ps of slack. On the release RTL the
@@ -145,6 +145,12 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 1,434
      - 0
      - -120
+   * - ``ipr_canceller``
+     - 25
+     - 57,563
+     - 15,638
+     - 27
+     - -150
    * - ``ipr_report_writer``
      - 117
      - 24,745
