@@ -25,20 +25,20 @@ module ipr_canc_est #(
   localparam HI_W = ACC_W - 32;
 
   // e1: partial products of 16 x 12 bits
-  reg             e1_valid_reg;
-  reg [TAG_W-1:0] e1_tag_reg;
-  reg [     27:0] e1_p00_reg;
-  reg [     27:0] e1_p01_reg;
-  reg [     27:0] e1_p10_reg;
-  reg [     27:0] e1_p11_reg;
-  reg [HI_W+11:0] e1_p20_reg;
-  reg [HI_W+11:0] e1_p21_reg;
+  reg              e1_valid_reg;
+  reg  [TAG_W-1:0] e1_tag_reg;
+  reg  [     27:0] e1_p00_reg;
+  reg  [     27:0] e1_p01_reg;
+  reg  [     27:0] e1_p10_reg;
+  reg  [     27:0] e1_p11_reg;
+  reg  [HI_W+11:0] e1_p20_reg;
+  reg  [HI_W+11:0] e1_p21_reg;
 
-  wire [15:0] corr_lo = in_corr[15:0];
-  wire [15:0] corr_mid = in_corr[31:16];
-  wire [HI_W-1:0] corr_hi = in_corr[ACC_W-1:32];
-  wire [11:0] recip_lo = cfg_recip[11:0];
-  wire [11:0] recip_hi = cfg_recip[23:12];
+  wire [     15:0] corr_lo = in_corr[15:0];
+  wire [     15:0] corr_mid = in_corr[31:16];
+  wire [ HI_W-1:0] corr_hi = in_corr[ACC_W-1:32];
+  wire [     11:0] recip_lo = cfg_recip[11:0];
+  wire [     11:0] recip_hi = cfg_recip[23:12];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -77,7 +77,7 @@ module ipr_canc_est #(
     e2_tag_reg <= e1_tag_reg;
     e2_lo_reg  <= {13'd0, e1_p00_reg} + {1'b0, e1_p01_reg, 12'd0};
     e2_mid_reg <= {13'd0, e1_p10_reg} + {1'b0, e1_p11_reg, 12'd0};
-    e2_hi_reg <= {{12{e1_p20_reg[HI_W+11]}}, e1_p20_reg} + {e1_p21_reg, 12'd0};
+    e2_hi_reg  <= {{12{e1_p20_reg[HI_W+11]}}, e1_p20_reg} + {e1_p21_reg, 12'd0};
   end
 
   // e3: unsigned low part
@@ -115,17 +115,16 @@ module ipr_canc_est #(
 
   always @(posedge clk) begin
     e4_tag_reg <= e3_tag_reg;
-    e4_product_reg <= {{(PROD_W - 58) {1'b0}}, e3_low_reg} +
-        {e3_hi_reg, 32'd0};
+    e4_product_reg <= {{(PROD_W - 58) {1'b0}}, e3_low_reg} + {e3_hi_reg, 32'd0};
   end
 
   // e5: rounding add, half up
-  wire [ 5:0] est_shift = {2'b00, cfg_len_bits} + 6'd36;
+  wire [       5:0] est_shift = {2'b00, cfg_len_bits} + 6'd36;
   wire [PROD_W-1:0] est_round = {{(PROD_W - 1) {1'b0}}, 1'b1} << (est_shift - 6'd1);
 
-  reg              e5_valid_reg;
-  reg [ TAG_W-1:0] e5_tag_reg;
-  reg [PROD_W-1:0] e5_sum_reg;
+  reg               e5_valid_reg;
+  reg  [ TAG_W-1:0] e5_tag_reg;
+  reg  [PROD_W-1:0] e5_sum_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

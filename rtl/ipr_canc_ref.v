@@ -38,14 +38,14 @@ module ipr_canc_ref #(
   localparam HALF_W = 15;
 
   // stepping
-  reg              active_reg;
+  reg active_reg;
   reg [WORD_W-1:0] word_reg;
-  reg [ POS_W-1:0] base_reg;
-  reg [ POS_W-1:0] pos1_reg;
-  reg [ POS_W-1:0] pos2_reg;
-  reg [ POS_W-1:0] pos3_reg;
-  reg [ POS_W-1:0] pos4_reg;
-  reg [       1:0] offset_reg;
+  reg [POS_W-1:0] base_reg;
+  reg [POS_W-1:0] pos1_reg;
+  reg [POS_W-1:0] pos2_reg;
+  reg [POS_W-1:0] pos3_reg;
+  reg [POS_W-1:0] pos4_reg;
+  reg [1:0] offset_reg;
 
   wire [POS_W-1:0] phase_mask = ({{(POS_W - 1) {1'b0}}, 1'b1} << ({1'b0, cfg_ifft_log2} + 5'd8)) - 1'b1;
   wire [POS_W-1:0] cmd_pos_masked = cmd_pos & phase_mask;
@@ -86,9 +86,9 @@ module ipr_canc_ref #(
   reg                   r1_valid_reg;
   reg                   r1_first_reg;
   reg                   r1_last_reg;
-  reg [   WORD_W-1:0]   r1_word_reg;
-  reg [          1:0]   r1_offset_reg;
-  reg [     8*RW-1:0]   r1_beat_reg;
+  reg [     WORD_W-1:0] r1_word_reg;
+  reg [            1:0] r1_offset_reg;
+  reg [       8*RW-1:0] r1_beat_reg;
   reg [LANES*POS_W-1:0] r1_phase_reg;
 
   always @(posedge clk) begin
@@ -100,12 +100,12 @@ module ipr_canc_ref #(
   end
 
   always @(posedge clk) begin
-    r1_first_reg  <= (word_reg == {WORD_W{1'b0}});
-    r1_last_reg   <= last_step;
-    r1_word_reg   <= word_reg;
+    r1_first_reg <= (word_reg == {WORD_W{1'b0}});
+    r1_last_reg <= last_step;
+    r1_word_reg <= word_reg;
     r1_offset_reg <= offset_reg;
-    r1_beat_reg   <= last_step ? {8 * RW{1'b0}} : rg_data;
-    r1_phase_reg  <= {
+    r1_beat_reg <= last_step ? {8 * RW{1'b0}} : rg_data;
+    r1_phase_reg <= {
       (base_reg + pos3_reg) & phase_mask,
       (base_reg + pos2_reg) & phase_mask,
       (base_reg + pos1_reg) & phase_mask,
@@ -114,21 +114,21 @@ module ipr_canc_ref #(
   end
 
   // r2: table index, rounded to 1/4096 of a turn
-  wire [POS_W:0] index_round = {{POS_W{1'b0}}, 1'b1} << (cfg_ifft_log2 - 4'd5);
-  wire [    3:0] index_shift = cfg_ifft_log2 - 4'd4;
+  wire    [        POS_W:0] index_round = {{POS_W{1'b0}}, 1'b1} << (cfg_ifft_log2 - 4'd5);
+  wire    [            3:0] index_shift = cfg_ifft_log2 - 4'd4;
 
-  reg                   r2_valid_reg;
-  reg                   r2_first_reg;
-  reg                   r2_last_reg;
-  reg [   WORD_W-1:0]   r2_word_reg;
-  reg [          1:0]   r2_offset_reg;
-  reg [     8*RW-1:0]   r2_beat_reg;
-  reg [LANES*IDX_W-1:0] r2_index_reg;
-  reg [LANES*IDX_W-1:0] index;
-  reg [      POS_W:0]   index_sum;
-  reg [      POS_W:0]   index_full;
-  integer               lane;
-  integer               n;
+  reg                       r2_valid_reg;
+  reg                       r2_first_reg;
+  reg                       r2_last_reg;
+  reg     [     WORD_W-1:0] r2_word_reg;
+  reg     [            1:0] r2_offset_reg;
+  reg     [       8*RW-1:0] r2_beat_reg;
+  reg     [LANES*IDX_W-1:0] r2_index_reg;
+  reg     [LANES*IDX_W-1:0] index;
+  reg     [        POS_W:0] index_sum;
+  reg     [        POS_W:0] index_full;
+  integer                   lane;
+  integer                   n;
 
   always @(*) begin
     for (n = 0; n < LANES; n = n + 1) begin
@@ -173,9 +173,9 @@ module ipr_canc_ref #(
   reg                      r3_valid_reg;
   reg                      r3_first_reg;
   reg                      r3_last_reg;
-  reg [      WORD_W-1:0]   r3_word_reg;
-  reg [             1:0]   r3_offset_reg;
-  reg [        8*RW-1:0]   r3_beat_reg;
+  reg [        WORD_W-1:0] r3_word_reg;
+  reg [               1:0] r3_offset_reg;
+  reg [          8*RW-1:0] r3_beat_reg;
   reg [LANES*2*HALF_W-1:0] r3_table_reg;
   reg [       LANES*2-1:0] r3_quadrant_reg;
 
@@ -232,13 +232,13 @@ module ipr_canc_ref #(
     end
   endfunction
 
-  reg                r4_valid_reg;
-  reg                r4_first_reg;
-  reg                r4_last_reg;
-  reg [WORD_W-1:0]   r4_word_reg;
-  reg [       1:0]   r4_offset_reg;
-  reg [  8*RW-1:0]   r4_beat_reg;
-  reg [  8*RW-1:0]   r4_ramp_reg;
+  reg              r4_valid_reg;
+  reg              r4_first_reg;
+  reg              r4_last_reg;
+  reg [WORD_W-1:0] r4_word_reg;
+  reg [       1:0] r4_offset_reg;
+  reg [  8*RW-1:0] r4_beat_reg;
+  reg [  8*RW-1:0] r4_ramp_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -255,9 +255,8 @@ module ipr_canc_ref #(
     r4_offset_reg <= r3_offset_reg;
     r4_beat_reg   <= r3_beat_reg;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      r4_ramp_reg[lane*2*RW+:2*RW] <= ramp(
-          r3_table_reg[lane*2*HALF_W+:2*HALF_W], r3_quadrant_reg[lane*2+:2]
-      );
+      r4_ramp_reg[lane*2*RW+:2*RW] <=
+          ramp(r3_table_reg[lane*2*HALF_W+:2*HALF_W], r3_quadrant_reg[lane*2+:2]);
     end
   end
 
@@ -267,8 +266,8 @@ module ipr_canc_ref #(
   reg                  r5_valid_reg;
   reg                  r5_first_reg;
   reg                  r5_last_reg;
-  reg [  WORD_W-1:0]   r5_word_reg;
-  reg [         1:0]   r5_offset_reg;
+  reg [    WORD_W-1:0] r5_word_reg;
+  reg [           1:0] r5_offset_reg;
   reg [LANES*4*PW-1:0] r5_product_reg;
 
   always @(posedge clk) begin
@@ -368,10 +367,10 @@ module ipr_canc_ref #(
   end
 
   // r7: element n to lane (BIN[f] + n) mod 4 of word floor((c + n) / 4)
-  reg [8*RW-1:0] prev_ref_reg;
-  reg [8*RW-1:0] aligned;
-  reg [     2:0] source;
-  integer        k;
+  reg     [8*RW-1:0] prev_ref_reg;
+  reg     [8*RW-1:0] aligned;
+  reg     [     2:0] source;
+  integer            k;
 
   always @(*) begin
     for (k = 0; k < LANES; k = k + 1) begin

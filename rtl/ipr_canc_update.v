@@ -18,8 +18,8 @@ module ipr_canc_update #(
     // store word and references, in the clock the read data returns
     input wire                     in_valid,
     input wire [       4*2*DW-1:0] in_data,
-    input wire [       8*RW-1:0]   in_ref_sub,
-    input wire [       8*RW-1:0]   in_ref_est,
+    input wire [         8*RW-1:0] in_ref_sub,
+    input wire [         8*RW-1:0] in_ref_est,
     input wire [              1:0] in_quarter,
     input wire [              3:0] in_lanes,
     input wire                     in_first,
@@ -52,14 +52,14 @@ module ipr_canc_update #(
   localparam ES_W = EP_W + 1;
   localparam WS_W = ES_W + 2;
 
-  integer lane;
+  integer               lane;
 
   // per-stream estimate of the slot that the next pass subtracts
-  reg [2*EST_W-1:0] est_reg[0:`IPR_NSTREAM-1];
+  reg     [2*EST_W-1:0] est_reg    [0:`IPR_NSTREAM-1];
 
   // x1: lanes in bin order, estimate of the stream
-  reg [      4*2*DW-1:0] group_data;
-  reg [         1:0]     bank;
+  reg     [ 4*2*DW-1:0] group_data;
+  reg     [        1:0] bank;
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
@@ -69,12 +69,12 @@ module ipr_canc_update #(
   end
 
   reg               x1_valid_reg;
-  reg [4*2*DW-1:0]  x1_data_reg;
-  reg [  8*RW-1:0]  x1_ref_sub_reg;
-  reg [  8*RW-1:0]  x1_ref_est_reg;
+  reg [ 4*2*DW-1:0] x1_data_reg;
+  reg [   8*RW-1:0] x1_ref_sub_reg;
+  reg [   8*RW-1:0] x1_ref_est_reg;
   reg [2*EST_W-1:0] x1_est_reg;
-  reg [       1:0]  x1_quarter_reg;
-  reg [       3:0]  x1_lanes_reg;
+  reg [        1:0] x1_quarter_reg;
+  reg [        3:0] x1_lanes_reg;
   reg               x1_first_reg;
   reg               x1_last_reg;
   reg               x1_write_reg;
@@ -112,24 +112,24 @@ module ipr_canc_update #(
   end
 
   // x2: h times the reference of the slot being subtracted
-  reg                 x2_valid_reg;
-  reg [4*2*DW-1:0]    x2_data_reg;
-  reg [  8*RW-1:0]    x2_ref_est_reg;
-  reg [LANES*4*HP_W-1:0] x2_product_reg;
-  reg [       1:0]    x2_quarter_reg;
-  reg [       3:0]    x2_lanes_reg;
-  reg                 x2_first_reg;
-  reg                 x2_last_reg;
-  reg                 x2_write_reg;
-  reg                 x2_est_pass_reg;
-  reg                 x2_hit_reg;
-  reg                 x2_shift_reg;
-  reg                 x2_side_reg;
-  reg [     SW-1:0]   x2_stream_reg;
-  reg [ WORD_W-1:0]   x2_word_reg;
+  reg                     x2_valid_reg;
+  reg  [      4*2*DW-1:0] x2_data_reg;
+  reg  [        8*RW-1:0] x2_ref_est_reg;
+  reg  [LANES*4*HP_W-1:0] x2_product_reg;
+  reg  [             1:0] x2_quarter_reg;
+  reg  [             3:0] x2_lanes_reg;
+  reg                     x2_first_reg;
+  reg                     x2_last_reg;
+  reg                     x2_write_reg;
+  reg                     x2_est_pass_reg;
+  reg                     x2_hit_reg;
+  reg                     x2_shift_reg;
+  reg                     x2_side_reg;
+  reg  [          SW-1:0] x2_stream_reg;
+  reg  [      WORD_W-1:0] x2_word_reg;
 
-  wire [EST_W-1:0] x1_est_i = x1_est_reg[EST_W-1:0];
-  wire [EST_W-1:0] x1_est_q = x1_est_reg[2*EST_W-1:EST_W];
+  wire [       EST_W-1:0] x1_est_i = x1_est_reg[EST_W-1:0];
+  wire [       EST_W-1:0] x1_est_q = x1_est_reg[2*EST_W-1:EST_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -178,21 +178,21 @@ module ipr_canc_update #(
   end
 
   // x3: the estimated preamble, h times g
-  reg                  x3_valid_reg;
-  reg [4*2*DW-1:0]     x3_data_reg;
-  reg [  8*RW-1:0]     x3_ref_est_reg;
+  reg                   x3_valid_reg;
+  reg [     4*2*DW-1:0] x3_data_reg;
+  reg [       8*RW-1:0] x3_ref_est_reg;
   reg [LANES*2*S_W-1:0] x3_sum_reg;
-  reg [       1:0]     x3_quarter_reg;
-  reg [       3:0]     x3_lanes_reg;
-  reg                  x3_first_reg;
-  reg                  x3_last_reg;
-  reg                  x3_write_reg;
-  reg                  x3_est_pass_reg;
-  reg                  x3_hit_reg;
-  reg                  x3_shift_reg;
-  reg                 x3_side_reg;
-  reg [     SW-1:0]    x3_stream_reg;
-  reg [ WORD_W-1:0]   x3_word_reg;
+  reg [            1:0] x3_quarter_reg;
+  reg [            3:0] x3_lanes_reg;
+  reg                   x3_first_reg;
+  reg                   x3_last_reg;
+  reg                   x3_write_reg;
+  reg                   x3_est_pass_reg;
+  reg                   x3_hit_reg;
+  reg                   x3_shift_reg;
+  reg                   x3_side_reg;
+  reg [         SW-1:0] x3_stream_reg;
+  reg [     WORD_W-1:0] x3_word_reg;
 
   function [S_W-1:0] widen_hp;
     input [HP_W-1:0] value;
@@ -224,12 +224,16 @@ module ipr_canc_update #(
     x3_stream_reg   <= x2_stream_reg;
     x3_word_reg     <= x2_word_reg;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      x3_sum_reg[2*lane*S_W+:S_W] <=
-          widen_hp(x2_product_reg[(4*lane+0)*HP_W+:HP_W]) -
-          widen_hp(x2_product_reg[(4*lane+1)*HP_W+:HP_W]);
-      x3_sum_reg[(2*lane+1)*S_W+:S_W] <=
-          widen_hp(x2_product_reg[(4*lane+2)*HP_W+:HP_W]) +
-          widen_hp(x2_product_reg[(4*lane+3)*HP_W+:HP_W]);
+      x3_sum_reg[2*lane*S_W+:S_W] <= widen_hp(
+          x2_product_reg[(4*lane+0)*HP_W+:HP_W]
+      ) - widen_hp(
+          x2_product_reg[(4*lane+1)*HP_W+:HP_W]
+      );
+      x3_sum_reg[(2*lane+1)*S_W+:S_W] <= widen_hp(
+          x2_product_reg[(4*lane+2)*HP_W+:HP_W]
+      ) + widen_hp(
+          x2_product_reg[(4*lane+3)*HP_W+:HP_W]
+      );
     end
   end
 
@@ -243,9 +247,9 @@ module ipr_canc_update #(
   genvar part;
   generate
     for (part = 0; part < 2 * LANES; part = part + 1) begin : g_part
-      wire [   S_W-1:0] rounded = x3_sum_reg[part*S_W+:S_W] + (1 << 16);
+      wire [S_W-1:0] rounded = x3_sum_reg[part*S_W+:S_W] + (1 << 16);
       wire [STEP_W-1:0] step = rounded[S_W-1:17];
-      wire [    DW-1:0] word = x3_data_reg[part*DW+:DW];
+      wire [DW-1:0] word = x3_data_reg[part*DW+:DW];
       wire [DIFF_W-1:0] diff = {{(DIFF_W - DW) {word[DW-1]}}, word} -
           {{(DIFF_W - STEP_W) {step[STEP_W-1]}}, step};
       wire high = !diff[DIFF_W-1] && (diff[DIFF_W-2:DW-1] != {(DIFF_W - DW) {1'b0}});
@@ -257,20 +261,20 @@ module ipr_canc_update #(
     end
   endgenerate
 
-  reg               x4_valid_reg;
-  reg [4*2*DW-1:0]  x4_data_reg;
-  reg [  8*RW-1:0]  x4_ref_est_reg;
-  reg [       1:0]  x4_quarter_reg;
-  reg [       3:0]  x4_lanes_reg;
-  reg               x4_first_reg;
-  reg               x4_last_reg;
-  reg               x4_write_reg;
-  reg               x4_est_pass_reg;
-  reg               x4_hit_reg;
-  reg               x4_shift_reg;
-  reg                 x4_side_reg;
-  reg [     SW-1:0] x4_stream_reg;
-  reg [ WORD_W-1:0]   x4_word_reg;
+  reg              x4_valid_reg;
+  reg [4*2*DW-1:0] x4_data_reg;
+  reg [  8*RW-1:0] x4_ref_est_reg;
+  reg [       1:0] x4_quarter_reg;
+  reg [       3:0] x4_lanes_reg;
+  reg              x4_first_reg;
+  reg              x4_last_reg;
+  reg              x4_write_reg;
+  reg              x4_est_pass_reg;
+  reg              x4_hit_reg;
+  reg              x4_shift_reg;
+  reg              x4_side_reg;
+  reg [    SW-1:0] x4_stream_reg;
+  reg [WORD_W-1:0] x4_word_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -356,8 +360,8 @@ module ipr_canc_update #(
   end
 
   // x6: shift of the stream, 17 less the bit length of the OR
-  reg [SHIFT_W-1:0] bit_length;
-  integer           b;
+  reg     [SHIFT_W-1:0] bit_length;
+  integer               b;
 
   always @(*) begin
     bit_length = {SHIFT_W{1'b0}};
@@ -381,12 +385,12 @@ module ipr_canc_update #(
   end
 
   // x5 to x7: correlation with the reference of the next slot
-  reg                   x5_valid_reg;
-  reg                   x5_first_reg;
-  reg                   x5_last_reg;
-  reg                   x5_est_pass_reg;
-  reg                   x5_hit_reg;
-  reg [       SW-1:0]   x5_est_stream_reg;
+  reg                    x5_valid_reg;
+  reg                    x5_first_reg;
+  reg                    x5_last_reg;
+  reg                    x5_est_pass_reg;
+  reg                    x5_hit_reg;
+  reg [          SW-1:0] x5_est_stream_reg;
   reg [LANES*4*EP_W-1:0] x5_product_reg;
 
   always @(posedge clk) begin
@@ -434,12 +438,12 @@ module ipr_canc_update #(
     end
   endfunction
 
-  reg                   x6_valid_reg;
-  reg                   x6_first_reg;
-  reg                   x6_last_reg;
-  reg                   x6_est_pass_reg;
-  reg                   x6_hit_reg;
-  reg [       SW-1:0]   x6_stream_reg;
+  reg                    x6_valid_reg;
+  reg                    x6_first_reg;
+  reg                    x6_last_reg;
+  reg                    x6_est_pass_reg;
+  reg                    x6_hit_reg;
+  reg [          SW-1:0] x6_stream_reg;
   reg [LANES*2*ES_W-1:0] x6_sum_reg;
 
   always @(posedge clk) begin
@@ -457,12 +461,16 @@ module ipr_canc_update #(
     x6_hit_reg      <= x5_hit_reg;
     x6_stream_reg   <= x5_est_stream_reg;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      x6_sum_reg[2*lane*ES_W+:ES_W] <=
-          widen_ep(x5_product_reg[(4*lane+0)*EP_W+:EP_W]) +
-          widen_ep(x5_product_reg[(4*lane+1)*EP_W+:EP_W]);
-      x6_sum_reg[(2*lane+1)*ES_W+:ES_W] <=
-          widen_ep(x5_product_reg[(4*lane+2)*EP_W+:EP_W]) -
-          widen_ep(x5_product_reg[(4*lane+3)*EP_W+:EP_W]);
+      x6_sum_reg[2*lane*ES_W+:ES_W] <= widen_ep(
+          x5_product_reg[(4*lane+0)*EP_W+:EP_W]
+      ) + widen_ep(
+          x5_product_reg[(4*lane+1)*EP_W+:EP_W]
+      );
+      x6_sum_reg[(2*lane+1)*ES_W+:ES_W] <= widen_ep(
+          x5_product_reg[(4*lane+2)*EP_W+:EP_W]
+      ) - widen_ep(
+          x5_product_reg[(4*lane+3)*EP_W+:EP_W]
+      );
     end
   end
 
@@ -473,14 +481,14 @@ module ipr_canc_update #(
     end
   endfunction
 
-  reg             x7_valid_reg;
-  reg             x7_first_reg;
-  reg             x7_last_reg;
-  reg             x7_est_pass_reg;
-  reg             x7_hit_reg;
-  reg [   SW-1:0] x7_stream_reg;
-  reg [WS_W-1:0]  x7_sum_i_reg;
-  reg [WS_W-1:0]  x7_sum_q_reg;
+  reg            x7_valid_reg;
+  reg            x7_first_reg;
+  reg            x7_last_reg;
+  reg            x7_est_pass_reg;
+  reg            x7_hit_reg;
+  reg [  SW-1:0] x7_stream_reg;
+  reg [WS_W-1:0] x7_sum_i_reg;
+  reg [WS_W-1:0] x7_sum_q_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -491,25 +499,39 @@ module ipr_canc_update #(
   end
 
   always @(posedge clk) begin
-    x7_first_reg    <= x6_first_reg;
-    x7_last_reg     <= x6_last_reg;
+    x7_first_reg <= x6_first_reg;
+    x7_last_reg <= x6_last_reg;
     x7_est_pass_reg <= x6_est_pass_reg;
-    x7_hit_reg      <= x6_hit_reg;
-    x7_stream_reg   <= x6_stream_reg;
-    x7_sum_i_reg <= widen_es(x6_sum_reg[0*ES_W+:ES_W]) + widen_es(x6_sum_reg[2*ES_W+:ES_W]) +
-        widen_es(x6_sum_reg[4*ES_W+:ES_W]) + widen_es(x6_sum_reg[6*ES_W+:ES_W]);
-    x7_sum_q_reg <= widen_es(x6_sum_reg[1*ES_W+:ES_W]) + widen_es(x6_sum_reg[3*ES_W+:ES_W]) +
-        widen_es(x6_sum_reg[5*ES_W+:ES_W]) + widen_es(x6_sum_reg[7*ES_W+:ES_W]);
+    x7_hit_reg <= x6_hit_reg;
+    x7_stream_reg <= x6_stream_reg;
+    x7_sum_i_reg <= widen_es(
+        x6_sum_reg[0*ES_W+:ES_W]
+    ) + widen_es(
+        x6_sum_reg[2*ES_W+:ES_W]
+    ) + widen_es(
+        x6_sum_reg[4*ES_W+:ES_W]
+    ) + widen_es(
+        x6_sum_reg[6*ES_W+:ES_W]
+    );
+    x7_sum_q_reg <= widen_es(
+        x6_sum_reg[1*ES_W+:ES_W]
+    ) + widen_es(
+        x6_sum_reg[3*ES_W+:ES_W]
+    ) + widen_es(
+        x6_sum_reg[5*ES_W+:ES_W]
+    ) + widen_es(
+        x6_sum_reg[7*ES_W+:ES_W]
+    );
   end
 
   // x8: running correlation of the stream
-  reg             x8_valid_reg;
-  reg             x8_last_reg;
-  reg             x8_est_pass_reg;
-  reg             x8_hit_reg;
-  reg [   SW-1:0] x8_stream_reg;
-  reg [ACC_W-1:0] acc_i_reg;
-  reg [ACC_W-1:0] acc_q_reg;
+  reg              x8_valid_reg;
+  reg              x8_last_reg;
+  reg              x8_est_pass_reg;
+  reg              x8_hit_reg;
+  reg  [   SW-1:0] x8_stream_reg;
+  reg  [ACC_W-1:0] acc_i_reg;
+  reg  [ACC_W-1:0] acc_q_reg;
 
   wire [ACC_W-1:0] sum_i_wide = {{(ACC_W - WS_W) {x7_sum_i_reg[WS_W-1]}}, x7_sum_i_reg};
   wire [ACC_W-1:0] sum_q_wide = {{(ACC_W - WS_W) {x7_sum_q_reg[WS_W-1]}}, x7_sum_q_reg};
@@ -537,8 +559,8 @@ module ipr_canc_update #(
   wire             est_start = x8_valid_reg && x8_last_reg && x8_est_pass_reg;
   wire             est_i_valid;
   wire             est_q_valid;
-  wire [SW:0]      est_i_tag;
-  wire [SW:0]      est_q_tag;
+  wire [     SW:0] est_i_tag;
+  wire [     SW:0] est_q_tag;
   wire [EST_W-1:0] est_i;
   wire [EST_W-1:0] est_q;
 

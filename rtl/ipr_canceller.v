@@ -25,7 +25,7 @@ module ipr_canceller #(
     input  wire [ `IPR_SEL_SLOT_W-1:0] sel_slot,
     input  wire                        sel_hit,
     input  wire [`IPR_ROOT_SLOT_W-1:0] sel_root,
-    input  wire [  `IPR_POS256_W-1:0]  sel_pos,
+    input  wire [   `IPR_POS256_W-1:0] sel_pos,
     input  wire                        sel_last,
 
     // root sequences
@@ -36,7 +36,7 @@ module ipr_canceller #(
     output wire [    `IPR_LCODE_W-1:0] rg_req_lcode,
     input  wire                        rg_valid,
     output wire                        rg_ready,
-    input  wire [        8*RW-1:0]     rg_data,
+    input  wire [            8*RW-1:0] rg_data,
     input  wire                        rg_last,
 
     // store reads, data five clocks after the ports
@@ -90,19 +90,19 @@ module ipr_canceller #(
   localparam S_INIT = 3'd3;
   localparam S_RUN = 3'd4;
 
-  reg  [   2:0] state_reg;
-  reg           sel_done_reg;
-  reg           cf_seen_reg;
-  reg  [TW-1:0] tag_reg;
-  reg           reading_reg;
+  reg [2:0] state_reg;
+  reg sel_done_reg;
+  reg cf_seen_reg;
+  reg [TW-1:0] tag_reg;
+  reg reading_reg;
 
-  wire          sel_take = sel_valid && sel_ready;
+  wire sel_take = sel_valid && sel_ready;
   wire          trigger = (state_reg == S_IDLE) &&
       (sel_done_reg || (sel_take && sel_last)) && (cf_seen_reg || cf_valid);
   // the last write reaches the banks two clocks after the ports
   localparam DONE_DELAY = 3;
-  reg [DONE_DELAY-1:0] done_delay_reg;
-  wire          active = (state_reg == S_INIT) || (state_reg == S_RUN);
+  reg  [DONE_DELAY-1:0] done_delay_reg;
+  wire                  active = (state_reg == S_INIT) || (state_reg == S_RUN);
 
   assign sel_ready = (state_reg == S_IDLE) && !sel_done_reg;
   assign cx_rd_tag = tag_reg;
@@ -130,8 +130,8 @@ module ipr_canceller #(
             end
           end
         end
-        S_TAG: state_reg <= S_HDR;
-        S_HDR: state_reg <= S_INIT;
+        S_TAG:  state_reg <= S_HDR;
+        S_HDR:  state_reg <= S_INIT;
         S_INIT: state_reg <= S_RUN;
         default: begin
           if (done_delay_reg[DONE_DELAY-1]) begin
@@ -162,7 +162,7 @@ module ipr_canceller #(
   reg [             3:0] ifft_log2_reg;
   reg [             3:0] fft_log2_reg;
   reg [             7:0] smask_reg;
-  reg [  `IPR_K_W-1:0]   k_reg;
+  reg [    `IPR_K_W-1:0] k_reg;
   reg                    half_reg;
   reg                    double_reg;
   reg [        8*BW-1:0] bins_reg;
@@ -216,14 +216,14 @@ module ipr_canceller #(
     endcase
   end
 
-  wire [     3:0] fdm_count = 4'd1 << fdm_log2_reg;
-  wire [  FW-1:0] last_fo = fdm_count[FW-1:0] - 1'b1;
-  wire [  FW-1:0] half_fo = fdm_count[FW:1];
-  wire [SEQ_W-1:0] seq_total = {2'b00, fdm_count} * {3'b000, k_reg};
-  wire [  BW-1:0] fft_mask = ({{(BW - 1) {1'b0}}, 1'b1} << fft_log2_reg) - 1'b1;
+  wire    [      3:0] fdm_count = 4'd1 << fdm_log2_reg;
+  wire    [   FW-1:0] last_fo = fdm_count[FW-1:0] - 1'b1;
+  wire    [   FW-1:0] half_fo = fdm_count[FW:1];
+  wire    [SEQ_W-1:0] seq_total = {2'b00, fdm_count} * {3'b000, k_reg};
+  wire    [   BW-1:0] fft_mask = ({{(BW - 1) {1'b0}}, 1'b1} << fft_log2_reg) - 1'b1;
 
-  reg  [  SW-1:0] first_stream;
-  integer         i;
+  reg     [   SW-1:0] first_stream;
+  integer             i;
   always @(*) begin
     first_stream = {SW{1'b0}};
     for (i = 7; i >= 0; i = i - 1) begin
@@ -239,7 +239,7 @@ module ipr_canceller #(
   reg [SEQ_W-1:0] req_count_reg;
 
   assign rg_req_valid = active && (req_count_reg < seq_total);
-  assign rg_req_tag   = tag_reg;
+  assign rg_req_tag = tag_reg;
   // an empty slot asks for root slot 0 so that it takes the same time
   assign rg_req_root  = sel_hit_reg[{req_fo_reg, req_slot_reg}] ?
       sel_root_reg[{req_fo_reg, req_slot_reg}] : {ROOT_W{1'b0}};
@@ -262,22 +262,22 @@ module ipr_canceller #(
   end
 
   // references, written in sequence order and released by their last pass
-  reg  [   FW-1:0] ref_fo_reg;
-  reg  [      1:0] ref_slot_reg;
-  reg  [SEQ_W-1:0] ref_cmd_count_reg;
-  reg  [SEQ_W-1:0] ref_done_reg;
-  reg  [ WORD_W:0] ref_words_reg;
-  reg  [SEQ_W-1:0] rel_seq_reg;
-  reg  [ WORD_W:0] rel_word_reg;
-  reg  [ WORD_W:0] step_limit;
+  reg  [    FW-1:0] ref_fo_reg;
+  reg  [       1:0] ref_slot_reg;
+  reg  [ SEQ_W-1:0] ref_cmd_count_reg;
+  reg  [ SEQ_W-1:0] ref_done_reg;
+  reg  [  WORD_W:0] ref_words_reg;
+  reg  [ SEQ_W-1:0] rel_seq_reg;
+  reg  [  WORD_W:0] rel_word_reg;
+  reg  [  WORD_W:0] step_limit;
 
-  wire             ref_cmd_valid = active && (ref_cmd_count_reg < seq_total);
-  wire             ref_cmd_ready;
-  wire [     1:0]  ref_offset = bins_reg[ref_fo_reg*BW+:2];
-  wire [SEQ_W-1:0] step_seq = ref_cmd_count_reg - 1'b1;
-  wire [SEQ_W-1:0] rel_next = rel_seq_reg + {{(SEQ_W - 2) {1'b0}}, 2'd2};
-  wire             buf_wr_valid;
-  wire             buf_wr_last;
+  wire              ref_cmd_valid = active && (ref_cmd_count_reg < seq_total);
+  wire              ref_cmd_ready;
+  wire [       1:0] ref_offset = bins_reg[ref_fo_reg*BW+:2];
+  wire [ SEQ_W-1:0] step_seq = ref_cmd_count_reg - 1'b1;
+  wire [ SEQ_W-1:0] rel_next = rel_seq_reg + {{(SEQ_W - 2) {1'b0}}, 2'd2};
+  wire              buf_wr_valid;
+  wire              buf_wr_last;
   wire [WORD_W-1:0] buf_wr_word;
   wire [  8*RW-1:0] buf_wr_data;
 
@@ -344,9 +344,9 @@ module ipr_canceller #(
 
   // two references side by side, one byte enable a byte
   wire [      31:0] buf_wr_en = buf_wr_valid ? (ref_done_reg[0] ? {{16{1'b1}}, 16'd0} : {16'd0, {16{1'b1}}}) : 32'd0;
-  wire              buf_rd_en;
+  wire buf_rd_en;
   wire [BUF_AW-1:0] buf_rd_addr;
-  wire [ 16*RW-1:0] buf_rd_data;
+  wire [16*RW-1:0] buf_rd_data;
 
   ipr_ram_dp #(
       .DEPTH(BUF_DEPTH),
@@ -364,18 +364,18 @@ module ipr_canceller #(
   );
 
   // read loop: frequency occasion, pass, stream, word
-  reg  [   FW-1:0] fo_reg;
-  reg  [`IPR_K_W-1:0] pass_reg;
-  reg  [   SW-1:0] stream_reg;
-  reg  [WORD_W-1:0] word_reg;
-  reg  [SEQ_W-1:0] seq_base_reg;
-  reg  [ADDR_W-1:0] base_reg;
-  reg  [   BW-1:0] group_reg;
-  reg  [   SW-1:0] hold_stream_reg;
-  reg              res_side_reg;
-  reg  [      3:0] hold_count_reg;
+  reg [      FW-1:0] fo_reg;
+  reg [`IPR_K_W-1:0] pass_reg;
+  reg [      SW-1:0] stream_reg;
+  reg [  WORD_W-1:0] word_reg;
+  reg [   SEQ_W-1:0] seq_base_reg;
+  reg [  ADDR_W-1:0] base_reg;
+  reg [      BW-1:0] group_reg;
+  reg [      SW-1:0] hold_stream_reg;
+  reg                res_side_reg;
+  reg [         3:0] hold_count_reg;
 
-  reg  [   SW-1:0] next_stream;
+  reg [      SW-1:0] next_stream;
   always @(*) begin
     next_stream = stream_reg;
     for (i = 7; i >= 0; i = i - 1) begin
@@ -385,19 +385,19 @@ module ipr_canceller #(
     end
   end
 
-  wire             last_word = (word_reg == words - 1'b1);
-  wire             last_stream = (next_stream == stream_reg);
-  wire             last_pass = (pass_reg == k_reg);
-  wire             final_fo = (fo_reg == last_fo);
-  wire             sub_pass = (pass_reg != {`IPR_K_W{1'b0}});
-  wire             est_pass = !last_pass;
+  wire last_word = (word_reg == words - 1'b1);
+  wire last_stream = (next_stream == stream_reg);
+  wire last_pass = (pass_reg == k_reg);
+  wire final_fo = (fo_reg == last_fo);
+  wire sub_pass = (pass_reg != {`IPR_K_W{1'b0}});
+  wire est_pass = !last_pass;
   wire [SEQ_W-1:0] est_seq = seq_base_reg + {{(SEQ_W - `IPR_K_W) {1'b0}}, pass_reg};
-  wire [     1:0]  fo_offset = bins_reg[fo_reg*BW+:2];
-  wire             fo_half = double_reg ? (fo_reg >= half_fo) : half_reg;
+  wire [1:0] fo_offset = bins_reg[fo_reg*BW+:2];
+  wire fo_half = double_reg ? (fo_reg >= half_fo) : half_reg;
 
   wire ref_ready = (ref_done_reg > est_seq) ||
       ((ref_done_reg == est_seq) && (ref_words_reg > {1'b0, word_reg}));
-  reg  [7:0] dirty_reg;
+  reg [7:0] dirty_reg;
   wire held = (word_reg == {WORD_W{1'b0}}) && (dirty_reg[stream_reg] ||
       ((stream_reg == hold_stream_reg) && (hold_count_reg != 4'd0)));
   wire rd_go = reading_reg && (!est_pass || ref_ready) && !held;
@@ -470,7 +470,7 @@ module ipr_canceller #(
   end
 
   // lanes that hold elements of the frequency occasion
-  reg [3:0] lanes;
+  reg [ 3:0] lanes;
   reg [12:0] lane_pos;
   always @(*) begin
     for (i = 0; i < 4; i = i + 1) begin
@@ -567,9 +567,9 @@ module ipr_canceller #(
   end
 
   // subtraction, estimate, write back and shift
-  wire [A_W-1:0] a5 = a_reg[ST_LAT*A_W+:A_W];
-  wire [8*RW-1:0] ref_side0 = buf_rd_data[8*RW-1:0];
-  wire [8*RW-1:0] ref_side1 = buf_rd_data[16*RW-1:8*RW];
+  wire [    A_W-1:0] a5 = a_reg[ST_LAT*A_W+:A_W];
+  wire [   8*RW-1:0] ref_side0 = buf_rd_data[8*RW-1:0];
+  wire [   8*RW-1:0] ref_side1 = buf_rd_data[16*RW-1:8*RW];
 
   wire               res_valid;
   wire               res_side;
@@ -619,9 +619,9 @@ module ipr_canceller #(
 
   wire [RES_AW-1:0] res_wr_addr = (res_side ? BUF_DEPTH[RES_AW-1:0] : {RES_AW{1'b0}}) +
       {{(RES_AW - WORD_W) {1'b0}}, res_word};
-  wire              res_rd_en;
+  wire res_rd_en;
   wire [RES_AW-1:0] res_rd_addr;
-  wire [ RES_W-1:0] res_rd_data;
+  wire [RES_W-1:0] res_rd_data;
 
   ipr_ram_dp #(
       .DEPTH(2 * BUF_DEPTH),
@@ -638,29 +638,29 @@ module ipr_canceller #(
   );
 
   // write-back of a stream pass, beside the reads of the next stream
-  wire post = (state_reg == S_RUN) && rd_go && last_word && sub_pass;
+  wire              post = (state_reg == S_RUN) && rd_go && last_word && sub_pass;
 
-  reg              job_valid_reg;
-  reg              job_side_reg;
-  reg              job_half_reg;
-  reg              job_shift_reg;
-  reg              job_final_reg;
-  reg [    SW-1:0] job_stream_reg;
-  reg [    FW-1:0] job_fo_reg;
-  reg [ADDR_W-1:0] job_base_reg;
+  reg               job_valid_reg;
+  reg               job_side_reg;
+  reg               job_half_reg;
+  reg               job_shift_reg;
+  reg               job_final_reg;
+  reg  [    SW-1:0] job_stream_reg;
+  reg  [    FW-1:0] job_fo_reg;
+  reg  [ADDR_W-1:0] job_base_reg;
 
-  reg              eng_active_reg;
-  reg [WORD_W-1:0] eng_word_reg;
-  reg              eng_side_reg;
-  reg              eng_half_reg;
-  reg              eng_shift_reg;
-  reg              eng_final_reg;
-  reg [    SW-1:0] eng_stream_reg;
-  reg [    FW-1:0] eng_fo_reg;
-  reg [ADDR_W-1:0] eng_base_reg;
+  reg               eng_active_reg;
+  reg  [WORD_W-1:0] eng_word_reg;
+  reg               eng_side_reg;
+  reg               eng_half_reg;
+  reg               eng_shift_reg;
+  reg               eng_final_reg;
+  reg  [    SW-1:0] eng_stream_reg;
+  reg  [    FW-1:0] eng_fo_reg;
+  reg  [ADDR_W-1:0] eng_base_reg;
 
-  wire eng_end = eng_active_reg && (eng_word_reg == words - 1'b1);
-  wire eng_start = job_valid_reg && (!eng_active_reg || eng_end);
+  wire              eng_end = eng_active_reg && (eng_word_reg == words - 1'b1);
+  wire              eng_start = job_valid_reg && (!eng_active_reg || eng_end);
 
   always @(posedge clk) begin
     if (!rst_n || !active) begin

@@ -47,12 +47,12 @@ module ipr_canc_chk (
   localparam int DONE_GAP = 3;
 
   // header fields, format of the canceller's read port
-  logic [1:0] h_lcode;
-  logic [1:0] h_fdm_log2;
-  logic [7:0] h_smask;
-  logic [2:0] h_k;
-  logic       h_half;
-  logic       h_double;
+  logic [  1:0] h_lcode;
+  logic [  1:0] h_fdm_log2;
+  logic [  7:0] h_smask;
+  logic [  2:0] h_k;
+  logic         h_half;
+  logic         h_double;
   logic [103:0] h_bins;
 
   int f_count, k_value, s_count, words, len, t_x;
@@ -79,36 +79,65 @@ module ipr_canc_chk (
   endfunction
 
   // hand-shakes held until taken
-  a_req_hold: assert property (@(posedge clk) disable iff (!rst_n)
-      rg_req_valid && !rg_req_ready |=> rg_req_valid && $stable(rg_req_tag) &&
-      $stable(rg_req_root) && $stable(rg_req_lcode))
-    else $error("root request changed before it was taken");
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rg_req_valid && !rg_req_ready |=> rg_req_valid && $stable(
+      rg_req_tag
+  ) && $stable(
+      rg_req_root
+  ) && $stable(
+      rg_req_lcode
+  ))
+  else $error("root request changed before it was taken");
 
-  a_sel_hold: assert property (@(posedge clk) disable iff (!rst_n)
-      sel_valid && !sel_ready |=> sel_valid && $stable(sel_tag) && $stable(sel_fo) &&
-      $stable(sel_slot) && $stable(sel_hit) && $stable(sel_root) && $stable(sel_pos) &&
-      $stable(sel_last))
-    else $error("selection slot changed before it was taken");
+  a_sel_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_valid && !sel_ready |=> sel_valid && $stable(
+      sel_tag
+  ) && $stable(
+      sel_fo
+  ) && $stable(
+      sel_slot
+  ) && $stable(
+      sel_hit
+  ) && $stable(
+      sel_root
+  ) && $stable(
+      sel_pos
+  ) && $stable(
+      sel_last
+  ))
+  else $error("selection slot changed before it was taken");
 
-  a_beat_hold: assert property (@(posedge clk) disable iff (!rst_n)
-      rg_valid && !rg_ready |=> rg_valid && $stable(rg_data) && $stable(rg_last))
-    else $error("root beat changed before it was taken");
+  a_beat_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rg_valid && !rg_ready |=> rg_valid && $stable(
+      rg_data
+  ) && $stable(
+      rg_last
+  ))
+  else $error("root beat changed before it was taken");
 
   // one-port banks
-  a_bank: assert property (@(posedge clk) disable iff (!rst_n)
+  a_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
       !(st_rd_en && (st_wr_en != 4'd0) && st_rd_half == st_wr_half &&
         st_rd_stream == st_wr_stream))
-    else $error("read and write of one bank in one clock, half %0d stream %0d", st_rd_half,
-                st_rd_stream);
+  else
+    $error(
+        "read and write of one bank in one clock, half %0d stream %0d", st_rd_half, st_rd_stream
+    );
 
-  a_store_idle: assert property (@(posedge clk) disable iff (!rst_n)
+  a_store_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
       !active |-> !st_rd_en && st_wr_en == 4'd0 && !rg_req_valid && !sh_valid)
-    else $error("store access or request outside an occasion");
+  else $error("store access or request outside an occasion");
 
-  a_addr_lanes: assert property (@(posedge clk) disable iff (!rst_n)
+  a_addr_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
       st_wr_en != 4'd0 |-> st_wr_addr[9:0] == st_wr_addr[19:10] &&
       st_wr_addr[9:0] == st_wr_addr[29:20] && st_wr_addr[9:0] == st_wr_addr[39:30])
-    else $error("one write with several addresses");
+  else $error("one write with several addresses");
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -126,13 +155,14 @@ module ipr_canc_chk (
       if (sel_valid && sel_ready) begin
         slots_fo.push_back(sel_fo);
         slots_slot.push_back(sel_slot);
-        a_sel_tag: assert (!cf_seen || sel_tag == cx_rd_tag || slots_fo.size() > 1 ||
-                           sel_tag == cf_tag)
+        a_sel_tag :
+        assert (!cf_seen || sel_tag == cx_rd_tag || slots_fo.size() > 1 || sel_tag == cf_tag)
         else $error("selection tag differs from the occasion");
         if (sel_last) sel_done = 1;
       end
       if (cf_valid) begin
-        a_cf_once: assert (!cf_seen && !running)
+        a_cf_once :
+        assert (!cf_seen && !running)
         else $error("second cf pulse before the occasion was taken");
         cf_seen = 1;
       end
@@ -165,14 +195,15 @@ module ipr_canc_chk (
         shifts = 0;
         beats = 0;
         for (int f = 0; f < 8; f++) shift_seen[f] = 8'd0;
-        a_trigger: assert (have_trigger)
+        a_trigger :
+        assert (have_trigger)
         else $error("occasion started before both its cf pulse and its last slot");
-        a_slot_count: assert (slots_fo.size() == f_count * k_value)
-        else $error("%0d selection slots for F = %0d, K = %0d", slots_fo.size(), f_count,
-                    k_value);
+        a_slot_count :
+        assert (slots_fo.size() == f_count * k_value)
+        else $error("%0d selection slots for F = %0d, K = %0d", slots_fo.size(), f_count, k_value);
         for (int i = 0; i < slots_fo.size(); i++) begin
-          a_slot_order: assert (k_value > 0 && slots_fo[i] == i / k_value &&
-                                slots_slot[i] == i % k_value)
+          a_slot_order :
+          assert (k_value > 0 && slots_fo[i] == i / k_value && slots_slot[i] == i % k_value)
           else $error("selection slot %0d is (%0d, %0d)", i, slots_fo[i], slots_slot[i]);
         end
       end
@@ -180,57 +211,72 @@ module ipr_canc_chk (
       // reads and writes inside the occasion's words and half
       if (running && st_rd_en) begin
         reads++;
-        a_rd_range: assert (st_rd_addr < (h_double ? f_count / 2 : f_count) * words)
+        a_rd_range :
+        assert (st_rd_addr < (h_double ? f_count / 2 : f_count) * words)
         else $error("read of word %0d outside the occasion", st_rd_addr);
-        a_rd_half: assert (h_double || st_rd_half == h_half)
+        a_rd_half :
+        assert (h_double || st_rd_half == h_half)
         else $error("read of the other half");
-        a_rd_stream: assert (h_smask[st_rd_stream])
+        a_rd_stream :
+        assert (h_smask[st_rd_stream])
         else $error("read of stream %0d outside the mask", st_rd_stream);
       end
       if (running && st_wr_en != 4'd0) begin
         write_words++;
         last_write_time = now;
-        a_wr_range: assert (st_wr_addr[9:0] < (h_double ? f_count / 2 : f_count) * words)
+        a_wr_range :
+        assert (st_wr_addr[9:0] < (h_double ? f_count / 2 : f_count) * words)
         else $error("write of word %0d outside the occasion", st_wr_addr[9:0]);
-        a_wr_half: assert (h_double || st_wr_half == h_half)
+        a_wr_half :
+        assert (h_double || st_wr_half == h_half)
         else $error("write of the other half");
-        a_wr_stream: assert (h_smask[st_wr_stream])
+        a_wr_stream :
+        assert (h_smask[st_wr_stream])
         else $error("write of stream %0d outside the mask", st_wr_stream);
       end
       if (running && rg_valid && rg_ready) begin
         beats++;
-        a_rg_last: assert (rg_last == (beats % ((len + 3) / 4) == 0))
+        a_rg_last :
+        assert (rg_last == (beats % ((len + 3) / 4) == 0))
         else $error("rg_last on beat %0d of a sequence", beats);
       end
       if (sh_valid) begin
         shifts++;
-        a_sh_once: assert (!shift_seen[sh_fo][sh_stream] && h_smask[sh_stream] &&
-                           sh_fo < f_count)
+        a_sh_once :
+        assert (!shift_seen[sh_fo][sh_stream] && h_smask[sh_stream] && sh_fo < f_count)
         else $error("shift of (%0d, %0d) twice or outside the occasion", sh_fo, sh_stream);
         shift_seen[sh_fo][sh_stream] = 1'b1;
-        a_sh_tag: assert (sh_tag == cx_rd_tag)
+        a_sh_tag :
+        assert (sh_tag == cx_rd_tag)
         else $error("shift with another tag");
       end
 
       // done after the last write and every shift, within T_X
       if (done_valid) begin
-        a_done_running: assert (running)
+        a_done_running :
+        assert (running)
         else $error("done outside an occasion");
-        a_done_reads: assert (reads == f_count * (k_value + 1) * s_count * words)
-        else $error("%0d reads, expected %0d", reads,
-                    f_count * (k_value + 1) * s_count * words);
-        a_done_writes: assert (write_words == expected_writes)
+        a_done_reads :
+        assert (reads == f_count * (k_value + 1) * s_count * words)
+        else $error("%0d reads, expected %0d", reads, f_count * (k_value + 1) * s_count * words);
+        a_done_writes :
+        assert (write_words == expected_writes)
         else $error("%0d written words, expected %0d", write_words, expected_writes);
-        a_done_after_write: assert (now - last_write_time >= DONE_GAP)
+        a_done_after_write :
+        assert (now - last_write_time >= DONE_GAP)
         else $error("done %0d clocks after the last write", now - last_write_time);
-        a_done_shifts: assert (shifts == f_count * s_count)
+        a_done_shifts :
+        assert (shifts == f_count * s_count)
         else $error("%0d shifts before done, expected %0d", shifts, f_count * s_count);
-        a_done_beats: assert (beats == f_count * k_value * ((len + 3) / 4))
-        else $error("%0d root beats taken, expected %0d", beats,
-                    f_count * k_value * ((len + 3) / 4));
-        a_done_tag: assert (done_tag == cx_rd_tag)
+        a_done_beats :
+        assert (beats == f_count * k_value * ((len + 3) / 4))
+        else
+          $error("%0d root beats taken, expected %0d", beats, f_count * k_value * ((len + 3) / 4));
+        a_done_tag :
+        assert (done_tag == cx_rd_tag)
         else $error("done with another tag");
-        a_t_x: assert (now - trigger_time <= t_x)
+        a_t_x :
+        assert (now - trigger_time <= t_x)
         else $error("T_X exceeded: %0d clocks against %0d", now - trigger_time, t_x);
         if (occasions == 0 || now - trigger_time > worst_tx) worst_tx = int'(now - trigger_time);
         if (occasions == 0 || t_x - int'(now - trigger_time) < worst_margin)
