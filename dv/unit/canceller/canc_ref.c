@@ -10,7 +10,7 @@
 #define MAX_STREAM 8
 #define MAX_SLOT 4
 
-enum { KIND_STRONG, KIND_NOISE, KIND_FULL };
+enum { KIND_STRONG, KIND_NOISE, KIND_FULL, KIND_WEAK };
 
 static int slot_hit[MAX_FO][MAX_SLOT];
 static int slot_root[MAX_FO][MAX_SLOT];
@@ -104,14 +104,16 @@ void canc_ref_make(int f, int s, int length, int log2m, int k, int kind, int see
             re[n] = 30000.0 * gauss();
             im[n] = 30000.0 * gauss();
         }
-    } else if (kind == KIND_STRONG) {
+    } else if (kind == KIND_STRONG || kind == KIND_WEAK) {
+        double scale = kind == KIND_WEAK ? 0.01 : 1.0;
+
         for (j = 0; j < k; j++)
             if (slot_hit[f][j])
                 add_slot(length, log2m, slot_root[f][j], slot_pos[f][j],
-                         (8000.0 + 22000.0 * uniform()) / (j + 1), 6.283185307179586 * uniform(), re, im);
+                         scale * (8000.0 + 22000.0 * uniform()) / (j + 1), 6.283185307179586 * uniform(), re, im);
         for (n = 0; n < length; n++) {
-            re[n] += 100.0 * gauss();
-            im[n] += 100.0 * gauss();
+            re[n] += scale * 100.0 * gauss();
+            im[n] += scale * 100.0 * gauss();
         }
     } else {
         /* the first slot's preamble clipped at full scale, a tenth of it negated */

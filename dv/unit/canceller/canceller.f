@@ -1,3 +1,9 @@
 +incdir+rtl
+rtl/ipr_ram_dp.v
+dv/checkers/ipr_ram_dp_chk.sv
+rtl/ipr_rg_table.v
+rtl/ipr_canc_est.v
+rtl/ipr_canc_ref.v
+rtl/ipr_canc_update.v
 rtl/ipr_canceller.v
 dv/unit/canceller/tb_canceller.sv

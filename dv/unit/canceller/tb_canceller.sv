@@ -174,7 +174,7 @@ module canceller_bench;
     checks++;
     if (!ok) begin
       errors++;
-      if (reported < 40) $error("%s", what);
+      if (reported < 200) $error("%s", what);
       reported++;
     end
   endfunction
@@ -425,6 +425,7 @@ module canceller_bench;
   bit rg_pipe_valid[4];
   bit rg_pipe_last[4];
   int root_requests = 0;
+  int root_asked[64];
 
   task automatic root_generator();
     bit stall_issue;
@@ -444,6 +445,7 @@ module canceller_bench;
     end else begin
       if (rg_req_valid && rg_req_ready) begin
         root_requests++;
+        root_asked[rg_req_root]++;
         check(active && cf_seen && !done_seen, $sformatf(
               "root request at clock %0d outside the occasion's cancellation", cycles));
         check(int'(rg_req_tag) == occ_tag && int'(rg_req_lcode) == occ_lcode, $sformatf(
@@ -704,11 +706,16 @@ module canceller_bench;
   endtask
 
   function automatic longint t_x();
+    int n_l = bit_length(occ_length);
     int g_l = (occ_length + 3) / 4;
-    int w_l = occ_words;
-    if (20 + 5 * bit_length(occ_length) > g_l) g_l = 20 + 5 * bit_length(occ_length);
-    return longint'(occ_fo) * (occ_k + 1) * ((g_l > w_l ? g_l : w_l) + (occ_streams - 1) * w_l
-                                             + T_XG) + T_XE;
+    int w_s = occ_words;
+    int g_max;
+    if (20 + 5 * n_l > g_l) g_l = 20 + 5 * n_l;
+    g_max = g_l > w_s ? g_l : w_s;
+    return longint'(24 + 5 * n_l)
+        + longint'(occ_fo) * (g_max + (occ_streams - 1) * w_s + T_XG)
+        + longint'(occ_fo) * occ_k * (g_max + ((occ_streams > 2 ? occ_streams : 2) - 1) * w_s + T_XG)
+        + w_s + T_XE;
   endfunction
 
   longint worst_margin = -1;
@@ -729,6 +736,19 @@ module canceller_bench;
     first_access_cycle = -1;
     foreach (sh_got[f, s]) sh_got[f][s] = 0;
     foreach (wr_last[f, s]) wr_last[f][s] = -1;
+    foreach (root_asked[r]) root_asked[r] = 0;
+  endtask
+
+  // one sequence for each frequency occasion and slot, root slot 0 for an empty slot
+  task automatic check_root_requests();
+    int expected[64];
+    foreach (expected[r]) expected[r] = 0;
+    for (int f = 0; f < occ_fo; f++)
+      for (int j = 0; j < occ_k; j++) expected[slot_hit[f][j] ? slot_root[f][j] : 0]++;
+    foreach (expected[r])
+      check(root_asked[r] == expected[r], $sformatf(
+            "tag %0d: %0d requests of root slot %0d, expected %0d", occ_tag, root_asked[r], r,
+            expected[r]));
   endtask
 
   // one run of the current descriptor; returns the clocks from the later of
@@ -762,6 +782,7 @@ module canceller_bench;
       if (f < occ_fo && ((occ_smask >> s) & 1))
         check(sh_got[f][s] == 1, $sformatf("tag %0d occasion %0d stream %0d: %0d shifts", occ_tag,
                                            f, s, sh_got[f][s]));
+    check_root_requests();
     compare_store();
     span = done_cycle - trigger;
     occasions_run++;
@@ -774,6 +795,7 @@ module canceller_bench;
     longint span_strong;
     longint span_noise;
     string what;
+    int errors_before = errors;
     run_occasion(strong_kind, seed, empty, same_root, pos_mode, span_strong);
     @(negedge clk);
     run_occasion(KIND_NOISE, seed, pick(0, 100), same_root, pos_mode, span_noise);
@@ -788,7 +810,8 @@ module canceller_bench;
         worst_case = $sformatf("%s: %0d of T_X %0d", what, span_strong, t_x());
       end
     end
-    $display("%s: %0d clocks (T_X %0d)", what, span_strong, t_x());
+    $display("%s: %0d clocks (T_X %0d), %0d errors", what, span_strong, t_x(),
+             errors - errors_before);
   endtask
 
   task automatic reset_dut(input int clocks);
