@@ -63,6 +63,7 @@ module canceller_bench;
   localparam int KIND_STRONG = 0;
   localparam int KIND_NOISE = 1;
   localparam int KIND_FULL = 2;
+  localparam int KIND_WEAK = 3;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -252,6 +253,7 @@ module canceller_bench;
   int rg_stall = 0;
   int sel_stall = 0;
   int order_mode = -1;
+  int settle = 8;
 
   // store model
 
@@ -773,7 +775,7 @@ module canceller_bench;
       check(0, $sformatf("tag %0d: no done within %0d clocks of the trigger", occ_tag, limit));
       finish_test();
     end
-    repeat (8) @(negedge clk);
+    repeat (settle) @(negedge clk);
     active = 1'b0;
     check(done_count == 1, $sformatf("tag %0d: %0d done pulses", occ_tag, done_count));
     check(first_access_cycle < 0 || first_access_cycle > cf_cycle, $sformatf(
@@ -856,7 +858,7 @@ module canceller_bench;
     for (int i = 0; i < count; i++) begin
       desc_state = test_seed + 977 * i;
       random_descriptor(i % 16);
-      run_pair(test_seed + i, 25, 20, 3, KIND_STRONG);
+      run_pair(test_seed + i, 25, 20, 3, i % 3 == 2 ? KIND_WEAK : KIND_STRONG);
     end
   endtask
 
@@ -969,6 +971,7 @@ module canceller_bench;
   // occasions one after the other, the next starting one clock after done
   task automatic scenario_back_to_back();
     bit half = 1'b0;
+    settle = 0;
     for (int i = 0; i < 12; i++) begin
       longint span;
       desc_state = test_seed + 31 * i;
@@ -984,6 +987,8 @@ module canceller_bench;
       if (rg_stall == 0 && sel_stall == 0)
         check(span <= t_x(), $sformatf("back to back %0d: %0d clocks, T_X %0d", i, span, t_x()));
     end
+    settle = 8;
+    repeat (settle) @(negedge clk);
   endtask
 
   // the largest T_X of every length
