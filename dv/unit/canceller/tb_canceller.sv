@@ -63,6 +63,7 @@ module canceller_bench;
   localparam int KIND_STRONG = 0;
   localparam int KIND_NOISE = 1;
   localparam int KIND_FULL = 2;
+  localparam int KIND_WEAK = 3;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -174,7 +175,7 @@ module canceller_bench;
     checks++;
     if (!ok) begin
       errors++;
-      if (reported < 40) $error("%s", what);
+      if (reported < 200) $error("%s", what);
       reported++;
     end
   endfunction
@@ -252,6 +253,7 @@ module canceller_bench;
   int rg_stall = 0;
   int sel_stall = 0;
   int order_mode = -1;
+  int settle = 8;
 
   // store model
 
@@ -425,6 +427,7 @@ module canceller_bench;
   bit rg_pipe_valid[4];
   bit rg_pipe_last[4];
   int root_requests = 0;
+  int root_asked[64];
 
   task automatic root_generator();
     bit stall_issue;
@@ -444,6 +447,7 @@ module canceller_bench;
     end else begin
       if (rg_req_valid && rg_req_ready) begin
         root_requests++;
+        root_asked[rg_req_root]++;
         check(active && cf_seen && !done_seen, $sformatf(
               "root request at clock %0d outside the occasion's cancellation", cycles));
         check(int'(rg_req_tag) == occ_tag && int'(rg_req_lcode) == occ_lcode, $sformatf(
@@ -704,11 +708,16 @@ module canceller_bench;
   endtask
 
   function automatic longint t_x();
+    int n_l = bit_length(occ_length);
     int g_l = (occ_length + 3) / 4;
-    int w_l = occ_words;
-    if (20 + 5 * bit_length(occ_length) > g_l) g_l = 20 + 5 * bit_length(occ_length);
-    return longint'(occ_fo) * (occ_k + 1) * ((g_l > w_l ? g_l : w_l) + (occ_streams - 1) * w_l
-                                             + T_XG) + T_XE;
+    int w_s = occ_words;
+    int g_max;
+    if (20 + 5 * n_l > g_l) g_l = 20 + 5 * n_l;
+    g_max = g_l > w_s ? g_l : w_s;
+    return longint'(24 + 5 * n_l)
+        + longint'(occ_fo) * (g_max + (occ_streams - 1) * w_s + T_XG)
+        + longint'(occ_fo) * occ_k * (g_max + ((occ_streams > 2 ? occ_streams : 2) - 1) * w_s + T_XG)
+        + w_s + T_XE;
   endfunction
 
   longint worst_margin = -1;
@@ -729,6 +738,19 @@ module canceller_bench;
     first_access_cycle = -1;
     foreach (sh_got[f, s]) sh_got[f][s] = 0;
     foreach (wr_last[f, s]) wr_last[f][s] = -1;
+    foreach (root_asked[r]) root_asked[r] = 0;
+  endtask
+
+  // one sequence for each frequency occasion and slot, root slot 0 for an empty slot
+  task automatic check_root_requests();
+    int expected[64];
+    foreach (expected[r]) expected[r] = 0;
+    for (int f = 0; f < occ_fo; f++)
+      for (int j = 0; j < occ_k; j++) expected[slot_hit[f][j] ? slot_root[f][j] : 0]++;
+    foreach (expected[r])
+      check(root_asked[r] == expected[r], $sformatf(
+            "tag %0d: %0d requests of root slot %0d, expected %0d", occ_tag, root_asked[r], r,
+            expected[r]));
   endtask
 
   // one run of the current descriptor; returns the clocks from the later of
@@ -753,7 +775,7 @@ module canceller_bench;
       check(0, $sformatf("tag %0d: no done within %0d clocks of the trigger", occ_tag, limit));
       finish_test();
     end
-    repeat (8) @(negedge clk);
+    repeat (settle) @(negedge clk);
     active = 1'b0;
     check(done_count == 1, $sformatf("tag %0d: %0d done pulses", occ_tag, done_count));
     check(first_access_cycle < 0 || first_access_cycle > cf_cycle, $sformatf(
@@ -762,6 +784,7 @@ module canceller_bench;
       if (f < occ_fo && ((occ_smask >> s) & 1))
         check(sh_got[f][s] == 1, $sformatf("tag %0d occasion %0d stream %0d: %0d shifts", occ_tag,
                                            f, s, sh_got[f][s]));
+    check_root_requests();
     compare_store();
     span = done_cycle - trigger;
     occasions_run++;
@@ -774,6 +797,7 @@ module canceller_bench;
     longint span_strong;
     longint span_noise;
     string what;
+    int errors_before = errors;
     run_occasion(strong_kind, seed, empty, same_root, pos_mode, span_strong);
     @(negedge clk);
     run_occasion(KIND_NOISE, seed, pick(0, 100), same_root, pos_mode, span_noise);
@@ -788,7 +812,8 @@ module canceller_bench;
         worst_case = $sformatf("%s: %0d of T_X %0d", what, span_strong, t_x());
       end
     end
-    $display("%s: %0d clocks (T_X %0d)", what, span_strong, t_x());
+    $display("%s: %0d clocks (T_X %0d), %0d errors", what, span_strong, t_x(),
+             errors - errors_before);
   endtask
 
   task automatic reset_dut(input int clocks);
@@ -833,7 +858,7 @@ module canceller_bench;
     for (int i = 0; i < count; i++) begin
       desc_state = test_seed + 977 * i;
       random_descriptor(i % 16);
-      run_pair(test_seed + i, 25, 20, 3, KIND_STRONG);
+      run_pair(test_seed + i, 25, 20, 3, i % 3 == 2 ? KIND_WEAK : KIND_STRONG);
     end
   endtask
 
@@ -946,6 +971,7 @@ module canceller_bench;
   // occasions one after the other, the next starting one clock after done
   task automatic scenario_back_to_back();
     bit half = 1'b0;
+    settle = 0;
     for (int i = 0; i < 12; i++) begin
       longint span;
       desc_state = test_seed + 31 * i;
@@ -961,6 +987,8 @@ module canceller_bench;
       if (rg_stall == 0 && sel_stall == 0)
         check(span <= t_x(), $sformatf("back to back %0d: %0d clocks, T_X %0d", i, span, t_x()));
     end
+    settle = 8;
+    repeat (settle) @(negedge clk);
   endtask
 
   // the largest T_X of every length
