@@ -76,7 +76,7 @@ module ipr_canceller #(
   localparam SEQ_W = SEL_W + 1;
   localparam BUF_DEPTH = 289;
   localparam BUF_AW = 9;
-  // a stream is read again only after its last write and its new estimate
+  // a stream is read again only once its new estimate has been written
   localparam REUSE_GAP = 15;
 
   // selection slots by (frequency occasion, slot)

@@ -196,6 +196,9 @@ after its last write is on the ports, and ``done_valid`` follows the last
 write of the occasion by three clocks, when it has passed the store's two
 request stages.
 
+With ``IPR_MACROS`` the reference buffer takes 12 and the residual buffer
+15 ``fakeregfile_128x64`` macros.
+
 A stream is read again only after the write-back of its previous pass has
 finished, which holds the next pass with one stream for W_S clocks and with
 two streams for one clock. After a pass without writes, a stream is read
