@@ -55,6 +55,7 @@ module ipr_canc_chk (
   logic         h_double;
   logic [103:0] h_bins;
 
+  logic [3:0] occ_tag;
   int f_count, k_value, s_count, words, len, t_x;
   int reads, write_words, shifts, beats, expected_writes;
   longint trigger_time, last_write_time, now;
@@ -156,15 +157,20 @@ module ipr_canc_chk (
         slots_fo.push_back(sel_fo);
         slots_slot.push_back(sel_slot);
         a_sel_tag :
-        assert (!cf_seen || sel_tag == cx_rd_tag || slots_fo.size() > 1 || sel_tag == cf_tag)
-        else $error("selection tag differs from the occasion");
+        assert (!(cf_seen || slots_fo.size() > 1) || sel_tag == occ_tag)
+        else $error("selection tag %0d, occasion tag %0d", sel_tag, occ_tag);
+        occ_tag = sel_tag;
         if (sel_last) sel_done = 1;
       end
       if (cf_valid) begin
         a_cf_once :
         assert (!cf_seen && !running)
         else $error("second cf pulse before the occasion was taken");
+        a_cf_tag :
+        assert (slots_fo.size() == 0 || cf_tag == occ_tag)
+        else $error("cf tag %0d, selection tag %0d", cf_tag, occ_tag);
         cf_seen = 1;
+        occ_tag = cf_tag;
       end
       if (cf_seen && sel_done && !have_trigger) begin
         have_trigger = 1;
