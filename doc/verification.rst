@@ -919,8 +919,8 @@ unknown start state and from all-zero, all-one and five random start states
 of the scan unit in the simulator (``--two-state``), because the first pass
 sets every register that the check reads.
 
-M16 is proven equivalent by eqy under the order of forward beats that the
-correlation path specifies (``dv/mutants/equiv/README.rst``). M13 stays
+M16 left the table when subcarrier extraction took its store half from the
+context, because its line no longer exists. M13 stays
 waived, because no sequential proof of it could be completed: its argument
 follows the timing and bound pipelines and the descriptor state machine, so
 they must all stay unmatched, and then every output partition holds both

@@ -247,17 +247,46 @@ module ipr_top (
   wire [           8*`IPR_ROOT_W-1:0] cr_rg_data;
   wire                                cr_rg_last;
 
-  // canceller ports of the correlation path, idle until the canceller is placed
-  /* verilator lint_off UNUSEDSIGNAL */
+  // canceller
   wire                                cf_valid;
   wire [                      TW-1:0] cf_tag;
+  wire [                      TW-1:0] cx_rd_tag;
+  wire                                cx_rd_en;
+  wire                                cx_rd_half;
+  wire [           `IPR_STREAM_W-1:0] cx_rd_stream;
+  wire [        `IPR_SPEC_ADDR_W-1:0] cx_rd_addr;
   wire [      4*2*`IPR_FFT_OUT_W-1:0] cx_rd_data;
-  wire                                pf_pass;
+  wire [                         3:0] cx_wr_en;
+  wire                                cx_wr_half;
+  wire [           `IPR_STREAM_W-1:0] cx_wr_stream;
+  wire [      4*`IPR_SPEC_ADDR_W-1:0] cx_wr_addr;
+  wire [      4*2*`IPR_FFT_OUT_W-1:0] cx_wr_data;
+  wire                                cx_sh_valid;
+  wire [                      TW-1:0] cx_sh_tag;
+  wire [               `IPR_FO_W-1:0] cx_sh_fo;
+  wire [           `IPR_STREAM_W-1:0] cx_sh_stream;
+  wire [            `IPR_SHIFT_W-1:0] cx_sh_value;
+  wire                                cx_done_valid;
+  wire [                      TW-1:0] cx_done_tag;
+  wire                                cx_rg_req_valid;
   wire                                cx_rg_req_ready;
+  wire [                      TW-1:0] cx_rg_req_tag;
+  wire [        `IPR_ROOT_SLOT_W-1:0] cx_rg_req_root;
+  wire [            `IPR_LCODE_W-1:0] cx_rg_req_lcode;
   wire                                cx_rg_valid;
+  wire                                cx_rg_ready;
   wire [           8*`IPR_ROOT_W-1:0] cx_rg_data;
   wire                                cx_rg_last;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire                                sel_valid;
+  wire                                sel_ready;
+  wire [                      TW-1:0] sel_tag;
+  wire [               `IPR_FO_W-1:0] sel_fo;
+  wire [         `IPR_SEL_SLOT_W-1:0] sel_slot;
+  wire                                sel_hit;
+  wire [        `IPR_ROOT_SLOT_W-1:0] sel_root;
+  wire [           `IPR_POS256_W-1:0] sel_pos;
+  wire                                sel_last;
+  wire                                pf_pass;
 
   // profiles
   wire                                pf_valid;
@@ -534,7 +563,7 @@ module ipr_top (
       .det_rd_tag    (det_rd_tag),
       .det_rd_hdr    (det_rd_hdr),
       .det_rd_ax     (det_rd_ax),
-      .cx_rd_tag     ({TW{1'b0}}),
+      .cx_rd_tag     (cx_rd_tag),
       .cx_rd_hdr     (cx_rd_hdr),
       .rt_rd_en      (rt_rd_en),
       .rt_rd_addr    (rt_rd_addr),
@@ -683,23 +712,23 @@ module ipr_top (
       .cr_rd_hdr    (corr_hdr),
       .cf_valid     (cf_valid),
       .cf_tag       (cf_tag),
-      .cx_sh_valid  (1'b0),
-      .cx_sh_tag    ({TW{1'b0}}),
-      .cx_sh_fo     ({`IPR_FO_W{1'b0}}),
-      .cx_sh_stream ({`IPR_STREAM_W{1'b0}}),
-      .cx_sh_value  ({`IPR_SHIFT_W{1'b0}}),
-      .cx_done_valid(1'b0),
-      .cx_done_tag  ({TW{1'b0}}),
-      .cx_rd_en     (1'b0),
-      .cx_rd_half   (1'b0),
-      .cx_rd_stream ({`IPR_STREAM_W{1'b0}}),
-      .cx_rd_addr   ({`IPR_SPEC_ADDR_W{1'b0}}),
+      .cx_sh_valid  (cx_sh_valid),
+      .cx_sh_tag    (cx_sh_tag),
+      .cx_sh_fo     (cx_sh_fo),
+      .cx_sh_stream (cx_sh_stream),
+      .cx_sh_value  (cx_sh_value),
+      .cx_done_valid(cx_done_valid),
+      .cx_done_tag  (cx_done_tag),
+      .cx_rd_en     (cx_rd_en),
+      .cx_rd_half   (cx_rd_half),
+      .cx_rd_stream (cx_rd_stream),
+      .cx_rd_addr   (cx_rd_addr),
       .cx_rd_data   (cx_rd_data),
-      .cx_wr_en     (4'd0),
-      .cx_wr_half   (1'b0),
-      .cx_wr_stream ({`IPR_STREAM_W{1'b0}}),
-      .cx_wr_addr   ({4 * `IPR_SPEC_ADDR_W{1'b0}}),
-      .cx_wr_data   ({8 * `IPR_FFT_OUT_W{1'b0}}),
+      .cx_wr_en     (cx_wr_en),
+      .cx_wr_half   (cx_wr_half),
+      .cx_wr_stream (cx_wr_stream),
+      .cx_wr_addr   (cx_wr_addr),
+      .cx_wr_data   (cx_wr_data),
       .rg_req_valid (cr_rg_req_valid),
       .rg_req_ready (cr_rg_req_ready),
       .rg_req_tag   (cr_rg_req_tag),
@@ -738,13 +767,13 @@ module ipr_top (
       .cr_ready    (cr_rg_ready),
       .cr_data     (cr_rg_data),
       .cr_last     (cr_rg_last),
-      .cx_req_valid(1'b0),
+      .cx_req_valid(cx_rg_req_valid),
       .cx_req_ready(cx_rg_req_ready),
-      .cx_req_tag  ({TW{1'b0}}),
-      .cx_req_root ({`IPR_ROOT_SLOT_W{1'b0}}),
-      .cx_req_lcode({`IPR_LCODE_W{1'b0}}),
+      .cx_req_tag  (cx_rg_req_tag),
+      .cx_req_root (cx_rg_req_root),
+      .cx_req_lcode(cx_rg_req_lcode),
       .cx_valid    (cx_rg_valid),
-      .cx_ready    (1'b0),
+      .cx_ready    (cx_rg_ready),
       .cx_data     (cx_rg_data),
       .cx_last     (cx_rg_last),
       .rg_req_valid(rg_req_valid),
@@ -756,6 +785,50 @@ module ipr_top (
       .rg_ready    (rg_ready),
       .rg_data     (rg_data),
       .rg_last     (rg_last)
+  );
+
+  ipr_canceller u_canceller (
+      .clk         (clk),
+      .rst_n       (core_rst_n),
+      .cx_rd_tag   (cx_rd_tag),
+      .cx_rd_hdr   (cx_rd_hdr),
+      .cf_valid    (cf_valid),
+      .cf_tag      (cf_tag),
+      .sel_valid   (sel_valid),
+      .sel_ready   (sel_ready),
+      .sel_tag     (sel_tag),
+      .sel_fo      (sel_fo),
+      .sel_slot    (sel_slot),
+      .sel_hit     (sel_hit),
+      .sel_root    (sel_root),
+      .sel_pos     (sel_pos),
+      .sel_last    (sel_last),
+      .rg_req_valid(cx_rg_req_valid),
+      .rg_req_ready(cx_rg_req_ready),
+      .rg_req_tag  (cx_rg_req_tag),
+      .rg_req_root (cx_rg_req_root),
+      .rg_req_lcode(cx_rg_req_lcode),
+      .rg_valid    (cx_rg_valid),
+      .rg_ready    (cx_rg_ready),
+      .rg_data     (cx_rg_data),
+      .rg_last     (cx_rg_last),
+      .st_rd_en    (cx_rd_en),
+      .st_rd_half  (cx_rd_half),
+      .st_rd_stream(cx_rd_stream),
+      .st_rd_addr  (cx_rd_addr),
+      .st_rd_data  (cx_rd_data),
+      .st_wr_en    (cx_wr_en),
+      .st_wr_half  (cx_wr_half),
+      .st_wr_stream(cx_wr_stream),
+      .st_wr_addr  (cx_wr_addr),
+      .st_wr_data  (cx_wr_data),
+      .sh_valid    (cx_sh_valid),
+      .sh_tag      (cx_sh_tag),
+      .sh_fo       (cx_sh_fo),
+      .sh_stream   (cx_sh_stream),
+      .sh_value    (cx_sh_value),
+      .done_valid  (cx_done_valid),
+      .done_tag    (cx_done_tag)
   );
 
   ipr_root_gen u_root_gen (

@@ -9,5 +9,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ipr_top.v" -match "*'bx_idle'*"
 // each read port takes only its reader's fields of the kept header
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ipr_ctx_table.v" -match "*function variable*'kept'*"
 
-// the canceller's header port has no reader until the canceller is placed
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ipr_top.v" -match "*'cx_rd_hdr'*"
