@@ -33,6 +33,7 @@ rtl/ipr_det_records.v
 rtl/ipr_det_result.v
 rtl/ipr_det_scan.v
 rtl/ipr_det_sequencer.v
+rtl/ipr_det_sic.v
 rtl/ipr_det_window.v
 rtl/ipr_detector.v
 rtl/ipr_div_iter.v

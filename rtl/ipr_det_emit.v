@@ -12,6 +12,8 @@ module ipr_det_emit (
     input  wire [       `IPR_FO_W-1:0] open_fo,
     input  wire [     `IPR_NPRE_W-1:0] open_npre,
     input  wire [      `IPR_EXP_W-1:0] open_exp,
+    input  wire [        `IPR_K_W-1:0] open_k,
+    input  wire                        open_pass,
     input  wire                        noise_valid,
     input  wire [                 2:0] noise_seq,
     input  wire                        noise_first,
@@ -28,6 +30,10 @@ module ipr_det_emit (
     input  wire [    `IPR_DELAY_W-1:0] res_delay,
     input  wire [    `IPR_POWER_W-1:0] res_power,
     input  wire [      `IPR_EXP_W-1:0] res_exp,
+    input  wire                        res_cand,
+    input  wire [`IPR_ROOT_SLOT_W-1:0] res_root,
+    input  wire [ `IPR_PROF_BIN_W-1:0] res_bin,
+    input  wire [   `IPR_POS256_W-1:0] res_pos,
     output wire [                 2:0] emit_seq,
     output wire                        dr_valid,
     output wire [      `IPR_TAG_W-1:0] dr_tag,
@@ -36,11 +42,21 @@ module ipr_det_emit (
     output wire                        dr_detect,
     output wire [    `IPR_DELAY_W-1:0] dr_delay,
     output wire [    `IPR_POWER_W-1:0] dr_power,
+    output wire [        `IPR_K_W-1:0] dr_k,
+    output wire                        dr_pass,
+    output wire                        dr_cand,
+    output wire [`IPR_ROOT_SLOT_W-1:0] dr_root,
+    output wire [ `IPR_PROF_BIN_W-1:0] dr_bin,
+    output wire [   `IPR_POS256_W-1:0] dr_pos,
+    output wire [     `IPR_PROF_W-1:0] dr_raw_power,
+    output wire [      `IPR_EXP_W-1:0] dr_raw_exp,
     output wire                        dr_fo_valid,
     output wire [      `IPR_TAG_W-1:0] dr_fo_tag,
     output wire [       `IPR_FO_W-1:0] dr_fo_index,
     output wire [    `IPR_POWER_W-1:0] dr_noise,
     output wire [      `IPR_EXP_W-1:0] dr_exp,
+    output wire [        `IPR_K_W-1:0] dr_fo_k,
+    output wire                        dr_fo_pass,
     output wire                        dr_occ_done,
     output wire [      `IPR_TAG_W-1:0] dr_occ_tag
 );
@@ -52,6 +68,10 @@ module ipr_det_emit (
   localparam NPRE = 64;
   localparam NRING = 8;
   localparam STORE_W = DW + PW + EW;
+  localparam RW = `IPR_ROOT_SLOT_W;
+  localparam BW = `IPR_PROF_BIN_W;
+  localparam XW = `IPR_POS256_W;
+  localparam SIDE_W = 1 + RW + BW + XW;
 
   // frequency occasions in flight: the exponent is final once the last profile is accepted
   reg [NRING-1:0] open_reg;
@@ -62,6 +82,8 @@ module ipr_det_emit (
   reg [`IPR_FO_W-1:0] fo_reg[0:NRING-1];
   reg [`IPR_NPRE_W-1:0] npre_reg[0:NRING-1];
   reg [EW-1:0] exp_reg[0:NRING-1];
+  reg [`IPR_K_W-1:0] k_reg[0:NRING-1];
+  reg pass_reg[0:NRING-1];
   reg [`IPR_NOISE_W-1:0] noise_reg[0:NRING-1];
   reg [`IPR_NPRE_W-1:0] bound_reg[0:NRING-1];
   reg [NPRE-1:0] written_reg[0:1];
@@ -136,6 +158,8 @@ module ipr_det_emit (
         tag_reg[open_seq]   <= open_tag;
         fo_reg[open_seq]    <= open_fo;
         npre_reg[open_seq]  <= open_npre;
+        k_reg[open_seq]     <= open_k;
+        pass_reg[open_seq]  <= open_pass;
         bound_reg[open_seq] <= 7'd0;
       end
       occ_last_reg[open_seq] <= open_last;
@@ -231,6 +255,7 @@ module ipr_det_emit (
   // exponent on the way out. A bank can be written and read in one clock,
   // and at 4,096 bits a bank it stays in registers, which allow both.
   wire [STORE_W-1:0] store_rd_data[0:1];
+  wire [SIDE_W-1:0] side_rd_data[0:1];
   reg store_bank_reg;
 
   genvar bank;
@@ -247,6 +272,20 @@ module ipr_det_emit (
           .rd_en  (emit_issue && (seq_reg[0] == bank)),
           .rd_addr(ptr_reg[5:0]),
           .rd_data(store_rd_data[bank])
+      );
+
+      // what the selection needs beside the entry
+      ipr_ram_dp #(
+          .DEPTH(NPRE),
+          .WIDTH(SIDE_W)
+      ) u_side (
+          .clk    (clk),
+          .wr_en  (res_valid && res_write && (res_seq[0] == bank)),
+          .wr_addr(res_index),
+          .wr_data({res_cand, res_root, res_bin, res_pos}),
+          .rd_en  (emit_issue && (seq_reg[0] == bank)),
+          .rd_addr(ptr_reg[5:0]),
+          .rd_data(side_rd_data[bank])
       );
     end
   endgenerate
@@ -267,12 +306,25 @@ module ipr_det_emit (
   reg [`IPR_FO_W-1:0] line_fo_reg;
   reg [`IPR_NOISE_W-1:0] line_noise_reg;
   reg [EW-1:0] line_exp_reg;
+  reg [`IPR_K_W-1:0] o1_k_reg;
+  reg o1_pass_reg;
+  reg [`IPR_K_W-1:0] o2_k_reg;
+  reg o2_pass_reg;
+  reg o2_cand_reg;
+  reg [RW-1:0] o2_root_reg;
+  reg [BW-1:0] o2_bin_reg;
+  reg [XW-1:0] o2_pos_reg;
+  reg [PW-1:0] o2_raw_power_reg;
+  reg [EW-1:0] o2_raw_exp_reg;
+  reg [`IPR_K_W-1:0] line_k_reg;
+  reg line_pass_reg;
 
   wire [STORE_W-1:0] o1_word = store_rd_data[store_bank_reg];
   wire o1_detect = o1_written_reg && o1_detected_reg;
   wire [DW-1:0] o1_delay = o1_word[PW+EW+:DW];
   wire [PW-1:0] o1_power = o1_word[EW+:PW];
   wire [EW-1:0] o1_exp = o1_word[EW-1:0];
+  wire [SIDE_W-1:0] o1_side = side_rd_data[store_bank_reg];
   wire [EW:0] o1_shift = {o1_fo_exp_reg[EW-1], o1_fo_exp_reg} - {o1_exp[EW-1], o1_exp};
 
   always @(posedge clk) begin
@@ -299,11 +351,23 @@ module ipr_det_emit (
     o2_power_reg    <= (!o1_detect || o1_shift >= 9'd32) ? {PW{1'b0}} : o1_power >> o1_shift;
     o2_tag_reg      <= o1_tag_reg;
     o2_fo_reg       <= o1_fo_reg;
+    o1_k_reg        <= k_reg[seq_reg];
+    o1_pass_reg     <= pass_reg[seq_reg];
+    o2_k_reg        <= o1_k_reg;
+    o2_pass_reg     <= o1_pass_reg;
+    o2_cand_reg     <= o1_detect && o1_side[SIDE_W-1];
+    o2_root_reg     <= o1_side[BW+XW+:RW];
+    o2_bin_reg      <= o1_side[XW+:BW];
+    o2_pos_reg      <= o1_side[XW-1:0];
+    o2_raw_power_reg <= o1_power;
+    o2_raw_exp_reg  <= o1_exp;
     if (line_issue) begin
       line_tag_reg   <= tag_reg[seq_reg];
       line_fo_reg    <= fo_reg[seq_reg];
       line_noise_reg <= noise_reg[seq_reg];
       line_exp_reg   <= exp_reg[seq_reg];
+      line_k_reg     <= k_reg[seq_reg];
+      line_pass_reg  <= pass_reg[seq_reg];
     end
   end
 
@@ -315,11 +379,21 @@ module ipr_det_emit (
   assign dr_detect   = o2_detect_reg;
   assign dr_delay    = o2_delay_reg;
   assign dr_power    = o2_power_reg;
+  assign dr_k        = o2_k_reg;
+  assign dr_pass     = o2_pass_reg;
+  assign dr_cand     = o2_cand_reg;
+  assign dr_root     = o2_root_reg;
+  assign dr_bin      = o2_bin_reg;
+  assign dr_pos      = o2_pos_reg;
+  assign dr_raw_power = o2_raw_power_reg;
+  assign dr_raw_exp  = o2_raw_exp_reg;
   assign dr_fo_valid = fo_valid_reg;
   assign dr_fo_tag   = line_tag_reg;
   assign dr_fo_index = line_fo_reg;
   assign dr_noise    = line_noise_reg;
   assign dr_exp      = line_exp_reg;
+  assign dr_fo_k     = line_k_reg;
+  assign dr_fo_pass  = line_pass_reg;
   assign dr_occ_done = occ_done_reg;
   assign dr_occ_tag  = line_tag_reg;
 

@@ -11,6 +11,7 @@ module ipr_det_peak (
     input  wire [      `IPR_WIN_W-1:0] peak_finder,
     input  wire [      `IPR_WIN_W-1:0] peak_holder,
     input  wire [     `IPR_T256_W-1:0] peak_t256,
+    input  wire [   `IPR_POS256_W-1:0] peak_pos,
     output wire                        collected,
     input  wire                        start,
     input  wire                        parity,
@@ -18,6 +19,14 @@ module ipr_det_peak (
     input  wire [    `IPR_LCODE_W-1:0] lcode,
     input  wire [ `IPR_FFT_LOG2_W-1:0] log2n,
     input  wire [    `IPR_LEVEL_W-1:0] beta_level,
+    input  wire                        skirt,
+    input  wire [`IPR_ROOT_SLOT_W-1:0] root,
+    input  wire [      `IPR_EXP_W-1:0] exp,
+    input  wire [    `IPR_K_MAX-1:0] canc_hit,
+    input  wire [`IPR_K_MAX*`IPR_ROOT_SLOT_W-1:0] canc_root,
+    input  wire [`IPR_K_MAX*`IPR_PROF_BIN_W-1:0] canc_bin,
+    input  wire [`IPR_K_MAX*`IPR_PROF_W-1:0] canc_power,
+    input  wire [`IPR_K_MAX*`IPR_EXP_W-1:0] canc_exp,
     output wire                        ready,
     output wire                        done,
     input  wire                        best_rd_en,
@@ -25,7 +34,10 @@ module ipr_det_peak (
     input  wire [`IPR_PRE_INDEX_W-1:0] best_rd_index,
     output wire                        best_rd_detect,
     output wire [     `IPR_PROF_W-1:0] best_rd_power,
-    output wire [     `IPR_T256_W-1:0] best_rd_t256
+    output wire [     `IPR_T256_W-1:0] best_rd_t256,
+    output wire [      `IPR_WIN_W-1:0] best_rd_finder,
+    output wire [ `IPR_PROF_BIN_W-1:0] best_rd_bin,
+    output wire [   `IPR_POS256_W-1:0] best_rd_pos
 );
 
   localparam PW = `IPR_PROF_W;
@@ -33,6 +45,10 @@ module ipr_det_peak (
   localparam BEST_W = PW + `IPR_WIN_W + `IPR_T256_W;
   localparam NSET = 4;
   localparam NPRE = 64;
+  localparam NC = `IPR_K_MAX;
+  localparam EW = `IPR_EXP_W;
+  localparam BW = `IPR_PROF_BIN_W;
+  localparam XW = `IPR_POS256_W;
   // The window stage of a profile writes its tokens while the mask of the
   // profile two back reads its own, so tokens and masking sets have three banks.
   // The sets are declared four deep so that no two-bit index passes the end,
@@ -116,9 +132,10 @@ module ipr_det_peak (
   // the tokens of all windows wait here for the mask, found or not, and the
   // mask reads every one of them. The mask then takes one cycle a window
   // whatever the data, and the threshold is applied on the way out.
-  wire [REC_W:0] stored_word;
+  wire [XW+REC_W:0] stored_word;
   wire [REC_W-1:0] stored = stored_word[REC_W-1:0];
   wire stored_found = stored_word[REC_W];
+  wire [XW-1:0] stored_pos = stored_word[REC_W+1+:XW];
   reg running_reg;
   reg [`IPR_WIN_W-1:0] read_reg;
   reg [`IPR_WIN_W-1:0] total_reg;
@@ -169,6 +186,71 @@ module ipr_det_peak (
     end
   end
 
+  // cancelled peaks of the profile, brought to its exponent a cycle after
+  // take and kept by token bank, because the tokens of the previous profile
+  // are still in the mask stages when the next profile is taken
+  reg canc_load_reg;
+  reg [1:0] canc_bank_reg;
+  reg [NC-1:0] canc_take_reg;
+  reg [BW-1:0] canc_take_bin_reg[0:NC-1];
+  reg [PW-1:0] canc_raw_reg[0:NC-1];
+  reg [EW:0] canc_shift_reg[0:NC-1];
+  reg [NC-1:0] canc_valid_reg[0:NSLOT-1];
+  reg [BW-1:0] canc_bin_reg[0:NSLOT-1][0:NC-1];
+  reg [PW-1:0] canc_level_reg[0:NSLOT-1][0:NC-1];
+  reg [PW+31:0] canc_up[0:NC-1];
+  reg [EW:0] canc_down[0:NC-1];
+  reg [PW-1:0] canc_level[0:NC-1];
+
+  always @(*) begin
+    for (slot = 0; slot < NC; slot = slot + 1) begin
+      canc_up[slot] = {32'd0, canc_raw_reg[slot]} << canc_shift_reg[slot][4:0];
+      canc_down[slot] = -canc_shift_reg[slot];
+      if (!canc_shift_reg[slot][EW]) begin
+        canc_level[slot] = (canc_raw_reg[slot] != {PW{1'b0}} &&
+            (canc_shift_reg[slot] >= 9'd32 || canc_up[slot][PW+31:PW] != 32'd0)) ?
+            {PW{1'b1}} : canc_up[slot][PW-1:0];
+      end else begin
+        canc_level[slot] = (canc_down[slot] >= 9'd32) ? {PW{1'b0}} :
+            canc_raw_reg[slot] >> canc_down[slot][4:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      canc_load_reg <= 1'b0;
+      for (depth = 0; depth < NSLOT; depth = depth + 1) begin
+        canc_valid_reg[depth] <= {NC{1'b0}};
+      end
+    end else begin
+      canc_load_reg <= take;
+      if (canc_load_reg) begin
+        canc_valid_reg[canc_bank_reg] <= canc_take_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      canc_bank_reg <= mask_bank_reg;
+    end
+    for (slot = 0; slot < NC; slot = slot + 1) begin
+      if (take) begin
+        canc_take_reg[slot] <= skirt && canc_hit[slot] &&
+            (canc_root[slot*`IPR_ROOT_SLOT_W+:`IPR_ROOT_SLOT_W] == root);
+        canc_take_bin_reg[slot] <= canc_bin[slot*BW+:BW];
+        canc_raw_reg[slot] <= canc_power[slot*PW+:PW];
+        canc_shift_reg[slot] <= {canc_exp[slot*EW+EW-1], canc_exp[slot*EW+:EW]} -
+            {exp[EW-1], exp};
+      end
+      if (canc_load_reg) begin
+        canc_bin_reg[canc_bank_reg][slot]   <= canc_take_bin_reg[slot];
+        canc_level_reg[canc_bank_reg][slot] <= canc_level[slot];
+      end
+    end
+  end
+
   always @(*) begin
     case (lcode_reg)
       `IPR_L_139: length_reg = 11'd139;
@@ -179,7 +261,7 @@ module ipr_det_peak (
   end
 
   // the window stage writes one bank while the mask reads another
-  wire [REC_W:0] token_rd_data[0:NBANK-1];
+  wire [XW+REC_W:0] token_rd_data[0:NBANK-1];
   reg [1:0] token_bank_reg;
 
   always @(posedge clk) begin
@@ -196,14 +278,14 @@ module ipr_det_peak (
 
       ipr_ram_sp #(
           .DEPTH(256),
-          .WIDTH(REC_W + 1),
+          .WIDTH(XW + REC_W + 1),
           .SHAPE("256x128")
       ) u_tokens (
           .clk  (clk),
           .en   (token_write || token_read),
           .we   (token_write),
           .addr (token_write ? token_index : read_reg),
-          .wdata({peak_found, peak_power, peak_bin, peak_finder, peak_holder, peak_t256}),
+          .wdata({peak_pos, peak_found, peak_power, peak_bin, peak_finder, peak_holder, peak_t256}),
           .rdata(token_rd_data[bank])
       );
     end
@@ -325,11 +407,79 @@ module ipr_det_peak (
     end
   end
 
+  // skirt of the cancelled peaks, stage for stage beside the members
+  reg [11:0] c1_diff_reg[0:NC-1];
+  reg [NC-1:0] c1_valid_reg;
+  reg [11:0] c2_dist_reg[0:NC-1];
+  reg [NC-1:0] c2_valid_reg;
+  reg [22:0] c3_lag_reg[0:NC-1];
+  reg [NC-1:0] c3_valid_reg;
+  reg [`IPR_MASK_LEVEL_W-1:0] c4_level_reg[0:NC-1];
+  reg [NC-1:0] c4_zero_reg;
+  reg [NC-1:0] c4_valid_reg;
+  reg [31:0] c5_low_reg[0:NC-1];
+  reg [31:0] c5_high_reg[0:NC-1];
+  reg [NC-1:0] c5_zero_reg;
+  reg [NC-1:0] c5_valid_reg;
+  reg [32:0] c6_limit_reg[0:NC-1];
+  reg [NC-1:0] c6_zero_reg;
+  reg [NC-1:0] c6_valid_reg;
+  reg [22:0] skirt_distance[0:NC-1];
+  wire [`IPR_MASK_LEVEL_W-1:0] skirt_value[0:NC-1];
+  reg [XW-1:0] pos_reg[1:8];
+
+  always @(*) begin
+    for (slot = 0; slot < NC; slot = slot + 1) begin
+      skirt_distance[slot] = c3_lag_reg[slot] >> log2n_reg;
+    end
+  end
+
+  generate
+    for (member = 0; member < NC; member = member + 1) begin : g_skirt
+      ipr_det_mask_rom u_skirt (
+          .distance(skirt_distance[member][10:0]),
+          .value   (skirt_value[member])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    pos_reg[1] <= stored_pos;
+    for (depth = 2; depth <= 8; depth = depth + 1) begin
+      pos_reg[depth] <= pos_reg[depth-1];
+    end
+    c1_valid_reg <= canc_valid_reg[p1];
+    c2_valid_reg <= c1_valid_reg;
+    c3_valid_reg <= c2_valid_reg;
+    c4_valid_reg <= c3_valid_reg;
+    c5_valid_reg <= c4_valid_reg;
+    c6_valid_reg <= c5_valid_reg;
+    c5_zero_reg  <= c4_zero_reg;
+    c6_zero_reg  <= c5_zero_reg;
+    for (slot = 0; slot < NC; slot = slot + 1) begin
+      c1_diff_reg[slot] <= (m_bin >= canc_bin_reg[p1][slot]) ?
+          {1'b0, m_bin - canc_bin_reg[p1][slot]} : {1'b0, canc_bin_reg[p1][slot] - m_bin};
+      c2_dist_reg[slot] <= (size - c1_diff_reg[slot] < c1_diff_reg[slot]) ?
+          size - c1_diff_reg[slot] : c1_diff_reg[slot];
+      c3_lag_reg[slot] <= c2_dist_reg[slot] * length_reg;
+      c4_level_reg[slot] <= (skirt_distance[slot][22:11] != 12'd0) ? 16'd0 : skirt_value[slot];
+      c4_zero_reg[slot] <= (skirt_distance[slot] == 23'd0);
+      c5_low_reg[slot] <= canc_level_reg[p5][slot][15:0] * c4_level_reg[slot];
+      c5_high_reg[slot] <= canc_level_reg[p5][slot][31:16] * c4_level_reg[slot];
+      c6_limit_reg[slot] <= {1'b0, c5_high_reg[slot]} + {17'd0, c5_low_reg[slot][31:16]};
+    end
+  end
+
   // stage 7: leakage decision
   reg [NSET-1:0] masked;
+  reg [NC-1:0] skirted;
   always @(*) begin
     for (slot = 0; slot < NSET; slot = slot + 1) begin
       masked[slot] = m6_above_reg[slot] && ({1'b0, m6_rec_reg[REC_W-1-:PW]} < m6_limit_reg[slot]);
+    end
+    for (slot = 0; slot < NC; slot = slot + 1) begin
+      skirted[slot] = c6_valid_reg[slot] &&
+          (c6_zero_reg[slot] || ({1'b0, m6_rec_reg[REC_W-1-:PW]} < c6_limit_reg[slot]));
     end
   end
 
@@ -337,7 +487,7 @@ module ipr_det_peak (
   reg [REC_W-1:0] k_rec_reg;
   always @(posedge clk) begin
     k_valid_reg <= token_reg[6][T_VALID] && token_reg[6][T_FOUND] && !token_reg[6][T_EMPTY] &&
-        (masked == {NSET{1'b0}}) && rst_n;
+        (masked == {NSET{1'b0}}) && (skirted == {NC{1'b0}}) && rst_n;
     k_rec_reg <= m6_rec_reg;
   end
 
@@ -405,8 +555,29 @@ module ipr_det_peak (
     last_finder_reg <= w_finder;
   end
 
-  // the result pass reads the other parity while a mask is running
+  // the result pass reads the other parity while a mask is running. The bin
+  // and position are kept apart because the mask never reads them.
   reg best_detect_reg;
+  wire [BW+XW-1:0] place_data[0:1];
+  wire [BW-1:0] w_bin = w_rec_reg[REC_W-PW-1-:BW];
+
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_place
+      ipr_ram_dp #(
+          .DEPTH(NPRE),
+          .WIDTH(BW + XW)
+      ) u_place (
+          .clk    (clk),
+          .wr_en  (w_wins && (w_parity == bank)),
+          .wr_addr(w_pre),
+          .wr_data({w_bin, pos_reg[8]}),
+          .rd_en  (best_rd_en && best_rd_parity == bank),
+          .rd_addr(best_rd_index),
+          .rd_data(place_data[bank])
+      );
+    end
+  endgenerate
+
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_best
       wire mask_read = k_valid_reg && (k_parity == bank);
@@ -440,6 +611,9 @@ module ipr_det_peak (
   assign best_rd_detect = best_detect_reg;
   assign best_rd_power = best_data[best_rd_parity_reg][BEST_W-1-:PW];
   assign best_rd_t256 = best_data[best_rd_parity_reg][20:0];
+  assign best_rd_finder = best_data[best_rd_parity_reg][21+:8];
+  assign best_rd_bin = place_data[best_rd_parity_reg][XW+:BW];
+  assign best_rd_pos = place_data[best_rd_parity_reg][XW-1:0];
 
   wire unused_ok = &{1'b0, w_rec_reg, w_holder[1:0], k_holder[1:0], k_power, k_finder,
                      m1_rec_reg[0], stored[REC_W-PW-20:0]};

@@ -13,6 +13,7 @@ module ipr_det_records (
     input  wire [        `IPR_EXP_W-1:0] pf_exp,
     input  wire [   `IPR_PROF_SUM_W-1:0] pf_sum,
     input  wire                          pf_last,
+    input  wire                          pf_pass,
     output wire [        `IPR_TAG_W-1:0] ctx_rd_tag,
     input  wire [         `IPR_CX_W-1:0] ctx_rd_hdr,
     input  wire [         `IPR_AX_W-1:0] ctx_rd_ax,
@@ -25,6 +26,8 @@ module ipr_det_records (
     output wire [         `IPR_FO_W-1:0] open_fo,
     output wire [       `IPR_NPRE_W-1:0] open_npre,
     output wire [        `IPR_EXP_W-1:0] open_exp,
+    output wire [          `IPR_K_W-1:0] open_k,
+    output wire                          open_pass,
     input  wire                          prep_start,
     input  wire [                   2:0] prep_index,
     input  wire [                   1:0] prep_set,
@@ -65,6 +68,10 @@ module ipr_det_records (
     output wire [      `IPR_LCODE_W-1:0] mask_lcode,
     output wire [   `IPR_FFT_LOG2_W-1:0] mask_log2n,
     output wire [      `IPR_LEVEL_W-1:0] mask_beta_level,
+    output wire                          mask_skirt,
+    output wire [         `IPR_FO_W-1:0] mask_fo,
+    output wire [  `IPR_ROOT_SLOT_W-1:0] mask_root,
+    output wire [        `IPR_EXP_W-1:0] mask_exp,
     input  wire [                   2:0] result_index,
     output wire [       `IPR_NPRE_W-1:0] result_pre_first,
     output wire [       `IPR_NPRE_W-1:0] result_pre_count,
@@ -72,6 +79,8 @@ module ipr_det_records (
     output wire [   `IPR_FFT_LOG2_W-1:0] result_fft_log2,
     output wire [   `IPR_FFT_LOG2_W-1:0] result_log2n,
     output wire [                   2:0] result_fo_seq,
+    output wire [  `IPR_ROOT_SLOT_W-1:0] result_root,
+    output wire [`IPR_GAMMA_LEVEL_W-1:0] result_gamma_level,
     input  wire [                   2:0] output_index,
     output wire [                   2:0] output_fo_seq,
     output wire                          output_fo_end,
@@ -106,6 +115,10 @@ module ipr_det_records (
   reg [`IPR_PROF_W-1:0] rec_mean[0:NREC-1];
   reg [`IPR_LEVEL_W-1:0] rec_alpha_level[0:NREC-1];
   reg [`IPR_LEVEL_W-1:0] rec_beta_level[0:NREC-1];
+  reg rec_pass[0:NREC-1];
+  reg [`IPR_K_W-1:0] rec_k[0:NREC-1];
+  reg [`IPR_GAMMA_W-1:0] rec_gamma[0:NREC-1];
+  reg [`IPR_GAMMA_LEVEL_W-1:0] rec_gamma_level[0:NREC-1];
 
   reg ctx_valid_reg;
   reg [2:0] ctx_index_reg;
@@ -145,6 +158,7 @@ module ipr_det_records (
       rec_exp[accept_index]   <= pf_exp;
       rec_sum[accept_index]   <= pf_sum;
       rec_last[accept_index]  <= pf_last;
+      rec_pass[accept_index]  <= pf_pass;
     end
     if (ctx_valid_reg) begin
       rec_lcode[ctx_index_reg]    <= ctx_rd_hdr[`IPR_CX_LCODE];
@@ -152,6 +166,8 @@ module ipr_det_records (
       rec_fft_log2[ctx_index_reg] <= ctx_rd_hdr[`IPR_CX_FFT_LOG2];
       rec_npre[ctx_index_reg]     <= ctx_rd_hdr[`IPR_CX_NPRE];
       rec_beta[ctx_index_reg]     <= ctx_rd_ax[`IPR_AX_BETA];
+      rec_gamma[ctx_index_reg]    <= ctx_rd_ax[`IPR_AX_GAMMA];
+      rec_k[ctx_index_reg]        <= ctx_rd_hdr[`IPR_CX_K];
       rec_fo_seq[ctx_index_reg]   <= fo_seq_reg;
       rec_fo_first[ctx_index_reg] <= !fo_open_reg;
       rec_fo_end[ctx_index_reg]   <= ctx_end;
@@ -209,6 +225,8 @@ module ipr_det_records (
   reg [`IPR_NOISE_W-1:0] noise_reg;
   reg [31:0] beta_low_reg;
   reg [31:0] beta_high_reg;
+  reg [39:0] gamma_low_reg;
+  reg [39:0] gamma_high_reg;
   wire div_busy;
   wire div_done;
   wire [`IPR_NOISE_W-1:0] div_quotient;
@@ -231,8 +249,11 @@ module ipr_det_records (
     end
     beta_low_reg  <= rec_beta[noise_index_reg] * noise_reg[15:0];
     beta_high_reg <= rec_beta[noise_index_reg] * noise_reg[31:16];
+    gamma_low_reg <= rec_gamma[noise_index_reg] * noise_reg[15:0];
+    gamma_high_reg <= rec_gamma[noise_index_reg] * noise_reg[31:16];
     if (level_step_reg[2]) begin
       rec_beta_level[noise_index_reg] <= {beta_high_reg, 8'd0} + {16'd0, beta_low_reg[31:8]};
+      rec_gamma_level[noise_index_reg] <= {gamma_high_reg, 8'd0} + {16'd0, gamma_low_reg[39:8]};
     end
   end
 
@@ -261,6 +282,8 @@ module ipr_det_records (
   assign open_fo          = rec_fo[ctx_index_reg];
   assign open_npre        = ctx_rd_hdr[`IPR_CX_NPRE];
   assign open_exp         = rec_exp[ctx_index_reg];
+  assign open_k           = ctx_rd_hdr[`IPR_CX_K];
+  assign open_pass        = rec_pass[ctx_index_reg];
 
   assign prep_tag         = rec_tag[prep_index];
   assign prep_root        = rec_root[prep_index];
@@ -291,6 +314,10 @@ module ipr_det_records (
   assign mask_lcode       = rec_lcode[mask_index];
   assign mask_log2n       = rec_log2n[mask_index];
   assign mask_beta_level  = rec_beta_level[mask_index];
+  assign mask_skirt       = rec_pass[mask_index] && (rec_k[mask_index] != {`IPR_K_W{1'b0}});
+  assign mask_fo          = rec_fo[mask_index];
+  assign mask_root        = rec_root[mask_index];
+  assign mask_exp         = rec_exp[mask_index];
 
   assign result_pre_first = rec_pre_first[result_index];
   assign result_pre_count = rec_pre_count[result_index];
@@ -298,12 +325,15 @@ module ipr_det_records (
   assign result_fft_log2  = rec_fft_log2[result_index];
   assign result_log2n     = rec_log2n[result_index];
   assign result_fo_seq    = rec_fo_seq[result_index];
+  assign result_root      = rec_root[result_index];
+  assign result_gamma_level = rec_gamma_level[result_index];
 
   assign output_fo_seq    = rec_fo_seq[output_index];
   assign output_fo_end    = rec_fo_end[output_index];
   assign output_exp       = rec_exp[output_index];
 
   wire unused_ok = &{1'b0, mean_full[47:32], div_busy, alpha_low_reg[7:0], beta_low_reg[7:0],
+                     gamma_low_reg[7:0],
                      ctx_rd_hdr, ctx_rd_ax};
 
 endmodule

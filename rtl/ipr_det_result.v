@@ -10,6 +10,8 @@ module ipr_det_result (
     input  wire [      `IPR_DEC_W-1:0] dec,
     input  wire [ `IPR_FFT_LOG2_W-1:0] fft_log2,
     input  wire [ `IPR_FFT_LOG2_W-1:0] log2n,
+    input  wire [`IPR_ROOT_SLOT_W-1:0] root,
+    input  wire [`IPR_GAMMA_LEVEL_W-1:0] gamma_level,
     output wire                        ready,
     output wire                        best_rd_en,
     output wire                        best_rd_parity,
@@ -17,13 +19,20 @@ module ipr_det_result (
     input  wire                        best_rd_detect,
     input  wire [     `IPR_PROF_W-1:0] best_rd_power,
     input  wire [     `IPR_T256_W-1:0] best_rd_t256,
+    input  wire [      `IPR_WIN_W-1:0] best_rd_finder,
+    input  wire [ `IPR_PROF_BIN_W-1:0] best_rd_bin,
+    input  wire [   `IPR_POS256_W-1:0] best_rd_pos,
     output wire                        res_valid,
     output wire                        res_last,
     output wire                        res_write,
     output wire [`IPR_PRE_INDEX_W-1:0] res_index,
     output wire                        res_detect,
     output wire [    `IPR_DELAY_W-1:0] res_delay,
-    output wire [    `IPR_POWER_W-1:0] res_power
+    output wire [    `IPR_POWER_W-1:0] res_power,
+    output wire                        res_cand,
+    output wire [`IPR_ROOT_SLOT_W-1:0] res_root,
+    output wire [ `IPR_PROF_BIN_W-1:0] res_bin,
+    output wire [   `IPR_POS256_W-1:0] res_pos
 );
 
   localparam PW = `IPR_PROF_W;
@@ -36,6 +45,8 @@ module ipr_det_result (
   reg [`IPR_DEC_W-1:0] dec_reg;
   reg [`IPR_FFT_LOG2_W-1:0] fft_log2_reg;
   reg [`IPR_FFT_LOG2_W-1:0] log2n_reg;
+  reg [`IPR_ROOT_SLOT_W-1:0] root_reg;
+  reg [`IPR_GAMMA_LEVEL_W-1:0] gamma_reg;
 
   // one preamble a clock, an empty profile sends one token that writes nothing
   wire take = start && !running_reg;
@@ -64,6 +75,8 @@ module ipr_det_result (
       dec_reg      <= dec;
       fft_log2_reg <= fft_log2;
       log2n_reg    <= log2n;
+      root_reg     <= root;
+      gamma_reg    <= gamma_level;
     end
   end
 
@@ -75,6 +88,8 @@ module ipr_det_result (
   reg [`IPR_DEC_W-1:0] r0_dec_reg;
   reg [`IPR_FFT_LOG2_W-1:0] r0_fft_log2_reg;
   reg [`IPR_FFT_LOG2_W-1:0] r0_log2n_reg;
+  reg [`IPR_ROOT_SLOT_W-1:0] r0_root_reg;
+  reg [`IPR_GAMMA_LEVEL_W-1:0] r0_gamma_reg;
   wire [`IPR_NPRE_W-1:0] store_index = first_reg + count_reg;
 
   always @(posedge clk) begin
@@ -85,6 +100,8 @@ module ipr_det_result (
     r0_dec_reg      <= dec_reg;
     r0_fft_log2_reg <= fft_log2_reg;
     r0_log2n_reg    <= log2n_reg;
+    r0_root_reg     <= root_reg;
+    r0_gamma_reg    <= gamma_reg;
   end
 
   // delay in 1/16 sample: scale by D first
@@ -97,6 +114,11 @@ module ipr_det_result (
   reg [24:0] r1_scaled_reg;
   reg [`IPR_FFT_LOG2_W-1:0] r1_fft_log2_reg;
   reg [`IPR_FFT_LOG2_W-1:0] r1_log2n_reg;
+  reg r1_cand_reg;
+  reg [`IPR_ROOT_SLOT_W-1:0] r1_root_reg;
+  reg [`IPR_PROF_BIN_W-1:0] r1_bin_reg;
+  reg [`IPR_POS256_W-1:0] r1_pos_reg;
+  wire [`IPR_POS256_W-1:0] pos_mask = ~({`IPR_POS256_W{1'b1}} << ({1'b0, r0_log2n_reg} + 5'd8));
   wire [24:0] t256_wide = {4'd0, best_rd_t256};
   wire [24:0] t256_triple = t256_wide + {t256_wide[23:0], 1'b0};
 
@@ -109,6 +131,11 @@ module ipr_det_result (
     r1_power_reg    <= best_rd_power;
     r1_fft_log2_reg <= r0_fft_log2_reg;
     r1_log2n_reg    <= r0_log2n_reg;
+    r1_cand_reg     <= best_rd_detect && (best_rd_finder[1:0] == 2'd0) &&
+        ({16'd0, best_rd_power} >= r0_gamma_reg);
+    r1_root_reg     <= r0_root_reg;
+    r1_bin_reg      <= best_rd_bin;
+    r1_pos_reg      <= best_rd_pos & pos_mask;
     case (r0_dec_reg)
       `IPR_DEC_1: r1_scaled_reg <= t256_wide;
       `IPR_DEC_2: r1_scaled_reg <= {t256_wide[23:0], 1'b0};
@@ -131,6 +158,10 @@ module ipr_det_result (
   reg r2_detect_reg;
   reg [PW-1:0] r2_power_reg;
   reg [`IPR_DELAY_W-1:0] r2_delay_reg;
+  reg r2_cand_reg;
+  reg [`IPR_ROOT_SLOT_W-1:0] r2_root_reg;
+  reg [`IPR_PROF_BIN_W-1:0] r2_bin_reg;
+  reg [`IPR_POS256_W-1:0] r2_pos_reg;
 
   always @(posedge clk) begin
     r2_valid_reg  <= r1_valid_reg && rst_n;
@@ -139,6 +170,10 @@ module ipr_det_result (
     r2_index_reg  <= r1_index_reg;
     r2_detect_reg <= r1_detect_reg;
     r2_power_reg  <= r1_detect_reg ? r1_power_reg : {PW{1'b0}};
+    r2_cand_reg   <= r1_cand_reg;
+    r2_root_reg   <= r1_root_reg;
+    r2_bin_reg    <= r1_bin_reg;
+    r2_pos_reg    <= r1_pos_reg;
     if (!r1_detect_reg) begin
       r2_delay_reg <= {`IPR_DELAY_W{1'b0}};
     end else begin
@@ -157,7 +192,12 @@ module ipr_det_result (
   assign res_detect     = r2_detect_reg;
   assign res_delay      = r2_delay_reg;
   assign res_power      = r2_power_reg;
+  assign res_cand       = r2_cand_reg;
+  assign res_root       = r2_root_reg;
+  assign res_bin        = r2_bin_reg;
+  assign res_pos        = r2_pos_reg;
 
-  wire unused_ok = &{1'b0, delay_up[47:`IPR_DELAY_W], delay_down[25:`IPR_DELAY_W], store_index[6]};
+  wire unused_ok = &{1'b0, delay_up[47:`IPR_DELAY_W], delay_down[25:`IPR_DELAY_W], store_index[6],
+                     best_rd_finder[7:2]};
 
 endmodule

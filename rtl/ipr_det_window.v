@@ -39,7 +39,8 @@ module ipr_det_window #(
     output wire [`IPR_PROF_BIN_W-1:0] peak_bin,
     output wire [     `IPR_WIN_W-1:0] peak_finder,
     output wire [     `IPR_WIN_W-1:0] peak_holder,
-    output wire [    `IPR_T256_W-1:0] peak_t256
+    output wire [    `IPR_T256_W-1:0] peak_t256,
+    output wire [  `IPR_POS256_W-1:0] peak_pos
 );
 
   localparam PW = `IPR_PROF_W;
@@ -531,6 +532,7 @@ module ipr_det_window #(
   reg [PW-1:0] r_power_reg;
   reg [21:0] r_rel_reg;
   reg r_wrap_reg;
+  reg [`IPR_POS256_W-1:0] r_pos_reg;
 
   always @(posedge clk) begin
     r_valid_reg <= b_valid_reg && rst_n;
@@ -540,6 +542,7 @@ module ipr_det_window #(
     r_power_reg <= b_power_reg;
     r_rel_reg   <= b_x256_reg - {1'b0, b_pos};
     r_wrap_reg  <= (b_bin_reg < b_start);
+    r_pos_reg   <= b_x256_reg[`IPR_POS256_W-1:0];
   end
 
   wire [`IPR_T256_W-1:0] r_len = r_ctx_reg[10+:21];
@@ -551,6 +554,7 @@ module ipr_det_window #(
   reg [PW-1:0] e_power_reg;
   reg [21:0] e_rel_reg;
   reg [`IPR_T256_W-1:0] e_len_reg;
+  reg [`IPR_POS256_W-1:0] e_pos_reg;
 
   always @(posedge clk) begin
     e_valid_reg <= r_valid_reg && rst_n;
@@ -560,6 +564,7 @@ module ipr_det_window #(
     e_power_reg <= r_power_reg;
     e_rel_reg   <= r_rel_reg + (r_wrap_reg ? wrap_add : 22'd0);
     e_len_reg   <= r_len;
+    e_pos_reg   <= r_pos_reg;
   end
 
   wire [21:0] e_moved = e_rel_reg - {1'b0, e_len_reg};
@@ -576,6 +581,7 @@ module ipr_det_window #(
   reg [`IPR_WIN_W-1:0] o_finder_reg;
   reg [`IPR_WIN_W-1:0] o_holder_reg;
   reg [`IPR_T256_W-1:0] o_t256_reg;
+  reg [`IPR_POS256_W-1:0] o_pos_reg;
 
   always @(posedge clk) begin
     o_valid_reg  <= e_valid_reg && rst_n;
@@ -585,6 +591,7 @@ module ipr_det_window #(
     o_finder_reg <= e_id;
     o_holder_reg <= e_move ? e_target : e_id;
     o_t256_reg   <= e_delay[21] ? 21'd0 : e_delay[20:0];
+    o_pos_reg    <= e_pos_reg;
   end
 
   assign ready = !running_reg &&
@@ -598,6 +605,7 @@ module ipr_det_window #(
   assign peak_finder = o_finder_reg;
   assign peak_holder = o_holder_reg;
   assign peak_t256 = o_t256_reg;
+  assign peak_pos = o_pos_reg;
 
   wire unused_ok = &{1'b0, list_shifted[10:2], best_shifted[10:2], num_scaled[PW+2:16],
       den_scaled[PW+2:16], rounded_sum[9], rounded_sum[0], b_ctx_reg, r_ctx_reg, e_ctx_reg};

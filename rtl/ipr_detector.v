@@ -15,6 +15,7 @@ module ipr_detector #(
     input  wire [      `IPR_EXP_W-1:0] pf_exp,
     input  wire [ `IPR_PROF_SUM_W-1:0] pf_sum,
     input  wire                        pf_last,
+    input  wire                        pf_pass,
     output wire                        pf_done,
     output wire                        pb_rd_en,
     output wire [  `IPR_PB_ADDR_W-1:0] pb_rd_addr,
@@ -25,11 +26,21 @@ module ipr_detector #(
     output wire                        pt_rd_en,
     output wire [  `IPR_PT_ADDR_W-1:0] pt_rd_addr,
     input  wire [       `IPR_PT_W-1:0] pt_rd_data,
+    output wire                        sel_valid,
+    input  wire                        sel_ready,
+    output wire [      `IPR_TAG_W-1:0] sel_tag,
+    output wire [       `IPR_FO_W-1:0] sel_fo,
+    output wire [ `IPR_SEL_SLOT_W-1:0] sel_slot,
+    output wire                        sel_hit,
+    output wire [`IPR_ROOT_SLOT_W-1:0] sel_root,
+    output wire [   `IPR_POS256_W-1:0] sel_pos,
+    output wire                        sel_last,
     output wire                        dr_valid,
     output wire [      `IPR_TAG_W-1:0] dr_tag,
     output wire [       `IPR_FO_W-1:0] dr_fo,
     output wire [`IPR_PRE_INDEX_W-1:0] dr_pre,
     output wire                        dr_detect,
+    output wire                        dr_cancel,
     output wire [    `IPR_DELAY_W-1:0] dr_delay,
     output wire [    `IPR_POWER_W-1:0] dr_power,
     output wire                        dr_fo_valid,
@@ -37,6 +48,8 @@ module ipr_detector #(
     output wire [       `IPR_FO_W-1:0] dr_fo_index,
     output wire [    `IPR_POWER_W-1:0] dr_noise,
     output wire [      `IPR_EXP_W-1:0] dr_exp,
+    output wire [    `IPR_POWER_W-1:0] dr_noise1,
+    output wire [      `IPR_EXP_W-1:0] dr_exp1,
     output wire                        dr_occ_done,
     output wire [      `IPR_TAG_W-1:0] dr_occ_tag
 );
@@ -144,6 +157,14 @@ module ipr_detector #(
   wire [`IPR_FO_W-1:0] open_fo;
   wire [`IPR_NPRE_W-1:0] open_npre;
   wire [`IPR_EXP_W-1:0] open_exp;
+  wire [`IPR_K_W-1:0] open_k;
+  wire open_pass;
+  wire mask_skirt;
+  wire [`IPR_FO_W-1:0] mask_fo;
+  wire [`IPR_ROOT_SLOT_W-1:0] mask_root;
+  wire [`IPR_EXP_W-1:0] mask_exp;
+  wire [`IPR_ROOT_SLOT_W-1:0] result_root;
+  wire [`IPR_GAMMA_LEVEL_W-1:0] result_gamma_level;
   wire [`IPR_NPRE_W-1:0] prep_count;
   wire [`IPR_WIN_W-1:0] prep_windows;
   wire [`IPR_TAG_W-1:0] prep_tag;
@@ -193,6 +214,7 @@ module ipr_detector #(
       .pf_exp          (pf_exp),
       .pf_sum          (pf_sum),
       .pf_last         (pf_last),
+      .pf_pass         (pf_pass),
       .ctx_rd_tag      (ctx_rd_tag),
       .ctx_rd_hdr      (ctx_rd_hdr),
       .ctx_rd_ax       (ctx_rd_ax),
@@ -205,6 +227,8 @@ module ipr_detector #(
       .open_fo         (open_fo),
       .open_npre       (open_npre),
       .open_exp        (open_exp),
+      .open_k          (open_k),
+      .open_pass       (open_pass),
       .prep_start      (prep_start),
       .prep_index      (prep_index),
       .prep_set        (prep_set),
@@ -245,6 +269,10 @@ module ipr_detector #(
       .mask_lcode      (mask_lcode),
       .mask_log2n      (mask_log2n),
       .mask_beta_level (mask_beta_level),
+      .mask_skirt      (mask_skirt),
+      .mask_fo         (mask_fo),
+      .mask_root       (mask_root),
+      .mask_exp        (mask_exp),
       .result_index    (result_index),
       .result_pre_first(result_pre_first),
       .result_pre_count(result_pre_count),
@@ -252,6 +280,8 @@ module ipr_detector #(
       .result_fft_log2 (result_fft_log2),
       .result_log2n    (result_log2n),
       .result_fo_seq   (result_fo_seq),
+      .result_root     (result_root),
+      .result_gamma_level(result_gamma_level),
       .output_index    (output_index),
       .output_fo_seq   (output_fo_seq),
       .output_fo_end   (output_fo_end),
@@ -412,6 +442,7 @@ module ipr_detector #(
   wire [`IPR_WIN_W-1:0] peak_finder;
   wire [`IPR_WIN_W-1:0] peak_holder;
   wire [`IPR_T256_W-1:0] peak_t256;
+  wire [`IPR_POS256_W-1:0] peak_pos;
   ipr_det_window #(
       .PIECE_W(PIECE_W),
       .LIST_W (LIST_W)
@@ -451,7 +482,8 @@ module ipr_detector #(
       .peak_bin         (peak_bin),
       .peak_finder      (peak_finder),
       .peak_holder      (peak_holder),
-      .peak_t256        (peak_t256)
+      .peak_t256        (peak_t256),
+      .peak_pos         (peak_pos)
   );
 
   // leakage mask and the strongest kept peak of each preamble
@@ -461,6 +493,14 @@ module ipr_detector #(
   wire best_rd_detect;
   wire [PW-1:0] best_rd_power;
   wire [`IPR_T256_W-1:0] best_rd_t256;
+  wire [`IPR_WIN_W-1:0] best_rd_finder;
+  wire [`IPR_PROF_BIN_W-1:0] best_rd_bin;
+  wire [`IPR_POS256_W-1:0] best_rd_pos;
+  wire [`IPR_K_MAX-1:0] canc_hit;
+  wire [`IPR_K_MAX*`IPR_ROOT_SLOT_W-1:0] canc_root;
+  wire [`IPR_K_MAX*`IPR_PROF_BIN_W-1:0] canc_bin;
+  wire [`IPR_K_MAX*`IPR_PROF_W-1:0] canc_power;
+  wire [`IPR_K_MAX*`IPR_EXP_W-1:0] canc_exp;
   ipr_det_peak u_peak (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -472,6 +512,7 @@ module ipr_detector #(
       .peak_finder   (peak_finder),
       .peak_holder   (peak_holder),
       .peak_t256     (peak_t256),
+      .peak_pos      (peak_pos),
       .collected     (collected),
       .start         (mask_start),
       .parity        (mask_parity),
@@ -479,6 +520,14 @@ module ipr_detector #(
       .lcode         (mask_lcode),
       .log2n         (mask_log2n),
       .beta_level    (mask_beta_level),
+      .skirt         (mask_skirt),
+      .root          (mask_root),
+      .exp           (mask_exp),
+      .canc_hit      (canc_hit),
+      .canc_root     (canc_root),
+      .canc_bin      (canc_bin),
+      .canc_power    (canc_power),
+      .canc_exp      (canc_exp),
       .ready         (mask_ready),
       .done          (mask_done),
       .best_rd_en    (best_rd_en),
@@ -486,7 +535,10 @@ module ipr_detector #(
       .best_rd_index (best_rd_index),
       .best_rd_detect(best_rd_detect),
       .best_rd_power (best_rd_power),
-      .best_rd_t256  (best_rd_t256)
+      .best_rd_t256  (best_rd_t256),
+      .best_rd_finder(best_rd_finder),
+      .best_rd_bin   (best_rd_bin),
+      .best_rd_pos   (best_rd_pos)
   );
 
   // decisions and delays, into the result store of the frequency occasion
@@ -495,6 +547,10 @@ module ipr_detector #(
   wire res_detect;
   wire [`IPR_DELAY_W-1:0] res_delay;
   wire [`IPR_POWER_W-1:0] res_power;
+  wire res_cand;
+  wire [`IPR_ROOT_SLOT_W-1:0] res_root;
+  wire [`IPR_PROF_BIN_W-1:0] res_bin;
+  wire [`IPR_POS256_W-1:0] res_pos;
   ipr_det_result u_result (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -505,6 +561,8 @@ module ipr_detector #(
       .dec           (result_dec),
       .fft_log2      (result_fft_log2),
       .log2n         (result_log2n),
+      .root          (result_root),
+      .gamma_level   (result_gamma_level),
       .ready         (result_ready),
       .best_rd_en    (best_rd_en),
       .best_rd_parity(best_rd_parity),
@@ -512,50 +570,158 @@ module ipr_detector #(
       .best_rd_detect(best_rd_detect),
       .best_rd_power (best_rd_power),
       .best_rd_t256  (best_rd_t256),
+      .best_rd_finder(best_rd_finder),
+      .best_rd_bin   (best_rd_bin),
+      .best_rd_pos   (best_rd_pos),
       .res_valid     (res_valid),
       .res_last      (res_last),
       .res_write     (res_write),
       .res_index     (res_index),
       .res_detect    (res_detect),
       .res_delay     (res_delay),
-      .res_power     (res_power)
+      .res_power     (res_power),
+      .res_cand      (res_cand),
+      .res_root      (res_root),
+      .res_bin       (res_bin),
+      .res_pos       (res_pos)
   );
 
-  // frequency occasion lines
+  // frequency occasion lines, held back for the merge when the occasion is searched twice
+  wire e_valid;
+  wire [`IPR_TAG_W-1:0] e_tag;
+  wire [`IPR_FO_W-1:0] e_fo;
+  wire [`IPR_PRE_INDEX_W-1:0] e_pre;
+  wire e_detect;
+  wire [`IPR_DELAY_W-1:0] e_delay;
+  wire [`IPR_POWER_W-1:0] e_power;
+  wire [`IPR_K_W-1:0] e_k;
+  wire e_pass;
+  wire e_cand;
+  wire [`IPR_ROOT_SLOT_W-1:0] e_root;
+  wire [`IPR_PROF_BIN_W-1:0] e_bin;
+  wire [`IPR_POS256_W-1:0] e_pos;
+  wire [PW-1:0] e_raw_power;
+  wire [`IPR_EXP_W-1:0] e_raw_exp;
+  wire e_fo_valid;
+  wire [`IPR_TAG_W-1:0] e_fo_tag;
+  wire [`IPR_FO_W-1:0] e_fo_index;
+  wire [`IPR_POWER_W-1:0] e_noise;
+  wire [`IPR_EXP_W-1:0] e_exp;
+  wire [`IPR_K_W-1:0] e_fo_k;
+  wire e_fo_pass;
+  wire e_occ_done;
+  wire [`IPR_TAG_W-1:0] e_occ_tag;
+
   ipr_det_emit u_emit (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .open_valid  (ctx_valid),
+      .open_seq    (fo_seq),
+      .open_first  (open_first),
+      .open_end    (open_end),
+      .open_last   (open_last),
+      .open_tag    (open_tag),
+      .open_fo     (open_fo),
+      .open_npre   (open_npre),
+      .open_exp    (open_exp),
+      .open_k      (open_k),
+      .open_pass   (open_pass),
+      .noise_valid (noise_valid),
+      .noise_seq   (noise_fo_seq),
+      .noise_first (noise_fo_first),
+      .noise_end   (noise_fo_end),
+      .noise_value (noise_value),
+      .noise_exp   (noise_exp),
+      .res_valid   (res_valid),
+      .res_last    (res_last),
+      .res_write   (res_write),
+      .res_seq     (output_fo_seq),
+      .res_end     (output_fo_end),
+      .res_index   (res_index),
+      .res_detect  (res_detect),
+      .res_delay   (res_delay),
+      .res_power   (res_power),
+      .res_exp     (output_exp),
+      .res_cand    (res_cand),
+      .res_root    (res_root),
+      .res_bin     (res_bin),
+      .res_pos     (res_pos),
+      .emit_seq    (emit_seq),
+      .dr_valid    (e_valid),
+      .dr_tag      (e_tag),
+      .dr_fo       (e_fo),
+      .dr_pre      (e_pre),
+      .dr_detect   (e_detect),
+      .dr_delay    (e_delay),
+      .dr_power    (e_power),
+      .dr_k        (e_k),
+      .dr_pass     (e_pass),
+      .dr_cand     (e_cand),
+      .dr_root     (e_root),
+      .dr_bin      (e_bin),
+      .dr_pos      (e_pos),
+      .dr_raw_power(e_raw_power),
+      .dr_raw_exp  (e_raw_exp),
+      .dr_fo_valid (e_fo_valid),
+      .dr_fo_tag   (e_fo_tag),
+      .dr_fo_index (e_fo_index),
+      .dr_noise    (e_noise),
+      .dr_exp      (e_exp),
+      .dr_fo_k     (e_fo_k),
+      .dr_fo_pass  (e_fo_pass),
+      .dr_occ_done (e_occ_done),
+      .dr_occ_tag  (e_occ_tag)
+  );
+
+  // selection, cancelled peaks and merge
+  ipr_det_sic u_sic (
       .clk        (clk),
       .rst_n      (rst_n),
-      .open_valid (ctx_valid),
-      .open_seq   (fo_seq),
-      .open_first (open_first),
-      .open_end   (open_end),
-      .open_last  (open_last),
-      .open_tag   (open_tag),
-      .open_fo    (open_fo),
-      .open_npre  (open_npre),
-      .open_exp   (open_exp),
-      .noise_valid(noise_valid),
-      .noise_seq  (noise_fo_seq),
-      .noise_first(noise_fo_first),
-      .noise_end  (noise_fo_end),
-      .noise_value(noise_value),
-      .noise_exp  (noise_exp),
-      .res_valid  (res_valid),
-      .res_last   (res_last),
-      .res_write  (res_write),
-      .res_seq    (output_fo_seq),
-      .res_end    (output_fo_end),
-      .res_index  (res_index),
-      .res_detect (res_detect),
-      .res_delay  (res_delay),
-      .res_power  (res_power),
-      .res_exp    (output_exp),
-      .emit_seq   (emit_seq),
+      .e_valid    (e_valid),
+      .e_tag      (e_tag),
+      .e_fo       (e_fo),
+      .e_pre      (e_pre),
+      .e_detect   (e_detect),
+      .e_delay    (e_delay),
+      .e_power    (e_power),
+      .e_k        (e_k),
+      .e_pass     (e_pass),
+      .e_cand     (e_cand),
+      .e_root     (e_root),
+      .e_bin      (e_bin),
+      .e_pos      (e_pos),
+      .e_raw_power(e_raw_power),
+      .e_raw_exp  (e_raw_exp),
+      .e_fo_valid (e_fo_valid),
+      .e_fo_tag   (e_fo_tag),
+      .e_fo_index (e_fo_index),
+      .e_noise    (e_noise),
+      .e_exp      (e_exp),
+      .e_fo_k     (e_fo_k),
+      .e_fo_pass  (e_fo_pass),
+      .e_occ_done (e_occ_done),
+      .e_occ_tag  (e_occ_tag),
+      .canc_fo    (mask_fo),
+      .canc_hit   (canc_hit),
+      .canc_root  (canc_root),
+      .canc_bin   (canc_bin),
+      .canc_power (canc_power),
+      .canc_exp   (canc_exp),
+      .sel_valid  (sel_valid),
+      .sel_ready  (sel_ready),
+      .sel_tag    (sel_tag),
+      .sel_fo     (sel_fo),
+      .sel_slot   (sel_slot),
+      .sel_hit    (sel_hit),
+      .sel_root   (sel_root),
+      .sel_pos    (sel_pos),
+      .sel_last   (sel_last),
       .dr_valid   (dr_valid),
       .dr_tag     (dr_tag),
       .dr_fo      (dr_fo),
       .dr_pre     (dr_pre),
       .dr_detect  (dr_detect),
+      .dr_cancel  (dr_cancel),
       .dr_delay   (dr_delay),
       .dr_power   (dr_power),
       .dr_fo_valid(dr_fo_valid),
@@ -563,6 +729,8 @@ module ipr_detector #(
       .dr_fo_index(dr_fo_index),
       .dr_noise   (dr_noise),
       .dr_exp     (dr_exp),
+      .dr_noise1  (dr_noise1),
+      .dr_exp1    (dr_exp1),
       .dr_occ_done(dr_occ_done),
       .dr_occ_tag (dr_occ_tag)
   );

@@ -15,6 +15,7 @@ rtl/ipr_det_window.v
 rtl/ipr_det_peak.v
 rtl/ipr_det_result.v
 rtl/ipr_det_emit.v
+rtl/ipr_det_sic.v
 rtl/ipr_det_records.v
 rtl/ipr_det_sequencer.v
 rtl/ipr_detector.v

@@ -74,6 +74,7 @@ module tb_det_rtl #(
   logic [`IPR_EXP_W-1:0]         pf_exp = '0;
   logic [47:0]                   pf_sum = '0;
   logic                          pf_last = 1'b0;
+  logic                          pf_pass = 1'b0;
   logic                          pf_done;
   logic                          pb_rd_en;
   logic [11:0]                   pb_rd_addr;
@@ -84,7 +85,19 @@ module tb_det_rtl #(
   logic                          pt_rd_en;
   logic [9:0]                    pt_rd_addr;
   logic [`IPR_PT_W-1:0]          pt_rd_data;
+  logic                          sel_valid;
+  logic                          sel_ready = 1'b1;
+  logic [`IPR_TAG_W-1:0]         sel_tag;
+  logic [2:0]                    sel_fo;
+  logic [1:0]                    sel_slot;
+  logic                          sel_hit;
+  logic [5:0]                    sel_root;
+  logic [`IPR_POS256_W-1:0]      sel_pos;
+  logic                          sel_last;
   logic                          dr_valid;
+  logic                          dr_cancel;
+  logic [`IPR_POWER_W-1:0]       dr_noise1;
+  logic [`IPR_EXP_W-1:0]         dr_exp1;
   logic [`IPR_TAG_W-1:0]         dr_tag;
   logic [2:0]                    dr_fo;
   logic [5:0]                    dr_pre;
@@ -114,6 +127,7 @@ module tb_det_rtl #(
       .pf_exp     (pf_exp),
       .pf_sum     (pf_sum),
       .pf_last    (pf_last),
+      .pf_pass    (pf_pass),
       .pf_done    (pf_done),
       .pb_rd_en   (pb_rd_en),
       .pb_rd_addr (pb_rd_addr),
@@ -124,11 +138,21 @@ module tb_det_rtl #(
       .pt_rd_en   (pt_rd_en),
       .pt_rd_addr (pt_rd_addr),
       .pt_rd_data (pt_rd_data),
+      .sel_valid  (sel_valid),
+      .sel_ready  (sel_ready),
+      .sel_tag    (sel_tag),
+      .sel_fo     (sel_fo),
+      .sel_slot   (sel_slot),
+      .sel_hit    (sel_hit),
+      .sel_root   (sel_root),
+      .sel_pos    (sel_pos),
+      .sel_last   (sel_last),
       .dr_valid   (dr_valid),
       .dr_tag     (dr_tag),
       .dr_fo      (dr_fo),
       .dr_pre     (dr_pre),
       .dr_detect  (dr_detect),
+      .dr_cancel  (dr_cancel),
       .dr_delay   (dr_delay),
       .dr_power   (dr_power),
       .dr_fo_valid(dr_fo_valid),
@@ -136,6 +160,8 @@ module tb_det_rtl #(
       .dr_fo_index(dr_fo_index),
       .dr_noise   (dr_noise),
       .dr_exp     (dr_exp),
+      .dr_noise1  (dr_noise1),
+      .dr_exp1    (dr_exp1),
       .dr_occ_done(dr_occ_done),
       .dr_occ_tag (dr_occ_tag)
   );
