@@ -111,11 +111,7 @@ module ipr_det_sic (
     end else if (e_fo_valid && first_line) begin
       list_valid_reg <= {NC{1'b0}};
     end else if (list_insert) begin
-      for (slot = 0; slot < NC; slot = slot + 1) begin
-        if (beats[slot] && allowed[slot]) begin
-          list_valid_reg[slot] <= 1'b1;
-        end
-      end
+      list_valid_reg <= allowed & {list_valid_reg[NC-2:0], 1'b1};
     end
   end
 

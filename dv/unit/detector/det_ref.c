@@ -22,6 +22,7 @@ typedef struct {
     int ordinal;  /* window that found it */
     int holder;   /* window that holds it after assignment */
     int64_t t256;
+    int64_t x256;
 } peak_t;
 
 static int bit_length64(uint64_t value)
@@ -102,8 +103,36 @@ static int stronger(const peak_t *o, const peak_t *c)
     return o->ordinal < c->ordinal;
 }
 
+uint32_t det_canc_power(uint32_t power, int exp_c, int exp_2)
+{
+    if (exp_c >= exp_2) {
+        int up = exp_c - exp_2;
+        if (power == 0)
+            return 0;
+        if (up >= 32)
+            return 0xffffffffu;
+        uint64_t v = (uint64_t)power << up;
+        return v > 0xffffffffull ? 0xffffffffu : (uint32_t)v;
+    }
+    int down = exp_2 - exp_c;
+    return down >= 32 ? 0 : power >> down;
+}
+
+static int cyclic_distance(int a, int b, int size)
+{
+    int dist = abs(a - b);
+    return size - dist < dist ? size - dist : dist;
+}
+
 uint32_t det_ref_profile(const det_cfg_t *cfg, const uint32_t *bins, uint64_t pf_sum,
                          const det_pre_t *pre, int npre, det_res_t *out)
+{
+    return det_ref_search(cfg, bins, pf_sum, pre, npre, out, NULL, NULL, 0, 0);
+}
+
+uint32_t det_ref_search(const det_cfg_t *cfg, const uint32_t *bins, uint64_t pf_sum,
+                        const det_pre_t *pre, int npre, det_res_t *out, det_peak_t *sel,
+                        const det_canc_t *canc, int ncanc, int exp)
 {
     int len = cfg->len, m = cfg->log2m, size = 1 << m;
     window_t win[DET_MAX_WIN];
@@ -198,6 +227,7 @@ uint32_t det_ref_profile(const det_cfg_t *cfg, const uint32_t *bins, uint64_t pf
             qc = 0;
 
         int64_t x256 = FRAC * (int64_t)best + qc;
+        p->x256 = x256;
         int64_t rel = x256 - pos256(w->lag, len, m) + (best < w->first ? FRAC * (int64_t)size : 0);
         int64_t span = pos256((int64_t)w->lag + w->width, len, m) - pos256(w->lag, len, m);
         int64_t t256 = rel;
@@ -249,6 +279,15 @@ uint32_t det_ref_profile(const det_cfg_t *cfg, const uint32_t *bins, uint64_t pf
             if ((uint64_t)peak[k].power < level)
                 kept[k] = 0;
         }
+        /* skirt of the cancelled peaks: their main lobe and their leakage mask */
+        for (int c = 0; c < ncanc; c++) {
+            int dist = cyclic_distance(peak[k].bin, canc[c].bin, size);
+            int x = (int)(((int64_t)dist * len) >> m);
+            uint64_t level =
+                ((uint64_t)det_canc_power(canc[c].power, canc[c].exp, exp) * (uint64_t)det_mask(x)) >> 16;
+            if (x == 0 || (uint64_t)peak[k].power < level)
+                kept[k] = 0;
+        }
     }
 
     /* decision per preamble */
@@ -263,6 +302,12 @@ uint32_t det_ref_profile(const det_cfg_t *cfg, const uint32_t *bins, uint64_t pf
         out[i].detect = choice >= 0;
         out[i].delay = 0;
         out[i].power = 0;
+        if (sel) {
+            sel[i].main = choice >= 0 && peak[choice].ordinal % 3 == 0;
+            sel[i].power = choice >= 0 ? peak[choice].power : 0;
+            sel[i].bin = choice >= 0 ? peak[choice].bin : 0;
+            sel[i].x256 = choice >= 0 ? peak[choice].x256 : 0;
+        }
         if (choice >= 0) {
             int64_t scaled = peak[choice].t256 * cfg->dec * ((int64_t)1 << (cfg->fft_log2 + 4));
             out[i].delay = (uint32_t)((scaled + ((int64_t)1 << (m + 7))) >> (m + 8));
@@ -307,4 +352,44 @@ uint32_t det_fo_power(uint32_t power, int exp, int fo_exp)
 {
     int shift = fo_exp - exp;
     return shift >= 32 ? 0 : power >> shift;
+}
+
+uint64_t det_gamma_level(uint32_t gamma, uint32_t noise)
+{
+    return ((uint64_t)gamma * (uint64_t)noise) >> 8;
+}
+
+int det_candidate(const det_res_t *res, const det_peak_t *peak, uint32_t gamma, uint32_t noise)
+{
+    return res->detect && peak->main && (uint64_t)peak->power >= det_gamma_level(gamma, noise);
+}
+
+/* the k candidates of largest record power, ties to the lower preamble; slot j holds a
+   preamble index or -1, and the count of filled slots is returned */
+int det_select(int k, int npre, const int *candidate, const uint32_t *power, int *slot)
+{
+    int taken[DET_MAX_PRE] = {0};
+    int filled = 0;
+    for (int j = 0; j < k; j++) {
+        int best = -1;
+        for (int p = 0; p < npre; p++) {
+            if (!candidate[p] || taken[p])
+                continue;
+            if (best < 0 || power[p] > power[best])
+                best = p;
+        }
+        slot[j] = best;
+        if (best >= 0) {
+            taken[best] = 1;
+            filled++;
+        }
+    }
+    return filled;
+}
+
+/* x_j, the refined position modulo the profile */
+uint32_t det_pos(int64_t x256, int m)
+{
+    int64_t period = (int64_t)1 << (m + 8);
+    return (uint32_t)(((x256 % period) + period) % period);
 }

@@ -29,6 +29,21 @@ typedef struct {
     uint32_t power;
 } det_res_t;
 
+/* what selection needs of a preamble's strongest kept peak */
+typedef struct {
+    int main;       /* found by a main window */
+    uint32_t power; /* P_w, profile units */
+    int bin;        /* b_w */
+    int64_t x256;   /* 256 b_w + q_c */
+} det_peak_t;
+
+/* a cancelled peak of the profile, in first-search terms */
+typedef struct {
+    int bin;
+    uint32_t power;
+    int exp;
+} det_canc_t;
+
 typedef struct {
     int count;
     int exp;
@@ -37,6 +52,14 @@ typedef struct {
 
 uint32_t det_ref_profile(const det_cfg_t *cfg, const uint32_t *bins, uint64_t pf_sum,
                          const det_pre_t *pre, int npre, det_res_t *out);
+uint32_t det_ref_search(const det_cfg_t *cfg, const uint32_t *bins, uint64_t pf_sum,
+                        const det_pre_t *pre, int npre, det_res_t *out, det_peak_t *peak,
+                        const det_canc_t *canc, int ncanc, int exp);
+uint64_t det_gamma_level(uint32_t gamma, uint32_t noise);
+int det_candidate(const det_res_t *res, const det_peak_t *peak, uint32_t gamma, uint32_t noise);
+int det_select(int k, int npre, const int *candidate, const uint32_t *power, int *slot);
+uint32_t det_canc_power(uint32_t power, int exp_c, int exp_2);
+uint32_t det_pos(int64_t x256, int m);
 void det_fo_start(det_fo_t *fo);
 void det_fo_add(det_fo_t *fo, uint32_t noise, int exp);
 uint32_t det_fo_noise(const det_fo_t *fo);

@@ -26,6 +26,23 @@ typedef struct {
     det_res_t res[MAX_FO][DET_MAX_PRE];
     uint32_t noise[MAX_FO];
     int fo_exp[MAX_FO];
+    /* successive cancellation: the second search's profiles and the merged record */
+    int k;
+    uint32_t gamma;
+    int pass;
+    int exp2[MAX_FO][MAX_ROOT];
+    uint64_t sum2[MAX_FO][MAX_ROOT];
+    uint32_t bins2[MAX_FO][MAX_ROOT][DET_MAX_BINS];
+    int cancel[MAX_FO][DET_MAX_PRE];
+    uint32_t noise1[MAX_FO];
+    int exp1[MAX_FO];
+    int sel_pre[MAX_FO][4];
+    det_res_t first[MAX_FO][DET_MAX_PRE];
+    det_peak_t peak1[MAX_FO][DET_MAX_PRE];
+    det_res_t second[MAX_FO][DET_MAX_PRE];
+    det_res_t bare[MAX_FO][DET_MAX_PRE];
+    int intent;
+    int plain;
 } occasion_t;
 
 static occasion_t occ;
@@ -169,7 +186,10 @@ enum {
     SC_LAST_ROOT,          /* 64 preambles on the last of 4 roots, run by the latency test */
     SC_TIMING,             /* SC_TIMING + 3 d + k: descriptor d with data kind k, run by the timing test */
     SC_MARGIN = SC_TIMING + 3 * 5, /* SC_MARGIN + c: table c of the margin test */
-    SC_ALL = SC_MARGIN + 16
+    SC_ALL = SC_MARGIN + 16,
+    SC_SIC = SC_ALL, /* SC_SIC + c: two-pass occasions, run by the cancellation test */
+    SC_SIC_TIMING = SC_SIC + 6, /* SC_SIC_TIMING + k: one descriptor with data kind k */
+    SC_END = SC_SIC_TIMING + 3
 };
 
 /* descriptors of the timing test and the kinds of data run on each */
@@ -208,9 +228,24 @@ static const char *margin_names[SC_ALL - SC_MARGIN] = {
     "L 571, FDM 4, 4 then 180 windows", "L 839, FDM 8, 192 windows",
     "L 1151, FDM 4, 192 windows"};
 
+static const char *sic_names[SC_SIC_TIMING - SC_SIC] = {
+    "strong preamble and its leakage into other roots",
+    "preamble 40 dB up, gamma above 4L/3",
+    "path on the last bin of a window and a second path one bin later",
+    "two preambles on one root 20 dB apart, K 2",
+    "empty slots, K 3",
+    "exponents that differ between the searches"};
+
 const char *tb_scenario_name(int s)
 {
     static char text[96];
+    if (s >= SC_SIC_TIMING) {
+        snprintf(text, sizeof text, "two-pass L 139, FDM 8 of 4 roots, K 4, %s",
+                 kind_names[s - SC_SIC_TIMING]);
+        return text;
+    }
+    if (s >= SC_SIC)
+        return sic_names[s - SC_SIC];
     if (s < SC_TIMING)
         return names[s];
     if (s >= SC_MARGIN)
@@ -375,9 +410,401 @@ static void timing_data(int kind)
     }
 }
 
+/* Two-pass occasions. The bench stands in for the canceller: the second search gets
+   the first search's paths minus an estimate of every selected preamble's strongest path
+   at its first-search position, and without the paths marked as leakage. */
+#define MAX_PATH 8
+
+typedef struct {
+    double pos; /* profile bins */
+    double complex amp;
+    int leak;
+} path_t;
+
+static path_t paths[MAX_FO][MAX_ROOT][MAX_PATH];
+static int npath[MAX_FO][MAX_ROOT];
+static double path_noise[MAX_FO][MAX_ROOT];
+
+static double complex kernel(double x)
+{
+    int size = 1 << occ.log2m;
+    if (fabs(remainder(x, (double)size)) < 1e-12)
+        return 1.0;
+    return cexp(I * M_PI * (occ.len - 1) * x / size) * sin(M_PI * x * occ.len / size) /
+           (occ.len * sin(M_PI * x / size));
+}
+
+static uint64_t build_paths(uint32_t *bins, const path_t *path, int n, double noise_mean)
+{
+    int size = 1 << occ.log2m;
+    uint64_t sum = 0;
+    for (int b = 0; b < size; b++) {
+        double complex z = 0;
+        for (int i = 0; i < n; i++)
+            z += path[i].amp * kernel(b - path[i].pos);
+        double p = creal(z) * creal(z) + cimag(z) * cimag(z);
+        if (noise_mean > 0)
+            p += -noise_mean * log(uniform());
+        if (p > 4294967295.0)
+            p = 4294967295.0;
+        bins[b] = (uint32_t)p;
+        sum += bins[b];
+    }
+    return sum;
+}
+
+/* a path of preamble p at the given delay in samples, its power and phase */
+static void add_path(int f, int p, double delay, double power, double phase, int leak, int root)
+{
+    int size = 1 << occ.log2m;
+    double lag = fmod(-(double)occ.pre[p].cv + delay + 4.0 * occ.len, (double)occ.len);
+    path_t *t = &paths[f][root][npath[f][root]++];
+    t->pos = lag * size / occ.len;
+    t->amp = sqrt(power) * cexp(I * phase);
+    t->leak = leak;
+}
+
+/* first bin of the window of preamble p and its number of bins */
+static void window_bins(int p, int *first, int *count)
+{
+    int size = 1 << occ.log2m;
+    int lag = (occ.len - occ.pre[p].cv % occ.len) % occ.len;
+    int width = occ.pre[p].ncs ? occ.pre[p].ncs : occ.len;
+    int b = 0;
+    while ((int)(((int64_t)b * occ.len) >> occ.log2m) != lag)
+        b++;
+    int n = 0;
+    while (n < size && ((((int)(((int64_t)((b + n) % size) * occ.len) >> occ.log2m) - lag) % occ.len +
+                         occ.len) % occ.len) < width)
+        n++;
+    *first = b;
+    *count = n;
+}
+
+static void evaluate_sic(void)
+{
+    det_cfg_t cfg = {occ.len, occ.log2m, occ.fft_log2, occ.dec, occ.alpha, occ.beta};
+    int size = 1 << occ.log2m;
+    for (int f = 0; f < occ.nfo; f++)
+        for (int r = 0; r < occ.nroot; r++)
+            occ.sum[f][r] = build_paths(occ.bins[f][r], paths[f][r], npath[f][r], path_noise[f][r]);
+    for (int f = 0; f < occ.nfo; f++) {
+        det_fo_t acc;
+        int exp_of[DET_MAX_PRE] = {0};
+        uint32_t noise_of[DET_MAX_PRE] = {0};
+        det_fo_start(&acc);
+        for (int r = 0; r < occ.nroot; r++) {
+            det_pre_t list[DET_MAX_PRE];
+            int index[DET_MAX_PRE];
+            det_res_t out[DET_MAX_PRE];
+            det_peak_t peak[DET_MAX_PRE];
+            int n = 0;
+            for (int p = 0; p < occ.npre; p++) {
+                if (occ.root[p] == r) {
+                    list[n] = occ.pre[p];
+                    index[n++] = p;
+                }
+            }
+            uint32_t noise = det_ref_search(&cfg, occ.bins[f][r], occ.sum[f][r], list, n, out, peak,
+                                            NULL, 0, occ.exp[f][r]);
+            det_fo_add(&acc, noise, occ.exp[f][r]);
+            for (int i = 0; i < n; i++) {
+                occ.first[f][index[i]] = out[i];
+                occ.peak1[f][index[i]] = peak[i];
+                exp_of[index[i]] = occ.exp[f][r];
+                noise_of[index[i]] = noise;
+            }
+        }
+        occ.noise1[f] = det_fo_noise(&acc);
+        occ.exp1[f] = acc.exp;
+        int candidate[DET_MAX_PRE];
+        uint32_t power[DET_MAX_PRE];
+        for (int p = 0; p < occ.npre; p++) {
+            det_res_t *e = &occ.first[f][p];
+            e->power = e->detect ? det_fo_power(e->power, exp_of[p], acc.exp) : 0;
+            candidate[p] = det_candidate(e, &occ.peak1[f][p], occ.gamma, noise_of[p]);
+            power[p] = e->power;
+        }
+        det_select(occ.k, occ.npre, candidate, power, occ.sel_pre[f]);
+        for (int j = occ.k; j < 4; j++)
+            occ.sel_pre[f][j] = -1;
+
+        /* the bench's cancellation, then the second search */
+        for (int r = 0; r < occ.nroot; r++) {
+            path_t rest[2 * MAX_PATH];
+            int n = 0;
+            for (int i = 0; i < npath[f][r]; i++)
+                if (!paths[f][r][i].leak)
+                    rest[n++] = paths[f][r][i];
+            int kept = n;
+            for (int j = 0; j < occ.k; j++) {
+                int p = occ.sel_pre[f][j];
+                if (p < 0 || occ.root[p] != r)
+                    continue;
+                double at = (double)det_pos(occ.peak1[f][p].x256, occ.log2m) / 256.0;
+                double complex h = 0;
+                for (int i = 0; i < n; i++)
+                    h += rest[i].amp * kernel(at - rest[i].pos);
+                rest[n].pos = at;
+                rest[n].amp = -h;
+                rest[n++].leak = 0;
+            }
+            (void)kept;
+            occ.sum2[f][r] = build_paths(occ.bins2[f][r], rest, n, path_noise[f][r]);
+        }
+        det_fo_start(&acc);
+        det_res_t raw[DET_MAX_PRE];
+        det_res_t bare[DET_MAX_PRE];
+        int raw_exp[DET_MAX_PRE] = {0};
+        for (int r = 0; r < occ.nroot; r++) {
+            det_pre_t list[DET_MAX_PRE];
+            int index[DET_MAX_PRE];
+            det_res_t out[DET_MAX_PRE];
+            det_canc_t canc[4];
+            int n = 0, nc = 0;
+            for (int p = 0; p < occ.npre; p++) {
+                if (occ.root[p] == r) {
+                    list[n] = occ.pre[p];
+                    index[n++] = p;
+                }
+            }
+            for (int j = 0; j < occ.k; j++) {
+                int p = occ.sel_pre[f][j];
+                if (p < 0 || occ.root[p] != r)
+                    continue;
+                canc[nc].bin = occ.peak1[f][p].bin;
+                canc[nc].power = occ.peak1[f][p].power;
+                canc[nc++].exp = exp_of[p];
+            }
+            det_res_t alone[DET_MAX_PRE];
+            uint32_t noise = det_ref_search(&cfg, occ.bins2[f][r], occ.sum2[f][r], list, n, out, NULL,
+                                            canc, nc, occ.exp2[f][r]);
+            det_ref_profile(&cfg, occ.bins2[f][r], occ.sum2[f][r], list, n, alone);
+            det_fo_add(&acc, noise, occ.exp2[f][r]);
+            for (int i = 0; i < n; i++) {
+                bare[index[i]] = alone[i];
+                raw[index[i]] = out[i];
+                raw_exp[index[i]] = occ.exp2[f][r];
+            }
+        }
+        occ.noise[f] = det_fo_noise(&acc);
+        occ.fo_exp[f] = acc.exp;
+        for (int p = 0; p < occ.npre; p++) {
+            occ.second[f][p] = raw[p];
+            occ.second[f][p].power = raw[p].detect ? det_fo_power(raw[p].power, raw_exp[p], acc.exp) : 0;
+            occ.bare[f][p] = bare[p];
+            occ.bare[f][p].power = bare[p].detect ? det_fo_power(bare[p].power, raw_exp[p], acc.exp) : 0;
+            occ.cancel[f][p] = 0;
+            for (int j = 0; j < occ.k; j++)
+                if (occ.sel_pre[f][j] == p)
+                    occ.cancel[f][p] = 1;
+            occ.res[f][p] = occ.cancel[f][p] ? occ.first[f][p] : occ.second[f][p];
+        }
+    }
+    (void)size;
+}
+
+static void sic_setup(int k, double gamma)
+{
+    occ.k = k;
+    occ.gamma = (uint32_t)(gamma * 256.0);
+    occ.intent = 1;
+    memset(npath, 0, sizeof npath);
+    memset(path_noise, 0, sizeof path_noise);
+}
+
+static void sic_exps(int first, int second)
+{
+    for (int f = 0; f < occ.nfo; f++)
+        for (int r = 0; r < occ.nroot; r++) {
+            occ.exp[f][r] = first + (f + r) % 2;
+            occ.exp2[f][r] = second + (f + 2 * r) % 3 - 1;
+        }
+}
+
+/* the preamble that holds the strongest path of frequency occasion f */
+static int holder(int f)
+{
+    int best = -1;
+    for (int p = 0; p < occ.npre; p++)
+        if (occ.first[f][p].detect && (best < 0 || occ.first[f][p].power > occ.first[f][best].power))
+            best = p;
+    return best;
+}
+
+static void sic_build(int c)
+{
+    switch (c) {
+    case 0:
+        /* a strong preamble of root 1 and weaker peaks in roots 0, 2 and 3 that stand in
+           for its leakage: they go with the cancellation */
+        setup(0, 11, 2, 2, 4);
+        for (int r = 0; r < 4; r++)
+            standard_set(r, 8, 17);
+        sic_setup(1, 20.0);
+        sic_exps(1, -1);
+        for (int f = 0; f < 2; f++) {
+            for (int r = 0; r < 4; r++) {
+                path_noise[f][r] = 1.0e4;
+                if (r == 1)
+                    add_path(f, 8 + 3 + f, 4.3, 1.0e9, 0.3, 0, r);
+                else
+                    add_path(f, 8 * r + (r + f) % 8, 6.6, 3.0e5, 1.1 * r, 1, r);
+            }
+        }
+        evaluate_sic();
+        for (int f = 0; f < 2; f++) {
+            occ.intent &= occ.sel_pre[f][0] == 8 + 3 + f;
+            for (int r = 0; r < 4; r += (r == 0 ? 2 : 1)) {
+                int p = 8 * r + (r + f) % 8;
+                occ.intent &= occ.first[f][p].detect && !occ.res[f][p].detect;
+            }
+        }
+        break;
+    case 1:
+        /* the selection compares gamma with the preamble's own profile noise */
+        setup(0, 11, 2, 4, 4);
+        for (int r = 0; r < 4; r++)
+            standard_set(r, 8, 17);
+        sic_setup(1, 4.0 * 139.0 / 3.0 + 4.0);
+        sic_exps(0, 0);
+        for (int f = 0; f < 4; f++) {
+            for (int r = 0; r < 4; r++)
+                path_noise[f][r] = 1.0e5;
+            add_path(f, 2 * 8 + 5, 7.0 + 0.15 * f, 1.0e9, 0.0, 0, 2);
+        }
+        evaluate_sic();
+        for (int f = 0; f < 4; f++)
+            occ.intent &= occ.sel_pre[f][0] == 2 * 8 + 5;
+        break;
+    case 2: {
+        /* a path on the last bin of a window with a delay error of up to 1/8 bin, and a second
+           path one bin later at -6 dB, in the next preamble's window */
+        setup(0, 11, 2, 8, 1);
+        standard_set(0, 10, 13);
+        sic_setup(1, 10.0);
+        sic_exps(0, 0);
+        for (int f = 0; f < 8; f++) {
+            int p = 2 + f % 6;
+            int first, count;
+            window_bins(p, &first, &count);
+            double error = -0.125 + 0.25 * f / 7.0;
+            double pos = first + count - 1 + error;
+            path_noise[f][0] = 1.0e4;
+            path_t *t = &paths[f][0][npath[f][0]++];
+            t->pos = pos;
+            t->amp = sqrt(1.0e9);
+            t->leak = 0;
+            t = &paths[f][0][npath[f][0]++];
+            t->pos = pos + 1.0;
+            t->amp = sqrt(0.25e9) * cexp(I * 0.7 * f);
+            t->leak = 0;
+        }
+        evaluate_sic();
+        for (int f = 0; f < 8; f++) {
+            int p = holder(f);
+            occ.intent &= p >= 0 && occ.sel_pre[f][0] == p && p + 1 < occ.npre &&
+                          !occ.res[f][p + 1].detect;
+        }
+        break;
+    }
+    case 3:
+        /* two preambles of one root 20 dB apart, both selected with K = 2 */
+        setup(0, 11, 2, 2, 2);
+        standard_set(0, 8, 17);
+        standard_set(1, 8, 17);
+        sic_setup(2, 8.0);
+        sic_exps(2, 0);
+        for (int f = 0; f < 2; f++) {
+            for (int r = 0; r < 2; r++)
+                path_noise[f][r] = 1.0e4;
+            add_path(f, 1 + f, 3.2, 1.0e9, 0.2, 0, 0);
+            add_path(f, 5, 9.7, 1.0e7, 1.9, 0, 0);
+            add_path(f, 8 + 2, 2.5, 2.0e6, 0.0, 0, 1);
+        }
+        evaluate_sic();
+        for (int f = 0; f < 2; f++)
+            occ.intent &= occ.sel_pre[f][0] == 1 + f && occ.sel_pre[f][1] == 5;
+        break;
+    case 4:
+        /* noise only in three frequency occasions, one candidate in the fourth */
+        setup(0, 11, 2, 4, 2);
+        standard_set(0, 8, 17);
+        standard_set(1, 8, 17);
+        sic_setup(3, 12.0);
+        sic_exps(0, 0);
+        for (int f = 0; f < 4; f++)
+            for (int r = 0; r < 2; r++)
+                path_noise[f][r] = 1.0e6;
+        add_path(3, 8 + 6, 11.1, 1.0e9, 0.0, 0, 1);
+        evaluate_sic();
+        for (int f = 0; f < 3; f++)
+            occ.intent &= occ.sel_pre[f][0] < 0;
+        occ.intent &= occ.sel_pre[3][0] == 8 + 6 && occ.sel_pre[3][1] < 0;
+        break;
+    default:
+        /* the residual is scaled up by the normalisation: every second-search exponent lies
+           below the first search's, by up to 9 */
+        setup(0, 11, 2, 2, 2);
+        standard_set(0, 8, 17);
+        standard_set(1, 8, 17);
+        sic_setup(2, 8.0);
+        for (int f = 0; f < 2; f++)
+            for (int r = 0; r < 2; r++) {
+                occ.exp[f][r] = 6 + r;
+                occ.exp2[f][r] = -2 + f - r;
+                path_noise[f][r] = 1.0e3;
+            }
+        for (int f = 0; f < 2; f++) {
+            add_path(f, 3, 5.5, 2.0e9, 0.0, 0, 0);
+            add_path(f, 3, 8.5, 1.0e7, 2.0, 0, 0);
+            add_path(f, 6, 4.0, 3.0e6, 1.0, 0, 0);
+            add_path(f, 8 + 4 + f, 1.2, 5.0e8, 0.5, 0, 1);
+        }
+        evaluate_sic();
+        for (int f = 0; f < 2; f++)
+            occ.intent &= occ.sel_pre[f][0] == 3 && occ.sel_pre[f][1] == 8 + 4 + f;
+        break;
+    }
+}
+
+/* one descriptor with K = 4 and three kinds of data, for equal times */
+static void sic_timing(int kind)
+{
+    setup(0, 11, 2, 8, 4);
+    for (int r = 0; r < 4; r++)
+        for (int v = 0; v < 16; v++)
+            add_pre(r, 8 * v, 8, v % 4 == 3 ? 1 : 0, 69, 0);
+    sic_setup(4, 4.0);
+    sic_exps(0, -1);
+    for (int f = 0; f < 8; f++) {
+        for (int r = 0; r < 4; r++) {
+            path_noise[f][r] = kind == 0 ? 1.0e6 : 1.0e4;
+            if (kind == 0)
+                continue;
+            for (int i = 0; i < (kind == 1 ? 3 : 6); i++) {
+                int p = 16 * r + (5 * f + 3 * i + r) % 16;
+                add_path(f, p, 7.0 * uniform(), (kind == 1 ? 1.0e8 : 4.0e9) * (1.0 + uniform()),
+                         6.0 * uniform(), i == 2, r);
+            }
+        }
+    }
+    evaluate_sic();
+}
+
 void tb_build(int s, int seed)
 {
     rng_state = 12345u + 7919u * (uint32_t)seed + 104729u * (uint32_t)s;
+    occ.k = 0;
+    occ.pass = 0;
+    if (s >= SC_SIC_TIMING) {
+        sic_timing(s - SC_SIC_TIMING);
+        return;
+    }
+    if (s >= SC_SIC) {
+        sic_build(s - SC_SIC);
+        return;
+    }
     if (s >= SC_MARGIN) {
         margin_descriptor(s - SC_MARGIN);
         timing_data(KIND_PEAKS);
@@ -583,11 +1010,41 @@ long long tb_pre_entry(int p)
     return (long long)e;
 }
 
-int tb_bin(int fo, int root, int b) { return (int)occ.bins[fo][root][b]; }
-long long tb_sum(int fo, int root) { return (long long)occ.sum[fo][root]; }
-int tb_exp(int fo, int root) { return occ.exp[fo][root]; }
-int tb_want_detect(int fo, int p) { return occ.res[fo][p].detect; }
-int tb_want_delay(int fo, int p) { return (int)occ.res[fo][p].delay; }
-int tb_want_power(int fo, int p) { return (int)occ.res[fo][p].power; }
+int tb_bin(int fo, int root, int b)
+{
+    return (int)(occ.pass ? occ.bins2[fo][root][b] : occ.bins[fo][root][b]);
+}
+long long tb_sum(int fo, int root) { return (long long)(occ.pass ? occ.sum2[fo][root] : occ.sum[fo][root]); }
+int tb_exp(int fo, int root) { return occ.pass ? occ.exp2[fo][root] : occ.exp[fo][root]; }
+int tb_want_detect(int fo, int p) { return occ.plain ? occ.bare[fo][p].detect : occ.res[fo][p].detect; }
+int tb_want_delay(int fo, int p) { return (int)(occ.plain ? occ.bare[fo][p].delay : occ.res[fo][p].delay); }
+int tb_want_power(int fo, int p) { return (int)(occ.plain ? occ.bare[fo][p].power : occ.res[fo][p].power); }
 int tb_want_noise(int fo) { return (int)occ.noise[fo]; }
 int tb_want_exp(int fo) { return occ.fo_exp[fo]; }
+
+int tb_sic_first(void) { return SC_SIC; }
+int tb_sic_count(void) { return SC_SIC_TIMING - SC_SIC; }
+int tb_sic_timing_first(void) { return SC_SIC_TIMING; }
+int tb_sic_timing_count(void) { return SC_END - SC_SIC_TIMING; }
+void tb_set_pass(int pass) { occ.pass = pass; }
+/* the second search's profiles alone, as an occasion with K = 0 */
+void tb_set_plain(int plain)
+{
+    occ.plain = plain;
+    occ.pass = plain;
+}
+int tb_k(void) { return occ.plain ? 0 : occ.k; }
+int tb_gamma(void) { return (int)occ.gamma; }
+int tb_intent(void) { return occ.intent; }
+int tb_want_cancel(int fo, int p) { return occ.plain ? 0 : occ.cancel[fo][p]; }
+int tb_want_noise1(int fo) { return occ.k && !occ.plain ? (int)occ.noise1[fo] : 0; }
+int tb_want_exp1(int fo) { return occ.k && !occ.plain ? occ.exp1[fo] : 0; }
+int tb_want_sel_hit(int fo, int j) { return occ.sel_pre[fo][j] >= 0; }
+int tb_want_sel_root(int fo, int j) { return occ.sel_pre[fo][j] >= 0 ? occ.root[occ.sel_pre[fo][j]] : 0; }
+int tb_want_sel_pos(int fo, int j)
+{
+    int p = occ.sel_pre[fo][j];
+    return p >= 0 ? (int)det_pos(occ.peak1[fo][p].x256, occ.log2m) : 0;
+}
+int tb_first_detect(int fo, int p) { return occ.first[fo][p].detect; }
+int tb_second_detect(int fo, int p) { return occ.second[fo][p].detect; }

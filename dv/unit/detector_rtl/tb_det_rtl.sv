@@ -7,6 +7,7 @@ module tb_det_rtl #(
     parameter bit SWEEP = 1'b0,
     parameter bit TIMING = 1'b0,
     parameter bit MARGINS = 1'b0,
+    parameter bit SIC = 1'b0,
     parameter int PT_LAT = 1
 );
 
@@ -39,6 +40,21 @@ module tb_det_rtl #(
   import "DPI-C" function int tb_want_power(input int fo, input int p);
   import "DPI-C" function int tb_want_noise(input int fo);
   import "DPI-C" function int tb_want_exp(input int fo);
+  import "DPI-C" function int tb_sic_first();
+  import "DPI-C" function int tb_sic_count();
+  import "DPI-C" function int tb_sic_timing_first();
+  import "DPI-C" function int tb_sic_timing_count();
+  import "DPI-C" function void tb_set_pass(input int pass);
+  import "DPI-C" function void tb_set_plain(input int plain);
+  import "DPI-C" function int tb_k();
+  import "DPI-C" function int tb_gamma();
+  import "DPI-C" function int tb_intent();
+  import "DPI-C" function int tb_want_cancel(input int fo, input int p);
+  import "DPI-C" function int tb_want_noise1(input int fo);
+  import "DPI-C" function int tb_want_exp1(input int fo);
+  import "DPI-C" function int tb_want_sel_hit(input int fo, input int j);
+  import "DPI-C" function int tb_want_sel_root(input int fo, input int j);
+  import "DPI-C" function int tb_want_sel_pos(input int fo, input int j);
 
   localparam int WATCHDOG = 400000;
   localparam int SLOTS = 8;
@@ -50,6 +66,9 @@ module tb_det_rtl #(
   localparam int T_DL_BASE = 104;
   localparam int T_DL_PER_WINDOW = 3;
   localparam int STALL_LIMIT = 4;
+  // selection and merge
+  localparam int T_SEL = 48;
+  localparam int T_MG = 16;
 
   function automatic int t_dl();
     int windows = 0;
@@ -232,11 +251,12 @@ module tb_det_rtl #(
           if (dr_tag != tag_queue[0] || dr_fo != mon_fo || dr_pre != mon_pre ||
               dr_detect != tb_want_detect(mon_fo, mon_pre) ||
               dr_delay != tb_want_delay(mon_fo, mon_pre) ||
-              dr_power != tb_want_power(mon_fo, mon_pre))
-            fail($sformatf("fo %0d pre %0d: got tag %0d fo %0d pre %0d det %0d delay %0d power %0d, want det %0d delay %0d power %0d",
-                           mon_fo, mon_pre, dr_tag, dr_fo, dr_pre, dr_detect, dr_delay, dr_power,
-                           tb_want_detect(mon_fo, mon_pre), tb_want_delay(mon_fo, mon_pre),
-                           tb_want_power(mon_fo, mon_pre)));
+              dr_power != tb_want_power(mon_fo, mon_pre) ||
+              dr_cancel != tb_want_cancel(mon_fo, mon_pre))
+            fail($sformatf("fo %0d pre %0d: got tag %0d fo %0d pre %0d det %0d cancel %0d delay %0d power %0d, want det %0d cancel %0d delay %0d power %0d",
+                           mon_fo, mon_pre, dr_tag, dr_fo, dr_pre, dr_detect, dr_cancel, dr_delay,
+                           dr_power, tb_want_detect(mon_fo, mon_pre), tb_want_cancel(mon_fo, mon_pre),
+                           tb_want_delay(mon_fo, mon_pre), tb_want_power(mon_fo, mon_pre)));
           mon_pre <= mon_pre + 1;
         end
       end
@@ -255,9 +275,12 @@ module tb_det_rtl #(
         end else begin
           compared++;
           if (dr_fo_tag != tag_queue[0] || dr_fo_index != mon_fo || dr_noise != tb_want_noise(mon_fo) ||
-              $signed(dr_exp) != tb_want_exp(mon_fo))
-            fail($sformatf("fo %0d: got noise %0d exp %0d, want noise %0d exp %0d", mon_fo,
-                           dr_noise, $signed(dr_exp), tb_want_noise(mon_fo), tb_want_exp(mon_fo)));
+              $signed(dr_exp) != tb_want_exp(mon_fo) || dr_noise1 != tb_want_noise1(mon_fo) ||
+              $signed(dr_exp1) != tb_want_exp1(mon_fo))
+            fail($sformatf("fo %0d: got noise %0d exp %0d noise1 %0d exp1 %0d, want noise %0d exp %0d noise1 %0d exp1 %0d",
+                           mon_fo, dr_noise, $signed(dr_exp), dr_noise1, $signed(dr_exp1),
+                           tb_want_noise(mon_fo), tb_want_exp(mon_fo), tb_want_noise1(mon_fo),
+                           tb_want_exp1(mon_fo)));
         end
         mon_fo  <= mon_fo + 1;
         mon_pre <= 0;
@@ -279,6 +302,7 @@ module tb_det_rtl #(
   end
 
   // profile driver
+  bit search_pass = 1'b0;
   int slot = 0;
   int offers[$];
   int ends[$];
@@ -326,6 +350,7 @@ module tb_det_rtl #(
     pf_exp   = tb_exp(f, r);
     pf_sum   = tb_sum(f, r);
     pf_last  = (f == tb_nfo() - 1) && (r == tb_nroot() - 1);
+    pf_pass  = search_pass;
     accepted_before = accept_count;
     do @(negedge clk); while (accept_count == accepted_before);
     pf_valid = 1'b0;
@@ -370,8 +395,9 @@ module tb_det_rtl #(
     hdr[`IPR_CX_FFT_LOG2] = tb_fft_log2();
     hdr[`IPR_CX_NPRE] = tb_npre();
     hdr[`IPR_CX_NROOT] = tb_nroot();
+    hdr[`IPR_CX_K] = tb_k();
     ctx_hdr[tag] = hdr;
-    ctx_ax[tag] = {tb_beta()[15:0], tb_alpha()[15:0]};
+    ctx_ax[tag] = {tb_gamma()[23:0], tb_beta()[15:0], tb_alpha()[15:0]};
     for (int p = 0; p < 64; p++)
       pre_table[{tag[3:0], p[5:0]}] = (p < tb_npre()) ? tb_pre_entry(p) : '1;
   endtask
@@ -459,7 +485,8 @@ module tb_det_rtl #(
     EV_ACCEPT,
     EV_RESULT,
     EV_LINE,
-    EV_DONE
+    EV_DONE,
+    EV_SLOT
   } event_kind_t;
   typedef struct {
     event_kind_t kind;
@@ -688,6 +715,210 @@ module tb_det_rtl #(
     end
   endtask
 
+  // selection slots against the model, in the order (frequency occasion, slot)
+  bit sel_expecting = 1'b0;
+  bit sel_stall = 1'b0;
+  int sel_count = 0;
+  int sel_done = 0;
+  int sel_last_cycle = 0;
+  int first_done_cycle = 0;
+  int sel_worst = 0;
+  int sel_state = 1;
+
+  always @(posedge clk) begin
+    if (rst_n && sel_valid && sel_ready) begin
+      int f = sel_count / (tb_k() > 0 ? tb_k() : 1);
+      int j = sel_count % (tb_k() > 0 ? tb_k() : 1);
+      bit last = (sel_count == tb_nfo() * tb_k() - 1);
+      if (!sel_expecting || tb_k() == 0 || f >= tb_nfo()) begin
+        fail($sformatf("unexpected selection slot, fo %0d slot %0d", sel_fo, sel_slot));
+      end else begin
+        compared++;
+        if (sel_tag != tag_queue[0] || sel_fo != f || sel_slot != j ||
+            sel_hit != tb_want_sel_hit(f, j) || sel_last != last ||
+            (sel_hit && (sel_root != tb_want_sel_root(f, j) || sel_pos != tb_want_sel_pos(f, j))))
+          fail($sformatf("slot %0d of fo %0d: got fo %0d slot %0d hit %0d root %0d pos %0d last %0d, want hit %0d root %0d pos %0d last %0d",
+                         j, f, sel_fo, sel_slot, sel_hit, sel_root, sel_pos, sel_last,
+                         tb_want_sel_hit(f, j), tb_want_sel_root(f, j), tb_want_sel_pos(f, j), last));
+      end
+      sel_count <= sel_count + 1;
+      if (sel_last) begin
+        sel_done <= sel_done + 1;
+        sel_last_cycle <= cycles;
+      end
+    end
+    if (rst_n && dut.u_sic.e_occ_done && dut.u_sic.first_line) first_done_cycle <= cycles;
+  end
+
+  // back-pressure on the slots
+  always @(negedge clk) begin
+    sel_state = sel_state * 1103515245 + 12345;
+    sel_ready = !sel_stall || sel_state[20];
+  end
+
+  always @(posedge clk) begin
+    if (recording && rst_n && sel_valid && sel_ready) events.push_back('{EV_SLOT, cycles - origin});
+  end
+
+  task automatic wait_slots(int count_before);
+    while (sel_done == count_before) @(negedge clk);
+  endtask
+
+  // one two-pass occasion: the first search, the slots, then the second search
+  task automatic run_sic(int s, int tag, bit stall);
+    int occ_start;
+    int slots_before;
+    tb_build(s, 1);
+    load_context(tag);
+    expecting = 1'b1;
+    sel_expecting = 1'b1;
+    sel_stall = stall;
+    sel_count = 0;
+    occ_start = occ_count;
+    slots_before = sel_done;
+    tag_queue.push_back(tag);
+    pass_target += 2 * tb_nfo() * tb_nroot();
+    occ_profiles.push_back(pass_target);
+    tb_set_pass(0);
+    search_pass = 1'b0;
+    drive(tag);
+    wait_slots(slots_before);
+    if (!stall) begin
+      $display("%s: last slot %0d cycles after the end of the first search (T_SEL = %0d)",
+               tb_scenario_name(s), sel_last_cycle - first_done_cycle, T_SEL);
+      if (sel_last_cycle - first_done_cycle > T_SEL)
+        fail($sformatf("%s: last slot %0d cycles after the first search, above T_SEL", tb_scenario_name(s),
+                       sel_last_cycle - first_done_cycle));
+    end
+    tb_set_pass(1);
+    search_pass = 1'b1;
+    drive(tag);
+    @(negedge clk iff occ_count != occ_start);
+    repeat (2) @(negedge clk);
+    expecting = 1'b0;
+    sel_expecting = 1'b0;
+    sel_stall = 1'b0;
+    search_pass = 1'b0;
+    if (sel_count != tb_nfo() * tb_k())
+      fail($sformatf("%s: %0d slots, want %0d", tb_scenario_name(s), sel_count, tb_nfo() * tb_k()));
+    if (!tb_intent())
+      fail($sformatf("%s: the reference model does not give the case the scenario was built for",
+                     tb_scenario_name(s)));
+    $display("%s: occasion done %0d cycles after its last pass (T_DL + T_MG = %0d)",
+             tb_scenario_name(s), occ_latency, t_dl() + T_MG);
+    if (occ_latency > t_dl() + T_MG)
+      fail($sformatf("%s: occasion done %0d cycles after its last pass", tb_scenario_name(s),
+                     occ_latency));
+    occ_latency = 0;
+  endtask
+
+  // profiles of one search on the correlator's grid from a given cycle
+  task automatic drive_pass_grid(int tag, int due);
+    int job = (1 << tb_log2m()) / 4 + 4;
+    for (int f = 0; f < tb_nfo(); f++) begin
+      for (int r = 0; r < tb_nroot(); r++) begin
+        while (cycles < due) @(negedge clk);
+        present(tag, f, r);
+        due = (accepts[accepts.size()-1] > due ? accepts[accepts.size()-1] : due) + job;
+      end
+    end
+  endtask
+
+  function automatic void reset_run_state();
+    accepts.delete();
+    tag_queue.delete();
+    occ_profiles.delete();
+    occ_pass_end.delete();
+    events.delete();
+    detections = 0;
+    pass_target = 0;
+    presented = 0;
+    slot = 0;
+    sel_count = 0;
+  endfunction
+
+  // a two-pass occasion from reset on the grid, the second search a fixed time after the
+  // last slot; plain runs the second search's profiles alone with K = 0
+  task automatic run_sic_timing(int s, int tag, bit plain, output int latency_out);
+    int occ_start;
+    int slots_before;
+    tb_build(s, 1);
+    tb_set_plain(plain);
+    load_context(tag);
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    reset_run_state();
+    occ_start = occ_count;
+    slots_before = sel_done;
+    origin = cycles;
+    recording = 1'b1;
+    expecting = 1'b1;
+    sel_expecting = 1'b1;
+    tag_queue.push_back(tag);
+    pass_target = (plain ? 1 : 2) * tb_nfo() * tb_nroot();
+    occ_profiles.push_back(pass_target);
+    search_pass = 1'b0;
+    if (!plain) begin
+      drive_pass_grid(tag, cycles + 1);
+      wait_slots(slots_before);
+      if (sel_last_cycle - first_done_cycle > sel_worst) sel_worst = sel_last_cycle - first_done_cycle;
+      search_pass = 1'b1;
+      tb_set_pass(1);
+      drive_pass_grid(tag, sel_last_cycle + 40);
+    end else begin
+      drive_pass_grid(tag, cycles + 1);
+    end
+    @(negedge clk iff occ_count != occ_start);
+    repeat (2) @(negedge clk);
+    expecting = 1'b0;
+    sel_expecting = 1'b0;
+    recording = 1'b0;
+    search_pass = 1'b0;
+    tb_set_plain(0);
+    latency_out = occ_latency;
+    occ_latency = 0;
+  endtask
+
+  task automatic check_sic_timing();
+    event_t reference[$];
+    int latency_two;
+    int latency_one;
+    for (int k = 0; k < tb_sic_timing_count(); k++) begin
+      int s = tb_sic_timing_first() + k;
+      event_t two_pass[$];
+      run_sic_timing(s, 6, 1'b0, latency_two);
+      two_pass = events;
+      run_sic_timing(s, 7, 1'b1, latency_one);
+      $display("%s: last slot %0d cycles after the first search (T_SEL = %0d), second search done %0d cycles after its last pass, %0d with K = 0 (T_MG = %0d)",
+               tb_scenario_name(s), sel_last_cycle - first_done_cycle, T_SEL, latency_two,
+               latency_one, T_MG);
+      if (latency_two - latency_one > T_MG)
+        fail($sformatf("%s: the merge adds %0d cycles", tb_scenario_name(s), latency_two - latency_one));
+      if (latency_two > t_dl() + T_MG)
+        fail($sformatf("%s: second search done %0d cycles after its last pass", tb_scenario_name(s),
+                       latency_two));
+      events = two_pass;
+      if (k == 0) begin
+        reference = events;
+        continue;
+      end
+      if (events.size() != reference.size())
+        fail($sformatf("%s: %0d events, %0d with the first kind of data", tb_scenario_name(s),
+                       events.size(), reference.size()));
+      for (int e = 0; e < events.size() && e < reference.size(); e++) begin
+        if (events[e] != reference[e]) begin
+          fail($sformatf("%s: event %0d is %s at cycle %0d, %s at cycle %0d with the first kind of data",
+                         tb_scenario_name(s), e, events[e].kind.name(), events[e].cycle,
+                         reference[e].kind.name(), reference[e].cycle));
+          break;
+        end
+      end
+    end
+    if (sel_worst > T_SEL) fail($sformatf("last slot %0d cycles after the first search", sel_worst));
+  endtask
+
   // mean and largest interval between accepts once the first profiles have passed
   task automatic check_rate();
     int size = 1 << tb_log2m();
@@ -713,7 +944,22 @@ module tb_det_rtl #(
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
-    if (MARGINS) begin
+    if (SIC) begin
+      for (int c = 0; c < tb_sic_count(); c++) begin
+        run_sic(tb_sic_first() + c, c, 1'b0);
+        $display("scenario %s done, %0d comparisons, %0d errors", tb_scenario_name(tb_sic_first() + c),
+                 compared, errors);
+      end
+      run_sic(tb_sic_first() + 3, 9, 1'b1);
+      $display("scenario %s with back-pressure on the slots done, %0d comparisons, %0d errors",
+               tb_scenario_name(tb_sic_first() + 3), compared, errors);
+      // a two-pass occasion between occasions with K = 0
+      run(13, 10, 1'b0);
+      run_sic(tb_sic_first(), 11, 1'b0);
+      run(16, 12, 1'b0);
+      check_sic_timing();
+      $display("two-pass runs done, %0d comparisons, %0d errors", compared, errors);
+    end else if (MARGINS) begin
       check_stall = 1'b0;
       check_margins();
       $display("margin runs done, %0d comparisons, %0d errors", compared, errors);
