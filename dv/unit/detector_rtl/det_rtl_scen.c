@@ -39,6 +39,7 @@ typedef struct {
     int sel_pre[MAX_FO][4];
     det_res_t first[MAX_FO][DET_MAX_PRE];
     det_peak_t peak1[MAX_FO][DET_MAX_PRE];
+    uint32_t noise_p1[MAX_FO][DET_MAX_PRE];
     det_res_t second[MAX_FO][DET_MAX_PRE];
     det_res_t bare[MAX_FO][DET_MAX_PRE];
     int intent;
@@ -188,7 +189,7 @@ enum {
     SC_MARGIN = SC_TIMING + 3 * 5, /* SC_MARGIN + c: table c of the margin test */
     SC_ALL = SC_MARGIN + 16,
     SC_SIC = SC_ALL, /* SC_SIC + c: two-pass occasions, run by the cancellation test */
-    SC_SIC_TIMING = SC_SIC + 6, /* SC_SIC_TIMING + k: one descriptor with data kind k */
+    SC_SIC_TIMING = SC_SIC + 7, /* SC_SIC_TIMING + k: one descriptor with data kind k */
     SC_END = SC_SIC_TIMING + 3
 };
 
@@ -234,7 +235,8 @@ static const char *sic_names[SC_SIC_TIMING - SC_SIC] = {
     "path on the last bin of a window and a second path one bin later",
     "two preambles on one root 20 dB apart, K 2",
     "empty slots, K 3",
-    "exponents that differ between the searches"};
+    "exponents that differ between the searches",
+    "alias window only, and a peak exactly at the gamma level"};
 
 const char *tb_scenario_name(int s)
 {
@@ -523,6 +525,7 @@ static void evaluate_sic(void)
             det_res_t *e = &occ.first[f][p];
             e->power = e->detect ? det_fo_power(e->power, exp_of[p], acc.exp) : 0;
             candidate[p] = det_candidate(e, &occ.peak1[f][p], occ.gamma, noise_of[p]);
+            occ.noise_p1[f][p] = noise_of[p];
             power[p] = e->power;
         }
         det_select(occ.k, occ.npre, candidate, power, occ.sel_pre[f]);
@@ -742,6 +745,42 @@ static void sic_build(int c)
             occ.intent &= occ.sel_pre[f][0] < 0;
         occ.intent &= occ.sel_pre[3][0] == 8 + 6 && occ.sel_pre[3][1] < 0;
         break;
+    case 6: {
+        /* a preamble seen only through its alias window is no candidate, and a peak whose
+           power equals the gamma level is one */
+        setup(0, 11, 2, 2, 1);
+        add_pre(0, 0, 13, 1, 40, 0);
+        add_pre(0, 13, 13, 0, 0, 0);
+        add_pre(0, 26, 13, 0, 0, 0);
+        sic_setup(1, 1.0);
+        sic_exps(0, 0);
+        for (int f = 0; f < 2; f++)
+            path_noise[f][0] = 100.0;
+        /* the power is stepped until some gamma gives a level equal to the peak */
+        uint32_t state = rng_state;
+        for (int attempt = 0; attempt < 64; attempt++) {
+            npath[0][0] = 0;
+            npath[1][0] = 0;
+            add_path(0, 0, -40.0 + 4.0, 1.0e6, 0.0, 0, 0);
+            add_path(1, 1, 3.3, 1.0e6 * (1.0 + 0.01 * attempt), 0.0, 0, 0);
+            occ.gamma = 256;
+            rng_state = state;
+            evaluate_sic();
+            uint64_t level = (uint64_t)occ.peak1[1][1].power << 8;
+            uint32_t noise = occ.noise_p1[1][1];
+            uint64_t gamma = noise ? (level + noise - 1) / noise : 0;
+            if (gamma > 0xffffff || det_gamma_level((uint32_t)gamma, noise) != occ.peak1[1][1].power)
+                continue;
+            occ.gamma = (uint32_t)gamma;
+            rng_state = state;
+            evaluate_sic();
+            break;
+        }
+        occ.intent = occ.first[0][0].detect && !occ.peak1[0][0].main && occ.sel_pre[0][0] < 0 &&
+                     det_gamma_level(occ.gamma, occ.noise_p1[1][1]) == occ.peak1[1][1].power &&
+                     occ.sel_pre[1][0] == 1;
+        break;
+    }
     default:
         /* the residual is scaled up by the normalisation: every second-search exponent lies
            below the first search's, by up to 9 */
