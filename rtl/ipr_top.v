@@ -323,6 +323,7 @@ module ipr_top (
       det_header[`IPR_CX_LCODE] = fields[`IPR_HD_LCODE];
       det_header[`IPR_CX_NPRE] = fields[`IPR_HD_NPRE];
       det_header[`IPR_CX_NROOT] = fields[`IPR_HD_NROOT];
+      det_header[`IPR_CX_K] = fields[`IPR_HD_K];
     end
   endfunction
 
@@ -710,6 +711,7 @@ module ipr_top (
       .pf_exp     (pf_exp),
       .pf_sum     (pf_sum),
       .pf_last    (pf_last),
+      .pf_pass    (1'b0),
       .pf_done    (pf_done),
       .pb_rd_en   (pb_rd_en),
       .pb_rd_addr (pb_rd_addr),
@@ -720,11 +722,21 @@ module ipr_top (
       .pt_rd_en   (pt_rd_en),
       .pt_rd_addr (pt_rd_addr),
       .pt_rd_data (pt_rd_data),
+      .sel_valid  (),
+      .sel_ready  (1'b1),
+      .sel_tag    (),
+      .sel_fo     (),
+      .sel_slot   (),
+      .sel_hit    (),
+      .sel_root   (),
+      .sel_pos    (),
+      .sel_last   (),
       .dr_valid   (dr_valid),
       .dr_tag     (dr_tag),
       .dr_fo      (dr_fo),
       .dr_pre     (dr_pre),
       .dr_detect  (dr_detect),
+      .dr_cancel  (),
       .dr_delay   (dr_delay),
       .dr_power   (dr_power),
       .dr_fo_valid(dr_fo_valid),
@@ -732,6 +744,8 @@ module ipr_top (
       .dr_fo_index(dr_fo_index),
       .dr_noise   (dr_noise),
       .dr_exp     (dr_exp),
+      .dr_noise1  (),
+      .dr_exp1    (),
       .dr_occ_done(dr_occ_done),
       .dr_occ_tag (dr_occ_tag)
   );
