@@ -9,6 +9,7 @@ module ipr_det_chk (
     input logic [11:0]  pf_base,
     input logic [3:0]   pf_log2n,
     input logic         pf_last,
+    input logic         pf_pass,
     input logic         pf_done,
     input logic         pb_rd_en,
     input logic         pt_rd_en,
@@ -34,7 +35,7 @@ module ipr_det_chk (
 
   // profile handshake
   a_pf_hold: assert property (@(posedge clk) disable iff (!rst_n)
-      pf_valid && !pf_ready |=> pf_valid && $stable({pf_tag, pf_fo, pf_root, pf_base, pf_log2n, pf_last}))
+      pf_valid && !pf_ready |=> pf_valid && $stable({pf_tag, pf_fo, pf_root, pf_base, pf_log2n, pf_last, pf_pass}))
     else $error("profile announcement changed while waiting");
 
   a_pf_reset: assert property (@(posedge clk) !rst_n |=> !pf_done && !pb_rd_en && !dr_valid && !dr_fo_valid && !dr_occ_done)

@@ -21,6 +21,8 @@ rtl/ipr_det_sequencer.v
 rtl/ipr_detector.v
 dv/checkers/ipr_det_chk.sv
 dv/checkers/ipr_det_bind.sv
+dv/checkers/ipr_det_sic_chk.sv
+dv/checkers/ipr_det_sic_bind.sv
 dv/checkers/ipr_det_win_chk.sv
 dv/checkers/ipr_det_win_bind.sv
 dv/checkers/ipr_det_stage_chk.sv

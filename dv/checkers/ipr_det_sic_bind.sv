@@ -1,0 +1,1 @@
+bind ipr_det_sic ipr_det_sic_chk u_sic_chk (.*);
