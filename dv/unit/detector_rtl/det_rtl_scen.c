@@ -232,7 +232,7 @@ static const char *margin_names[SC_ALL - SC_MARGIN] = {
 static const char *sic_names[SC_SIC_TIMING - SC_SIC] = {
     "strong preamble and its leakage into other roots",
     "preamble 40 dB up, gamma above 4L/3",
-    "path on the last bin of a window and a second path one bin later",
+    "path at a window end and a second path one bin later",
     "two preambles on one root 20 dB apart, K 2",
     "empty slots, K 3",
     "exponents that differ between the searches",
@@ -625,6 +625,16 @@ static void sic_exps(int first, int second)
         }
 }
 
+/* the preamble whose window starts where the window of p ends */
+static int next_window(int p)
+{
+    int lag = ((occ.len - occ.pre[p].cv % occ.len) % occ.len + occ.pre[p].ncs) % occ.len;
+    for (int q = 0; q < occ.npre; q++)
+        if ((occ.len - occ.pre[q].cv % occ.len) % occ.len == lag)
+            return q;
+    return -1;
+}
+
 /* the preamble that holds the strongest path of frequency occasion f */
 static int holder(int f)
 {
@@ -681,18 +691,25 @@ static void sic_build(int c)
             occ.intent &= occ.sel_pre[f][0] == 2 * 8 + 5;
         break;
     case 2: {
-        /* a path on the last bin of a window with a delay error of up to 1/8 bin, and a second
-           path one bin later at -6 dB, in the next preamble's window */
+        /* a path near the end of a window with a delay error of up to 1/8 bin, and a second
+           path one bin later at -6 dB, in the next window. In frequency occasions 0 to 3 the
+           path is on the last bin that keeps its peak in the window, in 4 to 7 on the last
+           bin of the window, which lies within half a bin of the end and hands its peak on. */
         setup(0, 11, 2, 8, 1);
         standard_set(0, 10, 13);
         sic_setup(1, 10.0);
         sic_exps(0, 0);
         for (int f = 0; f < 8; f++) {
-            int p = 2 + f % 6;
+            int p = 2 + f % 4;
             int first, count;
             window_bins(p, &first, &count);
-            double error = -0.125 + 0.25 * f / 7.0;
-            double pos = first + count - 1 + error;
+            int size = 1 << occ.log2m;
+            double end = (double)((occ.len - occ.pre[p].cv) % occ.len + occ.pre[p].ncs) * size / occ.len;
+            double error = -0.125 + 0.25 * (f % 4) / 3.0;
+            int bin = first + count - 1;
+            if (f < 4)
+                bin = (int)floor(end - 0.625);
+            double pos = bin + error;
             path_noise[f][0] = 1.0e4;
             path_t *t = &paths[f][0][npath[f][0]++];
             t->pos = pos;
@@ -706,8 +723,9 @@ static void sic_build(int c)
         evaluate_sic();
         for (int f = 0; f < 8; f++) {
             int p = holder(f);
-            occ.intent &= p >= 0 && occ.sel_pre[f][0] == p && p + 1 < occ.npre &&
-                          !occ.res[f][p + 1].detect;
+            int q = p >= 0 ? next_window(p) : -1;
+            occ.intent &= p >= 0 && occ.sel_pre[f][0] == p && q >= 0 && !occ.res[f][q].detect &&
+                          (f >= 4 || (p == 2 + f % 4 && occ.bare[f][q].detect));
         }
         break;
     }
