@@ -338,29 +338,29 @@ module ipr_det_emit (
   end
 
   always @(posedge clk) begin
-    o1_pre_reg      <= ptr_reg[5:0];
-    o1_written_reg  <= written_reg[seq_reg[0]][ptr_reg[5:0]];
-    o1_detected_reg <= detected_reg[seq_reg[0]][ptr_reg[5:0]];
-    store_bank_reg  <= seq_reg[0];
-    o1_fo_exp_reg   <= exp_reg[seq_reg];
-    o1_tag_reg      <= tag_reg[seq_reg];
-    o1_fo_reg       <= fo_reg[seq_reg];
-    o2_pre_reg      <= o1_pre_reg;
-    o2_detect_reg   <= o1_detect;
-    o2_delay_reg    <= o1_detect ? o1_delay : {DW{1'b0}};
-    o2_power_reg    <= (!o1_detect || o1_shift >= 9'd32) ? {PW{1'b0}} : o1_power >> o1_shift;
-    o2_tag_reg      <= o1_tag_reg;
-    o2_fo_reg       <= o1_fo_reg;
-    o1_k_reg        <= k_reg[seq_reg];
-    o1_pass_reg     <= pass_reg[seq_reg];
-    o2_k_reg        <= o1_k_reg;
-    o2_pass_reg     <= o1_pass_reg;
-    o2_cand_reg     <= o1_detect && o1_side[SIDE_W-1];
-    o2_root_reg     <= o1_side[BW+XW+:RW];
-    o2_bin_reg      <= o1_side[XW+:BW];
-    o2_pos_reg      <= o1_side[XW-1:0];
+    o1_pre_reg       <= ptr_reg[5:0];
+    o1_written_reg   <= written_reg[seq_reg[0]][ptr_reg[5:0]];
+    o1_detected_reg  <= detected_reg[seq_reg[0]][ptr_reg[5:0]];
+    store_bank_reg   <= seq_reg[0];
+    o1_fo_exp_reg    <= exp_reg[seq_reg];
+    o1_tag_reg       <= tag_reg[seq_reg];
+    o1_fo_reg        <= fo_reg[seq_reg];
+    o2_pre_reg       <= o1_pre_reg;
+    o2_detect_reg    <= o1_detect;
+    o2_delay_reg     <= o1_detect ? o1_delay : {DW{1'b0}};
+    o2_power_reg     <= (!o1_detect || o1_shift >= 9'd32) ? {PW{1'b0}} : o1_power >> o1_shift;
+    o2_tag_reg       <= o1_tag_reg;
+    o2_fo_reg        <= o1_fo_reg;
+    o1_k_reg         <= k_reg[seq_reg];
+    o1_pass_reg      <= pass_reg[seq_reg];
+    o2_k_reg         <= o1_k_reg;
+    o2_pass_reg      <= o1_pass_reg;
+    o2_cand_reg      <= o1_detect && o1_side[SIDE_W-1];
+    o2_root_reg      <= o1_side[BW+XW+:RW];
+    o2_bin_reg       <= o1_side[XW+:BW];
+    o2_pos_reg       <= o1_side[XW-1:0];
     o2_raw_power_reg <= o1_power;
-    o2_raw_exp_reg  <= o1_exp;
+    o2_raw_exp_reg   <= o1_exp;
     if (line_issue) begin
       line_tag_reg   <= tag_reg[seq_reg];
       line_fo_reg    <= fo_reg[seq_reg];
@@ -371,31 +371,31 @@ module ipr_det_emit (
     end
   end
 
-  assign emit_seq    = seq_reg;
-  assign dr_valid    = o2_valid_reg;
-  assign dr_tag      = o2_tag_reg;
-  assign dr_fo       = o2_fo_reg;
-  assign dr_pre      = o2_pre_reg;
-  assign dr_detect   = o2_detect_reg;
-  assign dr_delay    = o2_delay_reg;
-  assign dr_power    = o2_power_reg;
-  assign dr_k        = o2_k_reg;
-  assign dr_pass     = o2_pass_reg;
-  assign dr_cand     = o2_cand_reg;
-  assign dr_root     = o2_root_reg;
-  assign dr_bin      = o2_bin_reg;
-  assign dr_pos      = o2_pos_reg;
+  assign emit_seq     = seq_reg;
+  assign dr_valid     = o2_valid_reg;
+  assign dr_tag       = o2_tag_reg;
+  assign dr_fo        = o2_fo_reg;
+  assign dr_pre       = o2_pre_reg;
+  assign dr_detect    = o2_detect_reg;
+  assign dr_delay     = o2_delay_reg;
+  assign dr_power     = o2_power_reg;
+  assign dr_k         = o2_k_reg;
+  assign dr_pass      = o2_pass_reg;
+  assign dr_cand      = o2_cand_reg;
+  assign dr_root      = o2_root_reg;
+  assign dr_bin       = o2_bin_reg;
+  assign dr_pos       = o2_pos_reg;
   assign dr_raw_power = o2_raw_power_reg;
-  assign dr_raw_exp  = o2_raw_exp_reg;
-  assign dr_fo_valid = fo_valid_reg;
-  assign dr_fo_tag   = line_tag_reg;
-  assign dr_fo_index = line_fo_reg;
-  assign dr_noise    = line_noise_reg;
-  assign dr_exp      = line_exp_reg;
-  assign dr_fo_k     = line_k_reg;
-  assign dr_fo_pass  = line_pass_reg;
-  assign dr_occ_done = occ_done_reg;
-  assign dr_occ_tag  = line_tag_reg;
+  assign dr_raw_exp   = o2_raw_exp_reg;
+  assign dr_fo_valid  = fo_valid_reg;
+  assign dr_fo_tag    = line_tag_reg;
+  assign dr_fo_index  = line_fo_reg;
+  assign dr_noise     = line_noise_reg;
+  assign dr_exp       = line_exp_reg;
+  assign dr_fo_k      = line_k_reg;
+  assign dr_fo_pass   = line_pass_reg;
+  assign dr_occ_done  = occ_done_reg;
+  assign dr_occ_tag   = line_tag_reg;
 
   wire unused_ok = &{1'b0, division_busy};
 

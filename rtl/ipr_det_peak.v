@@ -1,43 +1,43 @@
 `include "ipr_defs.vh"
 
 module ipr_det_peak (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        peak_valid,
-    input  wire                        peak_last,
-    input  wire                        peak_found,
-    input  wire [     `IPR_PROF_W-1:0] peak_power,
-    input  wire [ `IPR_PROF_BIN_W-1:0] peak_bin,
-    input  wire [      `IPR_WIN_W-1:0] peak_finder,
-    input  wire [      `IPR_WIN_W-1:0] peak_holder,
-    input  wire [     `IPR_T256_W-1:0] peak_t256,
-    input  wire [   `IPR_POS256_W-1:0] peak_pos,
-    output wire                        collected,
-    input  wire                        start,
-    input  wire                        parity,
-    input  wire [      `IPR_WIN_W-1:0] count,
-    input  wire [    `IPR_LCODE_W-1:0] lcode,
-    input  wire [ `IPR_FFT_LOG2_W-1:0] log2n,
-    input  wire [    `IPR_LEVEL_W-1:0] beta_level,
-    input  wire                        skirt,
-    input  wire [`IPR_ROOT_SLOT_W-1:0] root,
-    input  wire [      `IPR_EXP_W-1:0] exp,
-    input  wire [    `IPR_K_MAX-1:0] canc_hit,
+    input  wire                                   clk,
+    input  wire                                   rst_n,
+    input  wire                                   peak_valid,
+    input  wire                                   peak_last,
+    input  wire                                   peak_found,
+    input  wire [                `IPR_PROF_W-1:0] peak_power,
+    input  wire [            `IPR_PROF_BIN_W-1:0] peak_bin,
+    input  wire [                 `IPR_WIN_W-1:0] peak_finder,
+    input  wire [                 `IPR_WIN_W-1:0] peak_holder,
+    input  wire [                `IPR_T256_W-1:0] peak_t256,
+    input  wire [              `IPR_POS256_W-1:0] peak_pos,
+    output wire                                   collected,
+    input  wire                                   start,
+    input  wire                                   parity,
+    input  wire [                 `IPR_WIN_W-1:0] count,
+    input  wire [               `IPR_LCODE_W-1:0] lcode,
+    input  wire [            `IPR_FFT_LOG2_W-1:0] log2n,
+    input  wire [               `IPR_LEVEL_W-1:0] beta_level,
+    input  wire                                   skirt,
+    input  wire [           `IPR_ROOT_SLOT_W-1:0] root,
+    input  wire [                 `IPR_EXP_W-1:0] exp,
+    input  wire [                 `IPR_K_MAX-1:0] canc_hit,
     input  wire [`IPR_K_MAX*`IPR_ROOT_SLOT_W-1:0] canc_root,
-    input  wire [`IPR_K_MAX*`IPR_PROF_BIN_W-1:0] canc_bin,
-    input  wire [`IPR_K_MAX*`IPR_PROF_W-1:0] canc_power,
-    input  wire [`IPR_K_MAX*`IPR_EXP_W-1:0] canc_exp,
-    output wire                        ready,
-    output wire                        done,
-    input  wire                        best_rd_en,
-    input  wire                        best_rd_parity,
-    input  wire [`IPR_PRE_INDEX_W-1:0] best_rd_index,
-    output wire                        best_rd_detect,
-    output wire [     `IPR_PROF_W-1:0] best_rd_power,
-    output wire [     `IPR_T256_W-1:0] best_rd_t256,
-    output wire [      `IPR_WIN_W-1:0] best_rd_finder,
-    output wire [ `IPR_PROF_BIN_W-1:0] best_rd_bin,
-    output wire [   `IPR_POS256_W-1:0] best_rd_pos
+    input  wire [ `IPR_K_MAX*`IPR_PROF_BIN_W-1:0] canc_bin,
+    input  wire [     `IPR_K_MAX*`IPR_PROF_W-1:0] canc_power,
+    input  wire [      `IPR_K_MAX*`IPR_EXP_W-1:0] canc_exp,
+    output wire                                   ready,
+    output wire                                   done,
+    input  wire                                   best_rd_en,
+    input  wire                                   best_rd_parity,
+    input  wire [           `IPR_PRE_INDEX_W-1:0] best_rd_index,
+    output wire                                   best_rd_detect,
+    output wire [                `IPR_PROF_W-1:0] best_rd_power,
+    output wire [                `IPR_T256_W-1:0] best_rd_t256,
+    output wire [                 `IPR_WIN_W-1:0] best_rd_finder,
+    output wire [            `IPR_PROF_BIN_W-1:0] best_rd_bin,
+    output wire [              `IPR_POS256_W-1:0] best_rd_pos
 );
 
   localparam PW = `IPR_PROF_W;
@@ -204,7 +204,7 @@ module ipr_det_peak (
 
   always @(*) begin
     for (slot = 0; slot < NC; slot = slot + 1) begin
-      canc_up[slot] = {32'd0, canc_raw_reg[slot]} << canc_shift_reg[slot][4:0];
+      canc_up[slot]   = {32'd0, canc_raw_reg[slot]} << canc_shift_reg[slot][4:0];
       canc_down[slot] = -canc_shift_reg[slot];
       if (!canc_shift_reg[slot][EW]) begin
         canc_level[slot] = (canc_raw_reg[slot] != {PW{1'b0}} &&
@@ -241,8 +241,7 @@ module ipr_det_peak (
             (canc_root[slot*`IPR_ROOT_SLOT_W+:`IPR_ROOT_SLOT_W] == root);
         canc_take_bin_reg[slot] <= canc_bin[slot*BW+:BW];
         canc_raw_reg[slot] <= canc_power[slot*PW+:PW];
-        canc_shift_reg[slot] <= {canc_exp[slot*EW+EW-1], canc_exp[slot*EW+:EW]} -
-            {exp[EW-1], exp};
+        canc_shift_reg[slot] <= {canc_exp[slot*EW+EW-1], canc_exp[slot*EW+:EW]} - {exp[EW-1], exp};
       end
       if (canc_load_reg) begin
         canc_bin_reg[canc_bank_reg][slot]   <= canc_take_bin_reg[slot];
@@ -281,10 +280,10 @@ module ipr_det_peak (
           .WIDTH(XW + REC_W + 1),
           .SHAPE("256x128")
       ) u_tokens (
-          .clk  (clk),
-          .en   (token_write || token_read),
-          .we   (token_write),
-          .addr (token_write ? token_index : read_reg),
+          .clk(clk),
+          .en(token_write || token_read),
+          .we(token_write),
+          .addr(token_write ? token_index : read_reg),
           .wdata({peak_pos, peak_found, peak_power, peak_bin, peak_finder, peak_holder, peak_t256}),
           .rdata(token_rd_data[bank])
       );
@@ -472,7 +471,7 @@ module ipr_det_peak (
 
   // stage 7: leakage decision
   reg [NSET-1:0] masked;
-  reg [NC-1:0] skirted;
+  reg [  NC-1:0] skirted;
   always @(*) begin
     for (slot = 0; slot < NSET; slot = slot + 1) begin
       masked[slot] = m6_above_reg[slot] && ({1'b0, m6_rec_reg[REC_W-1-:PW]} < m6_limit_reg[slot]);

@@ -247,12 +247,12 @@ module ipr_det_records (
     if (div_done) begin
       noise_reg <= noise_empty_reg ? rec_mean[noise_index_reg] : div_quotient;
     end
-    beta_low_reg  <= rec_beta[noise_index_reg] * noise_reg[15:0];
-    beta_high_reg <= rec_beta[noise_index_reg] * noise_reg[31:16];
-    gamma_low_reg <= rec_gamma[noise_index_reg] * noise_reg[15:0];
+    beta_low_reg   <= rec_beta[noise_index_reg] * noise_reg[15:0];
+    beta_high_reg  <= rec_beta[noise_index_reg] * noise_reg[31:16];
+    gamma_low_reg  <= rec_gamma[noise_index_reg] * noise_reg[15:0];
     gamma_high_reg <= rec_gamma[noise_index_reg] * noise_reg[31:16];
     if (level_step_reg[2]) begin
-      rec_beta_level[noise_index_reg] <= {beta_high_reg, 8'd0} + {16'd0, beta_low_reg[31:8]};
+      rec_beta_level[noise_index_reg]  <= {beta_high_reg, 8'd0} + {16'd0, beta_low_reg[31:8]};
       rec_gamma_level[noise_index_reg] <= {gamma_high_reg, 8'd0} + {16'd0, gamma_low_reg[39:8]};
     end
   end
@@ -272,65 +272,65 @@ module ipr_det_records (
       .quotient   (div_quotient)
   );
 
-  assign ctx_rd_tag       = ctx_valid_reg ? ctx_tag_reg : pf_tag;
-  assign ctx_valid        = ctx_valid_reg;
-  assign fo_seq           = fo_seq_reg;
-  assign open_first       = !fo_open_reg;
-  assign open_end         = ctx_end;
-  assign open_last        = rec_last[ctx_index_reg];
-  assign open_tag         = rec_tag[ctx_index_reg];
-  assign open_fo          = rec_fo[ctx_index_reg];
-  assign open_npre        = ctx_rd_hdr[`IPR_CX_NPRE];
-  assign open_exp         = rec_exp[ctx_index_reg];
-  assign open_k           = ctx_rd_hdr[`IPR_CX_K];
-  assign open_pass        = rec_pass[ctx_index_reg];
+  assign ctx_rd_tag         = ctx_valid_reg ? ctx_tag_reg : pf_tag;
+  assign ctx_valid          = ctx_valid_reg;
+  assign fo_seq             = fo_seq_reg;
+  assign open_first         = !fo_open_reg;
+  assign open_end           = ctx_end;
+  assign open_last          = rec_last[ctx_index_reg];
+  assign open_tag           = rec_tag[ctx_index_reg];
+  assign open_fo            = rec_fo[ctx_index_reg];
+  assign open_npre          = ctx_rd_hdr[`IPR_CX_NPRE];
+  assign open_exp           = rec_exp[ctx_index_reg];
+  assign open_k             = ctx_rd_hdr[`IPR_CX_K];
+  assign open_pass          = rec_pass[ctx_index_reg];
 
-  assign prep_tag         = rec_tag[prep_index];
-  assign prep_root        = rec_root[prep_index];
-  assign prep_npre        = rec_npre[prep_index];
-  assign prep_lcode       = rec_lcode[prep_index];
-  assign prep_log2n       = rec_log2n[prep_index];
-  assign prep_fo_first    = rec_fo_first[prep_index];
+  assign prep_tag           = rec_tag[prep_index];
+  assign prep_root          = rec_root[prep_index];
+  assign prep_npre          = rec_npre[prep_index];
+  assign prep_lcode         = rec_lcode[prep_index];
+  assign prep_log2n         = rec_log2n[prep_index];
+  assign prep_fo_first      = rec_fo_first[prep_index];
 
-  assign pass_set         = rec_set[pass_index];
-  assign pass_base        = rec_base[pass_index];
-  assign pass_log2n       = rec_log2n[pass_index];
-  assign pass_alpha_level = rec_alpha_level[pass_index];
+  assign pass_set           = rec_set[pass_index];
+  assign pass_base          = rec_base[pass_index];
+  assign pass_log2n         = rec_log2n[pass_index];
+  assign pass_alpha_level   = rec_alpha_level[pass_index];
 
-  assign noise_valid      = level_step_reg[0];
-  assign noise_done       = level_step_reg[3];
-  assign noise_value      = noise_reg;
-  assign noise_fo_seq     = rec_fo_seq[noise_index_reg];
-  assign noise_fo_first   = rec_fo_first[noise_index_reg];
-  assign noise_fo_end     = rec_fo_end[noise_index_reg];
-  assign noise_exp        = rec_exp[noise_index_reg];
+  assign noise_valid        = level_step_reg[0];
+  assign noise_done         = level_step_reg[3];
+  assign noise_value        = noise_reg;
+  assign noise_fo_seq       = rec_fo_seq[noise_index_reg];
+  assign noise_fo_first     = rec_fo_first[noise_index_reg];
+  assign noise_fo_end       = rec_fo_end[noise_index_reg];
+  assign noise_exp          = rec_exp[noise_index_reg];
 
-  assign window_set       = rec_set[window_index];
-  assign window_count     = rec_win_count[window_index];
-  assign window_lcode     = rec_lcode[window_index];
-  assign window_log2n     = rec_log2n[window_index];
+  assign window_set         = rec_set[window_index];
+  assign window_count       = rec_win_count[window_index];
+  assign window_lcode       = rec_lcode[window_index];
+  assign window_log2n       = rec_log2n[window_index];
 
-  assign mask_count       = rec_win_count[mask_index];
-  assign mask_lcode       = rec_lcode[mask_index];
-  assign mask_log2n       = rec_log2n[mask_index];
-  assign mask_beta_level  = rec_beta_level[mask_index];
-  assign mask_skirt       = rec_pass[mask_index] && (rec_k[mask_index] != {`IPR_K_W{1'b0}});
-  assign mask_fo          = rec_fo[mask_index];
-  assign mask_root        = rec_root[mask_index];
-  assign mask_exp         = rec_exp[mask_index];
+  assign mask_count         = rec_win_count[mask_index];
+  assign mask_lcode         = rec_lcode[mask_index];
+  assign mask_log2n         = rec_log2n[mask_index];
+  assign mask_beta_level    = rec_beta_level[mask_index];
+  assign mask_skirt         = rec_pass[mask_index] && (rec_k[mask_index] != {`IPR_K_W{1'b0}});
+  assign mask_fo            = rec_fo[mask_index];
+  assign mask_root          = rec_root[mask_index];
+  assign mask_exp           = rec_exp[mask_index];
 
-  assign result_pre_first = rec_pre_first[result_index];
-  assign result_pre_count = rec_pre_count[result_index];
-  assign result_dec       = rec_dec[result_index];
-  assign result_fft_log2  = rec_fft_log2[result_index];
-  assign result_log2n     = rec_log2n[result_index];
-  assign result_fo_seq    = rec_fo_seq[result_index];
-  assign result_root      = rec_root[result_index];
+  assign result_pre_first   = rec_pre_first[result_index];
+  assign result_pre_count   = rec_pre_count[result_index];
+  assign result_dec         = rec_dec[result_index];
+  assign result_fft_log2    = rec_fft_log2[result_index];
+  assign result_log2n       = rec_log2n[result_index];
+  assign result_fo_seq      = rec_fo_seq[result_index];
+  assign result_root        = rec_root[result_index];
   assign result_gamma_level = rec_gamma_level[result_index];
 
-  assign output_fo_seq    = rec_fo_seq[output_index];
-  assign output_fo_end    = rec_fo_end[output_index];
-  assign output_exp       = rec_exp[output_index];
+  assign output_fo_seq      = rec_fo_seq[output_index];
+  assign output_fo_end      = rec_fo_end[output_index];
+  assign output_exp         = rec_exp[output_index];
 
   wire unused_ok = &{1'b0, mean_full[47:32], div_busy, alpha_low_reg[7:0], beta_low_reg[7:0],
                      gamma_low_reg[7:0],

@@ -1,38 +1,38 @@
 `include "ipr_defs.vh"
 
 module ipr_det_result (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        start,
-    input  wire                        parity,
-    input  wire [     `IPR_NPRE_W-1:0] pre_first,
-    input  wire [     `IPR_NPRE_W-1:0] pre_count,
-    input  wire [      `IPR_DEC_W-1:0] dec,
-    input  wire [ `IPR_FFT_LOG2_W-1:0] fft_log2,
-    input  wire [ `IPR_FFT_LOG2_W-1:0] log2n,
-    input  wire [`IPR_ROOT_SLOT_W-1:0] root,
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          start,
+    input  wire                          parity,
+    input  wire [       `IPR_NPRE_W-1:0] pre_first,
+    input  wire [       `IPR_NPRE_W-1:0] pre_count,
+    input  wire [        `IPR_DEC_W-1:0] dec,
+    input  wire [   `IPR_FFT_LOG2_W-1:0] fft_log2,
+    input  wire [   `IPR_FFT_LOG2_W-1:0] log2n,
+    input  wire [  `IPR_ROOT_SLOT_W-1:0] root,
     input  wire [`IPR_GAMMA_LEVEL_W-1:0] gamma_level,
-    output wire                        ready,
-    output wire                        best_rd_en,
-    output wire                        best_rd_parity,
-    output wire [`IPR_PRE_INDEX_W-1:0] best_rd_index,
-    input  wire                        best_rd_detect,
-    input  wire [     `IPR_PROF_W-1:0] best_rd_power,
-    input  wire [     `IPR_T256_W-1:0] best_rd_t256,
-    input  wire [      `IPR_WIN_W-1:0] best_rd_finder,
-    input  wire [ `IPR_PROF_BIN_W-1:0] best_rd_bin,
-    input  wire [   `IPR_POS256_W-1:0] best_rd_pos,
-    output wire                        res_valid,
-    output wire                        res_last,
-    output wire                        res_write,
-    output wire [`IPR_PRE_INDEX_W-1:0] res_index,
-    output wire                        res_detect,
-    output wire [    `IPR_DELAY_W-1:0] res_delay,
-    output wire [    `IPR_POWER_W-1:0] res_power,
-    output wire                        res_cand,
-    output wire [`IPR_ROOT_SLOT_W-1:0] res_root,
-    output wire [ `IPR_PROF_BIN_W-1:0] res_bin,
-    output wire [   `IPR_POS256_W-1:0] res_pos
+    output wire                          ready,
+    output wire                          best_rd_en,
+    output wire                          best_rd_parity,
+    output wire [  `IPR_PRE_INDEX_W-1:0] best_rd_index,
+    input  wire                          best_rd_detect,
+    input  wire [       `IPR_PROF_W-1:0] best_rd_power,
+    input  wire [       `IPR_T256_W-1:0] best_rd_t256,
+    input  wire [        `IPR_WIN_W-1:0] best_rd_finder,
+    input  wire [   `IPR_PROF_BIN_W-1:0] best_rd_bin,
+    input  wire [     `IPR_POS256_W-1:0] best_rd_pos,
+    output wire                          res_valid,
+    output wire                          res_last,
+    output wire                          res_write,
+    output wire [  `IPR_PRE_INDEX_W-1:0] res_index,
+    output wire                          res_detect,
+    output wire [      `IPR_DELAY_W-1:0] res_delay,
+    output wire [      `IPR_POWER_W-1:0] res_power,
+    output wire                          res_cand,
+    output wire [  `IPR_ROOT_SLOT_W-1:0] res_root,
+    output wire [   `IPR_PROF_BIN_W-1:0] res_bin,
+    output wire [     `IPR_POS256_W-1:0] res_pos
 );
 
   localparam PW = `IPR_PROF_W;
@@ -123,19 +123,19 @@ module ipr_det_result (
   wire [24:0] t256_triple = t256_wide + {t256_wide[23:0], 1'b0};
 
   always @(posedge clk) begin
-    r1_valid_reg    <= r0_valid_reg && rst_n;
-    r1_last_reg     <= r0_last_reg;
-    r1_write_reg    <= r0_write_reg;
-    r1_index_reg    <= r0_index_reg;
-    r1_detect_reg   <= best_rd_detect;
-    r1_power_reg    <= best_rd_power;
+    r1_valid_reg <= r0_valid_reg && rst_n;
+    r1_last_reg <= r0_last_reg;
+    r1_write_reg <= r0_write_reg;
+    r1_index_reg <= r0_index_reg;
+    r1_detect_reg <= best_rd_detect;
+    r1_power_reg <= best_rd_power;
     r1_fft_log2_reg <= r0_fft_log2_reg;
-    r1_log2n_reg    <= r0_log2n_reg;
+    r1_log2n_reg <= r0_log2n_reg;
     r1_cand_reg     <= best_rd_detect && (best_rd_finder[1:0] == 2'd0) &&
         ({16'd0, best_rd_power} >= r0_gamma_reg);
-    r1_root_reg     <= r0_root_reg;
-    r1_bin_reg      <= best_rd_bin;
-    r1_pos_reg      <= best_rd_pos & pos_mask;
+    r1_root_reg <= r0_root_reg;
+    r1_bin_reg <= best_rd_bin;
+    r1_pos_reg <= best_rd_pos & pos_mask;
     case (r0_dec_reg)
       `IPR_DEC_1: r1_scaled_reg <= t256_wide;
       `IPR_DEC_2: r1_scaled_reg <= {t256_wide[23:0], 1'b0};

@@ -1,64 +1,64 @@
 `include "ipr_defs.vh"
 
 module ipr_det_sic (
-    input  wire                                  clk,
-    input  wire                                  rst_n,
-    input  wire                                  e_valid,
-    input  wire [                `IPR_TAG_W-1:0] e_tag,
-    input  wire [                 `IPR_FO_W-1:0] e_fo,
-    input  wire [          `IPR_PRE_INDEX_W-1:0] e_pre,
-    input  wire                                  e_detect,
-    input  wire [              `IPR_DELAY_W-1:0] e_delay,
-    input  wire [              `IPR_POWER_W-1:0] e_power,
-    input  wire [                  `IPR_K_W-1:0] e_k,
-    input  wire                                  e_pass,
-    input  wire                                  e_cand,
-    input  wire [          `IPR_ROOT_SLOT_W-1:0] e_root,
-    input  wire [           `IPR_PROF_BIN_W-1:0] e_bin,
-    input  wire [             `IPR_POS256_W-1:0] e_pos,
-    input  wire [               `IPR_PROF_W-1:0] e_raw_power,
-    input  wire [                `IPR_EXP_W-1:0] e_raw_exp,
-    input  wire                                  e_fo_valid,
-    input  wire [                `IPR_TAG_W-1:0] e_fo_tag,
-    input  wire [                 `IPR_FO_W-1:0] e_fo_index,
-    input  wire [              `IPR_POWER_W-1:0] e_noise,
-    input  wire [                `IPR_EXP_W-1:0] e_exp,
-    input  wire [                  `IPR_K_W-1:0] e_fo_k,
-    input  wire                                  e_fo_pass,
-    input  wire                                  e_occ_done,
-    input  wire [                `IPR_TAG_W-1:0] e_occ_tag,
-    input  wire [                 `IPR_FO_W-1:0] canc_fo,
-    output wire [                `IPR_K_MAX-1:0] canc_hit,
+    input  wire                                   clk,
+    input  wire                                   rst_n,
+    input  wire                                   e_valid,
+    input  wire [                 `IPR_TAG_W-1:0] e_tag,
+    input  wire [                  `IPR_FO_W-1:0] e_fo,
+    input  wire [           `IPR_PRE_INDEX_W-1:0] e_pre,
+    input  wire                                   e_detect,
+    input  wire [               `IPR_DELAY_W-1:0] e_delay,
+    input  wire [               `IPR_POWER_W-1:0] e_power,
+    input  wire [                   `IPR_K_W-1:0] e_k,
+    input  wire                                   e_pass,
+    input  wire                                   e_cand,
+    input  wire [           `IPR_ROOT_SLOT_W-1:0] e_root,
+    input  wire [            `IPR_PROF_BIN_W-1:0] e_bin,
+    input  wire [              `IPR_POS256_W-1:0] e_pos,
+    input  wire [                `IPR_PROF_W-1:0] e_raw_power,
+    input  wire [                 `IPR_EXP_W-1:0] e_raw_exp,
+    input  wire                                   e_fo_valid,
+    input  wire [                 `IPR_TAG_W-1:0] e_fo_tag,
+    input  wire [                  `IPR_FO_W-1:0] e_fo_index,
+    input  wire [               `IPR_POWER_W-1:0] e_noise,
+    input  wire [                 `IPR_EXP_W-1:0] e_exp,
+    input  wire [                   `IPR_K_W-1:0] e_fo_k,
+    input  wire                                   e_fo_pass,
+    input  wire                                   e_occ_done,
+    input  wire [                 `IPR_TAG_W-1:0] e_occ_tag,
+    input  wire [                  `IPR_FO_W-1:0] canc_fo,
+    output wire [                 `IPR_K_MAX-1:0] canc_hit,
     output wire [`IPR_K_MAX*`IPR_ROOT_SLOT_W-1:0] canc_root,
     output wire [ `IPR_K_MAX*`IPR_PROF_BIN_W-1:0] canc_bin,
     output wire [     `IPR_K_MAX*`IPR_PROF_W-1:0] canc_power,
     output wire [      `IPR_K_MAX*`IPR_EXP_W-1:0] canc_exp,
-    output wire                                  sel_valid,
-    input  wire                                  sel_ready,
-    output wire [                `IPR_TAG_W-1:0] sel_tag,
-    output wire [                 `IPR_FO_W-1:0] sel_fo,
-    output wire [           `IPR_SEL_SLOT_W-1:0] sel_slot,
-    output wire                                  sel_hit,
-    output wire [          `IPR_ROOT_SLOT_W-1:0] sel_root,
-    output wire [             `IPR_POS256_W-1:0] sel_pos,
-    output wire                                  sel_last,
-    output wire                                  dr_valid,
-    output wire [                `IPR_TAG_W-1:0] dr_tag,
-    output wire [                 `IPR_FO_W-1:0] dr_fo,
-    output wire [          `IPR_PRE_INDEX_W-1:0] dr_pre,
-    output wire                                  dr_detect,
-    output wire                                  dr_cancel,
-    output wire [              `IPR_DELAY_W-1:0] dr_delay,
-    output wire [              `IPR_POWER_W-1:0] dr_power,
-    output wire                                  dr_fo_valid,
-    output wire [                `IPR_TAG_W-1:0] dr_fo_tag,
-    output wire [                 `IPR_FO_W-1:0] dr_fo_index,
-    output wire [              `IPR_POWER_W-1:0] dr_noise,
-    output wire [                `IPR_EXP_W-1:0] dr_exp,
-    output wire [              `IPR_POWER_W-1:0] dr_noise1,
-    output wire [                `IPR_EXP_W-1:0] dr_exp1,
-    output wire                                  dr_occ_done,
-    output wire [                `IPR_TAG_W-1:0] dr_occ_tag
+    output wire                                   sel_valid,
+    input  wire                                   sel_ready,
+    output wire [                 `IPR_TAG_W-1:0] sel_tag,
+    output wire [                  `IPR_FO_W-1:0] sel_fo,
+    output wire [            `IPR_SEL_SLOT_W-1:0] sel_slot,
+    output wire                                   sel_hit,
+    output wire [           `IPR_ROOT_SLOT_W-1:0] sel_root,
+    output wire [              `IPR_POS256_W-1:0] sel_pos,
+    output wire                                   sel_last,
+    output wire                                   dr_valid,
+    output wire [                 `IPR_TAG_W-1:0] dr_tag,
+    output wire [                  `IPR_FO_W-1:0] dr_fo,
+    output wire [           `IPR_PRE_INDEX_W-1:0] dr_pre,
+    output wire                                   dr_detect,
+    output wire                                   dr_cancel,
+    output wire [               `IPR_DELAY_W-1:0] dr_delay,
+    output wire [               `IPR_POWER_W-1:0] dr_power,
+    output wire                                   dr_fo_valid,
+    output wire [                 `IPR_TAG_W-1:0] dr_fo_tag,
+    output wire [                  `IPR_FO_W-1:0] dr_fo_index,
+    output wire [               `IPR_POWER_W-1:0] dr_noise,
+    output wire [                 `IPR_EXP_W-1:0] dr_exp,
+    output wire [               `IPR_POWER_W-1:0] dr_noise1,
+    output wire [                 `IPR_EXP_W-1:0] dr_exp1,
+    output wire                                   dr_occ_done,
+    output wire [                 `IPR_TAG_W-1:0] dr_occ_tag
 );
 
   localparam NC = `IPR_K_MAX;
@@ -98,7 +98,7 @@ module ipr_det_sic (
 
   always @(*) begin
     for (slot = 0; slot < NC; slot = slot + 1) begin
-      beats[slot]  = !list_valid_reg[slot] || (e_power > list_rep_reg[slot]);
+      beats[slot]   = !list_valid_reg[slot] || (e_power > list_rep_reg[slot]);
       allowed[slot] = (slot < e_k);
     end
   end
@@ -231,10 +231,10 @@ module ipr_det_sic (
   genvar member;
   generate
     for (member = 0; member < NC; member = member + 1) begin : g_canc
-      assign canc_root[member*RW+:RW]   = kept_root_reg[canc_fo][member];
-      assign canc_bin[member*BW+:BW]    = kept_bin_reg[canc_fo][member];
-      assign canc_power[member*PW+:PW]  = kept_raw_reg[canc_fo][member];
-      assign canc_exp[member*EW+:EW]    = kept_exp_reg[canc_fo][member];
+      assign canc_root[member*RW+:RW]  = kept_root_reg[canc_fo][member];
+      assign canc_bin[member*BW+:BW]   = kept_bin_reg[canc_fo][member];
+      assign canc_power[member*PW+:PW] = kept_raw_reg[canc_fo][member];
+      assign canc_exp[member*EW+:EW]   = kept_exp_reg[canc_fo][member];
     end
   endgenerate
   assign canc_hit = kept_hit_reg[canc_fo];
