@@ -382,6 +382,72 @@ following paths are split over two cycles:
        added in a 19-bit and a 19-bit half in consecutive cycles after the
        profile noise is known.
 
+Successive cancellation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``K`` above zero the detector sees each occasion twice, first with
+``pf_pass`` low and then with it high, and builds the record from both
+searches (:doc:`../interface`, Successive cancellation). The stages above
+run unchanged in both searches, and ``ipr_det_sic`` sits between the
+frequency occasion lines of ``ipr_det_emit`` and the ``dr_*`` outputs. With
+``K`` = 0 it passes every line through in the same cycle, so records and
+their times are those of a single search, and ``dr_cancel``, ``dr_noise1``
+and ``dr_exp1`` are zero.
+
+.. list-table:: Ports added for cancellation
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``pf_pass``
+     - in
+     - Search of the announced profile, 0 first and 1 second.
+   * - ``sel_valid``, ``sel_ready``, ``sel_tag``, ``sel_fo``, ``sel_slot``,
+       ``sel_hit``, ``sel_root``, ``sel_pos``, ``sel_last``
+     - out, in
+     - Selection slots to the canceller (:doc:`canc`).
+   * - ``dr_cancel``
+     - out
+     - Entry bit ``CANCELLED``, with ``dr_valid``.
+   * - ``dr_noise1``, ``dr_exp1``
+     - out
+     - First-search noise and exponent of the frequency occasion, with
+       ``dr_fo_valid``.
+
+``K`` is read with the context header and γ with the arm-time word. The
+result stage marks a preamble as a candidate when its strongest kept peak
+was found by a main window and P_w ≥ T_γ, T_γ being formed from the
+profile noise floor together with the β level. The best peak store keeps
+the peak's bin and its position x256 mod 2^19 beside it, and the result
+stage cuts the position to m + 8 bits.
+
+In the first search no line leaves the detector. As the entries of a
+frequency occasion are sent, in preamble order and with their record power,
+a sorted list of K places takes every candidate that is strictly stronger
+than the weakest entry held, so ties stay with the lower preamble. The
+frequency occasion's line moves the list and the line's noise and exponent
+into the kept slots of that frequency occasion. One cycle after the first
+search's last line the detector sends the F·K slots, one a clock while
+``sel_ready`` is high, so the last slot leaves F·K cycles after the point
+at which ``dr_occ_done`` would have been sent.
+
+In the second search each profile's mask stage loads the kept slots of its
+frequency occasion whose root slot is the profile's, brings P_c to the
+profile's exponent and keeps them by token bank like the masking sets.
+Beside the four members of the masking set, each token is tested against
+the cancelled peaks in the same seven mask stages, and a token inside the
+main lobe or under the mask of a cancelled peak does not compete for its
+preamble. The masking set itself still holds the profile's own local maxima.
+
+The merge compares every entry of the second search with the kept slots of
+its frequency occasion in the cycle in which it is sent. A selected
+preamble gets its first-search ``DELAY`` and ``POWER`` with ``dr_cancel``
+set, and ``dr_fo_valid`` carries the kept noise and exponent. No stage waits
+for the data, and the second search's records are sent in the cycles of a
+single search of the same profiles.
+
 Storage
 ~~~~~~~
 
@@ -426,7 +492,7 @@ macros, because preparation reads and writes the same set in one clock.
      - Flip-flops
      - Taken when the last piece of a pass closes.
    * - Token store
-     - 3 × 256 × 79
+     - 3 × 256 × 100
      - One-port, a bank a profile in turn, ``fakeram_256x128``
      - Window tokens awaiting the mask, by window.
    * - Masking sets
@@ -438,11 +504,25 @@ macros, because preparation reads and writes the same set in one clock.
      - 2 × 64 × 61
      - Flip-flops
      - Strongest kept peak of each preamble, by parity.
+   * - Peak places
+     - 2 × 64 × 30
+     - Flip-flops
+     - Bin and position of each best peak, read only by the result stage.
    * - Result store
      - 2 × 64 × 64
      - Flip-flops, a bank a frequency occasion
      - Results of two frequency occasions with their profile exponent. The
        detect flags are kept beside the written flags.
+   * - Selection fields
+     - 2 × 64 × 37
+     - Flip-flops, beside the result store
+     - Candidate flag, root slot, bin and position of each result.
+   * - Kept slots
+     - 8 × 4 × 138 and 8 × 40 bits
+     - Flip-flops, a field an array
+     - Selected preambles of each frequency occasion with the entry, peak
+       and position the merge, the mask and the slots need, and the first
+       search's line. Every array holds 1,024 bits or less.
 
 Verification
 ~~~~~~~~~~~~
@@ -661,3 +741,49 @@ and that a boundary set is reused only after its release. The checker
 list, the piece banks or the token store is written and read in one clock.
 ``det_rtl_macro`` and ``det_timing_macro`` run ``det_rtl`` and
 ``det_timing`` on the simulation models of the macros.
+
+``det_sic`` drives two-pass occasions through the same testbench, which
+stands in for the canceller: the second search gets the first search's
+paths less each selected preamble's path, estimated at its first-search
+position, and less the paths that a case marks as leakage. The reference
+model adds the candidate rule, the selection, the skirt rule and the merge,
+and every slot, entry and line is compared. The cases are a strong
+preamble with weaker peaks in the other roots that go with it, a preamble
+40 dB up on one of four roots at L = 139 with γ above 4L/3, a path near a
+window end with delay errors of up to 1/8 bin and a second path one bin
+later at -6 dB (on both sides of the hand-over to the next window), two
+preambles of one root 20 dB apart with K = 2, empty slots with K = 3,
+second-search exponents up to 9 below the first search's, a preamble seen
+only through its alias window and a peak exactly at T_γ. Each case fails
+when the model does not give the situation it was built for. The test
+also runs one case with random back-pressure on the slots and one between
+occasions with K = 0. Its timing part runs one descriptor (L = 139, FDM 8,
+four roots, K = 4) with noise only, many peaks and full-scale peaks, and
+fails when a slot, entry or line moves between the kinds of data, when the
+last slot comes more than ``T_SEL`` after the first search's end, or when
+the second search's ``dr_occ_done`` comes more than ``T_MG`` later after
+its last pass than with K = 0 on the same profiles. ``det_sic_macro``
+repeats it on the macro models.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 16 16 18
+
+   * - ``det_sic``, timing part
+     - Measured
+     - Limit
+     - Name
+   * - Last slot after the first search's end (F·K = 32)
+     - 32
+     - 48
+     - ``T_SEL``
+   * - Second search's done after its last pass, less the same with K = 0
+     - 0
+     - 16
+     - ``T_MG``
+
+The checker ``ipr_det_sic_chk`` asserts that a waiting slot holds, that no
+line is kept while slots are sent, that no candidate is taken with K = 0,
+that a preamble fills at most one slot, that ``dr_cancel`` comes only with
+a detected entry and that ``dr_noise1`` and ``dr_exp1`` are zero on lines of
+occasions with K = 0.
