@@ -92,7 +92,10 @@ peak bins lie in two windows, N_cs = 0, two preambles 20 dB apart, an alias
 window, noise-only profiles, the three longer lengths and the exponent
 alignment of a frequency occasion. It also places one preamble of format 0
 (L = 839, 1.25 kHz, one bin of 96 samples) at 64 delays 0.75 samples apart
-and requires every delay to be within 2 samples on clean input.
+and requires every delay to be within 2 samples on clean input. For
+successive cancellation it checks the order and ties of the selection, the
+level T_γ and the candidate rule, the alignment of cancelled powers, the
+positions modulo the profile and the skirt rule on a profile of two peaks.
 
 ``ipr_detector`` runs the stages below as a pipeline, so that the
 preparation of one profile, the pass over the next older one and the window,
@@ -518,7 +521,7 @@ macros, because preparation reads and writes the same set in one clock.
      - Flip-flops, beside the result store
      - Candidate flag, root slot, bin and position of each result.
    * - Kept slots
-     - 8 × 4 × 138 and 8 × 40 bits
+     - 8 × 4 × 139 and 8 × 40 bits
      - Flip-flops, a field an array
      - Selected preambles of each frequency occasion with the entry, peak
        and position the merge, the mask and the slots need, and the first

@@ -275,6 +275,66 @@ static void fo_exponent(void)
            "power alignment to the occasion exponent");
 }
 
+static void selection_rules(void)
+{
+    /* equal record powers go to the lower preamble, a non-candidate is skipped, and the
+       slots beyond the candidates stay empty */
+    int candidate[5] = {1, 0, 1, 1, 1};
+    uint32_t power[5] = {500, 900, 700, 500, 700};
+    int slot[4];
+    int filled = det_select(4, 5, candidate, power, slot);
+    expect(filled == 4 && slot[0] == 2 && slot[1] == 4 && slot[2] == 0 && slot[3] == 3,
+           "selection order and ties");
+    filled = det_select(3, 2, candidate, power, slot);
+    expect(filled == 1 && slot[0] == 0 && slot[1] == -1 && slot[2] == -1, "empty slots");
+
+    /* T_gamma = (gamma noise) >> 8, compared with >= */
+    det_res_t found = {1, 0, 0};
+    det_peak_t peak = {1, 3000, 0, 0};
+    expect(det_gamma_level(0x000c00, 250) == 3000, "gamma level");
+    expect(det_candidate(&found, &peak, 0x000c00, 250) && !det_candidate(&found, &peak, 0x000c02, 250),
+           "candidate at the gamma level");
+    peak.main = 0;
+    expect(!det_candidate(&found, &peak, 0x000100, 250), "no candidate from an alias window");
+
+    /* cancelled power at the second search's exponent */
+    expect(det_canc_power(0x40000000u, 3, 2) == 0x80000000u &&
+               det_canc_power(0x40000000u, 4, 2) == 0xffffffffu &&
+               det_canc_power(1, 40, 2) == 0xffffffffu && det_canc_power(0, 40, 2) == 0 &&
+               det_canc_power(0x80000000u, -29, 2) == 1 && det_canc_power(0xffffffffu, -30, 2) == 0,
+           "cancelled power alignment");
+
+    /* positions modulo the profile */
+    expect(det_pos(-3, 8) == 65533 && det_pos(256 * 256 + 7, 8) == 7 && det_pos(1000, 11) == 1000,
+           "position modulo 2^(m + 8)");
+}
+
+static void skirt(void)
+{
+    det_cfg_t cfg = cfg139();
+    uint32_t bins[DET_MAX_BINS];
+    det_pre_t pre[10];
+    det_res_t res[10];
+    for (int v = 0; v < 10; v++) {
+        pre[v].cv = 13 * v;
+        pre[v].ncs = 13;
+        pre[v].nalias = 0;
+    }
+    /* a residual peak next to a cancelled one is removed, a distant one is kept */
+    source_t src[2] = {{26.0 - 4.0, 1.0e7}, {78.0 - 4.0, 1.0e7}};
+    uint64_t sum = build_profile(bins, 139, 8, src, 2, 1.0e3);
+    det_ref_profile(&cfg, bins, sum, pre, 10, res);
+    expect(res[2].detect && res[6].detect, "two residual peaks without cancelled peaks");
+    int lag = 139 - 26 + 4;
+    det_canc_t canc = {(lag * 256 + 69) / 139, 1000000000u, 0};
+    det_ref_search(&cfg, bins, sum, pre, 10, res, NULL, &canc, 1, 2);
+    expect(!res[2].detect && res[6].detect, "main lobe of a cancelled peak");
+    canc.bin = (canc.bin + 20) & 255;
+    canc.power = 100u;
+    det_ref_search(&cfg, bins, sum, pre, 10, res, NULL, &canc, 1, 2);
+    expect(res[2].detect && res[6].detect, "weak cancelled peak away from the residual peak");
+}
+
 int det_model_selftest(void)
 {
     failures = 0;
@@ -288,6 +348,8 @@ int det_model_selftest(void)
     long_lengths();
     fine_delay();
     fo_exponent();
+    selection_rules();
+    skirt();
     printf("model self-test: %d checks, %d failed\n", checks, failures);
     return checks > 0 ? failures : -1;
 }
