@@ -759,8 +759,9 @@ preambles of one root 20 dB apart with K = 2, empty slots with K = 3,
 second-search exponents up to 9 below the first search's, a preamble seen
 only through its alias window and a peak exactly at T_γ. Each case fails
 when the model does not give the situation it was built for. The test
-also runs one case with random back-pressure on the slots and one between
-occasions with K = 0. Its timing part runs one descriptor (L = 139, FDM 8,
+also runs one case with random back-pressure on the slots, a reset while
+slots are sent followed by a full case, and one case between occasions with
+K = 0. Its timing part runs one descriptor (L = 139, FDM 8,
 four roots, K = 4) with noise only, many peaks and full-scale peaks, and
 fails when a slot, entry or line moves between the kinds of data, when the
 last slot comes more than ``T_SEL`` after the first search's end, or when

@@ -812,6 +812,35 @@ module tb_det_rtl #(
     occ_latency = 0;
   endtask
 
+  // a reset while the slots of a first search are sent, with the slots counted so far dropped
+  task automatic run_sic_reset(int s, int tag);
+    tb_build(s, 1);
+    load_context(tag);
+    expecting = 1'b1;
+    sel_expecting = 1'b1;
+    sel_count = 0;
+    tag_queue.push_back(tag);
+    tb_set_pass(0);
+    search_pass = 1'b0;
+    drive(tag);
+    @(negedge clk iff sel_valid);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    expecting = 1'b0;
+    sel_expecting = 1'b0;
+    tag_queue.delete();
+    occ_profiles.delete();
+    occ_pass_end.delete();
+    accepts.delete();
+    pass_target = 0;
+    presented = 0;
+    sel_count = 0;
+    occ_latency = 0;
+  endtask
+
   // profiles of one search on the correlator's grid from a given cycle
   task automatic drive_pass_grid(int tag, int due);
     int job = (1 << tb_log2m()) / 4 + 4;
@@ -952,6 +981,10 @@ module tb_det_rtl #(
       end
       run_sic(tb_sic_first() + 3, 9, 1'b1);
       $display("scenario %s with back-pressure on the slots done, %0d comparisons, %0d errors",
+               tb_scenario_name(tb_sic_first() + 3), compared, errors);
+      run_sic_reset(tb_sic_first() + 4, 13);
+      run_sic(tb_sic_first() + 3, 14, 1'b0);
+      $display("reset while slots are sent, then scenario %s done, %0d comparisons, %0d errors",
                tb_scenario_name(tb_sic_first() + 3), compared, errors);
       // a two-pass occasion between occasions with K = 0
       run(13, 10, 1'b0);
