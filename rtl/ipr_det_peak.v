@@ -35,7 +35,7 @@ module ipr_det_peak (
     output wire                                   best_rd_detect,
     output wire [                `IPR_PROF_W-1:0] best_rd_power,
     output wire [                `IPR_T256_W-1:0] best_rd_t256,
-    output wire [                 `IPR_WIN_W-1:0] best_rd_finder,
+    output wire                                   best_rd_main,
     output wire [            `IPR_PROF_BIN_W-1:0] best_rd_bin,
     output wire [              `IPR_POS256_W-1:0] best_rd_pos
 );
@@ -554,22 +554,22 @@ module ipr_det_peak (
     last_finder_reg <= w_finder;
   end
 
-  // the result pass reads the other parity while a mask is running. The bin
-  // and position are kept apart because the mask never reads them.
+  // the result pass reads the other parity while a mask is running. The main
+  // window flag, bin and position are kept apart because the mask never reads them.
   reg best_detect_reg;
-  wire [BW+XW-1:0] place_data[0:1];
+  wire [BW+XW:0] place_data[0:1];
   wire [BW-1:0] w_bin = w_rec_reg[REC_W-PW-1-:BW];
 
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_place
       ipr_ram_dp #(
           .DEPTH(NPRE),
-          .WIDTH(BW + XW)
+          .WIDTH(BW + XW + 1)
       ) u_place (
           .clk    (clk),
           .wr_en  (w_wins && (w_parity == bank)),
           .wr_addr(w_pre),
-          .wr_data({w_bin, pos_reg[8]}),
+          .wr_data({w_holder[1:0] == 2'd0, w_bin, pos_reg[8]}),
           .rd_en  (best_rd_en && best_rd_parity == bank),
           .rd_addr(best_rd_index),
           .rd_data(place_data[bank])
@@ -610,11 +610,11 @@ module ipr_det_peak (
   assign best_rd_detect = best_detect_reg;
   assign best_rd_power = best_data[best_rd_parity_reg][BEST_W-1-:PW];
   assign best_rd_t256 = best_data[best_rd_parity_reg][20:0];
-  assign best_rd_finder = best_data[best_rd_parity_reg][21+:8];
+  assign best_rd_main = place_data[best_rd_parity_reg][BW+XW];
   assign best_rd_bin = place_data[best_rd_parity_reg][XW+:BW];
   assign best_rd_pos = place_data[best_rd_parity_reg][XW-1:0];
 
-  wire unused_ok = &{1'b0, w_rec_reg, w_holder[1:0], k_holder[1:0], k_power, k_finder,
+  wire unused_ok = &{1'b0, w_rec_reg, k_holder[1:0], k_power, k_finder,
                      m1_rec_reg[0], stored[REC_W-PW-20:0]};
 
 endmodule

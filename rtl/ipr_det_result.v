@@ -19,7 +19,7 @@ module ipr_det_result (
     input  wire                          best_rd_detect,
     input  wire [       `IPR_PROF_W-1:0] best_rd_power,
     input  wire [       `IPR_T256_W-1:0] best_rd_t256,
-    input  wire [        `IPR_WIN_W-1:0] best_rd_finder,
+    input  wire                          best_rd_main,
     input  wire [   `IPR_PROF_BIN_W-1:0] best_rd_bin,
     input  wire [     `IPR_POS256_W-1:0] best_rd_pos,
     output wire                          res_valid,
@@ -123,19 +123,18 @@ module ipr_det_result (
   wire [24:0] t256_triple = t256_wide + {t256_wide[23:0], 1'b0};
 
   always @(posedge clk) begin
-    r1_valid_reg <= r0_valid_reg && rst_n;
-    r1_last_reg <= r0_last_reg;
-    r1_write_reg <= r0_write_reg;
-    r1_index_reg <= r0_index_reg;
-    r1_detect_reg <= best_rd_detect;
-    r1_power_reg <= best_rd_power;
+    r1_valid_reg    <= r0_valid_reg && rst_n;
+    r1_last_reg     <= r0_last_reg;
+    r1_write_reg    <= r0_write_reg;
+    r1_index_reg    <= r0_index_reg;
+    r1_detect_reg   <= best_rd_detect;
+    r1_power_reg    <= best_rd_power;
     r1_fft_log2_reg <= r0_fft_log2_reg;
-    r1_log2n_reg <= r0_log2n_reg;
-    r1_cand_reg     <= best_rd_detect && (best_rd_finder[1:0] == 2'd0) &&
-        ({16'd0, best_rd_power} >= r0_gamma_reg);
-    r1_root_reg <= r0_root_reg;
-    r1_bin_reg <= best_rd_bin;
-    r1_pos_reg <= best_rd_pos & pos_mask;
+    r1_log2n_reg    <= r0_log2n_reg;
+    r1_cand_reg     <= best_rd_detect && best_rd_main && ({16'd0, best_rd_power} >= r0_gamma_reg);
+    r1_root_reg     <= r0_root_reg;
+    r1_bin_reg      <= best_rd_bin;
+    r1_pos_reg      <= best_rd_pos & pos_mask;
     case (r0_dec_reg)
       `IPR_DEC_1: r1_scaled_reg <= t256_wide;
       `IPR_DEC_2: r1_scaled_reg <= {t256_wide[23:0], 1'b0};
@@ -197,7 +196,6 @@ module ipr_det_result (
   assign res_bin        = r2_bin_reg;
   assign res_pos        = r2_pos_reg;
 
-  wire unused_ok = &{1'b0, delay_up[47:`IPR_DELAY_W], delay_down[25:`IPR_DELAY_W], store_index[6],
-                     best_rd_finder[7:2]};
+  wire unused_ok = &{1'b0, delay_up[47:`IPR_DELAY_W], delay_down[25:`IPR_DELAY_W], store_index[6]};
 
 endmodule

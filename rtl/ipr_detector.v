@@ -493,7 +493,7 @@ module ipr_detector #(
   wire best_rd_detect;
   wire [PW-1:0] best_rd_power;
   wire [`IPR_T256_W-1:0] best_rd_t256;
-  wire [`IPR_WIN_W-1:0] best_rd_finder;
+  wire best_rd_main;
   wire [`IPR_PROF_BIN_W-1:0] best_rd_bin;
   wire [`IPR_POS256_W-1:0] best_rd_pos;
   wire [`IPR_K_MAX-1:0] canc_hit;
@@ -536,7 +536,7 @@ module ipr_detector #(
       .best_rd_detect(best_rd_detect),
       .best_rd_power (best_rd_power),
       .best_rd_t256  (best_rd_t256),
-      .best_rd_finder(best_rd_finder),
+      .best_rd_main  (best_rd_main),
       .best_rd_bin   (best_rd_bin),
       .best_rd_pos   (best_rd_pos)
   );
@@ -570,7 +570,7 @@ module ipr_detector #(
       .best_rd_detect(best_rd_detect),
       .best_rd_power (best_rd_power),
       .best_rd_t256  (best_rd_t256),
-      .best_rd_finder(best_rd_finder),
+      .best_rd_main  (best_rd_main),
       .best_rd_bin   (best_rd_bin),
       .best_rd_pos   (best_rd_pos),
       .res_valid     (res_valid),

@@ -421,10 +421,11 @@ and ``dr_exp1`` are zero.
 
 ``K`` is read with the context header and γ with the arm-time word. The
 result stage marks a preamble as a candidate when its strongest kept peak
-was found by a main window and P_w ≥ T_γ, T_γ being formed from the
-profile noise floor together with the β level. The best peak store keeps
-the peak's bin and its position x256 mod 2^19 beside it, and the result
-stage cuts the position to m + 8 bits.
+is held by a main window after the hand-over and P_w ≥ T_γ, T_γ being
+formed from the profile noise floor together with the β level. Beside the
+best peak store, the mask keeps the holder's main window flag, the peak's
+bin and its position x256 mod 2^19, and the result stage cuts the position
+to m + 8 bits.
 
 In the first search no line leaves the detector. As the entries of a
 frequency occasion are sent, in preamble order and with their record power,
@@ -508,9 +509,10 @@ macros, because preparation reads and writes the same set in one clock.
      - Flip-flops
      - Strongest kept peak of each preamble, by parity.
    * - Peak places
-     - 2 × 64 × 30
+     - 2 × 64 × 31
      - Flip-flops
-     - Bin and position of each best peak, read only by the result stage.
+     - Main window flag, bin and position of each best peak, read only by
+       the result stage.
    * - Result store
      - 2 × 64 × 64
      - Flip-flops, a bank a frequency occasion
@@ -757,7 +759,9 @@ window end with delay errors of up to 1/8 bin and a second path one bin
 later at -6 dB (on both sides of the hand-over to the next window), two
 preambles of one root 20 dB apart with K = 2, empty slots with K = 3,
 second-search exponents up to 9 below the first search's, a preamble seen
-only through its alias window and a peak exactly at T_γ. Each case fails
+only through its alias window, a peak exactly at T_γ, and peaks handed
+from an alias window to the next preamble's main window and from a main
+window to an alias window. Each case fails
 when the model does not give the situation it was built for. The test
 also runs one case with random back-pressure on the slots, a reset while
 slots are sent followed by a full case, and one case between occasions with

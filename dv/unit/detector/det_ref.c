@@ -303,7 +303,7 @@ uint32_t det_ref_search(const det_cfg_t *cfg, const uint32_t *bins, uint64_t pf_
         out[i].delay = 0;
         out[i].power = 0;
         if (sel) {
-            sel[i].main = choice >= 0 && peak[choice].ordinal % 3 == 0;
+            sel[i].main = choice >= 0 && win[peak[choice].holder].ordinal % 3 == 0;
             sel[i].power = choice >= 0 ? peak[choice].power : 0;
             sel[i].bin = choice >= 0 ? peak[choice].bin : 0;
             sel[i].x256 = choice >= 0 ? peak[choice].x256 : 0;

@@ -31,7 +31,7 @@ typedef struct {
 
 /* what selection needs of a preamble's strongest kept peak */
 typedef struct {
-    int main;       /* found by a main window */
+    int main;       /* held by a main window after the assignment */
     uint32_t power; /* P_w, profile units */
     int bin;        /* b_w */
     int64_t x256;   /* 256 b_w + q_c */

@@ -189,7 +189,7 @@ enum {
     SC_MARGIN = SC_TIMING + 3 * 5, /* SC_MARGIN + c: table c of the margin test */
     SC_ALL = SC_MARGIN + 16,
     SC_SIC = SC_ALL, /* SC_SIC + c: two-pass occasions, run by the cancellation test */
-    SC_SIC_TIMING = SC_SIC + 7, /* SC_SIC_TIMING + k: one descriptor with data kind k */
+    SC_SIC_TIMING = SC_SIC + 8, /* SC_SIC_TIMING + k: one descriptor with data kind k */
     SC_END = SC_SIC_TIMING + 3
 };
 
@@ -236,7 +236,8 @@ static const char *sic_names[SC_SIC_TIMING - SC_SIC] = {
     "two preambles on one root 20 dB apart, K 2",
     "empty slots, K 3",
     "exponents that differ between the searches",
-    "alias window only, and a peak exactly at the gamma level"};
+    "alias window only, and a peak exactly at the gamma level",
+    "peaks handed between a main and an alias window"};
 
 const char *tb_scenario_name(int s)
 {
@@ -797,6 +798,31 @@ static void sic_build(int c)
         occ.intent = occ.first[0][0].detect && !occ.peak1[0][0].main && occ.sel_pre[0][0] < 0 &&
                      det_gamma_level(occ.gamma, occ.noise_p1[1][1]) == occ.peak1[1][1].power &&
                      occ.sel_pre[1][0] == 1;
+        break;
+    }
+    case 7: {
+        /* the window that holds a peak after the hand-over decides: a peak found near the end
+           of an alias window and held by the next preamble's main window is a candidate, one
+           found by a main window and held by an alias window is not */
+        setup(0, 11, 2, 2, 1);
+        add_pre(0, 0, 13, 1, 40, 0);
+        add_pre(0, 27, 13, 0, 0, 0);
+        add_pre(0, 70, 13, 0, 0, 0);
+        add_pre(0, 13, 13, 1, 44, 0);
+        sic_setup(1, 4.0);
+        sic_exps(0, 0);
+        int size = 1 << occ.log2m;
+        static const int end_lag[2] = {112, 82};
+        for (int f = 0; f < 2; f++) {
+            path_noise[f][0] = 1.0e4;
+            path_t *t = &paths[f][0][npath[f][0]++];
+            t->pos = (double)end_lag[f] * size / occ.len - 0.3;
+            t->amp = sqrt(1.0e9);
+            t->leak = 0;
+        }
+        evaluate_sic();
+        occ.intent = occ.first[0][1].detect && occ.sel_pre[0][0] == 1 && occ.first[1][3].detect &&
+                     !occ.first[1][2].detect && occ.sel_pre[1][0] < 0;
         break;
     }
     default:
