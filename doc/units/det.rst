@@ -429,8 +429,9 @@ to m + 8 bits.
 
 In the first search no line leaves the detector. As the entries of a
 frequency occasion are sent, in preamble order and with their record power,
-a sorted list of K places takes every candidate that is strictly stronger
-than the weakest entry held, so ties stay with the lower preamble. The
+a sorted list of K places takes a candidate while it has a free place or
+when the candidate is strictly stronger than the weakest entry held, so
+ties stay with the lower preamble. The
 frequency occasion's line moves the list and the line's noise and exponent
 into the kept slots of that frequency occasion. One cycle after the first
 search's last line the detector sends the F·K slots, one a clock while
@@ -448,7 +449,8 @@ preamble. The masking set itself still holds the profile's own local maxima.
 The merge compares every entry of the second search with the kept slots of
 its frequency occasion in the cycle in which it is sent. A selected
 preamble gets its first-search ``DELAY`` and ``POWER`` with ``dr_cancel``
-set, and ``dr_fo_valid`` carries the kept noise and exponent. No stage waits
+set, and each line carries the kept noise and exponent on ``dr_noise1`` and
+``dr_exp1``. No stage waits
 for the data, and the second search's records are sent in the cycles of a
 single search of the same profiles.
 
