@@ -310,6 +310,7 @@ module ipr_top (
   wire [               `IPR_FO_W-1:0] dr_fo;
   wire [        `IPR_PRE_INDEX_W-1:0] dr_pre;
   wire                                dr_detect;
+  wire                                dr_cancel;
   wire [            `IPR_DELAY_W-1:0] dr_delay;
   wire [            `IPR_POWER_W-1:0] dr_power;
   wire                                dr_fo_valid;
@@ -317,6 +318,8 @@ module ipr_top (
   wire [               `IPR_FO_W-1:0] dr_fo_index;
   wire [            `IPR_POWER_W-1:0] dr_noise;
   wire [              `IPR_EXP_W-1:0] dr_exp;
+  wire [            `IPR_POWER_W-1:0] dr_noise1;
+  wire [              `IPR_EXP_W-1:0] dr_exp1;
   wire                                dr_occ_done;
   wire [                      TW-1:0] dr_occ_tag;
 
@@ -863,7 +866,7 @@ module ipr_top (
       .pf_exp     (pf_exp),
       .pf_sum     (pf_sum),
       .pf_last    (pf_last),
-      .pf_pass    (1'b0),
+      .pf_pass    (pf_pass),
       .pf_done    (pf_done),
       .pb_rd_en   (pb_rd_en),
       .pb_rd_addr (pb_rd_addr),
@@ -874,21 +877,21 @@ module ipr_top (
       .pt_rd_en   (pt_rd_en),
       .pt_rd_addr (pt_rd_addr),
       .pt_rd_data (pt_rd_data),
-      .sel_valid  (),
-      .sel_ready  (1'b1),
-      .sel_tag    (),
-      .sel_fo     (),
-      .sel_slot   (),
-      .sel_hit    (),
-      .sel_root   (),
-      .sel_pos    (),
-      .sel_last   (),
+      .sel_valid  (sel_valid),
+      .sel_ready  (sel_ready),
+      .sel_tag    (sel_tag),
+      .sel_fo     (sel_fo),
+      .sel_slot   (sel_slot),
+      .sel_hit    (sel_hit),
+      .sel_root   (sel_root),
+      .sel_pos    (sel_pos),
+      .sel_last   (sel_last),
       .dr_valid   (dr_valid),
       .dr_tag     (dr_tag),
       .dr_fo      (dr_fo),
       .dr_pre     (dr_pre),
       .dr_detect  (dr_detect),
-      .dr_cancel  (),
+      .dr_cancel  (dr_cancel),
       .dr_delay   (dr_delay),
       .dr_power   (dr_power),
       .dr_fo_valid(dr_fo_valid),
@@ -896,8 +899,8 @@ module ipr_top (
       .dr_fo_index(dr_fo_index),
       .dr_noise   (dr_noise),
       .dr_exp     (dr_exp),
-      .dr_noise1  (),
-      .dr_exp1    (),
+      .dr_noise1  (dr_noise1),
+      .dr_exp1    (dr_exp1),
       .dr_occ_done(dr_occ_done),
       .dr_occ_tag (dr_occ_tag)
   );
@@ -939,14 +942,14 @@ module ipr_top (
       .dr_detect    (dr_detect),
       .dr_delay     (dr_delay),
       .dr_power     (dr_power),
-      .dr_cancel    (1'b0),
+      .dr_cancel    (dr_cancel),
       .dr_fo_valid  (dr_fo_valid),
       .dr_fo_tag    (dr_fo_tag),
       .dr_fo_index  (dr_fo_index),
       .dr_noise     (dr_noise),
       .dr_exp       (dr_exp),
-      .dr_noise1    ({`IPR_POWER_W{1'b0}}),
-      .dr_exp1      ({`IPR_EXP_W{1'b0}}),
+      .dr_noise1    (dr_noise1),
+      .dr_exp1      (dr_exp1),
       .st_ctx_done  (st_ctx_done),
       .st_ctx_bad   (st_ctx_bad),
       .st_ctx_reason(st_ctx_reason),

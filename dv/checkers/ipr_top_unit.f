@@ -28,6 +28,10 @@ dv/checkers/ipr_det_rg_chk.sv
 dv/checkers/ipr_det_rg_bind.sv
 dv/checkers/ipr_det_bank_chk.sv
 dv/checkers/ipr_det_bank_bind.sv
+dv/checkers/ipr_det_sic_chk.sv
+dv/checkers/ipr_det_sic_bind.sv
+dv/checkers/ipr_canc_chk.sv
+dv/checkers/ipr_canc_bind.sv
 dv/checkers/ipr_adm_chk.sv
 dv/checkers/ipr_adm_windows_chk.sv
 dv/checkers/ipr_adm_sched_chk.sv
