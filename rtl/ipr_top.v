@@ -247,17 +247,46 @@ module ipr_top (
   wire [           8*`IPR_ROOT_W-1:0] cr_rg_data;
   wire                                cr_rg_last;
 
-  // canceller ports of the correlation path, idle until the canceller is placed
-  /* verilator lint_off UNUSEDSIGNAL */
+  // canceller
   wire                                cf_valid;
   wire [                      TW-1:0] cf_tag;
+  wire [                      TW-1:0] cx_rd_tag;
+  wire                                cx_rd_en;
+  wire                                cx_rd_half;
+  wire [           `IPR_STREAM_W-1:0] cx_rd_stream;
+  wire [        `IPR_SPEC_ADDR_W-1:0] cx_rd_addr;
   wire [      4*2*`IPR_FFT_OUT_W-1:0] cx_rd_data;
-  wire                                pf_pass;
+  wire [                         3:0] cx_wr_en;
+  wire                                cx_wr_half;
+  wire [           `IPR_STREAM_W-1:0] cx_wr_stream;
+  wire [      4*`IPR_SPEC_ADDR_W-1:0] cx_wr_addr;
+  wire [      4*2*`IPR_FFT_OUT_W-1:0] cx_wr_data;
+  wire                                cx_sh_valid;
+  wire [                      TW-1:0] cx_sh_tag;
+  wire [               `IPR_FO_W-1:0] cx_sh_fo;
+  wire [           `IPR_STREAM_W-1:0] cx_sh_stream;
+  wire [            `IPR_SHIFT_W-1:0] cx_sh_value;
+  wire                                cx_done_valid;
+  wire [                      TW-1:0] cx_done_tag;
+  wire                                cx_rg_req_valid;
   wire                                cx_rg_req_ready;
+  wire [                      TW-1:0] cx_rg_req_tag;
+  wire [        `IPR_ROOT_SLOT_W-1:0] cx_rg_req_root;
+  wire [            `IPR_LCODE_W-1:0] cx_rg_req_lcode;
   wire                                cx_rg_valid;
+  wire                                cx_rg_ready;
   wire [           8*`IPR_ROOT_W-1:0] cx_rg_data;
   wire                                cx_rg_last;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire                                sel_valid;
+  wire                                sel_ready;
+  wire [                      TW-1:0] sel_tag;
+  wire [               `IPR_FO_W-1:0] sel_fo;
+  wire [         `IPR_SEL_SLOT_W-1:0] sel_slot;
+  wire                                sel_hit;
+  wire [        `IPR_ROOT_SLOT_W-1:0] sel_root;
+  wire [           `IPR_POS256_W-1:0] sel_pos;
+  wire                                sel_last;
+  wire                                pf_pass;
 
   // profiles
   wire                                pf_valid;
@@ -281,6 +310,7 @@ module ipr_top (
   wire [               `IPR_FO_W-1:0] dr_fo;
   wire [        `IPR_PRE_INDEX_W-1:0] dr_pre;
   wire                                dr_detect;
+  wire                                dr_cancel;
   wire [            `IPR_DELAY_W-1:0] dr_delay;
   wire [            `IPR_POWER_W-1:0] dr_power;
   wire                                dr_fo_valid;
@@ -288,6 +318,8 @@ module ipr_top (
   wire [               `IPR_FO_W-1:0] dr_fo_index;
   wire [            `IPR_POWER_W-1:0] dr_noise;
   wire [              `IPR_EXP_W-1:0] dr_exp;
+  wire [            `IPR_POWER_W-1:0] dr_noise1;
+  wire [              `IPR_EXP_W-1:0] dr_exp1;
   wire                                dr_occ_done;
   wire [                      TW-1:0] dr_occ_tag;
 
@@ -534,7 +566,7 @@ module ipr_top (
       .det_rd_tag    (det_rd_tag),
       .det_rd_hdr    (det_rd_hdr),
       .det_rd_ax     (det_rd_ax),
-      .cx_rd_tag     ({TW{1'b0}}),
+      .cx_rd_tag     (cx_rd_tag),
       .cx_rd_hdr     (cx_rd_hdr),
       .rt_rd_en      (rt_rd_en),
       .rt_rd_addr    (rt_rd_addr),
@@ -683,23 +715,23 @@ module ipr_top (
       .cr_rd_hdr    (corr_hdr),
       .cf_valid     (cf_valid),
       .cf_tag       (cf_tag),
-      .cx_sh_valid  (1'b0),
-      .cx_sh_tag    ({TW{1'b0}}),
-      .cx_sh_fo     ({`IPR_FO_W{1'b0}}),
-      .cx_sh_stream ({`IPR_STREAM_W{1'b0}}),
-      .cx_sh_value  ({`IPR_SHIFT_W{1'b0}}),
-      .cx_done_valid(1'b0),
-      .cx_done_tag  ({TW{1'b0}}),
-      .cx_rd_en     (1'b0),
-      .cx_rd_half   (1'b0),
-      .cx_rd_stream ({`IPR_STREAM_W{1'b0}}),
-      .cx_rd_addr   ({`IPR_SPEC_ADDR_W{1'b0}}),
+      .cx_sh_valid  (cx_sh_valid),
+      .cx_sh_tag    (cx_sh_tag),
+      .cx_sh_fo     (cx_sh_fo),
+      .cx_sh_stream (cx_sh_stream),
+      .cx_sh_value  (cx_sh_value),
+      .cx_done_valid(cx_done_valid),
+      .cx_done_tag  (cx_done_tag),
+      .cx_rd_en     (cx_rd_en),
+      .cx_rd_half   (cx_rd_half),
+      .cx_rd_stream (cx_rd_stream),
+      .cx_rd_addr   (cx_rd_addr),
       .cx_rd_data   (cx_rd_data),
-      .cx_wr_en     (4'd0),
-      .cx_wr_half   (1'b0),
-      .cx_wr_stream ({`IPR_STREAM_W{1'b0}}),
-      .cx_wr_addr   ({4 * `IPR_SPEC_ADDR_W{1'b0}}),
-      .cx_wr_data   ({8 * `IPR_FFT_OUT_W{1'b0}}),
+      .cx_wr_en     (cx_wr_en),
+      .cx_wr_half   (cx_wr_half),
+      .cx_wr_stream (cx_wr_stream),
+      .cx_wr_addr   (cx_wr_addr),
+      .cx_wr_data   (cx_wr_data),
       .rg_req_valid (cr_rg_req_valid),
       .rg_req_ready (cr_rg_req_ready),
       .rg_req_tag   (cr_rg_req_tag),
@@ -738,13 +770,13 @@ module ipr_top (
       .cr_ready    (cr_rg_ready),
       .cr_data     (cr_rg_data),
       .cr_last     (cr_rg_last),
-      .cx_req_valid(1'b0),
+      .cx_req_valid(cx_rg_req_valid),
       .cx_req_ready(cx_rg_req_ready),
-      .cx_req_tag  ({TW{1'b0}}),
-      .cx_req_root ({`IPR_ROOT_SLOT_W{1'b0}}),
-      .cx_req_lcode({`IPR_LCODE_W{1'b0}}),
+      .cx_req_tag  (cx_rg_req_tag),
+      .cx_req_root (cx_rg_req_root),
+      .cx_req_lcode(cx_rg_req_lcode),
       .cx_valid    (cx_rg_valid),
-      .cx_ready    (1'b0),
+      .cx_ready    (cx_rg_ready),
       .cx_data     (cx_rg_data),
       .cx_last     (cx_rg_last),
       .rg_req_valid(rg_req_valid),
@@ -756,6 +788,50 @@ module ipr_top (
       .rg_ready    (rg_ready),
       .rg_data     (rg_data),
       .rg_last     (rg_last)
+  );
+
+  ipr_canceller u_canceller (
+      .clk         (clk),
+      .rst_n       (core_rst_n),
+      .cx_rd_tag   (cx_rd_tag),
+      .cx_rd_hdr   (cx_rd_hdr),
+      .cf_valid    (cf_valid),
+      .cf_tag      (cf_tag),
+      .sel_valid   (sel_valid),
+      .sel_ready   (sel_ready),
+      .sel_tag     (sel_tag),
+      .sel_fo      (sel_fo),
+      .sel_slot    (sel_slot),
+      .sel_hit     (sel_hit),
+      .sel_root    (sel_root),
+      .sel_pos     (sel_pos),
+      .sel_last    (sel_last),
+      .rg_req_valid(cx_rg_req_valid),
+      .rg_req_ready(cx_rg_req_ready),
+      .rg_req_tag  (cx_rg_req_tag),
+      .rg_req_root (cx_rg_req_root),
+      .rg_req_lcode(cx_rg_req_lcode),
+      .rg_valid    (cx_rg_valid),
+      .rg_ready    (cx_rg_ready),
+      .rg_data     (cx_rg_data),
+      .rg_last     (cx_rg_last),
+      .st_rd_en    (cx_rd_en),
+      .st_rd_half  (cx_rd_half),
+      .st_rd_stream(cx_rd_stream),
+      .st_rd_addr  (cx_rd_addr),
+      .st_rd_data  (cx_rd_data),
+      .st_wr_en    (cx_wr_en),
+      .st_wr_half  (cx_wr_half),
+      .st_wr_stream(cx_wr_stream),
+      .st_wr_addr  (cx_wr_addr),
+      .st_wr_data  (cx_wr_data),
+      .sh_valid    (cx_sh_valid),
+      .sh_tag      (cx_sh_tag),
+      .sh_fo       (cx_sh_fo),
+      .sh_stream   (cx_sh_stream),
+      .sh_value    (cx_sh_value),
+      .done_valid  (cx_done_valid),
+      .done_tag    (cx_done_tag)
   );
 
   ipr_root_gen u_root_gen (
@@ -790,6 +866,7 @@ module ipr_top (
       .pf_exp     (pf_exp),
       .pf_sum     (pf_sum),
       .pf_last    (pf_last),
+      .pf_pass    (pf_pass),
       .pf_done    (pf_done),
       .pb_rd_en   (pb_rd_en),
       .pb_rd_addr (pb_rd_addr),
@@ -800,11 +877,21 @@ module ipr_top (
       .pt_rd_en   (pt_rd_en),
       .pt_rd_addr (pt_rd_addr),
       .pt_rd_data (pt_rd_data),
+      .sel_valid  (sel_valid),
+      .sel_ready  (sel_ready),
+      .sel_tag    (sel_tag),
+      .sel_fo     (sel_fo),
+      .sel_slot   (sel_slot),
+      .sel_hit    (sel_hit),
+      .sel_root   (sel_root),
+      .sel_pos    (sel_pos),
+      .sel_last   (sel_last),
       .dr_valid   (dr_valid),
       .dr_tag     (dr_tag),
       .dr_fo      (dr_fo),
       .dr_pre     (dr_pre),
       .dr_detect  (dr_detect),
+      .dr_cancel  (dr_cancel),
       .dr_delay   (dr_delay),
       .dr_power   (dr_power),
       .dr_fo_valid(dr_fo_valid),
@@ -812,6 +899,8 @@ module ipr_top (
       .dr_fo_index(dr_fo_index),
       .dr_noise   (dr_noise),
       .dr_exp     (dr_exp),
+      .dr_noise1  (dr_noise1),
+      .dr_exp1    (dr_exp1),
       .dr_occ_done(dr_occ_done),
       .dr_occ_tag (dr_occ_tag)
   );
@@ -853,14 +942,14 @@ module ipr_top (
       .dr_detect    (dr_detect),
       .dr_delay     (dr_delay),
       .dr_power     (dr_power),
-      .dr_cancel    (1'b0),
+      .dr_cancel    (dr_cancel),
       .dr_fo_valid  (dr_fo_valid),
       .dr_fo_tag    (dr_fo_tag),
       .dr_fo_index  (dr_fo_index),
       .dr_noise     (dr_noise),
       .dr_exp       (dr_exp),
-      .dr_noise1    ({`IPR_POWER_W{1'b0}}),
-      .dr_exp1      ({`IPR_EXP_W{1'b0}}),
+      .dr_noise1    (dr_noise1),
+      .dr_exp1      (dr_exp1),
       .st_ctx_done  (st_ctx_done),
       .st_ctx_bad   (st_ctx_bad),
       .st_ctx_reason(st_ctx_reason),
