@@ -11,7 +11,9 @@ task automatic shift_occasion(int slot, int l0, real power, int cookie, output i
   env.push(desc, occ);
   env.expect_detection(occ, 0, 5, 40.0);
   env.expect_detection(occ, 0, 20, 100.0);
-  env.expect_detection(occ, 1, 33, 60.0);
+
+  // no detection list for fo 1: the dominant UE leaks into it and is detected there at its own
+  // index near full scale, with or without cancellation, as in the model
 endtask
 
 task automatic test_sic_shift();
