@@ -448,3 +448,148 @@ design without a separate review.
      - Admission holds a late verdict seen while the token waits.
      - ``adm_main``
 
+
+Successive cancellation
+-----------------------
+
+The plan of successive cancellation was reviewed before design work by a
+reviewer who had no part in it and read the requirements, the plan and the
+specification of the built block (rows S1 to S5). The specification written
+from the plan was reviewed again before it was built, by another reviewer
+with no part in it (rows C1 to C10).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Change
+     - Covered by
+   * - S1
+     - L = 139 at 30 kHz, a UE 40 dB above the noise on the last bin of a
+       window with a second path one bin later at -6 dB. After the main
+       path was cancelled, the residual at the first bin of the next window
+       was a local maximum 34 dB above the noise and was reported as the
+       next preamble. A single path at 0.125 bin of delay error leaves a
+       skirt with the same effect.
+     - high
+     - Cancelled peaks take part in the second search at their first-search
+       bin and power: a peak in their main lobe or under their leakage mask
+       is no detection (:doc:`arithmetic`, Second search).
+     - ``top_sic_skirt``, ``det_sic``, ``model_sic_test``
+   * - S2
+     - L = 139 at 30 kHz, FDM 2, 8 streams, 4 roots, K = 4: a pass that
+       subtracts one slot and estimates the next needs two root sequences at
+       once, so the cancellation took at least 7,680 clocks against the
+       plan's 5,184, and the second search's own tail was left out.
+     - high
+     - The second search runs through the bound's own chain after the whole
+       cancellation phase, whose term counts the root generator, the store
+       latency and each turnaround. The canceller keeps two sequences.
+     - ``top_sic_latency_short``, ``top_sic_latency_long`` (stage checker),
+       ``canc_latency``, ``adm_main``
+   * - S3
+     - The canceller forms the normalisation shift afresh from the smaller
+       residual. A shift 2 higher lowered the second search's exponent by
+       4, so a cancelled entry's first-search power read 12 dB low against
+       the record's one exponent.
+     - medium
+     - Header word 7 carries the first search's exponent, which applies to
+       word 6 and to every cancelled entry.
+     - ``top_sic_shift``, ``model_sic_test``
+   * - S4
+     - L = 139, four roots, one preamble 40 dB up: its leakage lifts the
+       other profiles' floors, so its power over the occasion's noise tends
+       to 4L/3 = 22.7 dB, and with γ = 25 dB nothing was ever cancelled.
+     - medium
+     - γ is compared with the first-search noise of the preamble's own
+       profile.
+     - ``top_sic_gamma``, ``det_sic``, ``model_sic_test``
+   * - S5
+     - Back-to-back two-symbol occasions at 30 kHz, FDM 8, 8 streams, 4
+       roots, K = 4, limit raised: occasion n + 3 started writing n + 1's
+       store half about 3,800 clocks before n + 1's second search ended. The
+       same backlog is reachable without cancellation.
+     - medium
+     - Admission assigns the halves and keeps their release times, and
+       rejects with ``BUDGET`` an occasion whose half is released after its
+       first spectrum word can arrive (:doc:`timing`, Spectrum store halves).
+     - ``top_sic_store_halves``, ``adm_main``
+   * - C1
+     - The first term of the cancellation phase was not an upper bound for
+       L = 571 and longer: a pass that writes needs each stream's one-port
+       banks for its reads and its writes, and the first root beat comes
+       24 + 5·n_L clocks after the request. L = 1151, FDM 2, one stream,
+       K = 4 needed at least 5,279 clocks against 3,354.
+     - high
+     - T_X charges two streams' words for a writing pass, the first root
+       beat and one stream's writes at the end.
+     - ``canc_latency``, ``canc_sizes``, ``canc_fdm`` (checker bound),
+       ``adm_main``, ``top_sic_latency_long``
+   * - C2
+     - With one sequence buffer, every stream's pass needs the other
+       sequence again from the root generator, which takes 60 clocks a
+       sequence at L = 139 against 36 words.
+     - medium
+     - The canceller keeps two sequences, each generated once per frequency
+       occasion and slot.
+     - ``canc_latency``
+   * - C3
+     - A strobe far off its period was taken to move the count, so the
+       release times of the halves would no longer hold.
+     - medium
+     - None. The count runs on through realignments and only its labels
+       change (:doc:`interface`, Sample streams and slot timing), so the
+       release times stay valid.
+     - No test with K above zero. ``top_strobe_off`` with K = 0
+   * - C4
+     - W_L named both the windows of the last root and the store words of
+       an occasion and stream, which moves T_DL or T_X far off.
+     - medium
+     - The store words are W_S.
+     - ``adm_main``, ``model_sic_test`` (worked numbers)
+   * - C5
+     - A skirt test added to the second search could lengthen the
+       detector's pass and break C_D and T_DS, whose margins are thin.
+     - medium
+     - Every slot of the frequency occasion is tested in parallel inside the
+       mask stages, with no added clock, and C_D, T_DS and T_DL hold for
+       both searches.
+     - ``det_sic`` (times equal to K = 0), ``top_sic_data_independence``
+   * - C6
+     - The selection key P_rep needs the record exponent of the frequency
+       occasion, known only after its last profile.
+     - medium
+     - None to the rule. The detector ranks the entries as they leave after
+       the last profile of the frequency occasion, where the exponent is
+       known, keeping up to K places.
+     - ``det_sic``, ``top_sic_random_1`` to ``_3``
+   * - C7
+     - "Found by its main window" was ambiguous for a peak moved to the
+       next window, which can be an alias window.
+     - low
+     - The window that holds the peak after the move decides.
+     - ``det_sic`` (moves between main and alias windows),
+       ``model_sic_test``
+   * - C8
+     - The correlation path's chapter still let extraction choose its own
+       half, which differs from admission's choice after an occasion closed
+       by a time jump.
+     - low
+     - Extraction takes the half from the context.
+     - ``sc_extract``, ``corr_path_sic``
+   * - C9
+     - A release time at minus infinity in a modular time register reads as
+       the future after a long idle period.
+     - low
+     - Release times are held at the count like the other free times.
+     - ``adm_main``
+   * - C10
+     - Text slips: the width of the γ product, a missing pointer to the
+       worked numbers, the register header without the new fields, and an
+       impossible position of 256·M.
+     - low
+     - Corrected.
+     - Review of the text
