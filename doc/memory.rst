@@ -9,7 +9,7 @@ read and one write port) wrapper, and with ``IPR_MACROS`` defined the
 wrappers tile every array over 4,096 bits with macros of the ASAP7 platform.
 Arrays of 4,096 bits or less are registers.
 
-The organization given here replaces the present tiling. It places 273
+The organization given here replaces the present tiling. It places 300
 macros instead of 1,348, most of them one-port macros with sparse pins.
 The counts are taken from the tiling rules of the wrappers. For the units
 built so far, ``make synth-units`` places the same numbers of macros. The
@@ -981,6 +981,38 @@ address bit. The unit checkers gain one assertion a bank that no bank sees a
 read and a write in one clock. The detector's ports do not change. Its
 macros drop from 170 to 32.
 
+Canceller
+---------
+
+The canceller (:doc:`units/canc`) keeps two buffers, both register-file
+macros because each is written and read in the same clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 36 20
+
+   * - Store
+     - Organization
+     - Why two ports
+     - Macros
+   * - Reference buffer
+     - 289 x 256 with byte enables, two sequences side by side
+     - A new sequence is written behind the last reads of the sequence two
+       places before it, while every stream's pass reads both sequences of
+       its frequency occasion.
+     - 12 ``fakeregfile_128x64``
+   * - Residual buffer
+     - 2 sides x 289 x 148
+     - The updated words of one stream are written while the words of the
+       stream before are read back for the store, because the store's
+       stream banks have one port.
+     - 15 ``fakeregfile_128x64``
+
+The detector's part of cancellation keeps its selection fields
+(2 x 64 x 37 bits) and the peak places (2 x 64 x 31 bits) in banks of at most
+4,096 bits, and the kept slots of eight frequency occasions (8 x 4 x 139 bits)
+in registers, so its macros do not change.
+
 Band extraction
 ---------------
 
@@ -1102,15 +1134,22 @@ Totals
      - 32
      - see `Detector`_
      - 22,050
+   * - Canceller
+     - 159,528
+     - 
+     - 27
+     - ``fakeregfile_128x64``
+     - 7,587
    * - Total
-     - 7,442,032
+     - 7,601,560
      - 1,348 (1,331 at the top)
-     - 273
+     - 300
      -
-     - 720,955
+     - 728,542
 
 The macro outline is 446,344 um2 now and 720,955 um2 in the new
-organization, 62% more. The growth comes from macros that are only partly
+organization without the canceller, 62% more. The canceller's buffers add
+7,587 um2. The growth comes from macros that are only partly
 filled: the ring (237,899 um2 more, half the depth and 160 of 195 bits
 used), the spectrum store (36,994 um2 more) and the delay lines (28,370 um2
 more). The final profiles fill their macros but take 2,247 um2 more than on
