@@ -175,9 +175,9 @@ write are handled at a time.
    * - 0x000
      - ``ID``
      - RO
-     - 0x49505210
+     - 0x49505211
      - [31:8] ``IPR`` in ASCII (0x495052). [7:4] major version. [3:0] minor
-       version. This release is 1.0.
+       version. This release is 1.1.
    * - 0x004
      - ``CTRL``
      - RW

@@ -49,7 +49,7 @@
 #define IPR_NSTREAM             8u
 
 /* reset values */
-#define IPR_ID_VALUE            0x49505210u
+#define IPR_ID_VALUE            0x49505211u
 #define IPR_ID_MAJOR(v)         (((v) >> 4) & 0xFu)
 #define IPR_ID_MINOR(v)         ((v) & 0xFu)
 #define IPR_ALPHA_RESET         0x0300u

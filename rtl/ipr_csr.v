@@ -106,7 +106,7 @@ module ipr_csr (
   localparam C_STROBE_ERR = 7;
 
   // reset values
-  localparam [`IPR_AXIL_DW-1:0] ID_VALUE = 32'h4950_5210;
+  localparam [`IPR_AXIL_DW-1:0] ID_VALUE = 32'h4950_5211;
   localparam [`IPR_FACTOR_W-1:0] RST_ALPHA = 16'h0300;
   localparam [`IPR_FACTOR_W-1:0] RST_BETA = 16'h0A00;
   localparam [`IPR_LIMIT_W-1:0] RST_LIM_SHORT = 20'd24576;

@@ -149,7 +149,7 @@ package ipr_tb_pkg;
   localparam bit [11:0] REG_CNT_STROBE_ERR = 12'h0BC;
   localparam bit [11:0] REG_CNT_STREAM_ERR = 12'h0C0;
 
-  localparam int unsigned ID_VALUE = 32'h4950_5210;
+  localparam int unsigned ID_VALUE = 32'h4950_5211;
 
   localparam int CTRL_ENABLE = 0;
   localparam int CTRL_SOFT_RESET = 1;

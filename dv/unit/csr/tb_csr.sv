@@ -178,7 +178,7 @@ module tb_csr #(
     w  = addr[11:2];
     ok = 1;
     case (w)
-      10'h000: return 32'h4950_5210;
+      10'h000: return 32'h4950_5211;
       10'h001: return {28'd0, 1'b0, m_pend_ab | m_pend_rest, m_soft, m_enable};
       10'h002:
       return {
