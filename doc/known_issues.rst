@@ -72,10 +72,13 @@ Weaknesses
      - Two 8,192-point occasions that share a ring bank stay clear of each
        other only because of the minimum occasion length and spacing. The
        bank-clash assertion checks it in simulation.
-   * - Spectrum store overrun
+   * - Spectrum store halves
      - The forward transform has no back-pressure, so a new occasion is kept
-       out of a store half that is still in use only by the latency budget.
-       A checker flags it in simulation.
+       out of a store half that is still in use only by admission's release
+       times (:doc:`timing`, Spectrum store halves), which bound the real
+       release from above. The store's checker flags an overrun in
+       simulation. Under a raised limit this rejects with ``BUDGET`` some
+       occasions that release 1.0 accepted and then overwrote.
    * - Bound after an off-period strobe
      - The bound assumes the count runs on through a time jump. After a
        strobe off its period it is not guaranteed for occasions in flight.
@@ -138,6 +141,10 @@ Weaknesses
        its first hit and to miss a violation of ``[*0:$]``. The checkers
        run in both simulators, but a checker with these operators may stay
        silent in the coverage build.
+   * - Cancellation after a strobe off its period
+     - The release times of the store halves stay valid through a
+       realignment because the count runs on, but no test runs a strobe off
+       its period during an occasion with ``K`` above zero.
    * - Schedule after a time jump
      - Occasions cancelled at a time jump keep their place in the latency
        schedule, so a new occasion placed inside a cancelled occasion's
