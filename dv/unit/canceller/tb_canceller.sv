@@ -252,8 +252,6 @@ module canceller_bench;
   // bench options
   int rg_stall = 0;
   int sel_stall = 0;
-  int order_mode = -1;
-  int settle = 8;
 
   // store model
 
@@ -670,41 +668,30 @@ module canceller_bench;
     sel_last  = 1'b0;
   endtask
 
-  // cf before the slots, after them, or in the middle
+  // mode 0: cf before the slots, 1: after them, 2: anywhere, 3: in the
+  // clock that offers the last slot
   task automatic drive_occasion(input int mode);
+    int slot_delay = 0;
+    int cf_delay = 0;
     sel_taken = 0;
     case (mode)
-      0: begin
-        send_cf();
-        repeat (drive_pick(0, 20)) @(negedge clk);
-        send_slots();
-      end
-      1: begin
-        send_slots();
-        repeat (drive_pick(0, 20)) @(negedge clk);
-        send_cf();
-      end
-      2: begin
-        int delay = drive_pick(0, occ_fo * occ_k * 2 + 4);
-        fork
-          send_slots();
-          begin
-            repeat (delay) @(negedge clk);
-            send_cf();
-          end
-        join
-      end
-      default: begin
-        // cf in the clock that takes the last slot, as far as the handshake allows
-        fork
-          send_slots();
-          begin
-            wait (sel_valid && sel_last);
-            send_cf();
-          end
-        join
-      end
+      0: slot_delay = 1 + drive_pick(0, 20);
+      1: cf_delay = drive_pick(0, 20);
+      2: cf_delay = drive_pick(0, occ_fo * occ_k * 2 + 4);
+      default: ;
     endcase
+    fork
+      begin
+        repeat (slot_delay) @(negedge clk);
+        send_slots();
+      end
+      begin
+        if (mode == 1) wait (sel_taken == occ_fo * occ_k);
+        if (mode == 3) wait (sel_valid && sel_last);
+        repeat (cf_delay) @(negedge clk);
+        send_cf();
+      end
+    join
   endtask
 
   function automatic longint t_x();
@@ -721,7 +708,6 @@ module canceller_bench;
   endfunction
 
   longint worst_margin = -1;
-  int worst_margin_pct = 100;
   string worst_case = "";
   int occasions_run = 0;
 
@@ -753,29 +739,83 @@ module canceller_bench;
             expected[r]));
   endtask
 
+  // a plan entry: one descriptor, run once or twice
+  typedef struct {
+    int tag;
+    int lcode;
+    int log2n;
+    int fdm_log2;
+    int smask;
+    int k;
+    int half;
+    int desc_seed;
+    int seed;
+    int empty;
+    int same_root;
+    int pos_mode;
+    int kind;
+    int pair;
+    int abort_writes;
+    int order;
+    int settle;
+    int stall_free_start;
+  } entry_t;
+
+  entry_t plan[$];
+
   // one run of the current descriptor; returns the clocks from the later of
-  // cf and the last slot to done
-  task automatic run_occasion(input int kind, input int seed, input int empty,
-                              input int same_root, input int pos_mode, output longint span);
+  // cf and the last slot to done. With abort_writes above zero the run is cut
+  // by a reset after that many writes, and rst_n is left low for the next run.
+  task automatic run_occasion(input entry_t e, input int kind, input int empty,
+                              input int abort_writes, output longint span);
+    longint start;
     longint limit;
     longint trigger;
     int mode;
-    desc_state = 32'(seed) * 2654435761 + 1;
-    set_slots(empty, same_root, pos_mode);
-    fill_store(kind, seed);
-    drive_state = 32'(seed) ^ 32'h5bd1e995;
-    root_state = 32'(seed) ^ 32'h27d4eb2f;
-    mode = order_mode >= 0 ? order_mode : drive_pick(0, 3);
+    int saved_stall;
+    desc_state = 32'(e.seed) * 2654435761 + 1;
+    set_slots(empty, e.same_root, e.pos_mode);
+    fill_store(kind, e.seed);
+    drive_state = 32'(e.seed) ^ 32'h5bd1e995;
+    root_state = 32'(e.seed) ^ 32'h27d4eb2f;
+    mode = e.order >= 0 ? e.order : drive_pick(0, 3);
     clear_occasion();
     limit = 4 * t_x() + 20000;
-    drive_occasion(mode);
+    start = cycles;
+    saved_stall = sel_stall;
+    if (e.stall_free_start) sel_stall = 0;
+
+    // cf or the first slot in the first clock after a reset
+    rst_n = 1'b1;
+    fork
+      drive_occasion(mode);
+    join_none
+    while (!(cf_seen && last_sel_cycle >= 0) && cycles < start + limit) @(negedge clk);
     trigger = cf_cycle > last_sel_cycle ? cf_cycle : last_sel_cycle;
+    if (abort_writes > 0) begin
+      while (!(occ_writes >= abort_writes) && !done_seen && cycles < trigger + limit)
+        @(negedge clk);
+      repeat (drive_pick(0, 50)) @(negedge clk);
+      disable fork;
+      check(occ_writes > 0 && !done_seen, $sformatf(
+            "tag %0d: no write, or done, before the reset", occ_tag));
+      active = 1'b0;
+      rst_n = 1'b0;
+      cf_valid = 1'b0;
+      sel_valid = 1'b0;
+      repeat (drive_pick(1, 4)) @(negedge clk);
+      sel_stall = saved_stall;
+      span = 0;
+      return;
+    end
+    wait fork;
+    sel_stall = saved_stall;
     while (!done_seen && cycles < trigger + limit) @(negedge clk);
     if (!done_seen) begin
       check(0, $sformatf("tag %0d: no done within %0d clocks of the trigger", occ_tag, limit));
       finish_test();
     end
-    repeat (settle) @(negedge clk);
+    repeat (e.settle) @(negedge clk);
     active = 1'b0;
     check(done_count == 1, $sformatf("tag %0d: %0d done pulses", occ_tag, done_count));
     check(first_access_cycle < 0 || first_access_cycle > cf_cycle, $sformatf(
@@ -790,30 +830,40 @@ module canceller_bench;
     occasions_run++;
   endtask
 
-  // each descriptor twice, strong preambles then noise, with the same
-  // handshakes: the two times must agree, and stay within T_X without stalls
-  task automatic run_pair(input int seed, input int empty, input int same_root,
-                          input int pos_mode, input int strong_kind);
-    longint span_strong;
-    longint span_noise;
-    string what;
-    int errors_before = errors;
-    run_occasion(strong_kind, seed, empty, same_root, pos_mode, span_strong);
-    @(negedge clk);
-    run_occasion(KIND_NOISE, seed, pick(0, 100), same_root, pos_mode, span_noise);
-    what = $sformatf("L %0d N %0d F %0d S %0d K %0d%s", occ_length, 1 << occ_log2n, occ_fo,
-                     occ_streams, occ_k, occ_double ? " two halves" : "");
-    check(span_strong == span_noise, $sformatf(
-          "%s: %0d clocks with preambles, %0d with noise", what, span_strong, span_noise));
-    if (rg_stall == 0 && sel_stall == 0) begin
-      check(span_strong <= t_x(), $sformatf("%s: %0d clocks, T_X %0d", what, span_strong, t_x()));
-      if (t_x() - span_strong < worst_margin || worst_margin < 0) begin
-        worst_margin = t_x() - span_strong;
-        worst_case = $sformatf("%s: %0d of T_X %0d", what, span_strong, t_x());
+  // a pair runs the descriptor with preambles, then with noise and other
+  // empty slots under the same handshakes: the two times must agree, and
+  // stay within T_X when nothing stalls
+  task automatic run_plan();
+    foreach (plan[i]) begin
+      entry_t e = plan[i];
+      longint span[2];
+      string what;
+      int errors_before = errors;
+      int runs = e.pair ? 2 : 1;
+      desc_state = e.desc_seed;
+      set_descriptor(e.tag, e.lcode, e.log2n, e.fdm_log2, e.smask, e.k, 1'(e.half));
+      for (int r = 0; r < runs; r++) begin
+        if (r > 0) @(negedge clk);
+        desc_state = 32'(e.seed) * 2654435761 + 7;
+        run_occasion(e, r == 0 ? e.kind : KIND_NOISE, r == 0 ? e.empty : pick(0, 100),
+                     r == 0 ? e.abort_writes : 0, span[r]);
       end
+      if (e.abort_writes > 0) continue;
+      what = $sformatf("L %0d N %0d F %0d S %0d K %0d%s", occ_length, 1 << occ_log2n, occ_fo,
+                       occ_streams, occ_k, occ_double ? " two halves" : "");
+      if (e.pair)
+        check(span[0] == span[1], $sformatf("%s: %0d clocks with preambles, %0d with noise",
+                                            what, span[0], span[1]));
+      if (rg_stall == 0 && sel_stall == 0) begin
+        check(span[0] <= t_x(), $sformatf("%s: %0d clocks, T_X %0d", what, span[0], t_x()));
+        if (t_x() - span[0] < worst_margin || worst_margin < 0) begin
+          worst_margin = t_x() - span[0];
+          worst_case = $sformatf("%s: %0d of T_X %0d", what, span[0], t_x());
+        end
+      end
+      $display("%s: %0d clocks (T_X %0d), %0d errors", what, span[0], t_x(),
+               errors - errors_before);
     end
-    $display("%s: %0d clocks (T_X %0d), %0d errors", what, span_strong, t_x(),
-             errors - errors_before);
   endtask
 
   task automatic reset_dut(input int clocks);
@@ -840,224 +890,232 @@ module canceller_bench;
 
   int unsigned test_seed;
 
-  task automatic random_descriptor(input int tag);
-    int lcode = pick(0, 3);
+  function automatic entry_t entry(input int tag, input int lcode, input int log2n,
+                                   input int fdm_log2, input int smask, input int k,
+                                   input int half, input int seed);
+    entry_t e;
+    e.tag = tag % 16;
+    e.lcode = lcode;
+    e.log2n = log2n;
+    e.fdm_log2 = fdm_log2;
+    e.smask = smask;
+    e.k = k;
+    e.half = half;
+    e.desc_seed = seed;
+    e.seed = seed;
+    e.empty = 25;
+    e.same_root = 20;
+    e.pos_mode = 3;
+    e.kind = KIND_STRONG;
+    e.pair = 1;
+    e.abort_writes = 0;
+    e.order = -1;
+    e.settle = 8;
+    e.stall_free_start = 0;
+    return e;
+  endfunction
+
+  // a size the modes allow
+  function automatic entry_t random_entry(input int tag, input int seed);
+    int lcode;
     int log2n;
-    int fdm_log2;
+    desc_state = seed;
+    lcode = pick(0, 3);
     case (lcode)
       0: log2n = pick(11, 12);
       1: log2n = pick(11, 12);
       2: log2n = pick(0, 1) ? 13 : 11;
       default: log2n = pick(12, 13);
     endcase
-    fdm_log2 = pick(0, lcode == 3 ? 2 : 3);
-    set_descriptor(tag, lcode, log2n, fdm_log2, pick(1, 255), pick(1, 4), 1'(pick(0, 1)));
-  endtask
+    return entry(tag, lcode, log2n, pick(0, lcode == 3 ? 2 : 3), pick(1, 255), pick(1, 4),
+                 pick(0, 1), seed + 1);
+  endfunction
 
-  task automatic scenario_basic(input int count);
+  function automatic void plan_basic(input int count);
     for (int i = 0; i < count; i++) begin
-      desc_state = test_seed + 977 * i;
-      random_descriptor(i % 16);
-      run_pair(test_seed + i, 25, 20, 3, i % 3 == 2 ? KIND_WEAK : KIND_STRONG);
+      entry_t e = random_entry(i, test_seed + 977 * i);
+      if (i % 3 == 2) e.kind = KIND_WEAK;
+      plan.push_back(e);
     end
-  endtask
+  endfunction
 
   // every length, one and eight streams, K from 1 to 4
-  task automatic scenario_sizes();
+  function automatic void plan_sizes();
     int seed = test_seed;
     for (int lcode = 0; lcode < 4; lcode++)
       for (int k = 1; k <= 4; k++)
         for (int wide = 0; wide < 2; wide++) begin
-          int log2n = lcode == 0 ? 11 : (lcode == 3 ? 12 : (lcode == 1 ? 12 : 13));
+          entry_t e;
           desc_state = seed;
-          set_descriptor(seed % 16, lcode, log2n, 0, wide ? 8'hff : (1 << pick(0, 7)), k,
-                         1'(pick(0, 1)));
-          run_pair(seed, 20, 0, 3, KIND_STRONG);
+          e = entry(seed, lcode, lcode == 0 ? 11 : (lcode == 2 ? 13 : 12), 0,
+                    wide ? 255 : 1 << pick(0, 7), k, pick(0, 1), seed);
+          e.empty = 20;
+          e.same_root = 0;
+          plan.push_back(e);
           seed++;
         end
-  endtask
+  endfunction
 
   // FDM 1 to 8, one-half and two-half occasions
-  task automatic scenario_fdm();
+  function automatic void plan_fdm();
     int seed = test_seed;
-    int lcodes[8] = '{0, 0, 1, 1, 2, 2, 3, 3};
     for (int i = 0; i < 8; i++)
       for (int fdm_log2 = 0; fdm_log2 < 4; fdm_log2++) begin
-        int lcode = lcodes[i];
+        int lcode = i / 2;
         if (lcode == 3 && fdm_log2 == 3) continue;
         desc_state = seed;
-        set_descriptor(seed % 16, lcode, lcode == 0 ? 11 : 13, fdm_log2,
-                       i % 2 ? 8'hff : pick(1, 255), pick(1, 4), 1'(i % 2));
-        run_pair(seed, 25, 20, 3, KIND_STRONG);
+        plan.push_back(entry(seed, lcode, lcode == 0 ? 11 : 13, fdm_log2,
+                             i % 2 ? 255 : pick(1, 255), pick(1, 4), i % 2, seed));
         seed++;
       end
-  endtask
+  endfunction
 
-  // empty slots, shared roots and positions at both ends of the profile
-  task automatic scenario_slots();
+  // empty slots, shared roots, positions at both ends of the profile, and
+  // every slot empty
+  function automatic void plan_slots();
     int seed = test_seed;
+    entry_t e;
     for (int pos_mode = 0; pos_mode < 3; pos_mode++)
       for (int lcode = 0; lcode < 4; lcode++) begin
         desc_state = seed;
-        set_descriptor(seed % 16, lcode, lcode == 0 ? 11 : 13, lcode == 3 ? 1 : 2,
-                       pick(1, 255), 4, 1'(pick(0, 1)));
-        run_pair(seed, pos_mode == 0 ? 50 : 10, 60, pos_mode, KIND_STRONG);
+        e = entry(seed, lcode, lcode == 0 ? 11 : 13, lcode == 3 ? 1 : 2, pick(1, 255), 4,
+                  pick(0, 1), seed);
+        e.empty = pos_mode == 0 ? 50 : 10;
+        e.same_root = 60;
+        e.pos_mode = pos_mode;
+        plan.push_back(e);
         seed++;
       end
-    // every slot empty
-    desc_state = seed;
-    set_descriptor(seed % 16, 2, 13, 1, 8'h81, 3, 1'b1);
-    run_pair(seed, 100, 0, 0, KIND_STRONG);
-  endtask
+    e = entry(seed, 2, 13, 1, 8'h81, 3, 1, seed);
+    e.empty = 100;
+    e.same_root = 0;
+    e.pos_mode = 0;
+    plan.push_back(e);
+  endfunction
 
   // full-scale words, so that the subtraction clips
-  task automatic scenario_saturation();
+  function automatic void plan_saturation();
     int seed = test_seed;
     for (int lcode = 0; lcode < 4; lcode++) begin
+      entry_t e;
       desc_state = seed;
-      set_descriptor(seed % 16, lcode, lcode == 0 ? 11 : 13, 1, pick(1, 255), pick(1, 4),
-                     1'(pick(0, 1)));
-      run_pair(seed, 0, 0, 3, KIND_FULL);
+      e = entry(seed, lcode, lcode == 0 ? 11 : 13, 1, pick(1, 255), pick(1, 4), pick(0, 1), seed);
+      e.kind = KIND_FULL;
+      e.empty = 0;
+      e.same_root = 0;
+      plan.push_back(e);
       seed++;
     end
-  endtask
+  endfunction
 
-  // reset in the middle of an occasion, a new one in the first clock after it
-  task automatic scenario_reset();
+  // a reset in the middle of an occasion, the next occasion's cf or first
+  // slot in the first clock after it
+  function automatic void plan_reset();
     int seed = test_seed;
-    int saved_stall;
     for (int i = 0; i < 4; i++) begin
-      int wait_writes;
-      longint limit;
-      longint dummy;
+      entry_t e;
       desc_state = seed;
-      set_descriptor(seed % 16, i, i == 0 ? 11 : 13, i == 3 ? 1 : 2, 8'hff, pick(1, 4), 1'(i % 2));
-      desc_state = 32'(seed) * 2654435761 + 1;
-      set_slots(20, 20, 3);
-      fill_store(KIND_STRONG, seed);
-      drive_state = 32'(seed);
-      clear_occasion();
-      wait_writes = pick(1, 400);
-      limit = cycles + 4 * t_x() + 20000;
-      fork
-        drive_occasion(drive_pick(0, 3));
-      join_none
-      while (!(cf_seen && occ_writes >= wait_writes) && !done_seen && cycles < limit) @(negedge clk);
-      repeat (pick(0, 50)) @(negedge clk);
-      disable fork;
-      check(occ_writes > 0, $sformatf("tag %0d: no write before the reset", occ_tag));
-      active = 1'b0;
-      rst_n = 1'b0;
-      cf_valid = 1'b0;
-      sel_valid = 1'b0;
-      repeat (pick(1, 4)) @(negedge clk);
-      seed++;
-
-      // cf or the first slot in the first clock after the reset
-      desc_state = seed;
-      random_descriptor(seed % 16);
-      order_mode = i % 2;
-      saved_stall = sel_stall;
-      sel_stall = 0;
-      rst_n = 1'b1;
-      run_occasion(KIND_STRONG, seed, 20, 20, 3, dummy);
-      order_mode = -1;
-      sel_stall = saved_stall;
-      seed++;
+      e = entry(seed, i, i == 0 ? 11 : 13, i == 3 ? 1 : 2, 255, pick(1, 4), i % 2, seed);
+      e.pair = 0;
+      e.abort_writes = pick(1, 400);
+      plan.push_back(e);
+      e = random_entry(seed + 1, seed + 1);
+      e.pair = 0;
+      e.order = i % 2;
+      e.stall_free_start = 1;
+      plan.push_back(e);
+      seed += 2;
     end
-    scenario_basic(2);
-  endtask
+    plan_basic(2);
+  endfunction
 
-  // occasions one after the other, the next starting one clock after done
-  task automatic scenario_back_to_back();
-    bit half = 1'b0;
-    settle = 0;
+  // occasions one after the other, the next starting one clock after done,
+  // alternating halves
+  function automatic void plan_back_to_back();
+    int half = 0;
     for (int i = 0; i < 12; i++) begin
-      longint span;
-      desc_state = test_seed + 31 * i;
-      random_descriptor(i % 16);
-      if (!occ_double) begin
-        occ_half = half;
-        make_header();
-        half = !half;
+      entry_t e = random_entry(i, test_seed + 31 * i);
+      int words = (seq_len(e.lcode) + 3) / 4 + 1;
+      e.pair = 0;
+      e.settle = 0;
+      if ((1 << e.fdm_log2) * words > DEPTH) begin
+        half = 0;
       end else begin
-        half = 1'b0;
+        e.half = half;
+        half = 1 - half;
       end
-      run_occasion(pick(0, 3) == 0 ? KIND_NOISE : KIND_STRONG, test_seed + i, 25, 20, 3, span);
-      if (rg_stall == 0 && sel_stall == 0)
-        check(span <= t_x(), $sformatf("back to back %0d: %0d clocks, T_X %0d", i, span, t_x()));
+      if (i % 4 == 0) e.kind = KIND_NOISE;
+      plan.push_back(e);
     end
-    settle = 8;
-    repeat (settle) @(negedge clk);
-  endtask
+  endfunction
 
   // the largest T_X of every length
-  task automatic scenario_latency();
+  function automatic void plan_latency();
     int seed = test_seed;
-    int lcodes[4] = '{0, 1, 2, 3};
-    int fdms[4] = '{3, 3, 3, 2};
-    for (int i = 0; i < 4; i++) begin
-      desc_state = seed;
-      set_descriptor(seed % 16, lcodes[i], lcodes[i] == 0 ? 11 : 13, fdms[i], 8'hff, 4, 1'b0);
-      run_pair(seed, 10, 20, 3, KIND_STRONG);
+    for (int lcode = 0; lcode < 4; lcode++) begin
+      entry_t e = entry(seed, lcode, lcode == 0 ? 11 : 13, lcode == 3 ? 2 : 3, 255, 4, 0, seed);
+      e.empty = 10;
+      plan.push_back(e);
       seed++;
     end
-  endtask
+  endfunction
 
   string name;
 
   initial begin
     if (!$value$plusargs("IPR_TEST=%s", name)) name = "";
     foreach (header[i]) header[i] = '0;
-    repeat (3) @(negedge clk);
-    reset_dut(5);
-    @(negedge clk);
     case (name)
       "canc_basic": begin
         test_seed = 101;
         rg_stall = 30;
         sel_stall = 30;
-        scenario_basic(10);
+        plan_basic(10);
       end
       "canc_sizes": begin
         test_seed = 202;
-        scenario_sizes();
+        plan_sizes();
       end
       "canc_fdm": begin
         test_seed = 303;
         rg_stall = 20;
         sel_stall = 40;
-        scenario_fdm();
+        plan_fdm();
       end
       "canc_slots": begin
         test_seed = 404;
         rg_stall = 10;
         sel_stall = 20;
-        scenario_slots();
+        plan_slots();
       end
       "canc_saturation": begin
         test_seed = 505;
-        scenario_saturation();
+        plan_saturation();
       end
       "canc_reset": begin
         test_seed = 606;
         rg_stall = 20;
         sel_stall = 20;
-        scenario_reset();
+        plan_reset();
       end
       "canc_back_to_back": begin
         test_seed = 707;
-        scenario_back_to_back();
+        plan_back_to_back();
       end
       "canc_latency": begin
         test_seed = 808;
-        scenario_latency();
+        plan_latency();
       end
       default: begin
         $display("TEST FAILED: no scenario for test '%s'", name);
         $finish;
       end
     endcase
+    repeat (3) @(negedge clk);
+    reset_dut(5);
+    @(negedge clk);
+    run_plan();
+    repeat (8) @(negedge clk);
     finish_test();
   end
 
