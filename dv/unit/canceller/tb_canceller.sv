@@ -767,13 +767,13 @@ module canceller_bench;
   // cf and the last slot to done. With abort_writes above zero the run is cut
   // by a reset after that many writes, and rst_n is left low for the next run.
   task automatic run_occasion(input entry_t e, input int kind, input int empty,
-                              input int abort_writes, output longint span);
+                              input int slot_seed, input int abort_writes, output longint span);
     longint start;
     longint limit;
     longint trigger;
     int mode;
     int saved_stall;
-    desc_state = 32'(e.seed) * 2654435761 + 1;
+    desc_state = 32'(slot_seed) * 2654435761 + 1;
     set_slots(empty, e.same_root, e.pos_mode);
     fill_store(kind, e.seed);
     drive_state = 32'(e.seed) ^ 32'h5bd1e995;
@@ -831,7 +831,7 @@ module canceller_bench;
   endtask
 
   // a pair runs the descriptor with preambles, then with noise and other
-  // empty slots under the same handshakes: the two times must agree, and
+  // slots under the same handshakes: the two times must agree, and
   // stay within T_X when nothing stalls
   task automatic run_plan();
     foreach (plan[i]) begin
@@ -846,7 +846,7 @@ module canceller_bench;
         if (r > 0) @(negedge clk);
         desc_state = 32'(e.seed) * 2654435761 + 7;
         run_occasion(e, r == 0 ? e.kind : KIND_NOISE, r == 0 ? e.empty : pick(0, 100),
-                     r == 0 ? e.abort_writes : 0, span[r]);
+                     e.seed + 7919 * r, r == 0 ? e.abort_writes : 0, span[r]);
       end
       if (e.abort_writes > 0) continue;
       what = $sformatf("L %0d N %0d F %0d S %0d K %0d%s", occ_length, 1 << occ_log2n, occ_fo,
@@ -1061,49 +1061,52 @@ module canceller_bench;
   endfunction
 
   string name;
+  int unsigned seed_override;
 
+  // +CANC_SEED=n replaces the test's seed, for runs beyond the list
   initial begin
     if (!$value$plusargs("IPR_TEST=%s", name)) name = "";
+    if (!$value$plusargs("CANC_SEED=%d", seed_override)) seed_override = 0;
     foreach (header[i]) header[i] = '0;
     case (name)
       "canc_basic": begin
-        test_seed = 101;
+        test_seed = seed_override ? seed_override : 101;
         rg_stall = 30;
         sel_stall = 30;
         plan_basic(10);
       end
       "canc_sizes": begin
-        test_seed = 202;
+        test_seed = seed_override ? seed_override : 202;
         plan_sizes();
       end
       "canc_fdm": begin
-        test_seed = 303;
+        test_seed = seed_override ? seed_override : 303;
         rg_stall = 20;
         sel_stall = 40;
         plan_fdm();
       end
       "canc_slots": begin
-        test_seed = 404;
+        test_seed = seed_override ? seed_override : 404;
         rg_stall = 10;
         sel_stall = 20;
         plan_slots();
       end
       "canc_saturation": begin
-        test_seed = 505;
+        test_seed = seed_override ? seed_override : 505;
         plan_saturation();
       end
       "canc_reset": begin
-        test_seed = 606;
+        test_seed = seed_override ? seed_override : 606;
         rg_stall = 20;
         sel_stall = 20;
         plan_reset();
       end
       "canc_back_to_back": begin
-        test_seed = 707;
+        test_seed = seed_override ? seed_override : 707;
         plan_back_to_back();
       end
       "canc_latency": begin
-        test_seed = 808;
+        test_seed = seed_override ? seed_override : 808;
         plan_latency();
       end
       default: begin
