@@ -686,7 +686,11 @@ module canceller_bench;
         send_slots();
       end
       begin
-        if (mode == 1) wait (sel_taken == occ_fo * occ_k);
+        // the count moves on the rising edge, so the pulse starts at the next falling one
+        if (mode == 1) begin
+          wait (sel_taken == occ_fo * occ_k);
+          @(negedge clk);
+        end
         if (mode == 3) wait (sel_valid && sel_last);
         repeat (cf_delay) @(negedge clk);
         send_cf();
@@ -773,7 +777,7 @@ module canceller_bench;
     longint trigger;
     int mode;
     int saved_stall;
-    desc_state = 32'(slot_seed) * 2654435761 + 1;
+    desc_state = 32'(slot_seed) * 32'h9e3779b1 + 1;
     set_slots(empty, e.same_root, e.pos_mode);
     fill_store(kind, e.seed);
     drive_state = 32'(e.seed) ^ 32'h5bd1e995;
@@ -844,7 +848,7 @@ module canceller_bench;
       set_descriptor(e.tag, e.lcode, e.log2n, e.fdm_log2, e.smask, e.k, 1'(e.half));
       for (int r = 0; r < runs; r++) begin
         if (r > 0) @(negedge clk);
-        desc_state = 32'(e.seed) * 2654435761 + 7;
+        desc_state = 32'(e.seed) * 32'h9e3779b1 + 7;
         run_occasion(e, r == 0 ? e.kind : KIND_NOISE, r == 0 ? e.empty : pick(0, 100),
                      e.seed + 7919 * r, r == 0 ? e.abort_writes : 0, span[r]);
       end
