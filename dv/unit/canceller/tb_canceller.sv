@@ -303,7 +303,6 @@ module canceller_bench;
   int done_count = 0;
   int shifts_seen = 0;
   int sh_got[8][8];
-  longint wr_last[8][8];
   int reads = 0;
   int writes = 0;
   int occ_writes = 0;
@@ -351,11 +350,9 @@ module canceller_bench;
               "write outside the occasion: half %0d stream %0d sub-bank %0d word %0d", st_wr_half,
               st_wr_stream, c, addr));
         if (addr < DEPTH) mem[st_wr_half][st_wr_stream][c][addr] = st_wr_data[c*DW+:DW];
-        if (f >= 0) begin
+        if (f >= 0)
           check(sh_got[f][st_wr_stream] == 0, $sformatf(
                 "write to occasion %0d stream %0d after its shift", f, st_wr_stream));
-          wr_last[f][st_wr_stream] = cycles;
-        end
         last_write_cycle = cycles;
       end
     end
@@ -424,7 +421,6 @@ module canceller_bench;
   logic [8*RW-1:0] rg_pipe[4];
   bit rg_pipe_valid[4];
   bit rg_pipe_last[4];
-  int root_requests = 0;
   int root_asked[64];
 
   task automatic root_generator();
@@ -444,7 +440,6 @@ module canceller_bench;
       rg_req_ready <= 1'b0;
     end else begin
       if (rg_req_valid && rg_req_ready) begin
-        root_requests++;
         root_asked[rg_req_root]++;
         check(active && cf_seen && !done_seen, $sformatf(
               "root request at clock %0d outside the occasion's cancellation", cycles));
@@ -727,7 +722,6 @@ module canceller_bench;
     last_sel_cycle = -1;
     first_access_cycle = -1;
     foreach (sh_got[f, s]) sh_got[f][s] = 0;
-    foreach (wr_last[f, s]) wr_last[f][s] = -1;
     foreach (root_asked[r]) root_asked[r] = 0;
   endtask
 
