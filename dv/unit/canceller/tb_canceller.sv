@@ -554,8 +554,8 @@ module canceller_bench;
   function automatic int pick_pos(input int mode);
     int top = 256 << occ_log2m;
     case (mode)
-      1: return pick(0, 300);
-      2: return pick(top - 300, top - 1);
+      1: return pick(0, 3) == 0 ? 0 : pick(0, 300);
+      2: return pick(0, 3) == 0 ? top - 1 : pick(top - 300, top - 1);
       default: return pick(0, top - 1);
     endcase
   endfunction
