@@ -97,8 +97,8 @@ unit, is
 with R_L the 24-bit reciprocal of `Windows`_ and n_L the bit length of L, so
 that h ≈ 4·c/(2^15·L). The shift is arithmetic, which rounds half up. The
 product of a 46-bit and a 24-bit value is signed 70 bits. sat21 clips to
-[-2^20, 2^20 - 1] and is reached only when nearly every element is at full
-scale. An empty slot has h = 0.
+[-2^20, 2^20 - 1]. It is never reached, because |h| stays below about
+741,000 for any stored words, and it only fixes the width. An empty slot has h = 0.
 
 Subtraction
 ~~~~~~~~~~~
