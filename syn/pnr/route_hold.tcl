@@ -13,6 +13,10 @@ global_route -start_incremental
 repair_design_helper
 repair_timing -hold -hold_margin $::env(ROUTE_HOLD_SLACK_MARGIN) \
   -max_buffer_percent $::env(HOLD_BUFFER_PERCENT) -verbose
+
+# hold buffers placed in front of far macro pins can drive their wires past
+# the slew limit, so the design rules are repaired once more after them
+repair_design_helper
 detailed_placement
 check_placement -verbose
 global_route -end_incremental
