@@ -31,6 +31,10 @@ one 491.52 MHz clock on ASAP7.
   no per-root storage.
 - Detector with a noise floor that excludes peaks, programmable threshold, a
   single-peak rule across window edges and sub-bin delay interpolation.
+- Successive cancellation, chosen per descriptor (field `K`, 0 to 4): the K
+  strongest preambles of each frequency occasion above a programmed level
+  are subtracted from the stored spectra and the occasion is searched
+  again, with the cancelled entries flagged in the record.
 - Record times that follow the descriptors alone, never the samples, within
   a bound that admission computes for every occasion.
 - Memories on one-port macros in their largest usable shapes (273 macros in
@@ -79,6 +83,11 @@ failing tests kept in the suite and open weaknesses are listed in
 | Short formats A1, A2, A3, B1, B4, C0 and C2 at 15 and 30 kHz (L = 139, FDM 8, 8 streams, 4 roots, closest spacing, 8 to 48 occasions): worst record time after the last sample | 24,576 clocks | 19,616 clocks (C2, 15 kHz), bound 23,867 at 15 kHz and 22,843 at 30 kHz, nothing dropped | `make unit T="top_lat_a1_15k ... top_lat_c2_30k"` |
 | Long format 0, FDM 1, 8 streams, 8 roots | 73,728 clocks | 22,554 clocks, bound 27,116 | `make unit T=top_latency_long` |
 | Latency independent of the data (noise, strong multipath, clipped input), every format and mode | equal record times | 49 of 49 records equal over three sequences | `make unit T="top_data_independence top_data_independence_wide top_data_independence_long"` |
+| Cancellation with K = 4: format 0, FDM 1, 8 streams, 8 roots | 73,728 clocks | 48,503 clocks, bound 53,693 | `make unit T=top_sic_latency_long` |
+| Cancellation with K = 4: L = 139 at 30 kHz, FDM 2, 8 streams, 4 roots, default limits and allowance | 24,576 clocks | 13,501 clocks, bound 18,706 | `make unit T=top_sic_latency_short` |
+| Latency independent of the data with K = 1 to 4 (noise, strong preambles, clipped input) | equal record times | 11 of 11 records equal over three runs | `make unit T=top_sic_data_independence` |
+| Cancellation depth: clean preamble 30 dB above the noise, 32 fractional delays, L = 139 at 15 and 30 kHz, 571, 839 at 1.25 and 5 kHz, 1151 | 20 dB at the peak bin | at least 51.9 dB in fixed point and 57.3 dB in double precision | `make model-cancel` |
+| Near-far gain: L = 139 at 30 kHz, a preamble 40 dB above the noise and one 15 dB weaker on another root, 100 draws | weak one found in 90% with K = 1 | single search 7 of 100, K = 1 100 of 100 in both modes, strong one reported once in 100 of 100 | `make model-cancel` |
 | Fixed-point against double-precision decisions | 99% | 100% of 52,992 | `make model-accuracy` |
 | Delay error, peaks 6 dB above threshold, at least 210 peaks a mode over 1, 4 and 8 streams | ±2 samples | within 1.00 sample in four modes; five modes miss, at the Cramér-Rao bound (`doc/known_issues.rst`) | `make model-accuracy` |
 | Records equal to the model, top level | every record | 52 top-level tests pass with every unit checker bound; 139 simulation tests in all, each run once in the coverage build | `bash .ci/run` |
@@ -89,6 +98,20 @@ failing tests kept in the suite and open weaknesses are listed in
 | Synthesis at the slow corner, 2,035 ps | met | 1 ps estimated slack; 974,028 cells, 857,070 µm² and 273 macros | `make synth` |
 | Layout, unit by unit, both corners, with slew, capacitance and fanout limits | clean | 24 of 25 units pass every check and are proven equal to their RTL; `ipr_cp_window` meets setup and hold and is proven equal, but one hold buffer is 3.4 ps over the 320 ps slew limit at WC after two attempts | `make pnr` |
 | Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check (95 checks) and `top_main_path` (2 records equal to the model) pass on the netlist of the present RTL, and the same test fails on a copy with one planted fault | `make pnr-gls`, `make pnr-gls-fault` |
+
+## Release 1.1
+
+Release 1.1 adds successive cancellation. A descriptor with `K` above zero
+runs a first search, cancels up to K preambles of each frequency occasion
+whose power is at least `GAMMA` times the noise of their own profile, and
+searches the residual again (`doc/interface.rst`, Successive cancellation).
+The record keeps the first search's entry of each cancelled preamble, with
+the `CANCELLED` flag, and the first search's noise and exponent in header
+words 6 and 7. Admission bounds the second search through the same chain
+as the first and assigns the spectrum store halves, whose release times
+now also keep a new occasion out of a half in use under a raised limit.
+The `ID` register reads 0x49505211. With `K` = 0 every record and record
+time is as in release 1.0.
 
 ## Release 1.0
 
