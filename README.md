@@ -111,7 +111,8 @@ words 6 and 7. Admission bounds the second search through the same chain
 as the first and assigns the spectrum store halves, whose release times
 now also keep a new occasion out of a half in use under a raised limit.
 The `ID` register reads 0x49505211. With `K` = 0 every record and record
-time is as in release 1.0.
+time is as in release 1.0, except that under a raised limit an occasion
+whose store half would still be in use is now rejected with `BUDGET`.
 
 ## Release 1.0
 
