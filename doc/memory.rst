@@ -996,7 +996,7 @@ macros because each is written and read in the same clock.
      - Why two ports
      - Macros
    * - Reference buffer
-     - 289 x 256 with byte enables, two sequences side by side
+     - 2 arrays of 289 x 128, one for each of two sequences
      - A new sequence is written behind the last reads of the sequence two
        places before it, while every stream's pass reads both sequences of
        its frequency occasion.

@@ -342,25 +342,40 @@ module ipr_canceller #(
       .buf_wr_data  (buf_wr_data)
   );
 
-  // two references side by side, one byte enable a byte
-  wire [      31:0] buf_wr_en = buf_wr_valid ? (ref_done_reg[0] ? {{16{1'b1}}, 16'd0} : {16'd0, {16{1'b1}}}) : 32'd0;
+  // two references side by side, one array a side, so that no write mask
+  // fans out to every macro of the buffer
+  wire buf_wr_side0 = buf_wr_valid && !ref_done_reg[0];
+  wire buf_wr_side1 = buf_wr_valid && ref_done_reg[0];
   wire buf_rd_en;
   wire [BUF_AW-1:0] buf_rd_addr;
   wire [16*RW-1:0] buf_rd_data;
 
   ipr_ram_dp #(
       .DEPTH(BUF_DEPTH),
-      .WIDTH(16 * RW),
-      .BYTES(1),
+      .WIDTH(8 * RW),
       .AW   (BUF_AW)
-  ) u_ref_buf (
+  ) u_ref_buf0 (
       .clk    (clk),
-      .wr_en  (buf_wr_en),
+      .wr_en  (buf_wr_side0),
       .wr_addr(buf_wr_word),
-      .wr_data({buf_wr_data, buf_wr_data}),
+      .wr_data(buf_wr_data),
       .rd_en  (buf_rd_en),
       .rd_addr(buf_rd_addr),
-      .rd_data(buf_rd_data)
+      .rd_data(buf_rd_data[8*RW-1:0])
+  );
+
+  ipr_ram_dp #(
+      .DEPTH(BUF_DEPTH),
+      .WIDTH(8 * RW),
+      .AW   (BUF_AW)
+  ) u_ref_buf1 (
+      .clk    (clk),
+      .wr_en  (buf_wr_side1),
+      .wr_addr(buf_wr_word),
+      .wr_data(buf_wr_data),
+      .rd_en  (buf_rd_en),
+      .rd_addr(buf_rd_addr),
+      .rd_data(buf_rd_data[16*RW-1:8*RW])
   );
 
   // read loop: frequency occasion, pass, stream, word

@@ -139,10 +139,13 @@ multiplies. The last word takes no root beat.
      - Placement by ``BIN[f]`` mod 4 with the previous beat, write into the
        reference buffer.
 
-The reference buffer holds two sequences side by side, sequence q in half
-q mod 2 of a 256-bit word, and is an ``ipr_ram_dp`` of 289 words with byte
-enables. Pass t of frequency occasion f reads the word of both sequences it
-needs (slot t for the subtraction, slot t + 1 for the estimate) in one read.
+The reference buffer holds two sequences side by side, sequence q in side
+q mod 2, each side an ``ipr_ram_dp`` of 289 words of 128 bits. The sides are
+separate arrays rather than one array with byte enables, because a shared
+write mask would fan out to every macro pin of the buffer and missed setup
+by 1.6 ns after layout. Pass t of frequency occasion f reads the word of
+both sequences it needs (slot t for the subtraction, slot t + 1 for the
+estimate) in one read of both sides.
 Sequence q is written over sequence q - 2. Word w of sequence q is produced
 only after the last stream of the last pass that uses sequence q - 2 has read
 its word w, so the next sequence fills the buffer behind the reads of the
