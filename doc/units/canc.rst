@@ -241,6 +241,52 @@ time from the later of ``cf`` and the last slot to ``done_valid`` stays
 within T_X. It prints that time for every occasion and the worst case as
 ``MEASURE canc_t_x`` lines.
 
+Expected values come from ``dv/model/ipr_cancel.c``, the reference of the
+arithmetic that the end-to-end model also calls, written from the
+specification and not from the RTL. ``canc_ref`` checks the reference
+alone: clean preambles of all four lengths built from the closed-form
+sequence with a known gain and delay, at positions 0, 1 and 255 and near
+256·M, two roots in one occasion, an empty slot and full-scale input, must
+leave a residual at least 20 dB down in both modes (worst 36.0 dB) and give
+h within 1% of the gain plus the leakage of the other root. The bench keeps
+a store with the bank map of :doc:`corr` and its five-clock read latency, a
+root generator with its inversion and beat timing and optional random
+stalls, and the context header, and sends the selection slots and ``cf`` in
+four orders with stalls. After ``done`` it compares every word of the whole
+store with the reference residual or its old value and every shift with
+the reference. It also requires one root request for each (frequency
+occasion, slot), root slot 0 for an empty slot, no access before ``cf`` or
+after ``done``, and equal times for two runs of each descriptor, one with
+preambles and one with noise and other slots.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Content
+   * - ``canc_basic``
+     - L = 139, one and eight streams, K = 1 to 4, slots and ``cf`` in every
+       order.
+   * - ``canc_sizes``
+     - L = 571, 839 and 1151 with their transform sizes, FDM 1.
+   * - ``canc_fdm``
+     - FDM 1 to 8, one-half and two-half occasions, random generator stalls.
+   * - ``canc_slots``
+     - Empty slots, two slots on one root, positions near 0 and 256·M.
+   * - ``canc_saturation``
+     - Full-scale spectra whose residual saturates.
+   * - ``canc_reset``
+     - A reset in the middle of an occasion, with a slot in the first cycle
+       after it, then a whole occasion.
+   * - ``canc_back_to_back``
+     - Occasions back to back without a gap, with weak preambles.
+   * - ``canc_latency``
+     - The largest occasions of every length, against T_X.
+
+The bench found one fault: a shift amount of the phase mask four bits wide
+that wrapped, so that the estimate saturated and every residual clipped.
+
 .. list-table:: T_X measured in the unit tests
    :header-rows: 1
    :widths: 46 18 18 18
