@@ -268,22 +268,25 @@ first search of the same occasion was its last work.
      - Selection: from the end of the first search's last result (the time
        D1_end bounds) to the last selection slot of the occasion at the
        canceller.
-     -
+     - 32 (``det_sic``). Margin 16.
    * - ``T_XG``
      - 40
      - Canceller gap of one pass: the root sequence's first beat, the store's
        read latency and the turnaround of the estimate before the pass that
        uses it.
-     -
+     - T_X as a whole: least margin 126 clocks without generator stalls
+       (``canc_sizes``, L = 571, FDM 1, K = 1), 246 and 686 in
+       ``top_sic_latency_long`` and ``top_sic_latency_short``.
    * - ``T_XE``
      - 64
      - Canceller end: from the last pass to the announcement of the last
        normalisation shift and the end of the last write.
-     -
+     - Within T_X, as above.
    * - ``T_MG``
      - 16
      - Merge of the first-search entries into the records.
-     -
+     - 0 (``det_sic``: the second search ends as many clocks after its last
+       pass as a search with ``K`` = 0). Margin 16.
 
 On accept the schedule takes ``corr_free`` = C2_end and ``det_free`` =
 S2_end.
