@@ -131,8 +131,13 @@ module ipr_ram_dp #(
     end
   endgenerate
 `else
-  // a read of the address written in the same cycle returns the old word
-  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  // The model holds every word that the address can name, so that a read
+  // never passes the end of the array. Accesses at or above DEPTH are flagged
+  // by the wrapper's checker. A read of the address written in the same cycle
+  // returns the old word.
+  localparam MODEL_DEPTH = 1 << AW;
+
+  reg [WIDTH-1:0] mem[0:MODEL_DEPTH-1];
   reg [WIDTH-1:0] rd_data_reg;
 
   always @(posedge clk) begin

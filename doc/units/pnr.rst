@@ -337,14 +337,14 @@ rule check of the final layout.
      - Equal
      - Result
    * - ``ipr_csr``
-     - 4,874
+     - 5,000
      - 0
-     - 643
+     - 675
      - 0
      - 0
-     - 280.8
-     - 32.5
-     - 642.2
+     - 317.6
+     - 40.9
+     - 693.4
      - 20.8
      - 0
      - yes
@@ -363,15 +363,15 @@ rule check of the final layout.
      - yes
      - pass
    * - ``ipr_ctx_table``
-     - 21,955
+     - 25,913
      - 4
-     - 6,701
-     - 4
+     - 7,209
+     - 562
      - 0
-     - 615.3
-     - 21.7
-     - 991.7
-     - 10.0
+     - 598.8
+     - 19.6
+     - 971.6
+     - 11.8
      - 0
      - yes
      - pass
@@ -389,14 +389,14 @@ rule check of the final layout.
      - yes
      - pass
    * - ``ipr_admission``
-     - 14,616
+     - 16,372
      - 0
-     - 2,125
-     - 74
+     - 2,412
+     - 92
      - 0
-     - 268.4
-     - 30.7
-     - 598.4
+     - 210.5
+     - 31.2
+     - 547.1
      - 7.4
      - 0
      - yes
@@ -428,15 +428,15 @@ rule check of the final layout.
      - yes
      - pass
    * - ``ipr_report_writer``
-     - 26,905
+     - 29,336
      - 2
-     - 6,748
-     - 635
+     - 7,131
+     - 430
      - 0
-     - 388.2
-     - 18.4
-     - 907.5
-     - 9.3
+     - 358.2
+     - 19.6
+     - 891.5
+     - 9.5
      - 0
      - yes
      - pass
@@ -454,28 +454,28 @@ rule check of the final layout.
      - yes
      - pass
    * - ``ipr_sc_extract``
-     - 6,513
+     - 6,477
      - 0
-     - 999
-     - 87
+     - 997
+     - 85
      - 0
-     - 399.0
-     - 15.0
-     - 761.2
-     - 7.6
+     - 431.5
+     - 14.9
+     - 761.7
+     - 7.9
      - 0
      - yes
      - pass
    * - ``ipr_combiner``
-     - 21,861
+     - 22,098
      - 0
-     - 3,196
-     - 200
+     - 3,223
+     - 348
      - 0
-     - 155.8
-     - 20.0
-     - 475.6
-     - 6.8
+     - 143.7
+     - 18.9
+     - 469.7
+     - 7.5
      - 0
      - yes
      - pass
@@ -558,15 +558,15 @@ rule check of the final layout.
      - yes
      - pass
    * - ``ipr_correlator``
-     - 198,745
+     - 198,812
      - 12
-     - 45,401
-     - 1,830
+     - 45,480
+     - 1,967
      - 0
-     - 164.5
-     - 22.1
-     - 992.0
-     - 6.9
+     - 202.0
+     - 23.6
+     - 997.2
+     - 7.5
      - 0
      - yes
      - pass
@@ -584,28 +584,28 @@ rule check of the final layout.
      - yes
      - pass
    * - ``ipr_cp_window``
-     - 63,103
+     - 59,322
      - 120
-     - 416,419
-     - 4,994
+     - 416,528
+     - 5,866
      - 0
-     - 212.1
-     - 50.2
-     - 604.8
-     - 13.8
-     - 1 slew WC
+     - 55.8
+     - 39.2
+     - 578.9
+     - 12.0
+     - 0
      - yes
-     - fail
+     - pass
    * - ``ipr_spec_store``
-     - 15,374
+     - 20,263
      - 64
-     - 219,569
-     - 4,377
+     - 220,016
+     - 7,719
      - 0
-     - 523.4
-     - 43.7
+     - 543.7
+     - 53.8
      - 921.0
-     - 9.0
+     - 13.2
      - 0
      - yes
      - pass
@@ -623,15 +623,15 @@ rule check of the final layout.
      - yes
      - pass
    * - ``ipr_detector``
-     - 214,107
+     - 278,074
      - 32
-     - 53,381
-     - 5,033
+     - 63,086
+     - 5,394
      - 0
-     - 151.0
-     - 33.9
-     - 686.4
-     - 11.1
+     - 97.2
+     - 31.5
+     - 683.3
+     - 10.1
      - 0
      - yes
      - pass

@@ -1,6 +1,8 @@
 +incdir+rtl
 rtl/ipr_ram_dp.v
+dv/checkers/ipr_ram_dp_chk.sv
 rtl/ipr_ram_sp.v
+dv/checkers/ipr_ram_sp_chk.sv
 rtl/ipr_div_iter.v
 rtl/ipr_div_pipe.v
 rtl/ipr_det_bias_rom.v
