@@ -130,7 +130,11 @@ Layout settings
        3 ps of margin, both on the extracted wires
        (``ROUTE_HOLD_SLACK_MARGIN``, hook ``syn/pnr/route_hold.tcl``),
        followed by an incremental global route and a detailed route of the
-       changed nets with the arguments of the flow's route step.
+       changed nets with the arguments of the flow's route step. The design
+       rules are repaired once more after that hold repair, because hold
+       buffers in front of far macro pins drove their wires up to 23 ps past
+       the slew limit in ``ipr_spec_store`` (and 3.4 ps in
+       ``ipr_cp_window``).
    * - Final DEF
      - The flow deletes the routing obstructions before it writes
        ``6_final.def``. The hook ``syn/pnr/final_def.tcl`` makes the V4
@@ -193,6 +197,12 @@ module can be laid out at parameters of its own.
      - Without them the proof ended without an answer from any power-up
        state and, from the end of a reset, after the hour of its budget (see
        `Correlator`_).
+   * - ``ipr_canceller``
+     - Equivalence guided by the stages of synthesis
+       (``EQUIVALENCE_HINTS = stages``)
+     - The product and estimate stages hold no reset. Without the stages the
+       proof of the first layout had no answer after 35 minutes. With them
+       the proof of the present layout passed.
    * - ``ipr_band_extract``
      - Equivalence from the end of a reset (``EQUIVALENCE_RESET``)
      - The filter rows and data stages hold no reset, so the routed netlist
@@ -238,7 +248,6 @@ parameters. ``ipr_bx_fir``, ``ipr_corr_cmul``, ``ipr_det_lane``,
 ``ipr_ram_pair`` and ``ipr_ram_line`` are laid out alone at their default
 parameters as well as inside their parents. For ``ipr_bx_fir`` these are the
 parameters of the third filter of band extraction (``u_hb``).
-``ipr_canceller`` is in the list, but no layout of it has been run yet.
 
 .. list-table::
    :header-rows: 1
@@ -309,7 +318,16 @@ out on the release RTL, which is also that of :doc:`synth`, except
 the RTL with the reset of the delay line fetch flag (:doc:`../memory`), and
 ``ipr_detector``, which was laid out again with the three-bank peak store
 (:doc:`det`). The
-named port widths that came after change no netlist. The proof of
+named port widths that came after change no netlist. The units that
+successive cancellation changed or added (``ipr_canceller``,
+``ipr_rg_share``, ``ipr_detector``, ``ipr_admission``, ``ipr_ctx_table``,
+``ipr_csr``, ``ipr_report_writer``, ``ipr_sc_extract``, ``ipr_combiner``,
+``ipr_correlator`` and ``ipr_spec_store``) were laid out again on the RTL of
+release 1.1, two at a time with ``PNR_JOBS=2 PNR_CORES=3``, and
+``ipr_cp_window`` once more. ``ipr_spec_store`` and ``ipr_cp_window`` were
+laid out with the second repair of the design rules after the hold repair
+on the routed wires (``syn/pnr/route_hold.tcl``), which came after their
+slew misses, and the other units before it. The proof of
 ``ipr_correlator`` comes from a second run with ``PNR_KEEP_LAYOUT=1`` (see
 `Correlator`_). A unit took from 36 s to 12 minutes of wall time with its
 proof, and ``ipr_fft`` 17 minutes. Cells are the standard cells
@@ -337,15 +355,15 @@ rule check of the final layout.
      - Equal
      - Result
    * - ``ipr_csr``
-     - 5,000
+     - 4,961
      - 0
-     - 675
+     - 677
      - 0
      - 0
-     - 317.6
-     - 40.9
-     - 693.4
-     - 20.8
+     - 268.9
+     - 37.1
+     - 670.1
+     - 20.5
      - 0
      - yes
      - pass
@@ -424,6 +442,32 @@ rule check of the final layout.
      - 42.8
      - 744.1
      - 8.1
+     - 0
+     - yes
+     - pass
+   * - ``ipr_canceller``
+     - 64,761
+     - 27
+     - 16,496
+     - 1,565
+     - 0
+     - 169.0
+     - 25.0
+     - 798.1
+     - 6.9
+     - 0
+     - yes
+     - pass
+   * - ``ipr_rg_share``
+     - 138
+     - 0
+     - 16
+     - 0
+     - 0
+     - 506.9
+     - 59.4
+     - 651.7
+     - 21.4
      - 0
      - yes
      - pass
@@ -1057,14 +1101,12 @@ netlist without the fault, which took as long.
 Not run
 -------
 
-* No third layout attempt was made at ``ipr_cp_window``, and a slew margin
-  for its repairs was not tried.
 * Only ``top_main_path`` runs on the netlist, and no routed netlist was
   simulated. The netlist runs have no timing.
 * Only the rule check of the router was run. There is no DRC or LVS deck for
   asap7 beyond the flow's, and the GDS was not checked in KLayout.
-* Only ``ipr_correlator`` and ``ipr_fft`` are proved with the stages of
-  synthesis as hints. The proofs of the other units were not run with them.
+* Only ``ipr_correlator``, ``ipr_fft`` and ``ipr_canceller`` are proved
+  with the stages of synthesis as hints. The proofs of the other units were not run with them.
 * Each unit is proved against its own RTL. The units are not proved
   together as ``ipr_top``.
 * The macros have a single Liberty view, so their timing is the same at both
