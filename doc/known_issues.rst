@@ -28,14 +28,6 @@ Targets and checks not met
        precision). With eight streams only formats 0 to 2 (bound 2.59) and
        L = 139 at 15 kHz (1.30) still miss. Decisions agree on 100 % of
        52,992.
-   * - Layout of ``ipr_cp_window`` (``make pnr``)
-     - Misses the slew limit at one pin after two attempts, and meets every
-       other check, hold at BC included (13.8 ps). The hold buffer
-       ``hold59119`` (``HB1xp67_ASAP7_75t_R``) drives the ``wd_in[4]`` pin of
-       one ring macro with 323.4 ps of slew at WC, against the limit of
-       320 ps, and the slew repair on the extracted wires after routing
-       left it. A slew margin for the repairs or a larger hold buffer was
-       not tried.
    * - Layout of the top (``make pnr``)
      - Every unit of ``syn/pnr/units.list`` is laid out, and the logic of
        ``ipr_top`` and ``ipr_corr_path`` that joins the units is not. The

@@ -96,7 +96,7 @@ failing tests kept in the suite and open weaknesses are listed in
 | Mutants (deliberate test bugs) | 30 | 25 killed, 4 proven equivalent, 1 waived | `make mutants` |
 | CI run on 8 cores | 30 minutes | 24.9 minutes (1,494 s, 10,782 s of processor time), 183 passed, 0 failed; on 2 cores 79.5 minutes on the release RTL | `bash .ci/run` |
 | Synthesis at the slow corner, 2,035 ps | met | 1 ps estimated slack; 974,028 cells, 857,070 µm² and 273 macros | `make synth` |
-| Layout, unit by unit, both corners, with slew, capacitance and fanout limits | clean | 24 of 25 units pass every check and are proven equal to their RTL; `ipr_cp_window` meets setup and hold and is proven equal, but one hold buffer is 3.4 ps over the 320 ps slew limit at WC after two attempts | `make pnr` |
+| Layout, unit by unit, both corners, with slew, capacitance and fanout limits | clean | 27 of 27 units pass every check and are proven equal to their RTL, the eleven units that cancellation changed or added on the release 1.1 RTL | `make pnr` |
 | Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check (95 checks) and `top_main_path` (2 records equal to the model) pass on the netlist of the present RTL, and the same test fails on a copy with one planted fault | `make pnr-gls`, `make pnr-gls-fault` |
 
 ## Release 1.1
