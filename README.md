@@ -93,7 +93,7 @@ failing tests kept in the suite and open weaknesses are listed in
 | Records equal to the model, top level | every record | 52 top-level tests pass with every unit checker bound; 139 simulation tests in all, each run once in the coverage build | `bash .ci/run` |
 | Line and branch coverage of the RTL | 90% | 99.2% and 99.6%, 39 of 39 cover points | `make coverage` |
 | Formal proofs | | 7 jobs pass: FIFO, context table, arm queue, queue of ends and descriptor fetch proven; report writer record order and releases proven with 4 tokens and checked to 44 cycles with 32 | `make formal` |
-| Mutants (deliberate test bugs) | 30 | 25 killed, 4 proven equivalent, 1 waived | `make mutants` |
+| Mutants (deliberate test bugs) | 30 | 33 rows: 29 killed, 3 proven equivalent, 1 waived; the draw for the canceller added four rows, all killed, and M16 left the table because its line no longer exists | `make mutants` |
 | CI run on 8 cores | 30 minutes | 24.9 minutes (1,494 s, 10,782 s of processor time), 183 passed, 0 failed; on 2 cores 79.5 minutes on the release RTL | `bash .ci/run` |
 | Synthesis at the slow corner, 2,035 ps | met | 1 ps estimated slack; 974,028 cells, 857,070 µm² and 273 macros | `make synth` |
 | Layout, unit by unit, both corners, with slew, capacitance and fanout limits | clean | 27 of 27 units pass every check and are proven equal to their RTL, the eleven units that cancellation changed or added on the release 1.1 RTL | `make pnr` |
