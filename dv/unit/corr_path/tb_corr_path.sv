@@ -670,7 +670,12 @@ module corr_path_bench;
     half = o.double_half ? (f >= fdm / 2) : o.half;
   endtask
 
+  // a reset of the bench ends the canceller's work through the epoch, because
+  // the coverage build does not disable a running task
+  int cancel_epoch = 0;
+
   task automatic cancel_occasion(input int tag);
+    int epoch = cancel_epoch;
     occasion_t o;
     int len, fdm, mt, wl;
     o = by_tag[tag];
@@ -681,11 +686,11 @@ module corr_path_bench;
 
     // the last selection slot follows the detector's first search, so the phase never
     // starts before the last first-search profile has left the inverse transform
-    while (first_announced[tag] < corr_ref_nprof(tag)) @(negedge clk);
-    repeat ($urandom_range(3, 20)) @(negedge clk);
+    while (first_announced[tag] < corr_ref_nprof(tag)) begin @(negedge clk); if (cancel_epoch != epoch) return; end
+    repeat ($urandom_range(3, 20)) begin @(negedge clk); if (cancel_epoch != epoch) return; end
     sel_last = 1'b1;
     sel_tag  = tag;
-    @(negedge clk);
+    begin @(negedge clk); if (cancel_epoch != epoch) return; end
     sel_last = 1'b0;
 
     // reads through the shared port, compared with the stored spectrum
@@ -704,11 +709,11 @@ module corr_path_bench;
       r.sub = sub;
       r.word = {18'(corr_ref_fout_q(mt, s, b)), 18'(corr_ref_fout_i(mt, s, b))};
       cx_reads.push_back(r);
-      @(negedge clk);
+      begin @(negedge clk); if (cancel_epoch != epoch) return; end
       cx_rd_en = 1'b0;
-      if ($urandom_range(3) == 0) @(negedge clk);
+      if ($urandom_range(3) == 0) begin @(negedge clk); if (cancel_epoch != epoch) return; end
     end
-    repeat (8) @(negedge clk);
+    repeat (8) begin @(negedge clk); if (cancel_epoch != epoch) return; end
 
     // whole words of new elements, lanes outside the occasion left alone
     for (int k = 0; k < 24; k++) begin
@@ -738,12 +743,12 @@ module corr_path_bench;
         place.bin = b;
         written.push_back(place);
       end
-      @(negedge clk);
+      begin @(negedge clk); if (cancel_epoch != epoch) return; end
       cx_wr_en = 4'd0;
     end
 
     // every written word read back
-    repeat (2) @(negedge clk);
+    repeat (2) begin @(negedge clk); if (cancel_epoch != epoch) return; end
     foreach (written[i]) begin
       cx_read_t r;
       cx_rd_en     = 1'b1;
@@ -755,11 +760,11 @@ module corr_path_bench;
       r.word = {18'(corr_ref_fout_q(mt, written[i].stream, written[i].bin)),
                 18'(corr_ref_fout_i(mt, written[i].stream, written[i].bin))};
       cx_reads.push_back(r);
-      @(negedge clk);
+      begin @(negedge clk); if (cancel_epoch != epoch) return; end
       cx_rd_en = 1'b0;
     end
     written.delete();
-    repeat (8) @(negedge clk);
+    repeat (8) begin @(negedge clk); if (cancel_epoch != epoch) return; end
 
     // residual shifts, some below the fresh value so that the model must use them; one
     // above it would let the normalisation overflow 18 bits, which the contract excludes
@@ -775,26 +780,32 @@ module corr_path_bench;
         cx_sh_fo     = f;
         cx_sh_stream = s;
         cx_sh_value  = value;
-        @(negedge clk);
+        begin @(negedge clk); if (cancel_epoch != epoch) return; end
         cx_sh_valid = 1'b0;
-        if ($urandom_range(2) == 0) @(negedge clk);
+        if ($urandom_range(2) == 0) begin @(negedge clk); if (cancel_epoch != epoch) return; end
       end
     end
     void'(corr_ref_recompute(mt));
 
-    repeat ($urandom_range(0, 12)) @(negedge clk);
+    repeat ($urandom_range(0, 12)) begin @(negedge clk); if (cancel_epoch != epoch) return; end
     cx_done_valid = 1'b1;
     cx_done_tag   = tag;
     cancel_state[tag] = 2;
     cancellations++;
-    @(negedge clk);
+    begin @(negedge clk); if (cancel_epoch != epoch) return; end
     cx_done_valid = 1'b0;
   endtask
 
+  // the tag is taken into a variable first, because the coverage build
+  // refuses a queue method as a task argument
   initial begin
+    int tag;
     forever begin
       @(negedge clk);
-      if (rst_n && cf_queue.size() != 0) cancel_occasion(cf_queue.pop_front());
+      if (rst_n && cf_queue.size() != 0) begin
+        tag = cf_queue.pop_front();
+        cancel_occasion(tag);
+      end
     end
   end
 
@@ -1013,7 +1024,7 @@ module corr_path_bench;
       join_any
       disable fork;
       waited = (dut.u_correlator.u_seq.seq_state_reg == 3'd4);
-      disable cancel_occasion;
+      cancel_epoch++;
       cx_rd_en = 1'b0;
       cx_wr_en = 4'd0;
       cx_sh_valid = 1'b0;

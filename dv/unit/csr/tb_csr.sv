@@ -528,7 +528,14 @@ module tb_csr #(
       ev_strobe_err <= ($urandom_range(0, 63) == 0);
       ev_stream_err <= ($urandom_range(0, 7) == 0) ? NS'($urandom) : '0;
       ev_slip <= ($urandom_range(0, 7) == 0) ? NS'($urandom) : '0;
-      tm_strobe <= ($urandom_range(0, (MODE == 1) ? 15 : 63) == 0);
+      // a strobe is placed on the edge that takes a cancellation level write
+      // while a commit is pending, half of the time, so that the write at the
+      // applying strobe is reached with any seed
+      if (MODE == 1 && m_pend_ab && w_busy && w_addr_q[11:2] == 10'h01E &&
+          (aw_done || (awvalid && awready)) && (w_done || (wvalid && wready)) &&
+          !(aw_done && w_done) && !b_wait)
+        tm_strobe <= ($urandom_range(0, 1) == 0);
+      else tm_strobe <= ($urandom_range(0, (MODE == 1) ? 15 : 63) == 0);
       if ($urandom_range(0, 15) == 0) commit_idle <= $urandom_range(0, 1);
       if ($urandom_range(0, 15) == 0) axi_idle <= ($urandom_range(0, 2) != 0);
       if ($urandom_range(0, 7) == 0) st_desc_cons <= 16'($urandom);
