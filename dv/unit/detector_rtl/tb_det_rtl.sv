@@ -727,9 +727,10 @@ module tb_det_rtl #(
 
   always @(posedge clk) begin
     if (rst_n && sel_valid && sel_ready) begin
-      int f = sel_count / (tb_k() > 0 ? tb_k() : 1);
-      int j = sel_count % (tb_k() > 0 ? tb_k() : 1);
-      bit last = (sel_count == tb_nfo() * tb_k() - 1);
+      // automatic, so that the initializers run at every slot and not once at time zero
+      automatic int f = sel_count / (tb_k() > 0 ? tb_k() : 1);
+      automatic int j = sel_count % (tb_k() > 0 ? tb_k() : 1);
+      automatic bit last = (sel_count == tb_nfo() * tb_k() - 1);
       if (!sel_expecting || tb_k() == 0 || f >= tb_nfo()) begin
         fail($sformatf("unexpected selection slot, fo %0d slot %0d", sel_fo, sel_slot));
       end else begin
