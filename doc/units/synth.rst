@@ -47,19 +47,18 @@ judge the clock. Hold is not timed by synthesis.
 Results
 -------
 
-The top row is from ``make synth`` on the present RTL, with the three-bank
-peak store of the detector, the delay line reset and the named port widths.
-The other rows are from ``make synth-units`` on the release RTL, except
-``ipr_detector``, ``ipr_fft``, ``ipr_correlator`` and ``ipr_canceller``, whose
-rows are from ``make synth-units`` on the present RTL. The worst path
-of the top is in the third filter of band extraction, from the pair select
-``u_hb.e2_select_reg`` through the add to a partial sum
-(``u_hb.g_acc[11].acc_reg``), with 1 ps of slack. On the release RTL the
-same path had 38 ps.
+The top row is from ``make synth`` on the RTL of release 1.1. The rows of
+the units that successive cancellation changed or added (``ipr_canceller``,
+``ipr_detector``, ``ipr_admission``, ``ipr_ctx_table``, ``ipr_csr``,
+``ipr_report_writer``, ``ipr_sc_extract``, ``ipr_combiner``,
+``ipr_correlator`` and ``ipr_spec_store``) are from ``make synth-units`` on
+the same RTL, ``ipr_fft`` from the RTL with the delay line reset, and the
+other rows from the release RTL. The top meets the clock with 3 ps of
+estimated slack (1 ps before cancellation, 38 ps on release 1.0).
 
 The slack of a few picoseconds is expected, because synthesis trades every
 spare picosecond for area. The unbuffered figure is negative in several
-units, by up to 408 ps at the top (744 ps on the release RTL) and 320 ps in
+units, by up to 1,007 ps at the top (408 ps before cancellation, 744 ps on the release RTL) and 320 ps in
 ``ipr_band_extract``, on nets of high fan-out that layout buffers. Which of the two figures layout
 confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
 
@@ -74,17 +73,17 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - Macros
      - Unbuffered (ps)
    * - ``ipr_top``
-     - 1
-     - 974,028
-     - 857,070
-     - 273
-     - -408
+     - 3
+     - 1,105,585
+     - 883,803
+     - 300
+     - -1007
    * - ``ipr_csr``
-     - 80
-     - 4,396
-     - 592
+     - 152
+     - 4,461
+     - 623
      - 0
-     - 41
+     - 16
    * - ``ipr_desc_fetch``
      - 88
      - 3,452
@@ -92,17 +91,17 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 2
      - -23
    * - ``ipr_admission``
-     - 17
-     - 13,336
-     - 1,988
+     - 31
+     - 15,041
+     - 2,264
      - 0
-     - 40
+     - 18
    * - ``ipr_ctx_table``
-     - 68
-     - 19,879
-     - 6,377
+     - 144
+     - 22,857
+     - 6,806
      - 4
-     - -18
+     - 15
    * - ``ipr_slot_timer``
      - 551
      - 3,060
@@ -146,17 +145,17 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 0
      - -120
    * - ``ipr_canceller``
-     - 25
-     - 57,563
-     - 15,638
+     - 11
+     - 57,683
+     - 15,645
      - 27
-     - -150
+     - -93
    * - ``ipr_report_writer``
-     - 117
-     - 24,745
-     - 6,401
+     - 45
+     - 27,030
+     - 6,776
      - 2
-     - -51
+     - -76
    * - ``ipr_fifo``
      - 882
      - 156
@@ -170,29 +169,29 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 92
      - -300
    * - ``ipr_sc_extract``
-     - 6
-     - 5,653
-     - 912
-     - 0
-     - 26
-   * - ``ipr_spec_store``
-     - 685
-     - 6,122
-     - 215,605
-     - 64
-     - 905
-   * - ``ipr_correlator``
-     - 35
-     - 185,327
-     - 43,610
-     - 12
-     - -234
-   * - ``ipr_combiner``
      - 3
-     - 20,243
-     - 3,003
+     - 5,651
+     - 911
      - 0
-     - -151
+     - 7
+   * - ``ipr_spec_store``
+     - 249
+     - 8,090
+     - 215,922
+     - 64
+     - 95
+   * - ``ipr_correlator``
+     - 5
+     - 184,231
+     - 43,579
+     - 12
+     - -196
+   * - ``ipr_combiner``
+     - 13
+     - 20,362
+     - 3,020
+     - 0
+     - -147
    * - ``ipr_prof_buf``
      - 270
      - 10,196
@@ -200,11 +199,11 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 16
      - -3
    * - ``ipr_detector``
-     - 5
-     - 192,423
-     - 50,607
+     - 3
+     - 251,079
+     - 59,779
      - 32
-     - -198
+     - -194
    * - ``ipr_div_pipe``
      - 376
      - 710
