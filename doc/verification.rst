@@ -854,15 +854,16 @@ Results
    * - ``make coverage``
      - Result
    * - Tests run
-     - 135, all passing under Verilator from a random start state
+     - 171, all passing under Verilator from a random start state
    * - Lines
-     - 99.2% (4,601 of 4,638)
+     - 99.4% (5,722 of 5,759)
    * - Branches
-     - 99.6% (1,780 of 1,788)
+     - 99.6% (2,122 of 2,130)
    * - Cover points hit
      - 39 of 39
    * - Run time on 8 jobs
-     - 1,522 s, in a CI run beside the test, formal and mutant steps
+     - 2,629 s, in a CI run beside the test, formal and mutant steps and two
+       gate-level simulations
 
 .. list-table::
    :header-rows: 1
@@ -874,15 +875,15 @@ Results
      - Missed
    * - ``ipr_adm_bound``
      - 100%
-     - 96.6%
+     - 98.1%
      - The saturation of the pending sum of a rejected occasion.
    * - ``ipr_corr_cmul``
      - 97.1%
      - 92.9%
      - Saturation of a rounded product at the negative limit.
    * - ``ipr_corr_seq``
-     - 98.4%
-     - 98.0%
+     - 98.7%
+     - 98.3%
      - The clamp of an input exponent above the field's range.
    * - ``ipr_ing_stream``
      - 94.9%
@@ -900,8 +901,8 @@ Results
        of the strobe period.
 
 Every other module with coverage points reaches 100% of its lines and
-branches. The figures are those of the CI run of the Continuous integration
-section.
+branches, the canceller's four modules included. The figures are those of
+the release 1.1 CI run of the Continuous integration section.
 
 Mutant tests
 ------------
@@ -978,6 +979,13 @@ own under ``build/ci``.
        core each
      - 1,892 s (31.5 minutes), 11,157 s of processor time, 183 passed,
        0 failed.
+   * - Release 1.1 on 8 cores, beside two gate-level simulations of one
+       core each and their synthesis
+     - 2,638 s (44.0 minutes), 15,460 s of processor time, 221 passed,
+       0 failed (test 5, formal 7, mutants 33, coverage 173 with 171 runs).
+       Beside coverage: test 359 s, formal 385 s, then mutants 457 s.
+       Coverage 2,629 s, 99.4% of lines and 99.6% of branches, 39 of 39
+       cover points.
    * - Run time on 2 cores (``taskset -c 0,1``, ``JOBS=2``)
      - 4,771 s (79.5 minutes), 8,974 s of processor time, 179 passed,
        0 failed. Lint and elab 7 s, test 168 s, formal 259 s, mutants
