@@ -48,6 +48,12 @@ Weaknesses
 
    * - Item
      - Reason
+   * - CI time of release 1.1
+     - The requirements aim CI at half an hour. The run of release 1.1 took
+       2,638 s (44.0 minutes) on 8 cores beside two gate-level simulations,
+       against 1,494 s on an idle machine before cancellation. Its coverage
+       step runs 171 tests, 32 more than before, and
+       ``top_sic_data_independence`` alone takes about 400 s there.
    * - Simulator runs in CI
      - CI takes the verdict of every simulation test from the Verilator
        coverage build. The simulator runs them under ``make test`` and
