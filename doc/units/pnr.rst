@@ -1033,6 +1033,11 @@ this size. Both grew past 8 GB, and the Verilator build was stopped after
      - Cycles
      - Wall time
      - Result
+   * - Reset check, release 1.1
+     - 1,105,585 cells, 300 macros
+     - 80
+     - 10 s
+     - pass, 95 checks
    * - Reset check
      - 974,028 cells, 273 macros
      - 80
@@ -1096,7 +1101,10 @@ register was ``u_report_writer.gen_hdr0_reg[16]``, failed in the same way in
      - fails as it should
 
 The wall time is that of a machine shared with a CI run and the test on the
-netlist without the fault, which took as long.
+netlist without the fault, which took as long. On the netlist of release 1.1
+the reset check passes, and ``top_main_path`` and the planted fault had run
+for 50 minutes without ending when this table was written, beside a CI
+run.
 
 Not run
 -------
