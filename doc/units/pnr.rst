@@ -1038,6 +1038,11 @@ this size. Both grew past 8 GB, and the Verilator build was stopped after
      - 80
      - 10 s
      - pass, 95 checks
+   * - ``top_main_path``, release 1.1
+     - 1,105,585 cells, 300 macros
+     - not printed
+     - 64 min
+     - pass, 2 records compared
    * - Reset check
      - 974,028 cells, 273 macros
      - 80
@@ -1102,9 +1107,8 @@ register was ``u_report_writer.gen_hdr0_reg[16]``, failed in the same way in
 
 The wall time is that of a machine shared with a CI run and the test on the
 netlist without the fault, which took as long. On the netlist of release 1.1
-the reset check passes, and ``top_main_path`` and the planted fault had run
-for 50 minutes without ending when this table was written, beside a CI
-run.
+both runs were taken beside a CI run: ``top_main_path`` passes in 64
+minutes, and with the planted fault it fails with 4 errors, as it should.
 
 Not run
 -------

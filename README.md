@@ -97,7 +97,7 @@ failing tests kept in the suite and open weaknesses are listed in
 | CI run on 8 cores | 30 minutes | 44.0 minutes (2,638 s, 15,460 s of processor time) beside two gate-level simulations, 221 passed, 0 failed; 24.9 minutes idle before cancellation; on 2 cores 79.5 minutes on the release RTL | `bash .ci/run` |
 | Synthesis at the slow corner, 2,035 ps | met | 3 ps estimated slack; 1,105,585 cells, 883,803 µm² and 300 macros | `make synth` |
 | Layout, unit by unit, both corners, with slew, capacitance and fanout limits | clean | 27 of 27 units pass every check and are proven equal to their RTL, the eleven units that cancellation changed or added on the release 1.1 RTL | `make pnr` |
-| Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check (95 checks) and `top_main_path` (2 records equal to the model) pass on the netlist of the present RTL, and the same test fails on a copy with one planted fault | `make pnr-gls`, `make pnr-gls-fault` |
+| Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check (95 checks) and `top_main_path` (2 records equal to the model) pass on the netlist of release 1.1, and the same test fails on a copy with one planted fault | `make pnr-gls`, `make pnr-gls-fault` |
 
 ## Release 1.1
 
