@@ -116,8 +116,8 @@ whose store half would still be in use is now rejected with `BUDGET`.
 
 ## Release 1.0
 
-Release 1.0 contains every feature listed above in RTL, wired at the top and
-tested there. The `ID` register reads 0x49505210. Its missed targets were
+Release 1.0 contains every feature listed above but successive cancellation,
+in RTL, wired at the top and tested there. The `ID` register reads 0x49505210. Its missed targets were
 the delay accuracy of five modes, hold at the fast corner in two units and
 the correlator's equivalence proof. After the release every port that
 carries a shared quantity took its named width, the delay line's fetch flag
