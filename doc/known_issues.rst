@@ -51,6 +51,7 @@ Weaknesses
    * - CI time of release 1.1
      - The requirements aim CI at half an hour. The run of release 1.1 took
        2,638 s (44.0 minutes) on 8 cores beside two gate-level simulations,
+       and 2,116 s (35.3 minutes) with them for its first 20 minutes only,
        against 1,494 s on an idle machine before cancellation. Its coverage
        step runs 171 tests, 32 more than before, and
        ``top_sic_data_independence`` alone takes about 400 s there.

@@ -986,6 +986,11 @@ own under ``build/ci``.
        Beside coverage: test 359 s, formal 385 s, then mutants 457 s.
        Coverage 2,629 s, 99.4% of lines and 99.6% of branches, 39 of 39
        cover points.
+   * - Release 1.1 on 8 cores, beside the same gate-level simulations for
+       its first 20 minutes only
+     - 2,116 s (35.3 minutes), 14,513 s of processor time, 221 passed,
+       0 failed. Beside coverage: test 339 s, formal 359 s, then mutants
+       430 s. Coverage 2,108 s.
    * - Run time on 2 cores (``taskset -c 0,1``, ``JOBS=2``)
      - 4,771 s (79.5 minutes), 8,974 s of processor time, 179 passed,
        0 failed. Lint and elab 7 s, test 168 s, formal 259 s, mutants
