@@ -137,8 +137,9 @@ occasion.
      - A strobe that arrives other than 245,760 clocks after the previous one
        realigns the counter, counts in ``CNT_STROBE_ERR`` and is treated as a
        time jump as well, so it also counts in ``CNT_TIMEJUMP`` and sets
-       ``INT_STATUS.TIMEJUMP``. Every stream is damaged until its next first-of-slot
-       sample.
+       ``INT_STATUS.TIMEJUMP``. Every stream is damaged until its first-of-slot
+       sample of the announced slot or of the slot after it. Which of the
+       two is not specified.
    * - Time jump
      - A strobe whose SFN and slot are not the successors of the previous
        strobe's. The labels of the count are realigned to the new SFN and
@@ -160,6 +161,7 @@ Registers
 All registers are 32 bits wide and word aligned. A read of an unmapped
 address returns zero with ``SLVERR``. A write to an unmapped or read-only
 address is ignored and answered with ``SLVERR``. Byte strobes are honoured.
+Bits outside the listed fields are not stored and read as zero.
 Write address and write data may arrive in either order. One read and one
 write are handled at a time.
 
@@ -354,12 +356,15 @@ Shadow set and commit
 
 ``ALPHA``, ``BETA``, ``GAMMA``, ``LIMIT_SHORT``, ``LIMIT_LONG``,
 ``TIMING_OFFSET`` and ``FABRIC_ALLOW`` are staged. Writing 1 to
-``CTRL.COMMIT`` sets ``COMMIT_PENDING``. At the first slot strobe after the
-write, α, β and γ are copied to their active registers. The other four are
-copied at the first strobe at which the block holds no descriptor: the fetch
-queue is empty, admission is idle and every context is free. That may be the
-same strobe. Until then ``COMMIT_HELD`` is set. ``COMMIT_PENDING`` clears
-when all seven are applied.
+``CTRL.COMMIT`` sets ``COMMIT_PENDING``. A commit applies at a slot start,
+the first clock of the round that consumes sample 0 of the slot that a strobe
+announces, 64 clocks after the clock that samples the strobe. At the first
+slot start after the write, α, β and γ are copied to their active registers.
+The other four are copied at the first slot start at which the block holds no
+descriptor: the fetch queue is empty, admission is idle and every context is
+free. That may be the same slot start. Until then ``COMMIT_HELD`` is set.
+``COMMIT_PENDING`` clears when all seven are applied. A register write is
+carried out in the clock after its address and data have both been taken.
 
 An occasion takes α, β and γ from the active set at its arm point, so the
 occasion's own time selects them and fabric latency does not. It takes the
@@ -375,11 +380,12 @@ Simultaneous requests
 
    * - Requests in one cycle
      - Outcome
-   * - Write to a staged register and the strobe that applies a commit
+   * - A write to a staged register carried out in the clock of the slot
+       start that applies a commit
      - The commit copies the value held before the write.
-   * - Write of ``CTRL.COMMIT`` and a strobe
-     - A commit that was pending before the strobe applies at it, and the new
-       commit applies at the next strobe.
+   * - A write of ``CTRL.COMMIT`` carried out in the clock of a slot start
+     - A commit pending before it applies there, and the new one at the next
+       slot start.
    * - W1C of an ``INT_STATUS`` bit and a new event of that bit
      - The bit stays set.
    * - Software write of ``DESC_PROD`` and a descriptor fetch decision
@@ -387,8 +393,8 @@ Simultaneous requests
    * - Software write of ``RPT_CONS`` and a record completing
      - Independent. The writer compares against the new index from the next
        cycle.
-   * - An arm point and a strobe that changes α, β or γ
-     - The occasion takes the values active before the strobe.
+   * - An arm point in the round of a slot start that changes α, β or γ
+     - The occasion takes the values active before the change.
    * - ``QRESET`` and a descriptor beat arriving
      - The beat is discarded. Beats of a burst that was already issued are
        accepted and discarded.
@@ -950,7 +956,10 @@ registers, sets ``STATUS.IDLE`` and holds that state while the bit is 1.
 entering the reset the block sets ``DESC_PROD``, ``DESC_CONS``, ``RPT_PROD``
 and ``RPT_CONS`` to zero and frees every context without writing records.
 Writing 0 releases the reset in the next cycle and clears ``STATUS.IDLE``.
-Staged and active settings, interrupt enables and counters survive.
+Staged and active settings, interrupt enables and counters survive. The
+soft reset also unlocks the counter, so ``LOCKED`` stays clear until the
+first strobe after the release has realigned it, and it clears
+``DESC_HALT``.
 
 ``rst_n`` resets everything, registers included. A register access in the
 first cycle after either reset ends is served normally.

@@ -57,14 +57,16 @@ open at a time and do not wait for each other.
 after the slips, because several streams can slip together. Every other
 counter adds one in the cycle after its event.
 
-``GAMMA`` is staged and applied with ``ALPHA`` and ``BETA``, so a commit
-copies all three at its first strobe and the other four staged registers
-when the block holds no descriptor.
+A commit applies on ``tm_strobe``, which the slot timer asserts in the
+first clock of the round that consumes sample 0 of an announced slot, 64
+clocks after the strobe is sampled. ``GAMMA`` is staged and applied with
+``ALPHA`` and ``BETA``, so a commit copies all three at its first slot start
+and the other four staged registers when the block holds no descriptor.
 
-A commit that was pending before a strobe applies at that strobe even when
+A commit that was pending before a slot start applies there even when
 software writes ``COMMIT`` again in the same cycle. The new write keeps the
-commit pending for the next strobe, so the strobe after it copies the staged
-values once more. ``DESC_SIZE`` and ``RPT_SIZE`` keep the value written, and
+commit pending for the next slot start, which copies the staged values once
+more. ``DESC_SIZE`` and ``RPT_SIZE`` keep the value written, and
 values above 12 are not clipped.
 
 The soft reset is entered in the first cycle in which ``SOFT_RESET`` is set

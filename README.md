@@ -40,7 +40,7 @@ one 491.52 MHz clock on ASAP7.
 - Memories on one-port macros in their largest usable shapes (300 macros in
   all, 35 of them register files), with the plan and its bank maps in
   `doc/memory.rst`.
-- Shadow settings switched at slot strobes, soft reset that drains the AXI
+- Shadow settings switched at slot starts, soft reset that drains the AXI
   master, interrupt with enables and counters. The register header for
   software is `include/ipr_regs.h`.
 
