@@ -105,6 +105,13 @@ sets the labels of the count (SFN, slot and sample, and the frame position
 slot·61,440 + sample), and admission places an occasion on the count through
 these labels.
 
+After ``rst_n`` and after the release of a soft reset the counter is not
+locked (``STATUS.LOCKED`` clear), no sample is consumed and no stream event
+is detected. The first strobe locks the counter, and the slot that it
+announces is received in full: each stream's sample 0 of that slot is taken
+anywhere within its 32 clocks either side of the nominal cycle, also when
+the stream has been running before the strobe.
+
 The following stream and strobe events are errors. Each one marks the
 affected occasions bad (see `Errors`_) and never stalls another stream or
 occasion.
@@ -123,7 +130,14 @@ occasion.
      - The stream's buffer is full, or its fill level rises above 28. The stream is damaged until it is realigned.
    * - Slip
      - A first-of-slot sample arrives at any other position than the first
-       round of a slot. The stream is realigned at it. The damaged interval
+       round of a slot. An early one reaches the head of the buffer at a
+       later round of the slot, and the stream is realigned at that round,
+       which is the round of the slip. A late one is still behind the head
+       at the first round of the slot. The stream drops the samples ahead of
+       it and consumes it as sample 0 in that round, which is the round of
+       the slip. A stream whose buffer holds no first-of-slot sample at the
+       first round of a slot slips there and stays damaged until it is
+       realigned at its next first-of-slot sample. The damaged interval
        runs from sample 0 of the last slot whose first-of-slot check the
        stream passed (the start of the current slot for an early sample, of
        the previous slot for a late one) to the round of the slip, both
