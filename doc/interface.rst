@@ -131,8 +131,9 @@ occasion.
    * - Slip
      - A first-of-slot sample arrives at any other position than the first
        round of a slot. An early one reaches the head of the buffer at a
-       later round of the slot, and the stream is realigned at that round,
-       which is the round of the slip. A late one is still behind the head
+       round before the first round of its slot, which is the round of the
+       slip. The stream holds it and is realigned at it in the first round
+       of the slot. A late one is still behind the head
        at the first round of the slot. The stream drops the samples ahead of
        it and consumes it as sample 0 in that round, which is the round of
        the slip. A stream whose buffer holds no first-of-slot sample at the
