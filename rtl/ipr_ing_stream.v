@@ -39,6 +39,7 @@ module ipr_ing_stream (
   reg  [DEPTH-1:0] first_reg;
   reg              round_pop;
   reg              flush_pop;
+  reg              late_skip;
   reg              bad_next;
   reg              err_next;
   reg              slip_next;
@@ -52,38 +53,99 @@ module ipr_ing_stream (
   wire             fill_bad = (fill < FILL_MIN) | (fill > FILL_MAX);
   wire             aligned = (state_reg == ST_GOOD) | ((state_reg == ST_SYNC) & slot_start);
 
+  // oldest flagged sample, searched from the read pointer on
+  reg  [DEPTH-1:0] ahead_first;
+  reg  [      4:0] ahead_pos;
+  reg  [      4:0] wrap_pos;
+  reg              found_reg;
+  reg  [      4:0] found_pos_reg;
+  reg  [PTR_W-1:0] found_ptr_reg;
+  reg              newest_first_reg;
+  reg  [      4:0] newest_pos_reg;
+  integer          j;
+
+  // The search runs one clock ahead of the round on the flags held then, and
+  // a sample written in that clock is taken from its own register. Nothing
+  // leaves the buffer in between, because the good state reads only at rounds.
+  always @(*) begin
+    ahead_first = first_reg & ({DEPTH{1'b1}} << rd_ptr_reg[4:0]);
+    ahead_pos = 5'd0;
+    wrap_pos = 5'd0;
+    for (j = DEPTH - 1; j >= 0; j = j - 1) begin
+      if (ahead_first[j]) begin
+        ahead_pos = j[4:0];
+      end
+      if (first_reg[j]) begin
+        wrap_pos = j[4:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      found_reg        <= 1'b0;
+      found_pos_reg    <= 5'd0;
+      found_ptr_reg    <= {PTR_W{1'b0}};
+      newest_first_reg <= 1'b0;
+      newest_pos_reg   <= 5'd0;
+    end else begin
+      found_reg        <= |first_reg;
+      newest_first_reg <= write & in_first;
+      newest_pos_reg   <= wr_ptr_reg[4:0];
+      if (|ahead_first) begin
+        found_pos_reg <= ahead_pos;
+        found_ptr_reg <= {rd_ptr_reg[5], ahead_pos} + 1'b1;
+      end else begin
+        found_pos_reg <= wrap_pos;
+        found_ptr_reg <= {~rd_ptr_reg[5], wrap_pos} + 1'b1;
+      end
+    end
+  end
+
+  wire             late_hit = found_reg | newest_first_reg;
+  wire [      4:0] late_pos = found_reg ? found_pos_reg : newest_pos_reg;
+  wire [PTR_W-1:0] late_ptr = found_reg ? found_ptr_reg : wr_ptr_reg;
+
   // round decisions
   always @(*) begin
     state_next = state_reg;
     round_pop  = 1'b0;
     flush_pop  = 1'b0;
+    late_skip  = 1'b0;
     bad_next   = smp_bad;
     err_next   = 1'b0;
     slip_next  = 1'b0;
 
-    if (!locked) begin
-      state_next = ST_FLUSH;
-      flush_pop  = ~empty;
-      if (round) begin
-        bad_next = 1'b1;
-      end
-    end else if (round & aligned) begin
+    if (locked & round & aligned) begin
       bad_next = 1'b1;
       if (fill_bad) begin
         state_next = ST_FLUSH;
         err_next   = 1'b1;
-      end else if (head_first != slot_start) begin
-        slip_next  = 1'b1;
-        state_next = head_first ? ST_SYNC : ST_FLUSH;
-      end else begin
+      end else if (head_first == slot_start) begin
         state_next = ST_GOOD;
         round_pop  = 1'b1;
         bad_next   = 1'b0;
+      end else begin
+        slip_next = 1'b1;
+        if (head_first) begin
+          state_next = ST_SYNC;
+        end else if (late_hit) begin
+          // the late sample 0 and all ahead of it leave in this round,
+          // whose lane stays damaged
+          state_next = ST_GOOD;
+          late_skip  = 1'b1;
+        end else begin
+          state_next = ST_FLUSH;
+        end
       end
     end else begin
       if (round) begin
         bad_next = 1'b1;
       end
+      if (!locked & (state_reg == ST_GOOD)) begin
+        state_next = ST_FLUSH;
+      end
+
       // a first-of-slot sample held past the buffer's headroom cannot be
       // aligned any more, so it is dropped and the next one is awaited
       if ((state_reg == ST_SYNC) & (fill > FILL_MAX)) begin
@@ -97,7 +159,7 @@ module ipr_ing_stream (
           flush_pop = 1'b1;
         end
       end
-      if ((state_reg == ST_GOOD) & in_write & full) begin
+      if (locked & (state_reg == ST_GOOD) & in_write & full) begin
         state_next = ST_FLUSH;
         err_next   = 1'b1;
       end
@@ -117,7 +179,9 @@ module ipr_ing_stream (
       if (write) begin
         wr_ptr_reg <= wr_ptr_reg + 1'b1;
       end
-      if (round_pop | flush_pop) begin
+      if (late_skip) begin
+        rd_ptr_reg <= late_ptr;
+      end else if (round_pop | flush_pop) begin
         rd_ptr_reg <= rd_ptr_reg + 1'b1;
       end
       smp_bad <= bad_next;
@@ -126,9 +190,20 @@ module ipr_ing_stream (
     end
   end
 
+  // flags are cleared as their samples leave, so that only held ones are searched
   always @(posedge clk) begin
-    if (write) begin
-      first_reg[wr_ptr_reg[4:0]] <= in_first;
+    if (!rst_n) begin
+      first_reg <= {DEPTH{1'b0}};
+    end else begin
+      if (write) begin
+        first_reg[wr_ptr_reg[4:0]] <= in_first;
+      end
+      if (round_pop | flush_pop) begin
+        first_reg[rd_ptr_reg[4:0]] <= 1'b0;
+      end
+      if (late_skip) begin
+        first_reg[late_pos] <= 1'b0;
+      end
     end
   end
 
