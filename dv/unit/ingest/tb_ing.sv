@@ -130,13 +130,22 @@ module tb_ing;
         rel = longint'(ing_time) + label_offset - count_of(0, 0);
         k = rel / 61440;
         n = rel % 61440;
+        // stream 5 starts slot 2 one sample late, so its flagged sample 1 is
+        // taken at sample 0 and its next flag arrives one round early
+        if (s == 5 && k == 2 && (n == 0 || n == 61439) && !ing_bad[l]) begin
+          $error("stream 5 slot 2 sample %0d not damaged at its slip", n);
+          errors++;
+        end
         if (!ing_bad[l]) begin
           compares++;
-          if (ing_data[32*l+:32] !== value(s, k, n)) begin
+          if (ing_data[32*l+:32] !== value(s, k, (s == 5 && k == 2) ? n + 1 : n)) begin
             $error("stream %0d slot %0d sample %0d got %h expected %h", s, k, n, ing_data[32*l+:32],
-                   value(s, k, n));
+                   value(s, k, (s == 5 && k == 2) ? n + 1 : n));
             errors++;
           end
+        end else if (s == 5 && k == 2 && n != 0 && n != 61439) begin
+          $error("stream 5 slot 2 sample %0d damaged after the realignment", n);
+          errors++;
         end else if (ing_data[32*l+:32] !== 0) begin
           $error("damaged sample with data");
           errors++;
@@ -196,7 +205,7 @@ module tb_ing;
     for (int s = 0; s < 8; s++) begin
       int want_err, want_slip;
       want_err  = (s == 1 || s == 2) ? 1 : 0;
-      want_slip = (s == 5) ? 1 : 0;
+      want_slip = (s == 5) ? 2 : 0;
       if (errs_seen[s] != want_err || slips_seen[s] != want_slip || bad_last_slot[s] != 0) begin
         $error("stream %0d: %0d errors, %0d slips, %0d damaged in the last slot", s, errs_seen[s],
                slips_seen[s], bad_last_slot[s]);
