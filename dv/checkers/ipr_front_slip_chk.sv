@@ -3,6 +3,7 @@ module ipr_front_slip_chk (
     input logic        rst_n,
     input logic [ 7:0] ing_slip,
     input logic [ 7:0] good_reg,
+    input logic [ 7:0] lane_hit,
     input logic [ 7:0] capture,
     input logic [ 7:0] slip_seen_reg,
     input logic [ 7:0] slip_req_reg,
@@ -23,9 +24,16 @@ module ipr_front_slip_chk (
   a_pending_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (pending_reg & ~entry_valid_reg) == 0);
 
-  // the ingest slips only a stream that was good in the round before
+  // A late slip leaves its own round damaged and the stream good, so an early
+  // slip may follow it in the next round. Any other slip comes from a good round.
+  logic [7:0] slipped_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) slipped_reg <= '0;
+    else slipped_reg <= (slipped_reg & ~lane_hit) | capture;
+  end
+
   a_slip_from_good :
-  assert property (@(posedge clk) disable iff (!rst_n) (capture & ~good_reg) == 0);
+  assert property (@(posedge clk) disable iff (!rst_n) (capture & ~good_reg & ~slipped_reg) == 0);
 
   a_slip_taken :
   assert property (@(posedge clk) disable iff (!rst_n) (ing_slip & slip_seen_reg) == 0);

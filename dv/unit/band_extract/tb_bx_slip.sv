@@ -9,8 +9,11 @@ module tb_bx_slip;
   localparam int S1 = FIRST_SLOT + SLOT;
   localparam int S2 = FIRST_SLOT + 2 * SLOT;
   localparam int S3 = FIRST_SLOT + 3 * SLOT;
-  localparam int MAX_OCC = 40;
-  localparam int MAX_SLIP = 16;
+  localparam int S4 = FIRST_SLOT + 4 * SLOT;
+  localparam int S5 = FIRST_SLOT + 5 * SLOT;
+  localparam int S6 = FIRST_SLOT + 6 * SLOT;
+  localparam int MAX_OCC = 48;
+  localparam int MAX_SLIP = 24;
 
   logic clk = 0;
   logic rst_n = 0;
@@ -105,6 +108,12 @@ module tb_bx_slip;
     slip_stream[s]  = stream;
     slip_round[s]   = round;
     slip_realign[s] = FIRST_SLOT + ((round - FIRST_SLOT) / SLOT + 1) * SLOT;
+  endtask
+
+  // a late one found in the buffer is taken at the slip round itself
+  task automatic add_late_slip(int stream, int round);
+    add_slip(stream, round);
+    slip_realign[slip_n-1] = round + 1;
   endtask
 
   function automatic bit is_bad(int stream, int round);
@@ -202,6 +211,8 @@ module tb_bx_slip;
     int watchdog;
     int good_cases[ 9] = '{0, 3, 5, 7, 9, 10, 11, 12, 19};
     int bad_cases [11] = '{1, 2, 4, 6, 8, 13, 14, 15, 16, 17, 18};
+    int late_good[4] = '{36, 37, 38, 42};
+    int late_bad[4] = '{35, 39, 40, 41};
 
     // windows ordered in time, tags unique except contexts taken again
     add_occasion(0, 6, S1 - 895, 8'b0010_0100, 0, 0);  // ends before the check
@@ -237,7 +248,22 @@ module tb_bx_slip;
     for (int i = 0; i < 14; i++) add_occasion(0, 6, S3 + 500 * i, 8'hff, i, S3 - 1000);
     add_occasion(0, 6, S3 + 7900, 8'hff, 14, S3 - 1000);
     for (int k = 0; k < 8; k++) add_slip(k, S3 + 8000);
-    n_rounds = S3 + 9000;
+
+    // late slips realigned at their own round, one followed by an early
+    // slip in the next round, and a later slip counted from the next check
+    add_occasion(0, 6, S4 + 20000, 8'b0000_0010, 12, S4);  // before late slip 16
+    add_occasion(0, 6, S5 + 3000, 8'b0000_0010, 13, S4);  // after it
+    add_occasion(0, 6, S5 + 12000, 8'b0000_0010, 14, S4);
+    add_occasion(0, 6, S5 + 60000, 8'b0000_0010, 15, S4);  // ends before the next check
+    add_occasion(0, 6, S6 + 1000, 8'b0000_0010, 1, S6 - 2000);  // before slip 19
+    add_occasion(0, 6, S5 - 5000, 8'b0000_1000, 2, S4);  // before late slip 17
+    add_occasion(0, 6, S5 + 3000, 8'b0000_1000, 3, S4);  // after the early slip behind it
+    add_occasion(0, 6, S6 + 2000, 8'b0000_1000, 4, S6 - 2000);  // realigned again
+    add_late_slip(1, S5);
+    add_late_slip(3, S5);
+    add_slip(3, S5 + 1);
+    add_slip(1, S6 + 5000);
+    n_rounds = S6 + 6000;
     expect_marks();
     foreach (good_cases[i]) begin
       if (occ_expect_bad[good_cases[i]]) $fatal(1, "occasion %0d is not good", good_cases[i]);
@@ -245,8 +271,14 @@ module tb_bx_slip;
     foreach (bad_cases[i]) begin
       if (!occ_expect_bad[bad_cases[i]]) $fatal(1, "occasion %0d is not bad", bad_cases[i]);
     end
-    for (int o = 20; o < occ_n; o++)
+    for (int o = 20; o < 35; o++)
     if (!occ_expect_bad[o]) $fatal(1, "occasion %0d is not bad", o);
+    foreach (late_good[i]) begin
+      if (occ_expect_bad[late_good[i]]) $fatal(1, "occasion %0d is not good", late_good[i]);
+    end
+    foreach (late_bad[i]) begin
+      if (!occ_expect_bad[late_bad[i]]) $fatal(1, "occasion %0d is not bad", late_bad[i]);
+    end
 
     for (int t = 0; t < 16; t++) tag_owner[t] = 0;
     repeat (3) @(posedge clk);
