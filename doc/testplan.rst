@@ -142,8 +142,8 @@ Units
      - Report writer.
    * - ``adm_main``, ``adm_seed3``, ``adm_seed7``, ``adm_seed11``
      - Admission: timing of every format, every reason, the bound.
-   * - ``tm_jump``, ``ing_errors``, ``bx_modes``, ``bx_damage``,
-       ``bx_slip``
+   * - ``tm_jump``, ``ing_errors``, ``ing_first_slot``, ``ing_late_slip``,
+       ``bx_modes``, ``bx_damage``, ``bx_slip``
      - Slot timer, stream ingest, band extraction.
    * - ``fft_core_*``, ``cp_window_*``
      - Transform core at every size in both directions, CP window.

@@ -48,9 +48,10 @@ Stream ingest
 -------------
 
 Every stream has a 32-entry buffer in a RAM wrapper, with the first-of-slot
-flags kept in registers. ``s_axis_rx_tready`` is the reset itself, so a
-sample in the first clock after reset is taken. The fill level is checked
-in the first clock of every round, before that round's read.
+flags kept in registers. A flag is cleared when its sample leaves the
+buffer. ``s_axis_rx_tready`` is the reset itself, so a sample in the first
+clock after reset is taken. The fill level is checked in the first clock of
+every round, before that round's read.
 
 .. list-table::
    :header-rows: 1
@@ -62,7 +63,8 @@ in the first clock of every round, before that round's read.
      - Fill below 4 or above 28 is a gap or overflow (``ev_stream_err``).
        A head whose first-of-slot flag disagrees with sample 0 is a slip
        (``ev_slip``). Otherwise the head is read.
-     - A write to a full buffer is an overflow.
+     - A write to a full buffer is an overflow. Leaves for flush while
+       unlocked.
    * - Flush
      - Damaged.
      - Heads without the first-of-slot flag are discarded, one a clock,
@@ -73,11 +75,34 @@ in the first clock of every round, before that round's read.
      - If the fill rises above 28 the held sample is dropped and the stream
        returns to flush.
 
-A slip on an early first-of-slot sample holds it until sample 0, which
-realigns the stream at it. A late one cannot be realigned, so the stream
-waits for its next first-of-slot sample. While the timer is unlocked every
-stream is flushed. Damaged samples reach the lanes with ``ing_bad`` set and
-zero data, and only the transition from good to damaged pulses an event.
+An early first-of-slot sample reaches the head at a round other than
+sample 0. The stream slips there and holds the sample in the sync state
+until sample 0, which realigns the stream at it. A late one is still behind
+the head at sample 0. The stream slips at that round, drops the samples
+ahead of the oldest flagged one and consumes the flagged one as sample 0
+in the same round. The lane of that round is damaged, and the stream is
+good from the next round on. If no flagged sample is held at sample 0, the
+stream goes to flush and stays damaged until it is realigned at its next
+first-of-slot sample.
+
+The oldest flagged sample is searched from the read pointer one clock
+before every round, over the flags held in that clock. A sample written in
+the same clock is checked from a register of its own and is taken only if
+no older one is flagged. The result is valid at the round because a good
+stream reads only at rounds.
+
+While ``tm_locked`` is low no round is checked and no event is raised. A
+good stream goes to flush, and flush and sync run as they do between
+rounds, so a flagged head is held and dropped only when the fill exceeds
+28. The first round with ``tm_locked`` high is sample 0 of the slot that
+the strobe announced, and a stream in sync is checked there as in the good
+state. The announced slot is therefore received in full after a reset,
+after the release of a soft reset and after a strobe off its period, also
+when the streams ran long before the strobe.
+
+Damaged samples reach the lanes with ``ing_bad`` set and zero data. Events
+come only from the good state and from the check of a held flag at sample
+0, never from flush.
 
 The read issued in the first clock of a round returns in the next. Lanes
 for stream pairs 0 to 3 leave in the four following clocks, so phase p of
@@ -190,11 +215,14 @@ An occasion is marked bad when its mask includes s, A ≤ T and E ≥ C. Both
 ends of the interval [C, T] are included. Counts are compared as signed
 32-bit differences.
 
-C is found from the lanes alone. A stream's lanes turn good only at a
-first-of-slot check, so the first good round after a damaged one is a check
-round, and C then advances by 61,440 rounds at every slot start that the
-stream passes good. Should a slip arrive for a stream whose previous round
-was damaged, C is taken as T.
+C is found from the lanes alone. The first good round after a damaged one
+is taken as a check round, and C then advances by 61,440 rounds at every
+slot start that the stream passes good. A stream's lanes turn good at a
+first-of-slot check, or in the round after a late slip that realigns the
+stream. In the second case C lies one round after the slot start, which
+changes no mark because that round is inside the late slip's own interval.
+Should a slip arrive for a stream whose previous round was damaged, C is
+taken as T. This happens for an early slip in the round after a late one.
 
 .. list-table::
    :header-rows: 1
@@ -254,17 +282,31 @@ Tests
    * - ``bx_damage``
      - Damaged samples of masked and unmasked streams inside the window.
    * - ``bx_slip``
-     - Slips of one, two and all eight streams over four slots, early and
+     - Slips of one, two and all eight streams over seven slots, early and
        late, against windows that end at C or one round before it, open or
        closed windows, windows that arm one or two rounds after T, masks
        without the slipped stream, and contexts taken by a new descriptor
-       before the slip or in the clock of the match. Marks are also made to
-       wait for a damage mark and for an arm's header read. Every occasion's
-       outcome is compared with the rule computed from the schedule.
+       before the slip or in the clock of the match. Late slips realigned at
+       T, one followed by an early slip in the next round. Marks are also
+       made to wait for a damage mark and for an arm's header read. Every
+       occasion's outcome is compared with the rule computed from the
+       schedule.
    * - ``tm_jump``
      - Lock, strobes on and off period, an SFN jump, free running, and arm,
        late and time-jump cancel sequences.
    * - ``ing_errors``
      - Skewed and jittered streams across five slots with a gap, an
-       overflow and a slip in mid-slot, reset in mid-traffic and a sample in
-       the first clock after reset.
+       overflow and a slip in mid-slot, a first-of-slot flag one sample
+       late, reset in mid-traffic and a sample in the first clock after
+       reset.
+   * - ``ing_first_slot``
+     - Sample 0 of the first slot after a reset from 32 clocks early to 32
+       late, streams running for two slots or 2,000 samples before the
+       strobe, a reset 100 clocks before a strobe and a strobe 6,000 clocks
+       early. Every locked round must be good, every unlocked one damaged,
+       no event may occur and the fill may not exceed 29 while unlocked.
+   * - ``ing_late_slip``
+     - First-of-slot samples 1 to 12 places late, one written in the clock
+       before the round, beside a missing flag, a flag written in the
+       round's first clock and an early flag. Lanes and slip rounds are
+       compared with the stream plan.
