@@ -2,6 +2,7 @@
 #include <math.h>
 #include <stdint.h>
 #include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
 
 #include "../detector/det_ref.h"
@@ -44,6 +45,9 @@ typedef struct {
     det_res_t bare[MAX_FO][DET_MAX_PRE];
     int intent;
     int plain;
+    /* edge cases: the preamble and delay (1/16 sample) each frequency occasion was built for */
+    int truth_pre[MAX_FO];
+    int truth_delay[MAX_FO];
 } occasion_t;
 
 static occasion_t occ;
@@ -190,7 +194,8 @@ enum {
     SC_ALL = SC_MARGIN + 16,
     SC_SIC = SC_ALL, /* SC_SIC + c: two-pass occasions, run by the cancellation test */
     SC_SIC_TIMING = SC_SIC + 8, /* SC_SIC_TIMING + k: one descriptor with data kind k */
-    SC_END = SC_SIC_TIMING + 3
+    SC_EDGE = SC_SIC_TIMING + 3, /* SC_EDGE + c: peaks near a zone end, run by the edge test */
+    SC_END = SC_EDGE + 5
 };
 
 /* descriptors of the timing test and the kinds of data run on each */
@@ -206,6 +211,8 @@ int tb_timing_count(void) { return TIMING_DESCRIPTORS; }
 int tb_timing_kinds(void) { return KINDS; }
 int tb_margin_first(void) { return SC_MARGIN; }
 int tb_margin_count(void) { return SC_ALL - SC_MARGIN; }
+int tb_edge_first(void) { return SC_EDGE; }
+int tb_edge_count(void) { return SC_END - SC_EDGE; }
 
 static const char *names[SC_ALL] = {
     "shift 0", "shift 13", "shift 26", "shift 39", "shift 52", "shift 65", "shift 78",
@@ -239,9 +246,18 @@ static const char *sic_names[SC_SIC_TIMING - SC_SIC] = {
     "alias window only, and a peak exactly at the gamma level",
     "peaks handed between a main and an alias window"};
 
+static const char *edge_names[SC_END - SC_EDGE] = {
+    "L 139 at 30 kHz, 2.5 to 7.5 samples before the zone end",
+    "L 139 at 15 kHz, 2.5 to 7.5 samples before the zone end",
+    "L 139 at 30 kHz, 0.25 to 1.5 samples before the zone end",
+    "L 139 at 15 kHz, 0.25 to 1.5 samples before the zone end",
+    "L 139 at 15 kHz, C_v 104 and 117 undelayed"};
+
 const char *tb_scenario_name(int s)
 {
     static char text[96];
+    if (s >= SC_EDGE)
+        return edge_names[s - SC_EDGE];
     if (s >= SC_SIC_TIMING) {
         snprintf(text, sizeof text, "two-pass L 139, FDM 8 of 4 roots, K 4, %s",
                  kind_names[s - SC_SIC_TIMING]);
@@ -816,7 +832,7 @@ static void sic_build(int c)
         for (int f = 0; f < 2; f++) {
             path_noise[f][0] = 1.0e4;
             path_t *t = &paths[f][0][npath[f][0]++];
-            t->pos = (double)end_lag[f] * size / occ.len - 0.3;
+            t->pos = (double)end_lag[f] * size / occ.len - 0.05;
             t->amp = sqrt(1.0e9);
             t->leak = 0;
         }
@@ -875,11 +891,63 @@ static void sic_timing(int kind)
     evaluate_sic();
 }
 
+/* A clean preamble of L = 139 with N_cs = 17 ends gap samples before the end of its zone.
+   Further in than two samples it keeps its index and delay, closer in it goes to the
+   preamble whose window starts there with delay 0. The gaps that stay are placed on
+   preambles 3, 4, 6 and 7, whose highest bin lies inside their own window for every gap up
+   to half a bin. */
+static void edge_build(int c)
+{
+    static const int stay_pre[4] = {3, 4, 6, 7};
+    int fft_log2 = c % 2 ? 12 : 11;
+    if (c == 4) {
+        setup(0, fft_log2, 2, 2, 1);
+        standard_set(0, 10, 13);
+        for (int f = 0; f < 2; f++) {
+            source_t src = {104.0 + 13.0 * f, 1.0e9};
+            set_profile(f, 0, f, &src, 1, 1.0e3);
+            occ.truth_pre[f] = 8 + f;
+            occ.truth_delay[f] = 0;
+        }
+    } else {
+        int move = c >= 2;
+        int nfo = move ? 7 : 8;
+        setup(0, fft_log2, 2, nfo, 1);
+        standard_set(0, 8, 17);
+        double seq = (double)(occ.dec << occ.fft_log2) / occ.len;
+        for (int f = 0; f < nfo; f++) {
+            int v = move ? f + 1 : stay_pre[f % 4];
+            double gap = move ? 0.25 + 1.25 * f / (nfo - 1) : 2.5 + 5.0 * f / (nfo - 1);
+            double delay = 17.0 * seq - gap;
+            source_t src = {17.0 * v - delay / seq, 1.0e9};
+            set_profile(f, 0, f % 3 - 1, &src, 1, 1.0e4);
+            occ.truth_pre[f] = move ? v - 1 : v;
+            occ.truth_delay[f] = move ? 0 : (int)floor(16.0 * delay + 0.5);
+        }
+    }
+    evaluate();
+    occ.intent = 1;
+    for (int f = 0; f < occ.nfo; f++) {
+        int count = 0;
+        for (int p = 0; p < occ.npre; p++)
+            count += occ.res[f][p].detect;
+        const det_res_t *r = &occ.res[f][occ.truth_pre[f]];
+        occ.intent &= count == 1 && r->detect && abs((int)r->delay - occ.truth_delay[f]) <= 32;
+    }
+}
+
+int tb_truth_pre(int fo) { return occ.truth_pre[fo]; }
+int tb_truth_delay(int fo) { return occ.truth_delay[fo]; }
+
 void tb_build(int s, int seed)
 {
     rng_state = 12345u + 7919u * (uint32_t)seed + 104729u * (uint32_t)s;
     occ.k = 0;
     occ.pass = 0;
+    if (s >= SC_EDGE) {
+        edge_build(s - SC_EDGE);
+        return;
+    }
     if (s >= SC_SIC_TIMING) {
         sic_timing(s - SC_SIC_TIMING);
         return;
@@ -959,7 +1027,8 @@ void tb_build(int s, int seed)
             set_profile(f, 0, f, &src, 1, 1.0e5);
         }
     } else if (s == SC_MOVE) {
-        /* peaks within half a bin of the end of their window move to the next one */
+        /* peaks near the end of their window: within two samples of it they move to the next
+           window, further in they stay */
         setup(0, 11, 2, 4, 1);
         standard_set(0, 10, 13);
         static const double late[4] = {12.85, 12.7, 12.95, 12.6};
@@ -1108,7 +1177,7 @@ int tb_want_exp(int fo) { return occ.fo_exp[fo]; }
 int tb_sic_first(void) { return SC_SIC; }
 int tb_sic_count(void) { return SC_SIC_TIMING - SC_SIC; }
 int tb_sic_timing_first(void) { return SC_SIC_TIMING; }
-int tb_sic_timing_count(void) { return SC_END - SC_SIC_TIMING; }
+int tb_sic_timing_count(void) { return SC_EDGE - SC_SIC_TIMING; }
 void tb_set_pass(int pass) { occ.pass = pass; }
 /* the second search's profiles alone, as an occasion with K = 0 */
 void tb_set_plain(int plain)
