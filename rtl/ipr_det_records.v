@@ -63,6 +63,8 @@ module ipr_det_records (
     output wire [        `IPR_WIN_W-1:0] window_count,
     output wire [      `IPR_LCODE_W-1:0] window_lcode,
     output wire [   `IPR_FFT_LOG2_W-1:0] window_log2n,
+    output wire [        `IPR_DEC_W-1:0] window_dec,
+    output wire [   `IPR_FFT_LOG2_W-1:0] window_fft_log2,
     input  wire [                   2:0] mask_index,
     output wire [        `IPR_WIN_W-1:0] mask_count,
     output wire [      `IPR_LCODE_W-1:0] mask_lcode,
@@ -309,6 +311,8 @@ module ipr_det_records (
   assign window_count       = rec_win_count[window_index];
   assign window_lcode       = rec_lcode[window_index];
   assign window_log2n       = rec_log2n[window_index];
+  assign window_dec         = rec_dec[window_index];
+  assign window_fft_log2    = rec_fft_log2[window_index];
 
   assign mask_count         = rec_win_count[mask_index];
   assign mask_lcode         = rec_lcode[mask_index];

@@ -12,6 +12,8 @@ module ipr_det_window #(
     input  wire [     `IPR_WIN_W-1:0] count,
     input  wire [   `IPR_LCODE_W-1:0] lcode,
     input  wire [`IPR_FFT_LOG2_W-1:0] log2n,
+    input  wire [     `IPR_DEC_W-1:0] dec,
+    input  wire [`IPR_FFT_LOG2_W-1:0] fft_log2,
     output wire                       ready,
     output wire                       release_set,
     output wire                       list_rd_en,
@@ -57,6 +59,8 @@ module ipr_det_window #(
   reg parity_reg;
   reg [`IPR_LCODE_W-1:0] lcode_reg;
   reg [`IPR_FFT_LOG2_W-1:0] log2n_reg;
+  reg [`IPR_DEC_W-1:0] dec_reg;
+  reg [`IPR_FFT_LOG2_W-1:0] fft_log2_reg;
   reg [RELEASE_DELAY-1:0] release_reg;
   reg [5:0] in_flight_reg;
 
@@ -89,12 +93,32 @@ module ipr_det_window #(
 
   always @(posedge clk) begin
     if (take) begin
-      count_reg  <= count;
-      set_reg    <= set;
-      parity_reg <= parity;
-      lcode_reg  <= lcode;
-      log2n_reg  <= log2n;
+      count_reg    <= count;
+      set_reg      <= set;
+      parity_reg   <= parity;
+      lcode_reg    <= lcode;
+      log2n_reg    <= log2n;
+      dec_reg      <= dec;
+      fft_log2_reg <= fft_log2;
     end
+  end
+
+  // edge tolerance E256, floor(256 / D) >> (f - m - 1)
+  reg [8:0] edge_base;
+  reg [8:0] edge_reg;
+  wire [3:0] edge_shift = fft_log2_reg - log2n_reg - 4'd1;
+
+  always @(*) begin
+    case (dec_reg)
+      `IPR_DEC_1: edge_base = 9'd256;
+      `IPR_DEC_2: edge_base = 9'd128;
+      `IPR_DEC_3: edge_base = 9'd85;
+      default:    edge_base = 9'd21;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    edge_reg <= edge_base >> edge_shift;
   end
 
   assign list_rd_en    = running_reg;
@@ -554,6 +578,7 @@ module ipr_det_window #(
   reg [PW-1:0] e_power_reg;
   reg [21:0] e_rel_reg;
   reg [`IPR_T256_W-1:0] e_len_reg;
+  reg [21:0] e_near_reg;
   reg [`IPR_POS256_W-1:0] e_pos_reg;
 
   always @(posedge clk) begin
@@ -564,15 +589,17 @@ module ipr_det_window #(
     e_power_reg <= r_power_reg;
     e_rel_reg   <= r_rel_reg + (r_wrap_reg ? wrap_add : 22'd0);
     e_len_reg   <= r_len;
+    e_near_reg  <= {1'b0, r_len} - {13'd0, edge_reg};
     e_pos_reg   <= r_pos_reg;
   end
 
   wire [21:0] e_moved = e_rel_reg - {1'b0, e_len_reg};
+  wire [21:0] e_reach = e_rel_reg - e_near_reg;
   wire e_wide = e_ctx_reg[9];
   wire [`IPR_WIN_W-1:0] e_target = e_ctx_reg[8:1];
   wire e_target_valid = e_ctx_reg[0];
   wire [`IPR_WIN_W-1:0] e_id = e_ctx_reg[CTX_W-1-:8];
-  wire e_move = !e_wide && e_target_valid && (!e_moved[21] || e_moved >= 22'h3fff80);
+  wire e_move = !e_wide && e_target_valid && !e_reach[21];
   wire [21:0] e_delay = e_move ? e_moved : e_rel_reg;
   reg o_valid_reg;
   reg o_found_reg;
@@ -594,8 +621,9 @@ module ipr_det_window #(
     o_pos_reg    <= e_pos_reg;
   end
 
-  assign ready = !running_reg &&
-      ((in_flight_reg == 6'd0) || (lcode == lcode_reg && log2n == log2n_reg));
+  // the bias table, the wrap and the edge tolerance of tokens in flight come from the held mode
+  assign ready = !running_reg && ((in_flight_reg == 6'd0) ||
+      (lcode == lcode_reg && log2n == log2n_reg && dec == dec_reg && fft_log2 == fft_log2_reg));
   assign release_set = release_reg[RELEASE_DELAY-1];
   assign peak_valid = o_valid_reg;
   assign peak_last = flag_reg[FLAG_DEPTH][1];
@@ -608,6 +636,7 @@ module ipr_det_window #(
   assign peak_pos = o_pos_reg;
 
   wire unused_ok = &{1'b0, list_shifted[10:2], best_shifted[10:2], num_scaled[PW+2:16],
-      den_scaled[PW+2:16], rounded_sum[9], rounded_sum[0], b_ctx_reg, r_ctx_reg, e_ctx_reg};
+      den_scaled[PW+2:16], rounded_sum[9], rounded_sum[0], b_ctx_reg, r_ctx_reg, e_ctx_reg,
+      e_reach[20:0]};
 
 endmodule

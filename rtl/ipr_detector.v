@@ -188,6 +188,8 @@ module ipr_detector #(
   wire [`IPR_WIN_W-1:0] window_count;
   wire [`IPR_LCODE_W-1:0] window_lcode;
   wire [`IPR_FFT_LOG2_W-1:0] window_log2n;
+  wire [`IPR_DEC_W-1:0] window_dec;
+  wire [`IPR_FFT_LOG2_W-1:0] window_fft_log2;
   wire [`IPR_WIN_W-1:0] mask_count;
   wire [`IPR_LCODE_W-1:0] mask_lcode;
   wire [`IPR_FFT_LOG2_W-1:0] mask_log2n;
@@ -264,6 +266,8 @@ module ipr_detector #(
       .window_count      (window_count),
       .window_lcode      (window_lcode),
       .window_log2n      (window_log2n),
+      .window_dec        (window_dec),
+      .window_fft_log2   (window_fft_log2),
       .mask_index        (mask_index),
       .mask_count        (mask_count),
       .mask_lcode        (mask_lcode),
@@ -455,6 +459,8 @@ module ipr_detector #(
       .count            (window_count),
       .lcode            (window_lcode),
       .log2n            (window_log2n),
+      .dec              (window_dec),
+      .fft_log2         (window_fft_log2),
       .ready            (window_ready),
       .release_set      (window_release),
       .list_rd_en       (list_rd_en),

@@ -6,7 +6,10 @@ module ipr_det_win_chk (
     input logic [15:0] q_den,
     input logic        saturate,
     input logic        u_valid,
-    input logic [7:0]  u_index
+    input logic [7:0]  u_index,
+    input logic        take,
+    input logic        in_flight,
+    input logic        same_mode
 );
 
   // the pipelined divider needs num < den, and n' <= d'/2 keeps the rounded quotient in the table
@@ -17,5 +20,10 @@ module ipr_det_win_chk (
   a_bias_index: assert property (@(posedge clk) disable iff (!rst_n)
       u_valid |-> u_index <= 8'd128)
     else $error("bias table index %0d above 128", u_index);
+
+  // the late stages read the held mode, so a profile of another mode waits for the pipeline to drain
+  a_mode_held: assert property (@(posedge clk) disable iff (!rst_n)
+      take && in_flight |-> same_mode)
+    else $error("window stage took a profile of another mode with tokens in flight");
 
 endmodule
