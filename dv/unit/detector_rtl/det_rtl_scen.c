@@ -711,7 +711,8 @@ static void sic_build(int c)
         /* a path near the end of a window with a delay error of up to 1/8 bin, and a second
            path one bin later at -6 dB, in the next window. In frequency occasions 0 to 3 the
            path is on the last bin that keeps its peak in the window, in 4 to 7 on the last
-           bin of the window, which lies within half a bin of the end and hands its peak on. */
+           bin of the window, which hands its peak on where it lies within two samples of the
+           end. */
         setup(0, 11, 2, 8, 1);
         standard_set(0, 10, 13);
         sic_setup(1, 10.0);
