@@ -221,6 +221,15 @@ tokens without a local maximum and those with P_w ≤ T_β, and masks the others
 against the members of the set. This gives the same decisions as a set of
 found peaks, because a member stronger than a found peak is itself found.
 
+The last stages of a window assign its peak (:doc:`../arithmetic`, Detection,
+Assignment to a window). The window stage takes L, M, the decimation D and
+the forward size with each profile and forms the edge tolerance E256 in the
+cycle after, as floor(256/D) from a four-entry table shifted right by
+f - m - 1 (0 to 3 over the mode table). The bias table, the wrap of rel and
+E256 are read in the late stages from these held values, so a profile that
+differs in any of them is taken only once no token of the previous profile
+is in flight.
+
 A frequency occasion ends with the profile whose root slot is ``NROOT`` - 1,
 or with ``pf_last``. Its exponent E is known when that profile is accepted,
 so the results of earlier roots are sent while the last profile is still in
@@ -375,6 +384,9 @@ following paths are split over two cycles:
    * - Best peak of a preamble
      - The stored best of the preamble is read a cycle before the compare.
        A win in the previous cycle for the same preamble is forwarded.
+   * - Move to the next window
+     - len - E256 is formed in the stage that adds the wrap to rel, so the
+       move itself is decided by the sign of rel - (len - E256).
    * - Result read
      - The best peak is registered before the delay is scaled by D.
    * - Noise sums
@@ -541,8 +553,9 @@ bit-exactly. The profiles are built in C: a clean undelayed preamble at
 every cyclic shift of one root, C_v = 104 with L = 139, a delay straddling
 two windows, N_cs = 0, two preambles 20 dB apart, alias windows, noise-only
 profiles, three frequency occasions of three roots with different
-exponents, L = 571, 839 and 1151, eight back-to-back profiles, peaks within
-half a bin of a window end, plateaus, overlapping and coinciding windows,
+exponents, L = 571, 839 and 1151, eight back-to-back profiles, peaks near a
+window end on both sides of the edge tolerance, plateaus, overlapping and
+coinciding windows,
 format 0 delays at random fractions of a bin, consecutive peaks held by one
 preamble (stronger first and stronger last), and a reset in the middle of a
 pass. The testbench holds a behavioural profile buffer and the context and
@@ -550,8 +563,20 @@ preamble table stubs. The checker ``ipr_det_chk`` asserts the profile
 handshake, one ``pf_done`` per accepted profile with no read after it, the
 preamble order of the results, the frequency occasion line after its
 preambles and ``dr_occ_done`` last. The checker ``ipr_det_win_chk``
-asserts that the interpolation divider gets n' < d' and that the bias table
-index is at most 128.
+asserts that the interpolation divider gets n' < d', that the bias table
+index is at most 128 and that the window stage never takes a profile of
+another mode while tokens are in flight.
+
+``det_edge`` uses the same testbench on clean preambles of L = 139 with
+N_cs = 17 at 30 and 15 kHz. Each frequency occasion holds one preamble
+delayed to 2.5 to 7.5 samples before the end of its zone, which must be
+detected alone at its own index, or to 0.25 to 1.5 samples before, which
+must be detected alone by the preamble whose window starts there. The undelayed preambles of
+C_v = 104 and 117 with N_cs = 13 are run at 15 kHz. Besides the comparison
+with the reference, every detection must be within 2 samples of the delay
+that the profile was built with. The cases that keep their index use
+preambles 3, 4, 6 and 7, whose highest bin stays inside their own window for
+every such delay.
 
 ``det_rate`` uses the same testbench with back-to-back profiles of every
 length, compares the results in the same way, and fails when the mean
