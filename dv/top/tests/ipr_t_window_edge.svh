@@ -23,9 +23,9 @@ task automatic test_window_edge();
   window_edge_occasion(0, 4, 3, WINDOW_EDGE - WINDOW_SEQ, 'hE01, occ);
   env.expect_detection(occ, 0, 3, WINDOW_EDGE - WINDOW_SEQ);
 
-  // within half a bin of the end, the peak moves to preamble 2, whose window starts there
+  // about three samples before the end, further in than the edge tolerance, so the peak stays
   window_edge_occasion(0, 8, 3, WINDOW_EDGE - 0.1 * WINDOW_SEQ, 'hE02, occ);
-  env.expect_detection(occ, 0, 2);
+  env.expect_detection(occ, 0, 3, WINDOW_EDGE - 0.1 * WINDOW_SEQ);
 
   // past the end, in preamble 2 from its start
   window_edge_occasion(1, 2, 3, WINDOW_EDGE + 0.5 * WINDOW_SEQ, 'hE03, occ);
@@ -38,6 +38,11 @@ task automatic test_window_edge();
   // closer to that end the highest bin is the end bin, which no window holds, so the UE is lost
   window_edge_occasion(2, 2, 0, WINDOW_EDGE - 0.1 * WINDOW_SEQ, 'hE05, occ);
   occ.no_detection = 1;
+
+  // within two samples of the end, the peak moves to preamble 2, whose window starts there
+  window_edge_occasion(2, 8, 3, WINDOW_EDGE - 0.03 * WINDOW_SEQ, 'hE06, occ);
+  env.expect_detection(occ, 0, 2, 0.0);
+
   env.publish();
 
   env.finish();
