@@ -154,6 +154,9 @@ Units
        ``det_rate``, ``det_b2b``, ``det_latency``, ``det_reset_sweep``,
        ``det_prep_walk``
      - Root generator and detector, bit-exact, rate and latency.
+   * - ``det_edge``
+     - Clean preambles a few samples before the end of their zone, each
+       detected at the preamble and delay the window assignment gives.
    * - ``det_timing``, ``det_margins``
      - Detector timing that does not follow the data, and the pass interval
        and start against ``C_D`` and ``T_DS`` for tables of many windows.
