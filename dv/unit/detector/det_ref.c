@@ -234,6 +234,7 @@ uint32_t det_ref_search(const det_cfg_t *cfg, const uint32_t *bins, uint64_t pf_
         int64_t rel = x256 - pos256(w->lag, len, m) + (best < w->first ? FRAC * (int64_t)size : 0);
         int64_t span = pos256((int64_t)w->lag + w->width, len, m) - pos256(w->lag, len, m);
         int64_t t256 = rel;
+        int back = 0;
         if (w->width < len && rel + edge >= span) {
             int next_lag = (w->lag + w->width) % len;
             for (int j = 0; j < nwin; j++) {
@@ -243,8 +244,19 @@ uint32_t det_ref_search(const det_cfg_t *cfg, const uint32_t *bins, uint64_t pf_
                     break;
                 }
             }
+        } else if (w->width < len && rel + edge < 0) {
+            /* back to the lowest window of N < L that ends where this one starts */
+            for (int j = 0; j < nwin; j++) {
+                if (win[j].width < len && (win[j].lag + win[j].width) % len == w->lag) {
+                    p->holder = j;
+                    back = 1;
+                    t256 = rel + pos256((int64_t)win[j].lag + win[j].width, len, m) -
+                           pos256(win[j].lag, len, m);
+                    break;
+                }
+            }
         }
-        p->t256 = t256 < 0 ? 0 : t256;
+        p->t256 = t256 < 0 && !back ? 0 : t256;
     }
 
     /* masking set */

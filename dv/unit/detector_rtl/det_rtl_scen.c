@@ -195,7 +195,7 @@ enum {
     SC_SIC = SC_ALL, /* SC_SIC + c: two-pass occasions, run by the cancellation test */
     SC_SIC_TIMING = SC_SIC + 8, /* SC_SIC_TIMING + k: one descriptor with data kind k */
     SC_EDGE = SC_SIC_TIMING + 3, /* SC_EDGE + c: peaks near a zone end, run by the edge test */
-    SC_END = SC_EDGE + 5
+    SC_END = SC_EDGE + 9
 };
 
 /* descriptors of the timing test and the kinds of data run on each */
@@ -251,7 +251,11 @@ static const char *edge_names[SC_END - SC_EDGE] = {
     "L 139 at 15 kHz, 2.5 to 7.5 samples before the zone end",
     "L 139 at 30 kHz, 0.25 to 1.5 samples before the zone end",
     "L 139 at 15 kHz, 0.25 to 1.5 samples before the zone end",
-    "L 139 at 15 kHz, C_v 104 and 117 undelayed"};
+    "L 139 at 15 kHz, C_v 104 and 117 undelayed",
+    "L 139 at 15 kHz, preambles 1, 2 and 5, 2.5 to 4.8 samples before the zone end",
+    "L 139 at 30 kHz, preambles 1, 2 and 5, 2.5 to 4.8 samples before the zone end",
+    "L 139 at 15 kHz, preambles 1, 2 and 5, 5.2 to 7.5 samples before the zone end",
+    "L 139 at 30 kHz, preambles 1, 2 and 5, 5.2 to 7.5 samples before the zone end"};
 
 const char *tb_scenario_name(int s)
 {
@@ -894,14 +898,30 @@ static void sic_timing(int kind)
 
 /* A clean preamble of L = 139 with N_cs = 17 ends gap samples before the end of its zone.
    Further in than two samples it keeps its index and delay, closer in it goes to the
-   preamble whose window starts there with delay 0. The gaps that stay are placed on
-   preambles 3, 4, 6 and 7, whose highest bin lies inside their own window for every gap up
-   to half a bin. */
+   preamble whose window starts there with delay 0. Preambles 3, 4, 6 and 7 keep their
+   highest bin inside their own window for every gap up to half a bin. On preambles 1, 2 and
+   5 the highest bin can be the first bin of the next window, and the peak must come back. */
 static void edge_build(int c)
 {
     static const int stay_pre[4] = {3, 4, 6, 7};
+    static const int back_pre[3] = {1, 2, 5};
     int fft_log2 = c % 2 ? 12 : 11;
-    if (c == 4) {
+    if (c >= 5) {
+        int half = (c - 5) / 2;
+        setup(0, fft_log2, 2, 8, 1);
+        standard_set(0, 8, 17);
+        double seq = (double)(occ.dec << occ.fft_log2) / occ.len;
+        for (int f = 0; f < 8; f++) {
+            int k = 8 * half + f;
+            int v = back_pre[k % 3];
+            double gap = 2.5 + 5.0 * k / 15;
+            double delay = 17.0 * seq - gap;
+            source_t src = {17.0 * v - delay / seq, 1.0e9};
+            set_profile(f, 0, f % 3 - 1, &src, 1, 1.0e4);
+            occ.truth_pre[f] = v;
+            occ.truth_delay[f] = (int)floor(16.0 * delay + 0.5);
+        }
+    } else if (c == 4) {
         setup(0, fft_log2, 2, 2, 1);
         standard_set(0, 10, 13);
         for (int f = 0; f < 2; f++) {
