@@ -31,8 +31,12 @@ module ipr_det_marks #(
     input  wire                       look_en,
     input  wire [                1:0] look_set,
     input  wire [`IPR_PROF_BIN_W-1:0] look_end,
+    input  wire [`IPR_PROF_BIN_W-1:0] look_start,
     output wire [     `IPR_WIN_W-1:0] look_target,
-    output wire                       look_target_valid
+    output wire                       look_target_valid,
+    output wire [     `IPR_WIN_W-1:0] look_previous,
+    output wire [    `IPR_T256_W-1:0] look_previous_len,
+    output wire                       look_previous_valid
 );
 
   localparam NBIN = 2048;
@@ -96,6 +100,7 @@ module ipr_det_marks #(
   reg [`IPR_T256_W-1:0] owner_len_reg;
   reg owner_wide_reg;
   reg [GROUP-1:0] owner_group_reg;
+  reg [GROUP-1:0] owner_end_group_reg;
   reg forward_reg;
   reg [`IPR_WIN_W-1:0] forward_id_reg;
 
@@ -117,17 +122,19 @@ module ipr_det_marks #(
   // the first window of a bin is written one cycle after its mark, so a
   // second window on the same bin in the next cycle takes its owner directly
   always @(posedge clk) begin
-    owner_set_reg   <= mark_set;
-    owner_index_reg <= mark_index;
-    owner_id_reg    <= mark_id;
-    owner_start_reg <= mark_start;
-    owner_end_reg   <= mark_end;
-    owner_pos_reg   <= mark_pos;
-    owner_len_reg   <= mark_len;
-    owner_wide_reg  <= mark_wide;
-    owner_group_reg <= start_group(mark_set, mark_start[10:6]);
-    forward_reg     <= mark_first && (owner_set_reg == mark_set) && (owner_start_reg == mark_start);
-    forward_id_reg  <= owner_id_reg;
+    owner_set_reg       <= mark_set;
+    owner_index_reg     <= mark_index;
+    owner_id_reg        <= mark_id;
+    owner_start_reg     <= mark_start;
+    owner_end_reg       <= mark_end;
+    owner_pos_reg       <= mark_pos;
+    owner_len_reg       <= mark_len;
+    owner_wide_reg      <= mark_wide;
+    owner_group_reg     <= start_group(mark_set, mark_start[10:6]);
+    owner_end_group_reg <= end_group(mark_set, mark_end[10:6]);
+    forward_reg         <= mark_first && (owner_set_reg == mark_set) &&
+        (owner_start_reg == mark_start);
+    forward_id_reg      <= owner_id_reg;
   end
 
   // end maps: owner of every first bin, one map per set. Preparation reads
@@ -218,20 +225,56 @@ module ipr_det_marks #(
   assign list_bank_data[3] = {LIST_W{1'b0}};
   assign list_rd_data = list_bank_data[list_bank_reg];
 
-  // target lookups of the window phase: owner and start bit at the end bin
+  // back maps: the lowest window of N < L that ends at each bin, with its
+  // length, one map per set. Only bins set in the end bitmap hold an entry.
+  localparam BACK_W = `IPR_WIN_W + `IPR_T256_W;
+  wire back_first = owner_valid_reg && !owner_wide_reg && !owner_end_group_reg[owner_end_reg[5:0]];
+  wire [BACK_W-1:0] back_data[0:3];
+
+  generate
+    for (index = 0; index < NSET; index = index + 1) begin : g_back
+      wire back_write = back_first && (owner_set_reg == index);
+      wire back_read = look_en && (look_set == index);
+
+      ipr_ram_sp #(
+          .DEPTH(NBIN),
+          .WIDTH(BACK_W),
+          .SHAPE("2048x39")
+      ) u_back (
+          .clk(clk),
+          .en(back_write || back_read),
+          .we(back_write),
+          .addr(back_write ? owner_end_reg : look_start),
+          .wdata({owner_id_reg, owner_len_reg}),
+          .rdata(back_data[index])
+      );
+    end
+  endgenerate
+
+  assign back_data[3] = {BACK_W{1'b0}};
+
+  // lookups of the window phase: owner and start bit at the end bin, back
+  // map entry and end bit at the first bin
   reg [GROUP-1:0] look_group_reg;
   reg [5:0] look_low_reg;
+  reg [GROUP-1:0] look_back_group_reg;
+  reg [5:0] look_back_low_reg;
 
   always @(posedge clk) begin
     if (look_en) begin
-      look_set_reg   <= look_set;
-      look_group_reg <= start_group(look_set, look_end[10:6]);
-      look_low_reg   <= look_end[5:0];
+      look_set_reg        <= look_set;
+      look_group_reg      <= start_group(look_set, look_end[10:6]);
+      look_low_reg        <= look_end[5:0];
+      look_back_group_reg <= end_group(look_set, look_start[10:6]);
+      look_back_low_reg   <= look_start[5:0];
     end
   end
 
-  assign look_target       = end_map_data[look_set_reg];
-  assign look_target_valid = look_group_reg[look_low_reg];
+  assign look_target         = end_map_data[look_set_reg];
+  assign look_target_valid   = look_group_reg[look_low_reg];
+  assign look_previous       = back_data[look_set_reg][BACK_W-1-:`IPR_WIN_W];
+  assign look_previous_len   = back_data[look_set_reg][`IPR_T256_W-1:0];
+  assign look_previous_valid = look_back_group_reg[look_back_low_reg];
 
   // lane lookups of the pass: group at the read, bit and owner two cycles later
   wire [3:0] lane_shift = lane_log2n - 4'd2;

@@ -23,8 +23,12 @@ module ipr_det_window #(
     output wire                       look_en,
     output wire [                1:0] look_set,
     output wire [`IPR_PROF_BIN_W-1:0] look_end,
+    output wire [`IPR_PROF_BIN_W-1:0] look_start,
     input  wire [     `IPR_WIN_W-1:0] look_target,
     input  wire                       look_target_valid,
+    input  wire [     `IPR_WIN_W-1:0] look_previous,
+    input  wire [    `IPR_T256_W-1:0] look_previous_len,
+    input  wire                       look_previous_valid,
     output wire                       piece_rd_en,
     output wire                       piece_rd_parity,
     output wire [                1:0] piece_rd_quarter,
@@ -46,8 +50,10 @@ module ipr_det_window #(
 );
 
   localparam PW = `IPR_PROF_W;
-  // window fields carried along: id, start, pos, len, wide, target, target valid
-  localparam CTX_W = `IPR_WIN_W + `IPR_PROF_BIN_W + 2 * `IPR_T256_W + 1 + `IPR_WIN_W + 1;
+  // window fields carried along: id, start, pos, len, wide, target, target valid,
+  // previous window, its length, previous valid
+  localparam BACK_W = `IPR_WIN_W + `IPR_T256_W + 1;
+  localparam CTX_W = `IPR_WIN_W + `IPR_PROF_BIN_W + 2 * `IPR_T256_W + 1 + `IPR_WIN_W + 1 + BACK_W;
   localparam PEAK_W = PW + `IPR_PROF_BIN_W + 2 * PW;
   // a set is free once the lookups of the last window have been issued
   localparam RELEASE_DELAY = 3;
@@ -146,6 +152,7 @@ module ipr_det_window #(
   assign look_en  = s1_valid_reg;
   assign look_set = s1_lookup_set_reg;
   assign look_end = list_end;
+  assign look_start = list_start;
 
   // parity, last and empty flags run beside the window stages
   localparam FLAG_DEPTH = 31;
@@ -200,7 +207,8 @@ module ipr_det_window #(
   always @(posedge clk) begin
     s3_valid_reg <= s2_valid_reg && rst_n;
     s3_ctx_reg <= {
-      s2_id_reg, s2_start_reg, s2_pos_reg, s2_len_reg, s2_wide_reg, look_target, look_target_valid
+      s2_id_reg, s2_start_reg, s2_pos_reg, s2_len_reg, s2_wide_reg, look_target, look_target_valid,
+      look_previous, look_previous_len, look_previous_valid
     };
     s3_quarter_reg <= s2_quarter_reg;
   end
@@ -546,7 +554,7 @@ module ipr_det_window #(
     b_x256_reg  <= {3'd0, t_bin, 8'd0} + offset;
   end
 
-  // stages 16 to 18: position in the window and the move to the next window
+  // stages 16 to 18: position in the window and the move to the next or previous window
   wire [`IPR_PROF_BIN_W-1:0] b_start = b_ctx_reg[CTX_W-9-:11];
   wire [`IPR_T256_W-1:0] b_pos = b_ctx_reg[CTX_W-20-:21];
   reg r_valid_reg;
@@ -569,7 +577,7 @@ module ipr_det_window #(
     r_pos_reg   <= b_x256_reg[`IPR_POS256_W-1:0];
   end
 
-  wire [`IPR_T256_W-1:0] r_len = r_ctx_reg[10+:21];
+  wire [`IPR_T256_W-1:0] r_len = r_ctx_reg[BACK_W+10+:21];
   wire [21:0] wrap_add = 22'd256 << log2n_reg;
   reg e_valid_reg;
   reg e_found_reg;
@@ -593,14 +601,22 @@ module ipr_det_window #(
     e_pos_reg   <= r_pos_reg;
   end
 
+  wire e_wide = e_ctx_reg[BACK_W+9];
+  wire [`IPR_WIN_W-1:0] e_target = e_ctx_reg[BACK_W+1+:8];
+  wire e_target_valid = e_ctx_reg[BACK_W];
+  wire [`IPR_WIN_W-1:0] e_previous = e_ctx_reg[BACK_W-1-:8];
+  wire [`IPR_T256_W-1:0] e_previous_len = e_ctx_reg[1+:21];
+  wire e_previous_valid = e_ctx_reg[0];
+  wire [`IPR_WIN_W-1:0] e_id = e_ctx_reg[CTX_W-1-:8];
+
+  // forward within E256 of the end, back when more than E256 before the start
   wire [21:0] e_moved = e_rel_reg - {1'b0, e_len_reg};
   wire [21:0] e_reach = e_rel_reg - e_near_reg;
-  wire e_wide = e_ctx_reg[9];
-  wire [`IPR_WIN_W-1:0] e_target = e_ctx_reg[8:1];
-  wire e_target_valid = e_ctx_reg[0];
-  wire [`IPR_WIN_W-1:0] e_id = e_ctx_reg[CTX_W-1-:8];
+  wire [21:0] e_early = e_rel_reg + {13'd0, edge_reg};
+  wire [21:0] e_returned = e_rel_reg + {1'b0, e_previous_len};
   wire e_move = !e_wide && e_target_valid && !e_reach[21];
-  wire [21:0] e_delay = e_move ? e_moved : e_rel_reg;
+  wire e_back = !e_wide && e_previous_valid && e_early[21];
+  wire [21:0] e_delay = e_move ? e_moved : e_back ? e_returned : e_rel_reg;
   reg o_valid_reg;
   reg o_found_reg;
   reg [PW-1:0] o_power_reg;
@@ -616,7 +632,7 @@ module ipr_det_window #(
     o_power_reg  <= e_power_reg;
     o_bin_reg    <= e_bin_reg;
     o_finder_reg <= e_id;
-    o_holder_reg <= e_move ? e_target : e_id;
+    o_holder_reg <= e_move ? e_target : e_back ? e_previous : e_id;
     o_t256_reg   <= e_delay[21] ? 21'd0 : e_delay[20:0];
     o_pos_reg    <= e_pos_reg;
   end
@@ -637,6 +653,6 @@ module ipr_det_window #(
 
   wire unused_ok = &{1'b0, list_shifted[10:2], best_shifted[10:2], num_scaled[PW+2:16],
       den_scaled[PW+2:16], rounded_sum[9], rounded_sum[0], b_ctx_reg, r_ctx_reg, e_ctx_reg,
-      e_reach[20:0]};
+      e_reach[20:0], e_early[20:0]};
 
 endmodule
