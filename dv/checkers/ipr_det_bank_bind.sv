@@ -77,3 +77,12 @@ bind ipr_det_marks ipr_det_bank_chk #(
       g_map[0].g_set[0].map_read
     })
 );
+
+bind ipr_det_marks ipr_det_bank_chk #(
+    .BANKS(3)
+) u_back_bank_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .write({g_back[2].back_write, g_back[1].back_write, g_back[0].back_write}),
+    .read ({g_back[2].back_read, g_back[1].back_read, g_back[0].back_read})
+);

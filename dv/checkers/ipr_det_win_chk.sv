@@ -9,7 +9,11 @@ module ipr_det_win_chk (
     input logic [7:0]  u_index,
     input logic        take,
     input logic        in_flight,
-    input logic        same_mode
+    input logic        same_mode,
+    input logic        back,
+    input logic [10:0] back_bin,
+    input logic [10:0] back_start,
+    input logic [21:0] back_delay
 );
 
   // the pipelined divider needs num < den, and n' <= d'/2 keeps the rounded quotient in the table
@@ -25,5 +29,15 @@ module ipr_det_win_chk (
   a_mode_held: assert property (@(posedge clk) disable iff (!rst_n)
       take && in_flight |-> same_mode)
     else $error("window stage took a profile of another mode with tokens in flight");
+
+  // a peak moves back only from the first bin of its window, and never to a negative delay
+  a_back_first_bin: assert property (@(posedge clk) disable iff (!rst_n)
+      back |-> back_bin == back_start)
+    else $error("peak of bin %0d moved back from a window starting at bin %0d",
+                $sampled(back_bin), $sampled(back_start));
+
+  a_back_delay: assert property (@(posedge clk) disable iff (!rst_n)
+      back |-> !back_delay[21])
+    else $error("peak moved back with a negative delay");
 
 endmodule
