@@ -122,7 +122,7 @@ profile in flight.
        entry a clock, and turns every window into its first bin, end bin,
        S256(c) and length through a nine-stage pipeline.
    * - ``ipr_det_marks``
-     - Boundary bitmaps, owner maps, end maps and window lists of three
+     - Boundary bitmaps, owner maps, end maps, back maps and window lists of three
        profiles.
    * - ``ipr_det_scan``
      - Reads the profile once, sums the noise bins, holds the four lanes and
@@ -133,7 +133,7 @@ profile in flight.
    * - ``ipr_det_window``
      - One window a clock: piece lookup, quarter heads, local maximum test,
        interpolation through ``ipr_div_pipe`` (nine quotient bits) and the
-       bias table, and the move to the next window.
+       bias table, and the move to the next or previous window.
    * - ``ipr_det_peak``
      - Masking sets and window tokens of three profiles, the threshold, the
        leakage mask and the strongest kept peak of each preamble.
@@ -229,6 +229,14 @@ f - m - 1 (0 to 3 over the mode table). The bias table, the wrap of rel and
 E256 are read in the late stages from these held values, so a profile that
 differs in any of them is taken only once no token of the previous profile
 is in flight.
+
+The target of a forward move is the owner of the window's end bin, read
+from the end map. The target of a backward move is read from the back map
+at the window's first bin. For every bin at which a window of N < L ends,
+preparation writes the lowest such window and its length len' into the back
+map, and the end bitmap tells which bins hold an entry. Both lookups are
+made in the clock after the list read, so the set is released as before,
+and the previous window and len' go with the window to the last stage.
 
 A frequency occasion ends with the profile whose root slot is ``NROOT`` - 1,
 or with ``pf_last``. Its exponent E is known when that profile is accepted,
@@ -386,7 +394,9 @@ following paths are split over two cycles:
        A win in the previous cycle for the same preamble is forwarded.
    * - Move to the next window
      - len - E256 is formed in the stage that adds the wrap to rel, so the
-       move itself is decided by the sign of rel - (len - E256).
+       move itself is decided by the sign of rel - (len - E256). The
+       backward move is decided by the sign of rel + E256 in the same
+       stage, beside rel + len'.
    * - Result read
      - The best peak is registered before the delay is scaled by D.
    * - Noise sums
@@ -497,6 +507,11 @@ macros, because preparation reads and writes the same set in one clock.
      - Two-port with a byte enable a bin, ``fakeregfile_128x64``
      - Owner of every first bin, eight bins a word, read for the owner of a
        shared first bin and for the target of a move.
+   * - Back maps
+     - 3 × 2048 × 29
+     - One-port, a bank a set, ``fakeram7_2048x39``
+     - Lowest window of N < L that ends at each bin and its length, read
+       for the target of a backward move.
    * - Window list
      - 3 × 256 × 81
      - One-port, a bank a set, ``fakeram_256x128``
@@ -564,19 +579,22 @@ handshake, one ``pf_done`` per accepted profile with no read after it, the
 preamble order of the results, the frequency occasion line after its
 preambles and ``dr_occ_done`` last. The checker ``ipr_det_win_chk``
 asserts that the interpolation divider gets n' < d', that the bias table
-index is at most 128 and that the window stage never takes a profile of
-another mode while tokens are in flight.
+index is at most 128, that the window stage never takes a profile of
+another mode while tokens are in flight, and that a peak moves back only
+from the first bin of its window and to a delay that is not negative.
 
 ``det_edge`` uses the same testbench on clean preambles of L = 139 with
 N_cs = 17 at 30 and 15 kHz. Each frequency occasion holds one preamble
 delayed to 2.5 to 7.5 samples before the end of its zone, which must be
 detected alone at its own index, or to 0.25 to 1.5 samples before, which
-must be detected alone by the preamble whose window starts there. The undelayed preambles of
-C_v = 104 and 117 with N_cs = 13 are run at 15 kHz. Besides the comparison
-with the reference, every detection must be within 2 samples of the delay
-that the profile was built with. The cases that keep their index use
-preambles 3, 4, 6 and 7, whose highest bin stays inside their own window for
-every such delay.
+must be detected alone by the preamble whose window starts there. The
+delays that keep their index are run on preambles 3, 4, 6 and 7, whose
+highest bin stays inside their own window, and on preambles 1, 2 and 5,
+whose highest bin can be the first bin of the next window, so that their
+peak must move back. The undelayed preambles of C_v = 104 and 117 with
+N_cs = 13 are run at 15 kHz. Besides the comparison with the reference,
+every detection must be within 2 samples of the delay that the profile was
+built with.
 
 ``det_rate`` uses the same testbench with back-to-back profiles of every
 length, compares the results in the same way, and fails when the mean
@@ -769,8 +787,9 @@ bank parity, that the mask and the result stage never read the same best
 store, that no token is stored into the bank being masked, that results go
 only to the buffers of the frequency occasion being sent and the next one,
 and that a boundary set is reused only after its release. The checker
-``ipr_det_bank_chk`` asserts that no bank of the owner maps, the window
-list, the piece banks or the token store is written and read in one clock.
+``ipr_det_bank_chk`` asserts that no bank of the owner maps, the back maps,
+the window list, the piece banks or the token store is written and read in
+one clock.
 ``det_rtl_macro`` and ``det_timing_macro`` run ``det_rtl`` and
 ``det_timing`` on the simulation models of the macros.
 
