@@ -9,7 +9,7 @@ read and one write port) wrapper, and with ``IPR_MACROS`` defined the
 wrappers tile every array over 4,096 bits with macros of the ASAP7 platform.
 Arrays of 4,096 bits or less are registers.
 
-The organization given here replaces the present tiling. It places 300
+The organization given here replaces the present tiling. It places 303
 macros instead of 1,348, most of them one-port macros with sparse pins.
 The counts are taken from the tiling rules of the wrappers. For the units
 built so far, ``make synth-units`` places the same numbers of macros. The
@@ -969,6 +969,10 @@ reaches only its own bank.
        decides them. If it does not route clean, the end maps need a
        one-port organization.
      - 6 ``fakeregfile_128x64``
+   * - Back maps
+     - 3 sets, 2048 x 29
+     - Preparation writes its set, the window phase reads its own.
+     - 3 ``fakeram7_2048x39``
 
 The sets rotate through preparation, scan and window phase, the parities
 alternate between scan and window phase, and the peak store banks rotate
@@ -979,7 +983,8 @@ placed in ``ipr_det_marks``, ``ipr_det_scan``, ``ipr_det_peak`` and
 ``ipr_det_emit`` with the set or parity as the bank select instead of the top
 address bit. The unit checkers gain one assertion a bank that no bank sees a
 read and a write in one clock. The detector's ports do not change. Its
-macros drop from 170 to 32.
+macros drop from 170 to 35. The back maps (178,176 bits) have no
+counterpart in the present tiling and take three of them.
 
 Canceller
 ---------
@@ -1052,8 +1057,8 @@ same way as the present bank maps.
        written in the next clock, no bank sees two accesses in a clock and
        every read returns the last word written to its address.
    * - ``ipr_detector``
-     - No owner map, list, piece or peak bank sees a read and a write in one
-       clock.
+     - No owner map, back map, list, piece or peak bank sees a read and a
+       write in one clock.
 
 Totals
 ------
@@ -1129,11 +1134,11 @@ Totals
      - ``fakeregfile_128x64``
      - 562
    * - Detector
-     - 468,096
+     - 646,272
      - 170
-     - 32
+     - 35
      - see `Detector`_
-     - 22,050
+     - 32,211
    * - Canceller
      - 159,528
      - 
@@ -1141,20 +1146,20 @@ Totals
      - ``fakeregfile_128x64``
      - 7,587
    * - Total
-     - 7,601,560
+     - 7,779,736
      - 1,348 (1,331 at the top)
-     - 300
+     - 303
      -
-     - 728,542
+     - 738,703
 
-The macro outline is 446,344 um2 now and 720,955 um2 in the new
-organization without the canceller, 62% more. The canceller's buffers add
+The macro outline is 446,344 um2 now and 731,116 um2 in the new
+organization without the canceller, 64% more. The canceller's buffers add
 7,587 um2. The growth comes from macros that are only partly
 filled: the ring (237,899 um2 more, half the depth and 160 of 195 bits
 used), the spectrum store (36,994 um2 more) and the delay lines (28,370 um2
 more). The final profiles fill their macros but take 2,247 um2 more than on
-register files. With the shared ring the total would be 517,737 um2. The detector saves
-25,702 um2. The result store (8,320 bits) and the context headers (3,328
+register files. With the shared ring the total would be 527,898 um2. The detector saves
+15,541 um2, after 10,161 um2 for the back maps. The result store (8,320 bits) and the context headers (3,328
 bits) move into flip-flops.
 
 Latency

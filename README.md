@@ -37,7 +37,7 @@ one 491.52 MHz clock on ASAP7.
   again, with the cancelled entries flagged in the record.
 - Record times that follow the descriptors alone, never the samples, within
   a bound that admission computes for every occasion.
-- Memories on one-port macros in their largest usable shapes (300 macros in
+- Memories on one-port macros in their largest usable shapes (303 macros in
   all, 35 of them register files), with the plan and its bank maps in
   `doc/memory.rst`.
 - Shadow settings switched at slot starts, soft reset that drains the AXI
