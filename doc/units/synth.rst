@@ -49,11 +49,12 @@ Results
 
 The top row is from ``make synth`` on the RTL of release 1.1. The rows of
 the units that successive cancellation changed or added (``ipr_canceller``,
-``ipr_detector``, ``ipr_admission``, ``ipr_ctx_table``, ``ipr_csr``,
+``ipr_admission``, ``ipr_ctx_table``, ``ipr_csr``,
 ``ipr_report_writer``, ``ipr_sc_extract``, ``ipr_combiner``,
 ``ipr_correlator`` and ``ipr_spec_store``) are from ``make synth-units`` on
-the same RTL, ``ipr_fft`` from the RTL with the delay line reset, and the
-other rows from the release RTL. The top meets the clock with 3 ps of
+the same RTL, ``ipr_fft`` from the RTL with the delay line reset,
+``ipr_detector`` from the RTL with the backward move to the previous window
+and its back maps, and the other rows from the release RTL. The top meets the clock with 3 ps of
 estimated slack (1 ps before cancellation, 38 ps on release 1.0).
 
 The slack of a few picoseconds is expected, because synthesis trades every
@@ -199,11 +200,11 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 16
      - -3
    * - ``ipr_detector``
-     - 3
-     - 251,079
-     - 59,779
-     - 32
-     - -194
+     - 1
+     - 258,404
+     - 70,963
+     - 35
+     - -226
    * - ``ipr_div_pipe``
      - 376
      - 710
