@@ -12,6 +12,8 @@ module ipr_det_window #(
     input  wire [     `IPR_WIN_W-1:0] count,
     input  wire [   `IPR_LCODE_W-1:0] lcode,
     input  wire [`IPR_FFT_LOG2_W-1:0] log2n,
+    input  wire [     `IPR_DEC_W-1:0] dec,
+    input  wire [`IPR_FFT_LOG2_W-1:0] fft_log2,
     output wire                       ready,
     output wire                       release_set,
     output wire                       list_rd_en,
@@ -21,8 +23,12 @@ module ipr_det_window #(
     output wire                       look_en,
     output wire [                1:0] look_set,
     output wire [`IPR_PROF_BIN_W-1:0] look_end,
+    output wire [`IPR_PROF_BIN_W-1:0] look_start,
     input  wire [     `IPR_WIN_W-1:0] look_target,
     input  wire                       look_target_valid,
+    input  wire [     `IPR_WIN_W-1:0] look_previous,
+    input  wire [    `IPR_T256_W-1:0] look_previous_len,
+    input  wire                       look_previous_valid,
     output wire                       piece_rd_en,
     output wire                       piece_rd_parity,
     output wire [                1:0] piece_rd_quarter,
@@ -44,8 +50,10 @@ module ipr_det_window #(
 );
 
   localparam PW = `IPR_PROF_W;
-  // window fields carried along: id, start, pos, len, wide, target, target valid
-  localparam CTX_W = `IPR_WIN_W + `IPR_PROF_BIN_W + 2 * `IPR_T256_W + 1 + `IPR_WIN_W + 1;
+  // window fields carried along: id, start, pos, len, wide, target, target valid,
+  // previous window, its length, previous valid
+  localparam BACK_W = `IPR_WIN_W + `IPR_T256_W + 1;
+  localparam CTX_W = `IPR_WIN_W + `IPR_PROF_BIN_W + 2 * `IPR_T256_W + 1 + `IPR_WIN_W + 1 + BACK_W;
   localparam PEAK_W = PW + `IPR_PROF_BIN_W + 2 * PW;
   // a set is free once the lookups of the last window have been issued
   localparam RELEASE_DELAY = 3;
@@ -57,6 +65,8 @@ module ipr_det_window #(
   reg parity_reg;
   reg [`IPR_LCODE_W-1:0] lcode_reg;
   reg [`IPR_FFT_LOG2_W-1:0] log2n_reg;
+  reg [`IPR_DEC_W-1:0] dec_reg;
+  reg [`IPR_FFT_LOG2_W-1:0] fft_log2_reg;
   reg [RELEASE_DELAY-1:0] release_reg;
   reg [5:0] in_flight_reg;
 
@@ -89,12 +99,32 @@ module ipr_det_window #(
 
   always @(posedge clk) begin
     if (take) begin
-      count_reg  <= count;
-      set_reg    <= set;
-      parity_reg <= parity;
-      lcode_reg  <= lcode;
-      log2n_reg  <= log2n;
+      count_reg    <= count;
+      set_reg      <= set;
+      parity_reg   <= parity;
+      lcode_reg    <= lcode;
+      log2n_reg    <= log2n;
+      dec_reg      <= dec;
+      fft_log2_reg <= fft_log2;
     end
+  end
+
+  // edge tolerance E256, floor(256 / D) >> (f - m - 1)
+  reg [8:0] edge_base;
+  reg [8:0] edge_reg;
+  wire [3:0] edge_shift = fft_log2_reg - log2n_reg - 4'd1;
+
+  always @(*) begin
+    case (dec_reg)
+      `IPR_DEC_1: edge_base = 9'd256;
+      `IPR_DEC_2: edge_base = 9'd128;
+      `IPR_DEC_3: edge_base = 9'd85;
+      default:    edge_base = 9'd21;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    edge_reg <= edge_base >> edge_shift;
   end
 
   assign list_rd_en    = running_reg;
@@ -122,6 +152,7 @@ module ipr_det_window #(
   assign look_en  = s1_valid_reg;
   assign look_set = s1_lookup_set_reg;
   assign look_end = list_end;
+  assign look_start = list_start;
 
   // parity, last and empty flags run beside the window stages
   localparam FLAG_DEPTH = 31;
@@ -176,7 +207,8 @@ module ipr_det_window #(
   always @(posedge clk) begin
     s3_valid_reg <= s2_valid_reg && rst_n;
     s3_ctx_reg <= {
-      s2_id_reg, s2_start_reg, s2_pos_reg, s2_len_reg, s2_wide_reg, look_target, look_target_valid
+      s2_id_reg, s2_start_reg, s2_pos_reg, s2_len_reg, s2_wide_reg, look_target, look_target_valid,
+      look_previous, look_previous_len, look_previous_valid
     };
     s3_quarter_reg <= s2_quarter_reg;
   end
@@ -522,7 +554,7 @@ module ipr_det_window #(
     b_x256_reg  <= {3'd0, t_bin, 8'd0} + offset;
   end
 
-  // stages 16 to 18: position in the window and the move to the next window
+  // stages 16 to 18: position in the window and the move to the next or previous window
   wire [`IPR_PROF_BIN_W-1:0] b_start = b_ctx_reg[CTX_W-9-:11];
   wire [`IPR_T256_W-1:0] b_pos = b_ctx_reg[CTX_W-20-:21];
   reg r_valid_reg;
@@ -545,7 +577,7 @@ module ipr_det_window #(
     r_pos_reg   <= b_x256_reg[`IPR_POS256_W-1:0];
   end
 
-  wire [`IPR_T256_W-1:0] r_len = r_ctx_reg[10+:21];
+  wire [`IPR_T256_W-1:0] r_len = r_ctx_reg[BACK_W+10+:21];
   wire [21:0] wrap_add = 22'd256 << log2n_reg;
   reg e_valid_reg;
   reg e_found_reg;
@@ -554,6 +586,7 @@ module ipr_det_window #(
   reg [PW-1:0] e_power_reg;
   reg [21:0] e_rel_reg;
   reg [`IPR_T256_W-1:0] e_len_reg;
+  reg [21:0] e_near_reg;
   reg [`IPR_POS256_W-1:0] e_pos_reg;
 
   always @(posedge clk) begin
@@ -564,16 +597,26 @@ module ipr_det_window #(
     e_power_reg <= r_power_reg;
     e_rel_reg   <= r_rel_reg + (r_wrap_reg ? wrap_add : 22'd0);
     e_len_reg   <= r_len;
+    e_near_reg  <= {1'b0, r_len} - {13'd0, edge_reg};
     e_pos_reg   <= r_pos_reg;
   end
 
-  wire [21:0] e_moved = e_rel_reg - {1'b0, e_len_reg};
-  wire e_wide = e_ctx_reg[9];
-  wire [`IPR_WIN_W-1:0] e_target = e_ctx_reg[8:1];
-  wire e_target_valid = e_ctx_reg[0];
+  wire e_wide = e_ctx_reg[BACK_W+9];
+  wire [`IPR_WIN_W-1:0] e_target = e_ctx_reg[BACK_W+1+:8];
+  wire e_target_valid = e_ctx_reg[BACK_W];
+  wire [`IPR_WIN_W-1:0] e_previous = e_ctx_reg[BACK_W-1-:8];
+  wire [`IPR_T256_W-1:0] e_previous_len = e_ctx_reg[1+:21];
+  wire e_previous_valid = e_ctx_reg[0];
   wire [`IPR_WIN_W-1:0] e_id = e_ctx_reg[CTX_W-1-:8];
-  wire e_move = !e_wide && e_target_valid && (!e_moved[21] || e_moved >= 22'h3fff80);
-  wire [21:0] e_delay = e_move ? e_moved : e_rel_reg;
+
+  // forward within E256 of the end, back when more than E256 before the start
+  wire [21:0] e_moved = e_rel_reg - {1'b0, e_len_reg};
+  wire [21:0] e_reach = e_rel_reg - e_near_reg;
+  wire [21:0] e_early = e_rel_reg + {13'd0, edge_reg};
+  wire [21:0] e_returned = e_rel_reg + {1'b0, e_previous_len};
+  wire e_move = !e_wide && e_target_valid && !e_reach[21];
+  wire e_back = !e_wide && e_previous_valid && e_early[21];
+  wire [21:0] e_delay = e_move ? e_moved : e_back ? e_returned : e_rel_reg;
   reg o_valid_reg;
   reg o_found_reg;
   reg [PW-1:0] o_power_reg;
@@ -589,13 +632,14 @@ module ipr_det_window #(
     o_power_reg  <= e_power_reg;
     o_bin_reg    <= e_bin_reg;
     o_finder_reg <= e_id;
-    o_holder_reg <= e_move ? e_target : e_id;
+    o_holder_reg <= e_move ? e_target : e_back ? e_previous : e_id;
     o_t256_reg   <= e_delay[21] ? 21'd0 : e_delay[20:0];
     o_pos_reg    <= e_pos_reg;
   end
 
-  assign ready = !running_reg &&
-      ((in_flight_reg == 6'd0) || (lcode == lcode_reg && log2n == log2n_reg));
+  // the bias table, the wrap and the edge tolerance of tokens in flight come from the held mode
+  assign ready = !running_reg && ((in_flight_reg == 6'd0) ||
+      (lcode == lcode_reg && log2n == log2n_reg && dec == dec_reg && fft_log2 == fft_log2_reg));
   assign release_set = release_reg[RELEASE_DELAY-1];
   assign peak_valid = o_valid_reg;
   assign peak_last = flag_reg[FLAG_DEPTH][1];
@@ -608,6 +652,7 @@ module ipr_det_window #(
   assign peak_pos = o_pos_reg;
 
   wire unused_ok = &{1'b0, list_shifted[10:2], best_shifted[10:2], num_scaled[PW+2:16],
-      den_scaled[PW+2:16], rounded_sum[9], rounded_sum[0], b_ctx_reg, r_ctx_reg, e_ctx_reg};
+      den_scaled[PW+2:16], rounded_sum[9], rounded_sum[0], b_ctx_reg, r_ctx_reg, e_ctx_reg,
+      e_reach[20:0], e_early[20:0]};
 
 endmodule

@@ -188,6 +188,8 @@ module ipr_detector #(
   wire [`IPR_WIN_W-1:0] window_count;
   wire [`IPR_LCODE_W-1:0] window_lcode;
   wire [`IPR_FFT_LOG2_W-1:0] window_log2n;
+  wire [`IPR_DEC_W-1:0] window_dec;
+  wire [`IPR_FFT_LOG2_W-1:0] window_fft_log2;
   wire [`IPR_WIN_W-1:0] mask_count;
   wire [`IPR_LCODE_W-1:0] mask_lcode;
   wire [`IPR_FFT_LOG2_W-1:0] mask_log2n;
@@ -264,6 +266,8 @@ module ipr_detector #(
       .window_count      (window_count),
       .window_lcode      (window_lcode),
       .window_log2n      (window_log2n),
+      .window_dec        (window_dec),
+      .window_fft_log2   (window_fft_log2),
       .mask_index        (mask_index),
       .mask_count        (mask_count),
       .mask_lcode        (mask_lcode),
@@ -348,42 +352,50 @@ module ipr_detector #(
   wire look_en;
   wire [1:0] look_set;
   wire [`IPR_PROF_BIN_W-1:0] look_end;
+  wire [`IPR_PROF_BIN_W-1:0] look_start;
   wire [`IPR_WIN_W-1:0] look_target;
   wire look_target_valid;
+  wire [`IPR_WIN_W-1:0] look_previous;
+  wire [`IPR_T256_W-1:0] look_previous_len;
+  wire look_previous_valid;
 
   ipr_det_marks #(
       .LIST_W(LIST_W)
   ) u_marks (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .clear            (prep_start),
-      .clear_set        (prep_set),
-      .mark_log2n       (mark_log2n),
-      .mark_valid       (win_valid),
-      .mark_set         (win_set),
-      .mark_index       (win_index),
-      .mark_id          (win_id),
-      .mark_start       (win_start),
-      .mark_end         (win_end),
-      .mark_pos         (win_pos),
-      .mark_len         (win_len),
-      .mark_wide        (win_wide),
-      .lane_valid       (lane_valid),
-      .lane_set         (lane_set),
-      .lane_log2n       (lane_log2n),
-      .lane_word        (lane_word),
-      .lane_boundary    (lane_boundary),
-      .lane_owned       (lane_owned),
-      .lane_owner       (lane_owner),
-      .list_rd_en       (list_rd_en),
-      .list_rd_set      (list_rd_set),
-      .list_rd_index    (list_rd_index),
-      .list_rd_data     (list_rd_data),
-      .look_en          (look_en),
-      .look_set         (look_set),
-      .look_end         (look_end),
-      .look_target      (look_target),
-      .look_target_valid(look_target_valid)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .clear              (prep_start),
+      .clear_set          (prep_set),
+      .mark_log2n         (mark_log2n),
+      .mark_valid         (win_valid),
+      .mark_set           (win_set),
+      .mark_index         (win_index),
+      .mark_id            (win_id),
+      .mark_start         (win_start),
+      .mark_end           (win_end),
+      .mark_pos           (win_pos),
+      .mark_len           (win_len),
+      .mark_wide          (win_wide),
+      .lane_valid         (lane_valid),
+      .lane_set           (lane_set),
+      .lane_log2n         (lane_log2n),
+      .lane_word          (lane_word),
+      .lane_boundary      (lane_boundary),
+      .lane_owned         (lane_owned),
+      .lane_owner         (lane_owner),
+      .list_rd_en         (list_rd_en),
+      .list_rd_set        (list_rd_set),
+      .list_rd_index      (list_rd_index),
+      .list_rd_data       (list_rd_data),
+      .look_en            (look_en),
+      .look_set           (look_set),
+      .look_end           (look_end),
+      .look_start         (look_start),
+      .look_target        (look_target),
+      .look_target_valid  (look_target_valid),
+      .look_previous      (look_previous),
+      .look_previous_len  (look_previous_len),
+      .look_previous_valid(look_previous_valid)
   );
 
   // pass over the profile, one word a clock
@@ -447,43 +459,49 @@ module ipr_detector #(
       .PIECE_W(PIECE_W),
       .LIST_W (LIST_W)
   ) u_window (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .start            (window_start),
-      .set              (window_set),
-      .parity           (window_parity),
-      .count            (window_count),
-      .lcode            (window_lcode),
-      .log2n            (window_log2n),
-      .ready            (window_ready),
-      .release_set      (window_release),
-      .list_rd_en       (list_rd_en),
-      .list_rd_set      (list_rd_set),
-      .list_rd_index    (list_rd_index),
-      .list_rd_data     (list_rd_data),
-      .look_en          (look_en),
-      .look_set         (look_set),
-      .look_end         (look_end),
-      .look_target      (look_target),
-      .look_target_valid(look_target_valid),
-      .piece_rd_en      (piece_rd_en),
-      .piece_rd_parity  (piece_rd_parity),
-      .piece_rd_quarter (piece_rd_quarter),
-      .piece_rd_id      (piece_rd_id),
-      .piece_rd_data    (piece_rd_data),
-      .heads            (heads),
-      .heads_at_boundary(heads_at_boundary),
-      .first_powers     (first_powers),
-      .last_powers      (last_powers),
-      .peak_valid       (peak_valid),
-      .peak_last        (peak_last),
-      .peak_found       (peak_found),
-      .peak_power       (peak_power),
-      .peak_bin         (peak_bin),
-      .peak_finder      (peak_finder),
-      .peak_holder      (peak_holder),
-      .peak_t256        (peak_t256),
-      .peak_pos         (peak_pos)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .start              (window_start),
+      .set                (window_set),
+      .parity             (window_parity),
+      .count              (window_count),
+      .lcode              (window_lcode),
+      .log2n              (window_log2n),
+      .dec                (window_dec),
+      .fft_log2           (window_fft_log2),
+      .ready              (window_ready),
+      .release_set        (window_release),
+      .list_rd_en         (list_rd_en),
+      .list_rd_set        (list_rd_set),
+      .list_rd_index      (list_rd_index),
+      .list_rd_data       (list_rd_data),
+      .look_en            (look_en),
+      .look_set           (look_set),
+      .look_end           (look_end),
+      .look_start         (look_start),
+      .look_target        (look_target),
+      .look_target_valid  (look_target_valid),
+      .look_previous      (look_previous),
+      .look_previous_len  (look_previous_len),
+      .look_previous_valid(look_previous_valid),
+      .piece_rd_en        (piece_rd_en),
+      .piece_rd_parity    (piece_rd_parity),
+      .piece_rd_quarter   (piece_rd_quarter),
+      .piece_rd_id        (piece_rd_id),
+      .piece_rd_data      (piece_rd_data),
+      .heads              (heads),
+      .heads_at_boundary  (heads_at_boundary),
+      .first_powers       (first_powers),
+      .last_powers        (last_powers),
+      .peak_valid         (peak_valid),
+      .peak_last          (peak_last),
+      .peak_found         (peak_found),
+      .peak_power         (peak_power),
+      .peak_bin           (peak_bin),
+      .peak_finder        (peak_finder),
+      .peak_holder        (peak_holder),
+      .peak_t256          (peak_t256),
+      .peak_pos           (peak_pos)
   );
 
   // leakage mask and the strongest kept peak of each preamble
