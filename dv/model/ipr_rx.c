@@ -145,6 +145,16 @@ static double frac_pos(const ipr_det_ctx *c, int x, int fixed)
     return (double)(((long long)x * ipr_len_r(c->length) + (1LL << (h - 1))) >> h);
 }
 
+/* two samples at 122.88 Msps in 1/256 bin */
+static double edge_tolerance(const ipr_det_ctx *c, int fixed)
+{
+    int shift = c->log2m + 9 - c->log2n;
+
+    if (!fixed)
+        return ldexp(1.0, shift) / c->dec;
+    return (double)((1LL << shift) / c->dec);
+}
+
 static int lag_of(const ipr_det_ctx *c, int b)
 {
     return (int)(((long long)b * c->length) >> c->log2m);
@@ -310,8 +320,8 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
             pk->x256 = x256;
             pk->t256 = rel > 0.0 ? rel : 0.0;
 
-            /* peaks near the end move to the next window */
-            if (wd->length < c->length && rel + 128.0 >= len) {
+            /* peaks within two samples of the end move to the next window */
+            if (wd->length < c->length && rel + edge_tolerance(c, fixed) >= len) {
                 int target = (wd->start_lag + wd->length) % c->length;
                 int v;
                 int chosen = -1;

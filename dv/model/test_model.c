@@ -1,3 +1,4 @@
+#include <math.h>
 #include <stdio.h>
 #include <string.h>
 
@@ -1190,22 +1191,22 @@ static void test_detector(void)
     expect("inside peak power", (long long)res.power[1], 10000);
     expect("inside peak not in cut window", res.det[0], 0);
 
-    /* peak within half a bin of the end moves to the next window */
+    /* bin 128.49 is 0.43 bin, about seven samples, before the end of its window */
     flat(power);
     power[127] = 4000.0;
     power[128] = 10000.0;
     power[129] = 9900.0;
     run_profile(pre, 3, power, &res);
     t256 = 256 * 128 + ipr_bias_entry(139, 256, quotient(4000, 10000, 9900)) - s256_139(50);
-    expect("end peak close to the end", t256 + 128 >= s256_139(70) - s256_139(50), 1);
-    expect("end peak leaves its window", res.det[1], 0);
-    expect("end peak taken by the next window", res.det[2], 1);
-    expect("end peak delay clipped to zero", (long long)res.delay[2], 0);
-
-    /* without a window at lag 70 the peak stays */
-    run_profile(pre, 2, power, &res);
+    expect("end peak outside the edge tolerance", t256 + 32 < s256_139(70) - s256_139(50), 1);
     expect("end peak stays", res.det[1], 1);
     expect("end peak stays delay", (long long)res.delay[1], delay_139(t256));
+    expect("end peak not in the next window", res.det[2], 0);
+
+    /* without a window at lag 70 as well */
+    run_profile(pre, 2, power, &res);
+    expect("end peak stays alone", res.det[1], 1);
+    expect("end peak stays alone delay", (long long)res.delay[1], delay_139(t256));
 
     /* windows with one first bin share the maximum */
     flat(power);
@@ -1230,6 +1231,186 @@ static void test_detector(void)
         t256 = 256 * 5 - s256_139(129) + 256 * 256;
         expect("wrapped peak detected", res.det[0], 1);
         expect("wrapped peak delay", (long long)res.delay[0], delay_139(t256));
+    }
+}
+
+/* edge tolerance of the window assignment, two samples in 1/256 bin */
+typedef struct {
+    const char *name;
+    int length;
+    int log2m;
+    int log2n;
+    int dec;
+    int tolerance;
+    int start;
+    int ncs;
+} edge_mode;
+
+static const edge_mode edge_modes[3] = {
+    {"30 kHz L=139", 139, 8, 11, 2, 32, 22, 13},
+    {"15 kHz L=139", 139, 8, 12, 2, 16, 22, 13},
+    {"1.25 kHz L=839", 839, 10, 13, 12, 5, 34, 26},
+};
+
+static long long edge_s256(const edge_mode *md, int x)
+{
+    long long r = md->length == 139 ? 15449523LL : 10238301LL;
+    int h = (md->length == 139 ? 8 : 10) + 15 - md->log2m;
+
+    return (x * r + (1LL << (h - 1))) >> h;
+}
+
+static long long edge_delay(const edge_mode *md, long long t256)
+{
+    return (t256 * md->dec * (1LL << (md->log2n + 4)) + (1LL << (md->log2m + 7))) >> (md->log2m + 8);
+}
+
+static double edge_gain(double x, int length, int m_size)
+{
+    if (fabs(x) < 1e-12)
+        return 1.0;
+    return pow(sin(3.14159265358979323846 * x * length / m_size) /
+                   (length * sin(3.14159265358979323846 * x / m_size)), 2.0);
+}
+
+static void run_edge(const edge_mode *md, const ipr_pre *pre, int npre, const double *power,
+                     int fixed, ipr_det_result *out)
+{
+    ipr_det_ctx c;
+    ipr_profile pf;
+    int m_size = 1 << md->log2m;
+    int k;
+
+    memset(&c, 0, sizeof(c));
+    c.length = md->length;
+    c.log2m = md->log2m;
+    c.log2n = md->log2n;
+    c.dec = md->dec;
+    c.alpha = 0x300;
+    c.beta = 0xa00;
+    c.npre = npre;
+    c.pre = pre;
+    for (k = 0; k <= 128; k++)
+        c.bias[k] = fixed ? ipr_bias_entry(md->length, m_size, k) : 0;
+    pf.root_slot = 0;
+    pf.exponent = 0;
+    pf.power = power;
+    pf.sum = 0.0;
+    for (k = 0; k < m_size; k++)
+        pf.sum += power[k];
+    ipr_detect_profile(&c, &pf, fixed, out);
+}
+
+/* two windows of N_cs, the peak on the last bin of the first one on either side of the tolerance */
+static void test_edge_tolerance(const edge_mode *md)
+{
+    static double power[IPR_MAX_FFT];
+    int m_size = 1 << md->log2m;
+    int end_lag = md->start + md->ncs;
+    ipr_pre pre[2] = {
+        {0, md->length - md->start, md->ncs, 0, {0, 0}},
+        {0, md->length - end_lag, md->ncs, 0, {0, 0}},
+    };
+    long long first = edge_s256(md, md->start);
+    long long end = edge_s256(md, end_lag);
+    int last = (int)((((long long)end_lag << md->log2m) + md->length - 1) / md->length) - 1;
+    ipr_det_result res;
+    char name[96];
+    int side;
+    int k;
+
+    sprintf(name, "%s tolerance from the mode", md->name);
+    expect(name, (1LL << (md->log2m + 9 - md->log2n)) / md->dec, md->tolerance);
+    sprintf(name, "%s last bin can reach the tolerance", md->name);
+    expect(name, 256LL * last + 128 >= end - md->tolerance, 1);
+
+    /* fixed point, the closest quotients on either side */
+    for (side = 0; side < 2; side++) {
+        int q = -1;
+        int right;
+        long long x256;
+        for (k = 0; k <= 128; k++) {
+            int moves = 256LL * last + ipr_bias_entry(md->length, m_size, k) >= end - md->tolerance;
+            if (moves == side && (q < 0 || !side))
+                q = k;
+            if (moves == side && side)
+                break;
+        }
+        sprintf(name, "%s fixed quotient on side %d", md->name, side);
+        expect(name, q >= 0, 1);
+        for (right = 1000; right < 10000 && quotient(1000, 10000, right) != q; right++)
+            ;
+        sprintf(name, "%s fixed profile for quotient %d", md->name, q);
+        expect(name, quotient(1000, 10000, right), q);
+
+        for (k = 0; k < m_size; k++)
+            power[k] = 100.0;
+        power[last - 1] = 1000.0;
+        power[last] = 10000.0;
+        power[last + 1] = right;
+        run_edge(md, pre, 2, power, 1, &res);
+        x256 = 256LL * last + ipr_bias_entry(md->length, m_size, q);
+        sprintf(name, "%s fixed %s, first window", md->name, side ? "moves" : "stays");
+        expect(name, res.det[0], !side);
+        sprintf(name, "%s fixed %s, next window", md->name, side ? "moves" : "stays");
+        expect(name, res.det[1], side);
+        sprintf(name, "%s fixed %s, delay", md->name, side ? "moves" : "stays");
+        expect(name, (long long)res.delay[side],
+               edge_delay(md, side ? (x256 > end ? x256 - end : 0) : x256 - first));
+    }
+
+    /* double precision, one 1/256 bin either side of two samples */
+    for (side = 0; side < 2; side++) {
+        double scale = (double)(1 << md->log2m) / md->length;
+        double two = ldexp(1.0, md->log2m + 9 - md->log2n) / md->dec;
+        double x256 = 256.0 * end_lag * scale - two + (side ? 1.0 : -1.0);
+        double t = x256 / 256.0 - last;
+        double want;
+
+        for (k = 0; k < m_size; k++)
+            power[k] = 100.0;
+        power[last - 1] = 1.0e6 * edge_gain(-1.0 - t, md->length, m_size);
+        power[last] = 1.0e6 * edge_gain(-t, md->length, m_size);
+        power[last + 1] = 1.0e6 * edge_gain(1.0 - t, md->length, m_size);
+        run_edge(md, pre, 2, power, 0, &res);
+        want = side ? 0.0 : (x256 - 256.0 * md->start * scale) * md->dec * ldexp(1.0, md->log2n) * 16.0 /
+                                (256.0 * m_size);
+        sprintf(name, "%s double %s, first window", md->name, side ? "moves" : "stays");
+        expect(name, res.det[0], !side);
+        sprintf(name, "%s double %s, next window", md->name, side ? "moves" : "stays");
+        expect(name, res.det[1], side);
+        sprintf(name, "%s double %s, delay", md->name, side ? "moves" : "stays");
+        expect(name, fabs(res.delay[side] - want) < 1e-6, 1);
+    }
+}
+
+/* C_v = 104 of ten windows of 13 peaks at bin 64.46, whose bin 64 lies in the window of C_v = 117 */
+static void test_edge_review(void)
+{
+    static double power[256];
+    ipr_pre pre[10];
+    ipr_det_result res;
+    char name[64];
+    int fixed;
+    int k;
+
+    for (k = 0; k < 10; k++) {
+        ipr_pre one = {0, 13 * k, 13, 0, {0, 0}};
+        pre[k] = one;
+    }
+    for (k = 0; k < 256; k++)
+        power[k] = floor(1.0e9 * edge_gain(k - 35.0 * 256.0 / 139.0, 139, 256)) + 1000.0;
+    for (fixed = 0; fixed < 2; fixed++) {
+        int hits = 0;
+        run_edge(&edge_modes[0], pre, 10, power, fixed, &res);
+        for (k = 0; k < 10; k++)
+            hits += res.det[k];
+        sprintf(name, "C_v 104 %s, one detection", fixed ? "fixed" : "double");
+        expect(name, hits, 1);
+        sprintf(name, "C_v 104 %s, own shift", fixed ? "fixed" : "double");
+        expect(name, res.det[8], 1);
+        sprintf(name, "C_v 104 %s, delay", fixed ? "fixed" : "double");
+        expect(name, (long long)floor(res.delay[8] + 0.5), 0);
     }
 }
 
@@ -1273,6 +1454,8 @@ static void test_roots(void)
 
 int main(void)
 {
+    int k;
+
     test_prefix();
     test_roots();
     test_bound();
@@ -1285,6 +1468,9 @@ int main(void)
     test_late_frames();
     test_records();
     test_detector();
+    for (k = 0; k < 3; k++)
+        test_edge_tolerance(&edge_modes[k]);
+    test_edge_review();
     test_receiver();
     printf("test_model: %d passed, %d failed\n", passed, failed);
     return failed != 0 || passed == 0;
