@@ -24,6 +24,7 @@ class ipr_tb_occ;
   int detect_fo[$];
   int detect_pre[$];
   real detect_delay[$];
+  real delay_tol = 1.0;
   bit others_ok;
   bit no_detection;
   bit computed;
@@ -934,7 +935,7 @@ module ipr_tb_env;
         foreach (wanted[i]) begin
           real measured = real'(got[8+2*wanted[i]] >> 8) / 16.0;
           if (wanted_delay[i] < 0.0) continue;
-          if (measured - wanted_delay[i] > 1.0 || wanted_delay[i] - measured > 1.0)
+          if (measured - wanted_delay[i] > occ.delay_tol || wanted_delay[i] - measured > occ.delay_tol)
             fail($sformatf("occasion %0d fo %0d: preamble %0d delay %0.2f samples, UE sent at %0.2f",
                            occ.dindex, fo, wanted[i], measured, wanted_delay[i]));
         end

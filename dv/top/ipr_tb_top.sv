@@ -23,6 +23,7 @@ module ipr_tb_top
   `include "ipr_t_latency_long.svh"
   `include "ipr_t_random_modes.svh"
   `include "ipr_t_window_edge.svh"
+  `include "ipr_t_zone_end.svh"
   `include "ipr_t_ncs_zero.svh"
   `include "ipr_t_near_far.svh"
   `include "ipr_t_full_scale.svh"
@@ -139,6 +140,9 @@ module ipr_tb_top
   end
   if (ONLY == "" || ONLY == "top_window_edge") begin : g_top_window_edge
     initial if (selected("top_window_edge")) test_window_edge();
+  end
+  if (ONLY == "" || ONLY == "top_zone_end") begin : g_top_zone_end
+    initial if (selected("top_zone_end")) test_zone_end();
   end
   if (ONLY == "" || ONLY == "top_ncs_zero") begin : g_top_ncs_zero
     initial if (selected("top_ncs_zero")) test_ncs_zero();
