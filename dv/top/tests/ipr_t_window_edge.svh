@@ -23,20 +23,24 @@ task automatic test_window_edge();
   window_edge_occasion(0, 4, 3, WINDOW_EDGE - WINDOW_SEQ, 'hE01, occ);
   env.expect_detection(occ, 0, 3, WINDOW_EDGE - WINDOW_SEQ);
 
-  // within half a bin of the end, the peak moves to preamble 2, whose window starts there
+  // more than two samples before the end, the peak stays
   window_edge_occasion(0, 8, 3, WINDOW_EDGE - 0.1 * WINDOW_SEQ, 'hE02, occ);
-  env.expect_detection(occ, 0, 2);
+  env.expect_detection(occ, 0, 3, WINDOW_EDGE - 0.1 * WINDOW_SEQ);
+
+  // within two samples of the end, the peak moves to preamble 2, whose window starts there
+  window_edge_occasion(1, 2, 3, WINDOW_EDGE - 1.0, 'hE06, occ);
+  env.expect_detection(occ, 0, 2, 0.0);
 
   // past the end, in preamble 2 from its start
-  window_edge_occasion(1, 2, 3, WINDOW_EDGE + 0.5 * WINDOW_SEQ, 'hE03, occ);
+  window_edge_occasion(1, 8, 3, WINDOW_EDGE + 0.5 * WINDOW_SEQ, 'hE03, occ);
   env.expect_detection(occ, 0, 2, 0.5 * WINDOW_SEQ);
 
   // no window starts where preamble 0 ends, so the peak stays
-  window_edge_occasion(1, 8, 0, WINDOW_EDGE - 0.3 * WINDOW_SEQ, 'hE04, occ);
+  window_edge_occasion(2, 2, 0, WINDOW_EDGE - 0.3 * WINDOW_SEQ, 'hE04, occ);
   env.expect_detection(occ, 0, 0, WINDOW_EDGE - 0.3 * WINDOW_SEQ);
 
   // closer to that end the highest bin is the end bin, which no window holds, so the UE is lost
-  window_edge_occasion(2, 2, 0, WINDOW_EDGE - 0.1 * WINDOW_SEQ, 'hE05, occ);
+  window_edge_occasion(2, 8, 0, WINDOW_EDGE - 0.1 * WINDOW_SEQ, 'hE05, occ);
   occ.no_detection = 1;
   env.publish();
 
