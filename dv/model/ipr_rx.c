@@ -145,7 +145,8 @@ static double frac_pos(const ipr_det_ctx *c, int x, int fixed)
     return (double)(((long long)x * ipr_len_r(c->length) + (1LL << (h - 1))) >> h);
 }
 
-/* two samples at 122.88 Msps in 1/256 bin */
+/* two samples at 122.88 Msps in 1/256 bin, exact in double precision and rounded down in
+ * fixed point */
 static double edge_tolerance(const ipr_det_ctx *c, int fixed)
 {
     int shift = c->log2m + 9 - c->log2n;
