@@ -136,8 +136,9 @@ Second review
      - A window maximum counts only if it is a local maximum across window
        edges and is not leakage of a stronger peak of the same profile. An
        edge peak belongs to one preamble.
-     - ``det_model`` and ``det_rtl`` (units, C_v = 104 case), single-peak
-       invariant in every top-level test, ``top_window_edge``
+     - ``det_model`` and ``det_rtl`` (units, C_v = 104 case),
+       ``make model-test``, single-peak invariant in every top-level test,
+       ``top_window_edge``
    * - S2
      - The prefix extension counted instants only over one repetition. A2 at
        15 kHz, l = 4, ends after the instant at 15,360κ, so its prefix is 16κ

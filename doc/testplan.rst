@@ -37,6 +37,11 @@ its own index, and every record acknowledged within the bound of
      - The corner cases: delays at a window edge, N_cs = 0, two preambles
        20 dB apart on one root, saturated input, descriptor changes between
        back-to-back C0 occasions, restricted-set alias windows.
+   * - ``top_zone_end``
+     - A clean preamble 7.5, 6, 4 and 2.5 samples before the end of its zone
+       (L = 139 at 30 kHz, N_cs = 17, four streams), beyond the two-sample
+       edge tolerance of the detector. It must be detected at its own index
+       within ±2 samples of its delay, and no other preamble may be.
    * - ``top_reject``, ``top_desc_error``, ``top_write_error``
      - Every reject reason, a descriptor read error with halt and queue
        reset, a record write error.
