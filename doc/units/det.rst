@@ -541,8 +541,8 @@ bit-exactly. The profiles are built in C: a clean undelayed preamble at
 every cyclic shift of one root, C_v = 104 with L = 139, a delay straddling
 two windows, N_cs = 0, two preambles 20 dB apart, alias windows, noise-only
 profiles, three frequency occasions of three roots with different
-exponents, L = 571, 839 and 1151, eight back-to-back profiles, peaks within
-half a bin of a window end, plateaus, overlapping and coinciding windows,
+exponents, L = 571, 839 and 1151, eight back-to-back profiles, peaks 1.5 to
+12 samples before a window end, plateaus, overlapping and coinciding windows,
 format 0 delays at random fractions of a bin, consecutive peaks held by one
 preamble (stronger first and stronger last), and a reset in the middle of a
 pass. The testbench holds a behavioural profile buffer and the context and

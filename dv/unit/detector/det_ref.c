@@ -135,6 +135,7 @@ uint32_t det_ref_search(const det_cfg_t *cfg, const uint32_t *bins, uint64_t pf_
                         const det_canc_t *canc, int ncanc, int exp)
 {
     int len = cfg->len, m = cfg->log2m, size = 1 << m;
+    int64_t edge = ((int64_t)1 << (m + 9 - cfg->fft_log2)) / cfg->dec;
     window_t win[DET_MAX_WIN];
     peak_t peak[DET_MAX_WIN];
     int nwin = 0;
@@ -231,7 +232,7 @@ uint32_t det_ref_search(const det_cfg_t *cfg, const uint32_t *bins, uint64_t pf_
         int64_t rel = x256 - pos256(w->lag, len, m) + (best < w->first ? FRAC * (int64_t)size : 0);
         int64_t span = pos256((int64_t)w->lag + w->width, len, m) - pos256(w->lag, len, m);
         int64_t t256 = rel;
-        if (w->width < len && rel + FRAC / 2 >= span) {
+        if (w->width < len && rel + edge >= span) {
             int next_lag = (w->lag + w->width) % len;
             for (int j = 0; j < nwin; j++) {
                 if (win[j].lag == next_lag) {

@@ -694,23 +694,19 @@ static void sic_build(int c)
     case 2: {
         /* a path near the end of a window with a delay error of up to 1/8 bin, and a second
            path one bin later at -6 dB, in the next window. In frequency occasions 0 to 3 the
-           path is on the last bin that keeps its peak in the window, in 4 to 7 on the last
-           bin of the window, which lies within half a bin of the end and hands its peak on. */
+           path is on the last bin that keeps its peak in the window, in 4 to 7 at the edge
+           tolerance, two samples or 1/8 bin before the end, so the error puts it on either
+           side of the hand-over. */
         setup(0, 11, 2, 8, 1);
         standard_set(0, 10, 13);
         sic_setup(1, 10.0);
         sic_exps(0, 0);
         for (int f = 0; f < 8; f++) {
             int p = 2 + f % 4;
-            int first, count;
-            window_bins(p, &first, &count);
             int size = 1 << occ.log2m;
             double end = (double)((occ.len - occ.pre[p].cv) % occ.len + occ.pre[p].ncs) * size / occ.len;
             double error = -0.125 + 0.25 * (f % 4) / 3.0;
-            int bin = first + count - 1;
-            if (f < 4)
-                bin = (int)floor(end - 0.625);
-            double pos = bin + error;
+            double pos = (f < 4 ? floor(end - 0.625) : end - 0.125) + error;
             path_noise[f][0] = 1.0e4;
             path_t *t = &paths[f][0][npath[f][0]++];
             t->pos = pos;
@@ -816,7 +812,7 @@ static void sic_build(int c)
         for (int f = 0; f < 2; f++) {
             path_noise[f][0] = 1.0e4;
             path_t *t = &paths[f][0][npath[f][0]++];
-            t->pos = (double)end_lag[f] * size / occ.len - 0.3;
+            t->pos = (double)end_lag[f] * size / occ.len - 0.05;
             t->amp = sqrt(1.0e9);
             t->leak = 0;
         }
@@ -959,7 +955,8 @@ void tb_build(int s, int seed)
             set_profile(f, 0, f, &src, 1, 1.0e5);
         }
     } else if (s == SC_MOVE) {
-        /* peaks within half a bin of the end of their window move to the next one */
+        /* peaks 1.5 to 12 samples before the end of their window, of which only the one within
+           two samples moves to the next window */
         setup(0, 11, 2, 4, 1);
         standard_set(0, 10, 13);
         static const double late[4] = {12.85, 12.7, 12.95, 12.6};
