@@ -1269,8 +1269,7 @@ static double edge_gain(double x, int length, int m_size)
 {
     if (fabs(x) < 1e-12)
         return 1.0;
-    return pow(sin(3.14159265358979323846 * x * length / m_size) /
-                   (length * sin(3.14159265358979323846 * x / m_size)), 2.0);
+    return pow(sin(IPR_PI * x * length / m_size) / (length * sin(IPR_PI * x / m_size)), 2.0);
 }
 
 static void run_edge(const edge_mode *md, const ipr_pre *pre, int npre, const double *power,
