@@ -334,6 +334,22 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
                     pk->held_by = chosen;
                     pk->t256 = rel - len > 0.0 ? rel - len : 0.0;
                 }
+            } else if (wd->length < c->length && rel + edge_tolerance(c, fixed) < 0.0) {
+                /* more than two samples before the start, back to the window ending there */
+                int v;
+                int chosen = -1;
+                for (v = 0; v < nwin; v++)
+                    if (windows[v].length < c->length &&
+                        (windows[v].start_lag + windows[v].length) % c->length == wd->start_lag &&
+                        (chosen < 0 || windows[v].ordinal < windows[chosen].ordinal))
+                        chosen = v;
+                if (chosen >= 0) {
+                    const window_t *pw = &windows[chosen];
+                    double len_prev = frac_pos(c, pw->start_lag + pw->length, fixed) -
+                                      frac_pos(c, pw->start_lag, fixed);
+                    pk->held_by = chosen;
+                    pk->t256 = rel + len_prev;
+                }
             }
         }
     }

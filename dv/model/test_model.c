@@ -1383,6 +1383,55 @@ static void test_edge_tolerance(const edge_mode *md)
     }
 }
 
+/* the highest bin is the first bin of the second window, the interpolated peak on either side
+ * of two samples before its start */
+static void test_edge_backward(const edge_mode *md, int start)
+{
+    static double power[IPR_MAX_FFT];
+    int m_size = 1 << md->log2m;
+    int end_lag = start + md->ncs;
+    ipr_pre pre[2] = {
+        {0, md->length - start, md->ncs, 0, {0, 0}},
+        {0, md->length - end_lag, md->ncs, 0, {0, 0}},
+    };
+    double scale = (double)m_size / md->length;
+    double two = ldexp(1.0, md->log2m + 9 - md->log2n) / md->dec;
+    int first = (int)ceil(end_lag * scale);
+    ipr_det_result res;
+    char name[96];
+    int fixed;
+    int side;
+    int k;
+
+    for (fixed = 0; fixed < 2; fixed++)
+        for (side = 0; side < 2; side++) {
+            double margin = fixed ? 4.0 : 1.0;
+            double x256 = 256.0 * end_lag * scale - two + (side ? -margin : margin);
+            double t = x256 / 256.0 - first;
+            double want = (x256 - 256.0 * start * scale) * md->dec * ldexp(1.0, md->log2n) * 16.0 /
+                          (256.0 * m_size);
+            const char *how = side ? "moves back" : "stays";
+
+            sprintf(name, "%s back %s, highest bin is the first", md->name, how);
+            expect(name, t > -0.5 && t < 0.0, 1);
+            for (k = 0; k < m_size; k++)
+                power[k] = fixed ? 100.0 : 1.0e-3;
+            for (k = -1; k <= 1; k++)
+                power[first + k] = fixed ? floor(1.0e9 * edge_gain(k - t, md->length, m_size))
+                                         : 1.0e6 * edge_gain(k - t, md->length, m_size);
+            run_edge(md, pre, 2, power, fixed, &res);
+            sprintf(name, "%s %s back %s, first window", md->name, fixed ? "fixed" : "double", how);
+            expect(name, res.det[0], side);
+            sprintf(name, "%s %s back %s, second window", md->name, fixed ? "fixed" : "double", how);
+            expect(name, res.det[1], !side);
+            sprintf(name, "%s %s back %s, delay", md->name, fixed ? "fixed" : "double", how);
+            if (side)
+                expect(name, fabs(res.delay[0] - want) < (fixed ? 4.0 * md->dec * ldexp(1.0, md->log2n) * 16.0 / (256.0 * m_size) : 1e-6), 1);
+            else
+                expect(name, (long long)floor(res.delay[1] + 0.5), 0);
+        }
+}
+
 /* C_v = 104 of ten windows of 13 peaks at bin 64.46, whose bin 64 lies in the window of C_v = 117 */
 static void test_edge_review(void)
 {
@@ -1469,6 +1518,9 @@ int main(void)
     test_detector();
     for (k = 0; k < 3; k++)
         test_edge_tolerance(&edge_modes[k]);
+    test_edge_backward(&edge_modes[0], 7);
+    test_edge_backward(&edge_modes[1], 7);
+    test_edge_backward(&edge_modes[2], 5);
     test_edge_review();
     test_receiver();
     printf("test_model: %d passed, %d failed\n", passed, failed);
