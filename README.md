@@ -95,7 +95,7 @@ failing tests kept in the suite and open weaknesses are listed in
 | Formal proofs | | 7 jobs pass: FIFO, context table, arm queue, queue of ends and descriptor fetch proven; report writer record order and releases proven with 4 tokens and checked to 44 cycles with 32 | `make formal` |
 | Mutants (deliberate test bugs) | 30 | 33 rows: 29 killed, 3 proven equivalent, 1 waived; the draw for the canceller added four rows, all killed, and M16 left the table because its line no longer exists | `make mutants` |
 | CI run on 8 cores | 30 minutes | 35.3 minutes (2,116 s, 14,513 s of processor time), 221 passed, 0 failed, beside two gate-level simulations for its first 20 minutes; 44.0 minutes beside them throughout; 24.9 minutes idle before cancellation; on 2 cores 79.5 minutes on the release RTL | `bash .ci/run` |
-| Synthesis at the slow corner, 2,035 ps | met | 3 ps estimated slack; 1,105,585 cells, 883,803 µm² and 300 macros | `make synth` |
+| Synthesis at the slow corner, 2,035 ps | met | 39 ps estimated slack; 1,124,532 cells, 896,399 µm² and 303 macros | `make synth` |
 | Layout, unit by unit, both corners, with slew, capacitance and fanout limits | clean | 27 of 27 units pass every check and are proven equal to their RTL, the eleven units that cancellation changed or added on the release 1.1 RTL | `make pnr` |
 | Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check (95 checks) and `top_main_path` (2 records equal to the model) pass on the netlist of release 1.1, and the same test fails on a copy with one planted fault | `make pnr-gls`, `make pnr-gls-fault` |
 
