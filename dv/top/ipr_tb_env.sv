@@ -18,6 +18,7 @@ class ipr_tb_occ;
   int fabric;
   bit jumped;
   bit drop_ok;
+  bit stream_taken;
   bit no_bound;
   int single_pre[8];
   real single_delay[8];
@@ -258,6 +259,8 @@ module ipr_tb_env;
   int compared = 0;
   int reset_epoch = 0;
   bit consumer_busy = 0;
+  bit locked = 0;
+  bit soft_held = 0;
 
   // rings as software sees them
   int desc_log2 = 6;
@@ -301,11 +304,15 @@ module ipr_tb_env;
   int damage_mask[$];
   int damage_lo[$];
   int damage_hi[$];
+  bit damage_maybe[$];
   int worst_short = 0;
   int worst_long = 0;
   int records_total = 0;
   int valid_records = 0;
   int detections = 0;
+
+  // the counter locks at the first strobe out of either reset
+  always @(posedge clk) if (slot_strobe && rst_n && !soft_held) locked = 1;
 
   function automatic void fail(string msg);
     $error("%s", msg);
@@ -360,6 +367,7 @@ module ipr_tb_env;
     @(posedge clk);
     rst_n <= 1'b0;
     mem_rst_n <= 1'b0;
+    locked = 0;
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
     mem_rst_n <= 1'b1;
@@ -540,8 +548,8 @@ module ipr_tb_env;
     end
     for (int w = 0; w < 256; w++) mem.write32(addr + 4 * w, desc[w]);
     ipr_model_set_active(act_offset, act_short, act_long, act_fabric);
-    occ.reason = ipr_model_admit(desc, occ.dindex, now / FRAME_SAMPLES, now % FRAME_SAMPLES, 1,
-                                 seq_start, last, arm, bound);
+    occ.reason = ipr_model_admit(desc, occ.dindex, now / FRAME_SAMPLES, now % FRAME_SAMPLES,
+                                 int'(locked), seq_start, last, arm, bound);
     occ.seq_start = seq_start;
     occ.last = last;
     occ.arm = arm;
@@ -663,6 +671,7 @@ module ipr_tb_env;
     @(posedge clk);
     rst_n <= 1'b0;
     mem_rst_n <= 1'b0;
+    locked = 0;
     consumer_on = 0;
     reset_epoch++;
     repeat (cycles) @(posedge clk);
@@ -683,6 +692,8 @@ module ipr_tb_env;
     longint start;
     consumer_on = 0;
     while (consumer_busy) @(posedge clk);
+    soft_held = 1;
+    locked = 0;
     wr(REG_CTRL, 32'(enable_bit) | (1 << CTRL_SOFT_RESET));
     start = cycle;
     do begin
@@ -698,6 +709,7 @@ module ipr_tb_env;
     wait_cycles(hold_cycles);
     enable_bit = 0;
     wr(REG_CTRL, 0);
+    soft_held = 0;
     axil.read(REG_STATUS, data, resp, 1);
     if (resp != 2'b00 || data[ST_IDLE])
       fail($sformatf("first read after the soft reset gave %h resp %0d", data, resp));
@@ -713,17 +725,19 @@ module ipr_tb_env;
   endtask
 
   // damage and time jumps
-  function automatic void add_damage(int mask, int t_lo, int t_hi);
+  function automatic void add_damage(int mask, int t_lo, int t_hi, bit maybe = 0);
     damage_mask.push_back(mask);
     damage_lo.push_back(t_lo);
     damage_hi.push_back(t_hi);
+    damage_maybe.push_back(maybe);
   endfunction
 
-  function automatic bit damaged(ipr_tb_occ occ);
+  // an occasion that meets only a possible damage interval may be reported either way
+  function automatic bit damaged(ipr_tb_occ occ, bit maybe = 0);
     for (int i = 0; i < damage_mask.size(); i++) begin
       int a = occ.arm;
       int b = occ.last + occ.support;
-      if ((damage_mask[i] & occ.smask) == 0) continue;
+      if ((damage_mask[i] & occ.smask) == 0 || damage_maybe[i] != maybe) continue;
       if (ipr_time_diff(b, damage_lo[i]) >= 0 && ipr_time_diff(damage_hi[i], a) >= 0) begin
         if (ipr_time_diff(b, damage_lo[i]) < 256 || ipr_time_diff(damage_hi[i], a) < 256)
           fail($sformatf("testbench: occasion %0d touches a damage interval at its edge",
@@ -775,7 +789,8 @@ module ipr_tb_env;
   endfunction
 
   // strobe k and later move by delta clocks, a multiple of four; every stream is damaged
-  // from the strobe to its first sample of the slot, in the old labels and in the new
+  // from the strobe to its first sample of the slot, in the old labels and in the new, and
+  // may stay damaged up to its first sample of the slot after
   function automatic void strobe_off(int k, int delta);
     longint c = rx.slot_cycle[k] + delta;
     int new_time = rx.slot_time(k);
@@ -786,6 +801,14 @@ module ipr_tb_env;
     relabel_at(c, old_time, new_time);
     add_damage(8'hFF, old_time - 64, old_time + 128);
     add_damage(8'hFF, new_time - 64, new_time + 128);
+    add_damage(8'hFF, new_time - 64, rx.slot_time(k + 1) + 128, 1);
+  endfunction
+
+  // first-of-slot sample of slot k on the streams of mask, rounds late (above zero) or early;
+  // the stream is damaged from the start of the last slot that it passed to the round of the slip
+  function automatic void slip_damage(int mask, int k, int rounds);
+    if (rounds > 0) add_damage(mask, rx.slot_time(k - 1), rx.slot_time(k));
+    else add_damage(mask, rx.slot_time(k - 1), rx.slot_time(k) + rounds);
   endfunction
 
   // alpha, beta and gamma active at an arm point
@@ -807,7 +830,7 @@ module ipr_tb_env;
   function automatic int expected_reason(ipr_tb_occ occ);
     if (occ.reason != R_ACCEPT) return occ.reason;
     if (occ.jumped) return R_TIMEJUMP;
-    if (damaged(occ)) return R_STREAM;
+    if (damaged(occ) || occ.stream_taken) return R_STREAM;
     return R_ACCEPT;
   endfunction
 
@@ -877,6 +900,13 @@ module ipr_tb_env;
       return;
     end
     if (occ.dropped_seen != 0) fail($sformatf("occasion %0d dropped in part", occ.dindex));
+
+    // a possible damage decides at the first record, and the others must follow it
+    if (fo == 0 && reason == R_STREAM && (got[0] & 15) == 1 && expected_reason(occ) == R_ACCEPT &&
+        damaged(occ, 1)) begin
+      occ.stream_taken = 1;
+      void'(ipr_model_error_records(occ.desc, occ.dindex, R_STREAM, occ.recs));
+    end
 
     for (int w = 0; w < 136; w++) begin
       if (got[w] != occ.recs[136*fo+w]) begin

@@ -196,6 +196,23 @@ module ipr_tb_rx
     running = 1;
   endfunction
 
+  // first strobe at first_cycle with no warm-up strobe before it, streams from lead samples
+  // before it and shift clocks off their nominal cycles
+  function automatic void start_cold(longint first_cycle, int sfn, int slot, int lead, int shift);
+    plan(first_cycle, sfn, slot);
+    strobe_index = 0;
+    for (int s = 0; s < NSTREAM; s++) begin
+      skew[s] = shift;
+      cur_slot[s] = lead > 0 ? -1 : 0;
+      cur_sample[s] = lead > 0 ? SLOT_SAMPLES - lead : 0;
+      extra_left[s] = 0;
+      offset[s] = 0;
+      last_present[s] = nominal(s) + shift - 64;
+      enter(s);
+    end
+    running = 1;
+  endfunction
+
   always @(posedge clk) begin
     if (running) begin
       // strobe
