@@ -50,6 +50,8 @@ module ipr_tb_top
   `include "ipr_t_sic_latency_long.svh"
   `include "ipr_t_sic_latency_short.svh"
   `include "ipr_t_sic_data_independence.svh"
+  `include "ipr_t_first_slot.svh"
+  `include "ipr_t_slot_slip.svh"
 
   // the runner names the test in +IPR_TEST
   int selections = 0;
@@ -268,6 +270,27 @@ module ipr_tb_top
   end
   if (ONLY == "" || ONLY == "top_sic_data_independence") begin : g_top_sic_data_independence
     initial if (selected("top_sic_data_independence")) test_sic_data_independence();
+  end
+  if (ONLY == "" || ONLY == "top_first_slot") begin : g_top_first_slot
+    initial if (selected("top_first_slot")) test_first_slot(0, 0);
+  end
+  if (ONLY == "" || ONLY == "top_first_slot_early") begin : g_top_first_slot_early
+    initial if (selected("top_first_slot_early")) test_first_slot(0, -8);
+  end
+  if (ONLY == "" || ONLY == "top_first_slot_late") begin : g_top_first_slot_late
+    initial if (selected("top_first_slot_late")) test_first_slot(0, 8);
+  end
+  if (ONLY == "" || ONLY == "top_first_slot_running") begin : g_top_first_slot_running
+    initial if (selected("top_first_slot_running")) test_first_slot(2000, 0);
+  end
+  if (ONLY == "" || ONLY == "top_first_slot_soft_reset") begin : g_top_first_slot_soft_reset
+    initial if (selected("top_first_slot_soft_reset")) test_first_slot_soft_reset();
+  end
+  if (ONLY == "" || ONLY == "top_slip_late") begin : g_top_slip_late
+    initial if (selected("top_slip_late")) test_slot_slip(3);
+  end
+  if (ONLY == "" || ONLY == "top_slip_early") begin : g_top_slip_early
+    initial if (selected("top_slip_early")) test_slot_slip(-3);
   end
 
   initial begin
