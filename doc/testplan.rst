@@ -48,6 +48,14 @@ its own index, and every record acknowledged within the bound of
        register access in the first cycle after it.
    * - ``top_stream_gap``, ``top_stream_overflow``, ``top_stream_slip``
      - Stream errors in mid-occasion on one stream.
+   * - ``top_slip_late``, ``top_slip_early``
+     - A first-of-slot sample three rounds late or early on one stream,
+       with valid occasions of that slot after the round of the slip.
+   * - ``top_first_slot``, ``top_first_slot_early``, ``top_first_slot_late``,
+       ``top_first_slot_running``, ``top_first_slot_soft_reset``
+     - An occasion in the slot announced by the first strobe after ``rst_n``
+       or after the release of a soft reset, with sample 0 on time, 8 clocks
+       early or late, or the streams running before the strobe.
    * - ``top_sfn_jump``, ``top_sfn_wrap``, ``top_strobe_off``,
        ``top_jump_schedule``
      - Time jumps, the frame number wrap and an early strobe.
