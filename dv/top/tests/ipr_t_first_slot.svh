@@ -68,6 +68,8 @@ task automatic test_first_slot(int lead, int shift);
   if (status[ST_LOCKED]) env.fail("counter locked before the first strobe");
 
   first_slot_run(0, 'h5A0);
+  env.expect_reg(REG_STATUS, 0, 1 << ST_COMMIT_PENDING, "COMMIT_PENDING in the first slot");
+  env.expect_reg(REG_ACT_BASE + 4, 'h0B00, 'hFFFF, "ACT_BETA in the first slot");
   env.drain();
   first_slot_counters(1);
   env.report_end();
