@@ -50,6 +50,8 @@ module ipr_tb_top
   `include "ipr_t_sic_latency_long.svh"
   `include "ipr_t_sic_latency_short.svh"
   `include "ipr_t_sic_data_independence.svh"
+  `include "ipr_t_slip_freed.svh"
+  `include "ipr_t_qreset_offer.svh"
 
   // the runner names the test in +IPR_TEST
   int selections = 0;
@@ -268,6 +270,12 @@ module ipr_tb_top
   end
   if (ONLY == "" || ONLY == "top_sic_data_independence") begin : g_top_sic_data_independence
     initial if (selected("top_sic_data_independence")) test_sic_data_independence();
+  end
+  if (ONLY == "" || ONLY == "top_slip_freed") begin : g_top_slip_freed
+    initial if (selected("top_slip_freed")) test_slip_freed();
+  end
+  if (ONLY == "" || ONLY == "top_qreset_offer") begin : g_top_qreset_offer
+    initial if (selected("top_qreset_offer")) test_qreset_offer();
   end
 
   initial begin
