@@ -17,7 +17,13 @@ bind ipr_admission ipr_adm_chk u_adm_chk (
     .pt_we     (pt_we),
     .ev_accept (ev_accept),
     .ev_reject (ev_reject),
-    .adm_idle  (adm_idle)
+    .adm_idle  (adm_idle),
+`ifdef IPR_CHK_TOP
+    // admission has no queue reset input, so the block's own is taken
+    .queue_reset(ipr_top.cfg_qreset)
+`else
+    .queue_reset(1'b0)
+`endif
 );
 
 bind ipr_admission ipr_adm_windows_chk u_adm_windows_chk (

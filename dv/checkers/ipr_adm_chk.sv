@@ -19,7 +19,8 @@ module ipr_adm_chk (
     input logic                   pt_we,
     input logic                   ev_accept,
     input logic                   ev_reject,
-    input logic                   adm_idle
+    input logic                   adm_idle,
+    input logic                   queue_reset
 );
 
   wire accept_push = tok_valid && tok_data[`IPR_TK_ACCEPT];
@@ -46,15 +47,20 @@ module ipr_adm_chk (
   endclocking
   default disable iff (!rst_n);
 
-  // descriptor stream
+  // descriptor stream, where a queue reset withdraws an offer that admission has not
+  // started in the next cycle
+  wire flush = queue_reset && beat == 0;
+
   a_desc_hold :
-  assert property (desc_valid && !desc_ready |=> desc_valid && $stable(
+  assert property (desc_valid && !desc_ready && !flush |=> desc_valid && $stable(
       desc_data
   ) && $stable(
       desc_last
   ) && $stable(
       desc_index
   ));
+  a_desc_flush :
+  assert property (desc_valid && !desc_ready && flush |=> !desc_valid);
   a_desc_last :
   assert property (desc_valid && desc_ready |-> desc_last == (beat == 43));
   a_desc_stop :

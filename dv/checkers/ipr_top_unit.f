@@ -1,3 +1,4 @@
++define+IPR_CHK_TOP
 dv/checkers/ipr_ram_sp_chk.sv
 dv/checkers/ipr_ram_dp_chk.sv
 dv/checkers/ipr_ram_line_chk.sv
