@@ -216,6 +216,9 @@ def main():
     for label in sorted(users):
         if not users[label]:
             print(f"  missed {label}")
+            problems.append(f"cover point {label} not hit")
+    if not users:
+        problems.append("no cover point in the data")
 
     for problem in problems:
         print(f"error: {problem}")
