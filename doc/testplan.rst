@@ -48,6 +48,10 @@ its own index, and every record acknowledged within the bound of
        register access in the first cycle after it.
    * - ``top_stream_gap``, ``top_stream_overflow``, ``top_stream_slip``
      - Stream errors in mid-occasion on one stream.
+   * - ``top_slip_freed``, ``top_qreset_offer``
+     - A slip that marks an occasion after its records were written and its
+       context freed, and queue resets at every offset against four
+       descriptors in flight.
    * - ``top_sfn_jump``, ``top_sfn_wrap``, ``top_strobe_off``,
        ``top_jump_schedule``
      - Time jumps, the frame number wrap and an early strobe.
@@ -162,6 +166,9 @@ Units
    * - ``model_test``, ``model_check``, ``model_accuracy``
      - The reference model's own tests, its NumPy cross-checks and the
        accuracy run.
+   * - ``coverage_report``
+     - The verdict of the coverage report on small data files with every
+       cover point hit, with one missed and with none.
 
 Mutants
 -------

@@ -599,6 +599,27 @@ from the soft reset write until the bit is cleared (:doc:`interface`, Soft reset
 It now takes ``soft_stop`` into account. The ingest unit testbench ties
 ``soft_stop`` low, so the check there is unchanged.
 
+Two more checkers follow rules that only the whole block shows. The slip
+unit marks every occasion whose input window meets the damaged interval,
+also one whose records were written and whose context was freed
+(:doc:`interface`, Sample streams and slot timing). The context table ignores
+a mark on a context that is not armed. ``ipr_ctrl_ctx_chk`` therefore accepts
+a stream mark on a free context and requires that it leaves the context's
+done, bad and reason fields unchanged (``a_free_mark``). A copy of the table
+that marks a context without the armed condition makes ``a_free_mark`` fail
+in ``top_slip_freed``.
+
+A queue reset flushes a descriptor that is offered to admission and not yet
+started, and the offer is withdrawn in the next cycle (:doc:`interface`,
+Simultaneous requests). ``ipr_adm_chk`` holds the offer to its hold rule
+(``a_desc_hold``) except in the cycle after a queue reset while admission has
+taken no beat of the descriptor, where it requires the withdrawal
+(``a_desc_flush``). Admission has no queue reset input, so at the top level
+the checker takes ``cfg_qreset`` of ``ipr_top``, selected by the define
+``IPR_CHK_TOP`` of ``dv/checkers/ipr_top_unit.f``. The unit testbenches never
+withdraw an offer and tie the input low. ``top_slip_freed`` and
+``top_qreset_offer`` fail without these two rules.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 20 40
@@ -708,8 +729,17 @@ run-time library. Every model compiles its start-up code without
 optimization and its evaluation code at ``-O1``. The script prints the figures
 of every file in ``rtl/`` and the totals, and ends with ``N passed, N
 failed``, in which each test and each of the two goals counts. A goal is 90%
-of lines and 90% of branches, and the run fails below it. The command tests
-of the model are not run.
+of lines and 90% of branches, and the run fails below it. Both goals also
+fail on any error of the report: a cover point that no passing run hits, data
+without any cover point, an exclusion that matches nothing or a file without
+data. The command tests are not run.
+
+The verdict of the report script is checked by the command test
+``coverage_report`` (``dv/lists/coverage.list``). It writes small data files
+into a temporary folder and runs ``dv/coverage/report.py`` on them. With
+every cover point hit the script must exit with zero and print two ``PASS``
+lines, and with one cover point missed, or with none at all, it must exit
+non-zero and print two ``FAIL`` lines.
 
 Each coverage run is a complete test. It starts from a random state of every
 variable, drawn from the test's list seed (``+verilator+rand+reset+2``), and
@@ -936,7 +966,8 @@ that adds the summary lines of the counted steps to one count each for the
 two lint runs and elab. A step without a summary line counts as a
 failure. Every simulation test runs once, in the coverage step,
 whose run gives its verdict as well as its coverage (see Coverage). The test
-step runs the command tests of the reference model and any test listed in
+step runs the command tests (those of the reference model and
+``coverage_report``) and any test listed in
 ``dv/coverage/known_failing.list`` (``TEST_KINDS="command
 coverage-known"``). ``make test`` runs every simulation test in the
 simulator, and the command tests.
