@@ -53,6 +53,8 @@ module ipr_tb_top
   `include "ipr_t_sic_data_independence.svh"
   `include "ipr_t_first_slot.svh"
   `include "ipr_t_slot_slip.svh"
+  `include "ipr_t_slip_freed.svh"
+  `include "ipr_t_qreset_offer.svh"
 
   // the runner names the test in +IPR_TEST
   int selections = 0;
@@ -295,6 +297,11 @@ module ipr_tb_top
   end
   if (ONLY == "" || ONLY == "top_slip_early") begin : g_top_slip_early
     initial if (selected("top_slip_early")) test_slot_slip(-3);
+  if (ONLY == "" || ONLY == "top_slip_freed") begin : g_top_slip_freed
+    initial if (selected("top_slip_freed")) test_slip_freed();
+  end
+  if (ONLY == "" || ONLY == "top_qreset_offer") begin : g_top_qreset_offer
+    initial if (selected("top_qreset_offer")) test_qreset_offer();
   end
 
   initial begin
