@@ -33,6 +33,21 @@ Targets and checks not met
        ``ipr_top`` and ``ipr_corr_path`` that joins the units is not. The
        whole top, at 974,028 cells and 273 macros, is far past what one run
        of the flow takes on the machines of the project.
+   * - Port budgets of the units
+     - Every unit is laid out with 600 ps of external delay on each input
+       and output, so a path between two units is allowed 1,385 ps in each,
+       2,770 ps in all, against 1,985 ps at the top. The budgets do not add
+       up along such paths (for example ``ix_first`` to ``acc_rd_addr`` in
+       ``ipr_combiner``, between the correlator and the profile buffer).
+   * - Drive and load of the ports
+     - No driving cell, input transition or output load is set in the
+       constraints of synthesis or layout, so the ports are timed with an
+       ideal edge and no load, and the slew and capacitance checks do not
+       cover the port nets.
+   * - Layout of the changed units (``make pnr``)
+     - ``ipr_stream_ingest`` and ``ipr_detector`` changed after their last
+       layout (realignment of the first slot and of a late slip, the edge
+       tolerance and the back maps) and are not laid out on the present RTL.
    * - Mutant M13
      - Waived (``dv/mutants/waived.tsv``). The equivalence proof needs the
        timing, bound and state machine of admission unmatched, so each of
@@ -144,6 +159,19 @@ Weaknesses
      - The release times of the store halves stay valid through a
        realignment because the count runs on, but no test runs a strobe off
        its period during an occasion with ``K`` above zero.
+   * - Peak in a lag between windows
+     - A window is searched from its first bin on. When the lags before a
+       window's start belong to no window (for example L = 139 with four
+       preambles of N_cs 34, whose windows leave lags 34 to 36 uncovered),
+       a peak whose highest bin lies there is found by no window. A
+       preamble on the window after the gap is then missed at delays up to
+       about 5 samples at 30 kHz, in the reference model and the RTL
+       alike. The slip tests place their preambles on other entries.
+   * - Strobe off its period during an occasion
+     - The specification lets a strobe off its period realign the streams
+       at the announced slot or at the next one, and the testbench accepts
+       either outcome for an occasion that meets only that interval, but no
+       test places an occasion there.
    * - Schedule after a time jump
      - Occasions cancelled at a time jump keep their place in the latency
        schedule, so a new occasion placed inside a cancelled occasion's

@@ -90,13 +90,13 @@ failing tests kept in the suite and open weaknesses are listed in
 | Near-far gain: L = 139 at 30 kHz, a preamble 40 dB above the noise and one 15 dB weaker on another root, 100 draws | weak one found in 90% with K = 1 | single search 7 of 100, K = 1 100 of 100 in both modes, strong one reported once in 100 of 100 | `make model-cancel` |
 | Fixed-point against double-precision decisions | 99% | 100% of 52,992 | `make model-accuracy` |
 | Delay error, peaks 6 dB above threshold, at least 210 peaks a mode over 1, 4 and 8 streams | ±2 samples | within 1.00 sample in four modes; five modes miss, at the Cramér-Rao bound (`doc/known_issues.rst`) | `make model-accuracy` |
-| Records equal to the model, top level | every record | 68 top-level tests pass with every unit checker bound, 16 of them with cancellation; 171 simulation tests in all, each run once in the coverage build | `bash .ci/run` |
-| Line and branch coverage of the RTL | 90% | 99.4% and 99.6%, 39 of 39 cover points | `make coverage` |
+| Records equal to the model, top level | every record | 78 top-level tests with every unit checker bound, 16 of them with cancellation; 184 simulation tests in all, each run once in the coverage build | `bash .ci/run` |
+| Line and branch coverage of the RTL | 90% | 99.4% and 99.6%, 39 of 39 cover points, on the RTL of release 1.1 | `make coverage` |
 | Formal proofs | | 7 jobs pass: FIFO, context table, arm queue, queue of ends and descriptor fetch proven; report writer record order and releases proven with 4 tokens and checked to 44 cycles with 32 | `make formal` |
 | Mutants (deliberate test bugs) | 30 | 33 rows: 29 killed, 3 proven equivalent, 1 waived; the draw for the canceller added four rows, all killed, and M16 left the table because its line no longer exists | `make mutants` |
 | CI run on 8 cores | 30 minutes | 35.3 minutes (2,116 s, 14,513 s of processor time), 221 passed, 0 failed, beside two gate-level simulations for its first 20 minutes; 44.0 minutes beside them throughout; 24.9 minutes idle before cancellation; on 2 cores 79.5 minutes on the release RTL | `bash .ci/run` |
 | Synthesis at the slow corner, 2,035 ps | met | 39 ps estimated slack; 1,124,532 cells, 896,399 µm² and 303 macros | `make synth` |
-| Layout, unit by unit, both corners, with slew, capacitance and fanout limits | clean | 27 of 27 units pass every check and are proven equal to their RTL, the eleven units that cancellation changed or added on the release 1.1 RTL | `make pnr` |
+| Layout, unit by unit, both corners, with slew, capacitance and fanout limits | clean | 27 of 27 units passed every check and were proven equal to their RTL, the eleven units that cancellation changed or added on the release 1.1 RTL; `ipr_stream_ingest` and `ipr_detector` have changed since and are not laid out on the present RTL, and the port constraints of every unit are listed as open (`doc/known_issues.rst`) | `make pnr` |
 | Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check (95 checks) and `top_main_path` (2 records equal to the model) pass on the netlist of release 1.1, and the same test fails on a copy with one planted fault | `make pnr-gls`, `make pnr-gls-fault` |
 
 ## Release 1.1
@@ -113,6 +113,14 @@ now also keep a new occasion out of a half in use under a raised limit.
 The `ID` register reads 0x49505211. With `K` = 0 every record and record
 time is as in release 1.0, except that under a raised limit an occasion
 whose store half would still be in use is now rejected with `BUDGET`.
+
+Since release 1.1 the slot announced by the first strobe after a reset is
+received in full, a late first-of-slot sample realigns its stream at the
+first round of the slot, and a peak is assigned to a cyclic-shift window by
+its interpolated position with a tolerance of two samples, in both
+directions, so a preamble delayed to the end of its zone keeps its index.
+The detector holds three more macros for this. Two bound checkers and the
+cover-point verdict of the coverage step were corrected.
 
 ## Release 1.0
 
