@@ -297,6 +297,7 @@ module ipr_tb_top
   end
   if (ONLY == "" || ONLY == "top_slip_early") begin : g_top_slip_early
     initial if (selected("top_slip_early")) test_slot_slip(-3);
+  end
   if (ONLY == "" || ONLY == "top_slip_freed") begin : g_top_slip_freed
     initial if (selected("top_slip_freed")) test_slip_freed();
   end
