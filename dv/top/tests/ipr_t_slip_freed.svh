@@ -1,4 +1,4 @@
-localparam int SLIP_STREAM = 1;
+localparam int FREED_STREAM = 1;
 
 task automatic test_slip_freed();
   int unsigned desc[256];
@@ -15,9 +15,9 @@ task automatic test_slip_freed();
   ipr_gen_set_noise(-40.0);
 
   // C0 on stream 1 at symbol 0 of slot 1
-  env.make_short(desc, FMT_C0, SCS_30K, 0, 1 << SLIP_STREAM, 'hE01, SFN0, 0, 1, 0, 0, -1, 41, 2,
+  env.make_short(desc, FMT_C0, SCS_30K, 0, 1 << FREED_STREAM, 'hE01, SFN0, 0, 1, 0, 0, -1, 41, 2,
                  64);
-  env.add_ue(desc, 0, 7, 0.0, -18.0, 1 << SLIP_STREAM);
+  env.add_ue(desc, 0, 7, 0.0, -18.0, 1 << FREED_STREAM);
   env.push(desc, early);
   early.single_pre[0] = 7;
   env.publish();
@@ -29,7 +29,7 @@ task automatic test_slip_freed();
   loss_sample = env.rx.slot_len(1) - 6000;
   loss_cycle = env.rx.slot_cycle[1] + 4 * longint'(loss_sample);
   slip_cycle = env.rx.slot_cycle[2] + 64 - 12;
-  env.rx.inject(SLIP_STREAM, env.rx.INJ_GAP, 1, loss_sample, 3);
+  env.rx.inject(FREED_STREAM, env.rx.INJ_GAP, 1, loss_sample, 3);
 
   // the records of the occasion are written and acknowledged before the loss
   env.wait_until(loss_cycle - 1000);
@@ -39,9 +39,9 @@ task automatic test_slip_freed();
 
   // the freed context serves an occasion of the realigned stream
   env.wait_until(slip_cycle + 4000);
-  env.make_short(desc, FMT_C0, SCS_30K, 0, 1 << SLIP_STREAM, 'hE02, SFN0, 1, 0, 4, 0, -1, 41, 2,
+  env.make_short(desc, FMT_C0, SCS_30K, 0, 1 << FREED_STREAM, 'hE02, SFN0, 1, 0, 4, 0, -1, 41, 2,
                  64);
-  env.add_ue(desc, 0, 12, 0.0, -18.0, 1 << SLIP_STREAM);
+  env.add_ue(desc, 0, 12, 0.0, -18.0, 1 << FREED_STREAM);
   env.push(desc, after);
   after.single_pre[0] = 12;
   env.publish();
