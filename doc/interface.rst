@@ -129,17 +129,20 @@ occasion.
    * - Overflow
      - The stream's buffer is full, or its fill level rises above 28. The stream is damaged until it is realigned.
    * - Slip
-     - A first-of-slot sample arrives at any other position than the first
-       round of a slot. An early one reaches the head of the buffer at a
-       round before the first round of its slot, which is the round of the
-       slip. The stream holds it and is realigned at it in the first round
-       of the slot. A late one is still behind the head
-       at the first round of the slot. The stream drops the samples ahead of
-       it and consumes it as sample 0 in that round, which is the round of
-       the slip. A stream whose buffer holds no first-of-slot sample at the
-       first round of a slot slips there and stays damaged until it is
-       realigned at its next first-of-slot sample. The damaged interval
-       runs from sample 0 of the last slot whose first-of-slot check the
+     - A first-of-slot sample arrives at a stream that is not damaged at any
+       other position than the first round of a slot. An early one reaches
+       the head of the buffer at a round before the first round of its
+       slot, which is the round of the slip. The stream holds it and is
+       realigned at it in the first round of the slot, unless its fill level
+       rises above 28 before then, when the sample is dropped. A late one is
+       still behind the head at the first round of the slot. The stream
+       drops the samples ahead of it and consumes it as sample 0 in that
+       round, which is the round of the slip. A stream whose buffer holds
+       no first-of-slot sample at the first round of a slot slips there.
+       After a dropped or missing first-of-slot sample the stream stays
+       damaged until a later first-of-slot sample is at the head at the
+       first round of its slot. A damaged stream raises no slip. The
+       damaged interval runs from sample 0 of the last slot whose first-of-slot check the
        stream passed (the start of the current slot for an early sample, of
        the previous slot for a late one) to the round of the slip, both
        included. Every occasion whose stream mask includes the stream and
