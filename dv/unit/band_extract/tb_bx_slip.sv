@@ -12,6 +12,7 @@ module tb_bx_slip;
   localparam int S4 = FIRST_SLOT + 4 * SLOT;
   localparam int S5 = FIRST_SLOT + 5 * SLOT;
   localparam int S6 = FIRST_SLOT + 6 * SLOT;
+  localparam int S7 = FIRST_SLOT + 7 * SLOT;
   localparam int MAX_OCC = 48;
   localparam int MAX_SLIP = 24;
 
@@ -213,6 +214,8 @@ module tb_bx_slip;
     int bad_cases [11] = '{1, 2, 4, 6, 8, 13, 14, 15, 16, 17, 18};
     int late_good[4] = '{36, 37, 38, 42};
     int late_bad[4] = '{35, 39, 40, 41};
+    int realign_good[1] = '{45};
+    int realign_bad[2] = '{43, 44};
 
     // windows ordered in time, tags unique except contexts taken again
     add_occasion(0, 6, S1 - 895, 8'b0010_0100, 0, 0);  // ends before the check
@@ -263,7 +266,17 @@ module tb_bx_slip;
     add_late_slip(3, S5);
     add_slip(3, S5 + 1);
     add_slip(1, S6 + 5000);
-    n_rounds = S6 + 6000;
+
+    // checks after a late realignment stay on slot starts, also after two
+    // late slips in a row, and an early slip one round before a slot start
+    // moves no check
+    add_occasion(0, 6, S6 - 447, 8'b0000_0010, 5, S6 - 2000);  // ends at the check after slip 16
+    add_occasion(0, 6, S7 - 447, 8'b0010_0000, 6, S7 - 2000);  // ends at the check after slip 21
+    add_occasion(0, 6, S3 - 448, 8'b1000_0000, 15, S3 - 2000);  // ends one before the check after slip 2
+    add_late_slip(5, S5);
+    add_late_slip(5, S6);
+    add_slip(5, S7 + 3000);
+    n_rounds = S7 + 4000;
     expect_marks();
     foreach (good_cases[i]) begin
       if (occ_expect_bad[good_cases[i]]) $fatal(1, "occasion %0d is not good", good_cases[i]);
@@ -278,6 +291,12 @@ module tb_bx_slip;
     end
     foreach (late_bad[i]) begin
       if (!occ_expect_bad[late_bad[i]]) $fatal(1, "occasion %0d is not bad", late_bad[i]);
+    end
+    foreach (realign_good[i]) begin
+      if (occ_expect_bad[realign_good[i]]) $fatal(1, "occasion %0d is not good", realign_good[i]);
+    end
+    foreach (realign_bad[i]) begin
+      if (!occ_expect_bad[realign_bad[i]]) $fatal(1, "occasion %0d is not bad", realign_bad[i]);
     end
 
     for (int t = 0; t < 16; t++) tag_owner[t] = 0;
