@@ -49,6 +49,7 @@ module ipr_bx_slip (
 
   // stream checks
   reg [NS-1:0] good_reg;
+  reg [NS-1:0] late_reg;
   reg [POS_W-1:0] since_reg[0:NS-1];
   reg [TIME_W-1:0] check_time_reg[0:NS-1];
 
@@ -112,21 +113,29 @@ module ipr_bx_slip (
   always @(posedge clk) begin
     if (!rst_n) begin
       good_reg <= {NS{1'b0}};
+      late_reg <= {NS{1'b0}};
     end else begin
       for (k = 0; k < NS; k = k + 1) begin
         if (lane_hit[k]) begin
           good_reg[k] <= ~lane_bad[k];
+          late_reg[k] <= capture[k] & good_reg[k] & (since_reg[k] == SLOT_LAST);
         end
       end
     end
   end
 
-  // A stream turns good only at a first-of-slot check, and while it stays
-  // good every slot later is checked again.
+  // A stream turns good at a first-of-slot check, or in the round after a
+  // late slip at its slot start. The late case takes the slip round as the
+  // check and counts the round after it, which keeps later checks on slot
+  // starts. An early slip one round before a slot start is one count short
+  // and is not taken for a late one.
   always @(posedge clk) begin
     for (k = 0; k < NS; k = k + 1) begin
       if (lane_hit[k] & ~lane_bad[k]) begin
-        if (~good_reg[k] | (since_reg[k] == SLOT_LAST)) begin
+        if (~good_reg[k] & late_reg[k]) begin
+          check_time_reg[k] <= slip_time_reg[k];
+          since_reg[k] <= {{POS_W - 1{1'b0}}, 1'b1};
+        end else if (~good_reg[k] | (since_reg[k] == SLOT_LAST)) begin
           check_time_reg[k] <= ing_time;
           since_reg[k] <= {POS_W{1'b0}};
         end else begin

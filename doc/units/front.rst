@@ -219,10 +219,20 @@ C is found from the lanes alone. The first good round after a damaged one
 is taken as a check round, and C then advances by 61,440 rounds at every
 slot start that the stream passes good. A stream's lanes turn good at a
 first-of-slot check, or in the round after a late slip that realigns the
-stream. In the second case C lies one round after the slot start, which
-changes no mark because that round is inside the late slip's own interval.
-Should a slip arrive for a stream whose previous round was damaged, C is
-taken as T. This happens for an early slip in the round after a late one.
+stream. A late slip is recognized as a slip taken in a round that is
+exactly 61,440 rounds after C while the previous round was good. When the
+next round is good, the slip round becomes C and that round counts as the
+first after it, so the following checks fall on slot starts again. An early
+slip in the round before a slot start is one round short of that count and
+is not taken for a late one.
+
+Until the next slot start C is then the slot start of the late slip,
+although the stream did not pass that check. This changes no mark. A window
+that arms no later than the late slip and ends inside its interval is
+marked by the late slip itself, and a window that arms after the late slip
+also ends after it. Should a slip arrive for a stream whose previous round
+was damaged, C is taken as T. This happens for an early slip in the round
+after a late one.
 
 .. list-table::
    :header-rows: 1
@@ -233,7 +243,8 @@ taken as T. This happens for an early slip in the round after a late one.
      - Content
    * - Stream checks
      - 8
-     - C, rounds since C, lane good in the previous round.
+     - C, rounds since C, lane good in the previous round, late slip in the
+       previous round.
    * - Slips
      - 8
      - T and a request flag, set by the stream's own lane of round T.
@@ -287,7 +298,10 @@ Tests
        closed windows, windows that arm one or two rounds after T, masks
        without the slipped stream, and contexts taken by a new descriptor
        before the slip or in the clock of the match. Late slips realigned at
-       T, one followed by an early slip in the next round. Marks are also
+       T, one followed by an early slip in the next round and one by a
+       second late slip a slot later, with windows that end at the next C.
+       An early slip one round before a slot start, with a window that ends
+       one round before the next C. Marks are also
        made to wait for a damage mark and for an arm's header read. Every
        occasion's outcome is compared with the rule computed from the
        schedule.
