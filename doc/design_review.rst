@@ -594,3 +594,71 @@ with no part in it (rows C1 to C10).
      - low
      - Corrected.
      - Review of the text
+
+Review of the stream realignment, the window tolerance and the port budgets
+---------------------------------------------------------------------------
+
+The realignment of the first slot after a reset and of a late first-of-slot
+sample, the two-sample edge tolerance of the window assignment with its
+backward move, and the port budgets of the units were reviewed after they
+were built, by a reviewer who had no part in them. Rows R1 to R7 give the
+cases raised.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Change
+     - Covered by
+   * - R1
+     - A late slip realigned at slot start S5 left the slip unit's check
+       round at S5 + 1, and so at S6 + 1 a slot later. An occasion whose
+       window ends exactly at S6 was not marked by an early slip in slot 6.
+     - high
+     - After a late realignment the check round is taken as the slip round,
+       so later checks fall on slot starts again.
+     - ``bx_slip`` (occasions 43 and 44)
+   * - R2
+     - L = 139 with four preambles of N_cs = 34 leaves lags 34 to 36 in no
+       window. An undelayed preamble with C_v = 102 has its highest bin
+       there and is found by no window, and so for other N_cs at L = 139
+       and L = 839.
+     - high
+     - None yet. Listed in :doc:`known_issues`.
+     - Not covered
+   * - R3
+     - A preamble delayed into the last two samples of its zone is reported
+       as the next preamble with delay zero.
+     - high
+     - None. Within the delay tolerance such a preamble cannot be told apart
+       from the next preamble undelayed, which must give a single peak at
+       its own shift. The arithmetic chapter says so.
+     - ``det_edge``, ``top_window_edge``
+   * - R4
+     - A stream that is already damaged at a slot start raises no slip,
+       which the Slip row did not say.
+     - medium
+     - The row says that only a stream that is not damaged slips.
+     - ``ing_first_slot``
+   * - R5
+     - An early first-of-slot sample held past a fill level of 28 is
+       dropped, and the stream waits a slot, which the interface did not
+       say.
+     - medium
+     - The Slip row says so.
+     - ``ing_errors``
+   * - R6
+     - The Slip row named the wrong first-of-slot sample for the
+       realignment after a missing one.
+     - low
+     - Corrected.
+     - Review of the text
+   * - R7
+     - The count of per-port rows of the budget table in the layout chapter
+       was two short.
+     - low
+     - Corrected.
+     - Review of the text

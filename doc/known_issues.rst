@@ -166,7 +166,17 @@ Weaknesses
        a peak whose highest bin lies there is found by no window. A
        preamble on the window after the gap is then missed at delays up to
        about 5 samples at 30 kHz, in the reference model and the RTL
-       alike. The slip tests place their preambles on other entries.
+       alike. The same holds at L = 139 for N_cs of 8, 19, 23 and 27, and at
+       L = 839 for N_cs of 13, 15, 18, 26, 38 and 76, on the last shift of
+       each root. The slip tests place their preambles on other entries.
+   * - Eight late slips at one slot start
+     - The slip unit compares slips one stream at a time, so when every
+       stream slips late at the same slot start, stream 7 is compared after
+       its check round has already moved to the round after the slip. Its
+       damaged interval then starts at the slip round instead of the
+       previous slot start, and an occasion on stream 7 whose window ended
+       in the previous slot is not marked. Seen in a scratch run of the slip
+       unit, and not covered by a test of the suite.
    * - Strobe off its period during an occasion
      - The specification lets a strobe off its period realign the streams
        at the announced slot or at the next one, and the testbench accepts

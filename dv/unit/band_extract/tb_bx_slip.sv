@@ -255,7 +255,7 @@ module tb_bx_slip;
     // late slips realigned at their own round, one followed by an early
     // slip in the next round, and a later slip counted from the next check
     add_occasion(0, 6, S4 + 20000, 8'b0000_0010, 12, S4);  // before late slip 16
-    add_occasion(0, 6, S5 + 3000, 8'b0000_0010, 13, S4);  // after it
+    add_occasion(0, 6, S5 + 3500, 8'b0000_0010, 13, S4);  // after it, on a round of its own
     add_occasion(0, 6, S5 + 12000, 8'b0000_0010, 14, S4);
     add_occasion(0, 6, S5 + 60000, 8'b0000_0010, 15, S4);  // ends before the next check
     add_occasion(0, 6, S6 + 1000, 8'b0000_0010, 1, S6 - 2000);  // before slip 19
