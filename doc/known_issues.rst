@@ -45,9 +45,10 @@ Targets and checks not met
        ideal edge and no load, and the slew and capacitance checks do not
        cover the port nets.
    * - Layout of the changed units (``make pnr``)
-     - ``ipr_stream_ingest`` and ``ipr_detector`` changed after their last
-       layout (realignment of the first slot and of a late slip, the edge
-       tolerance and the back maps) and are not laid out on the present RTL.
+     - ``ipr_stream_ingest``, ``ipr_band_extract`` and ``ipr_detector``
+       changed after their last layout (realignment of the first slot and of
+       a late slip, the slip unit's check round, the edge tolerance and the
+       back maps) and are not laid out on the present RTL.
    * - Mutant M13
      - Waived (``dv/mutants/waived.tsv``). The equivalence proof needs the
        timing, bound and state machine of admission unmatched, so each of

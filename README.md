@@ -96,7 +96,7 @@ failing tests kept in the suite and open weaknesses are listed in
 | Mutants (deliberate test bugs) | 30 | 33 rows: 29 killed, 3 proven equivalent, 1 waived; the draw for the canceller added four rows, all killed, and M16 left the table because its line no longer exists | `make mutants` |
 | CI run on 8 cores | 30 minutes | 35.3 minutes (2,116 s, 14,513 s of processor time), 221 passed, 0 failed, beside two gate-level simulations for its first 20 minutes; 44.0 minutes beside them throughout; 24.9 minutes idle before cancellation; on 2 cores 79.5 minutes on the release RTL | `bash .ci/run` |
 | Synthesis at the slow corner, 2,035 ps | met | 39 ps estimated slack; 1,124,532 cells, 896,399 µm² and 303 macros | `make synth` |
-| Layout, unit by unit, both corners, with slew, capacitance and fanout limits | clean | 27 of 27 units passed every check and were proven equal to their RTL, the eleven units that cancellation changed or added on the release 1.1 RTL; `ipr_stream_ingest` and `ipr_detector` have changed since and are not laid out on the present RTL, and the port constraints of every unit are listed as open (`doc/known_issues.rst`) | `make pnr` |
+| Layout, unit by unit, both corners, with slew, capacitance and fanout limits | clean | 27 of 27 units passed every check and were proven equal to their RTL, the eleven units that cancellation changed or added on the release 1.1 RTL; `ipr_stream_ingest`, `ipr_band_extract` and `ipr_detector` have changed since and are not laid out on the present RTL, and the port constraints of every unit are listed as open (`doc/known_issues.rst`) | `make pnr` |
 | Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check (95 checks) and `top_main_path` (2 records equal to the model) pass on the netlist of release 1.1, and the same test fails on a copy with one planted fault | `make pnr-gls`, `make pnr-gls-fault` |
 
 ## Release 1.1
