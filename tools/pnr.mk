@@ -10,6 +10,7 @@ PNR_REF_CMD    ?= gatesyn ref
 PNR_GLS_TOP    ?= ipr_top
 PNR_GLS_TEST   ?= top_main_path
 PNR_RUN        ?= tools/pnr_run.sh $(PNR_DIR) $(PNR_UNITS)
+PNR_BUDGETS    ?= tools/pnr_budgets.sh $(PNR_DIR)/budgets
 PNR_GLS_CMD    ?= tools/pnr_gls.sh $(PNR_DIR)/gls $(PNR_GLS_TOP)
 PNR_GLS_RUN    ?= 0
 PNR_MEM_GB     ?= 9
@@ -19,7 +20,13 @@ PNR_GLS_FAULT_RUN ?= tools/pnr_gls_fault.sh $(PNR_DIR)/gls_fault $(PNR_GLS_TOP) 
 export PNR_CONFIG PNR_JOBS PNR_CORES PNR_EXE PNR_FLOW_MAKE PNR_SYNTH_RUN
 export PNR_REF_CMD PNR_GLS_CMD PNR_GLS_RUN PNR_GLS_TEST PNR_MEM_GB EQ_CMD
 
-.PHONY: pnr pnr-gls pnr-gls-fault
+.PHONY: pnr pnr-budgets pnr-gls pnr-gls-fault
+
+# the port budgets must add up between the units before any unit is laid out
+pnr: pnr-budgets
+
+pnr-budgets:
+	$(PNR_BUDGETS)
 
 pnr-gls:
 	$(PNR_GLS_CMD)

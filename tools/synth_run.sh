@@ -15,7 +15,7 @@ for unit in "$@"; do
   log=$unit_dir/$unit.log
   record=$unit_dir/$unit.run.json
   rm -f "$record"
-  $SYNTH_CMD --run-record "$record" tools/synth.tcl "$unit" "$unit_dir" > "$log" 2>&1
+  DESIGN_NAME=$unit $SYNTH_CMD --run-record "$record" tools/synth.tcl "$unit" "$unit_dir" > "$log" 2>&1
   rc=$?
 
   # constraints that did not run leave paths untimed, so they fail the unit
