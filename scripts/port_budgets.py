@@ -1,19 +1,20 @@
 #!/usr/bin/env python3
 """Check that the port budgets of the laid-out units add up at the top.
 
-usage: port_budgets.py TOP_JSON BUDGETS SDC [--list FILE]
+usage: port_budgets.py TOP_JSON BUDGETS SDC UNITS [--list FILE]
 
 TOP_JSON is the top elaborated with every unit as a black box and written
 as a JSON netlist, BUDGETS the table of port delays (syn/port_budgets.tsv)
-and SDC the synthesis constraints that hold the period and the setup
-uncertainty. For every net from an output of one unit, or from an input of
+SDC the synthesis constraints that hold the period and the setup
+uncertainty, and UNITS the list of units that are laid out. For every net from an output of one unit, or from an input of
 the top, to an input of another unit or to an output of the top, the output
 delay of the driving side and the input delay of the receiving side must
 add up to at least the period, plus the allowance of the table for each
 cell of the top's own logic on the way. Their minimum delays must add up to
 at most zero. Every feed-through of the table must leave its unit a positive
 share of the period. The script exits 1 on any miss and 2 when an input
-cannot be read.
+cannot be read. Rows of a unit that is laid out alone but placed inside
+another unit, and so faces no other unit, are not checked.
 """
 import fnmatch
 import json
@@ -67,7 +68,7 @@ def read_budgets(path):
 
 
 class Budgets:
-    def __init__(self, rows, units):
+    def __init__(self, rows, units, alone):
         self.rows = rows
         self.units = units
         self.glue = None
@@ -81,6 +82,8 @@ class Budgets:
                 self.glue = float(row[4])
                 continue
             names = [u for u in units if fnmatch.fnmatchcase(u, unit)]
+            if unit in alone:
+                continue
             if not names:
                 self.errors.append(f"row {number}: no unit {unit}")
             if direction == "through":
@@ -191,17 +194,19 @@ def main():
         at = args.index("--list")
         list_file = args[at + 1]
         del args[at:at + 2]
-    if len(args) != 3:
-        fail_input("usage: port_budgets.py TOP_JSON BUDGETS SDC [--list FILE]")
+    if len(args) != 4:
+        fail_input("usage: port_budgets.py TOP_JSON BUDGETS SDC UNITS [--list FILE]")
     try:
         netlist = json.load(open(args[0]))
         rows = read_budgets(args[1])
         period, uncertainty, clock = read_sdc(args[2])
+        listed = [line.split("#", 1)[0].strip() for line in open(args[3])]
     except (OSError, ValueError, IndexError) as error:
         fail_input(str(error))
 
     units, links = connections(netlist)
-    budgets = Budgets(rows, units)
+    alone = {name for name in listed if name and name not in units}
+    budgets = Budgets(rows, units, alone)
     errors = list(budgets.errors)
     lines = []
 
