@@ -2,7 +2,19 @@ read_db $::env(PNR_RESULTS)/6_final.odb
 foreach lib $::env(PNR_LIBS) {
   read_liberty $lib
 }
-read_sdc $::env(PNR_RESULTS)/6_final.sdc
+
+# The flow writes the driving cell with the name of the library it timed
+# with, which is the WC one. The name is dropped so that the same cell of
+# this corner's library drives the inputs.
+set channel [open $::env(PNR_RESULTS)/6_final.sdc]
+set constraints [read $channel]
+close $channel
+regsub -all -line {^(set_driving_cell.*) -library \S+} $constraints {\1} constraints
+set corner_sdc $::env(PNR_RESULTS)/6_final_$::env(CORNER).sdc
+set channel [open $corner_sdc w]
+puts -nonewline $channel $constraints
+close $channel
+read_sdc $corner_sdc
 set_propagated_clock [all_clocks]
 source $::env(PLATFORM_DIR)/setRC.tcl
 read_spef $::env(PNR_RESULTS)/6_final.spef
