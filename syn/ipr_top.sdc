@@ -9,7 +9,7 @@ set_clock_uncertainty 50 [get_clocks clk]
 # unit meets its own.
 set in_ports [all_inputs -no_clocks]
 set out_ports [all_outputs]
-set port_min_delays [dict create]
+set port_delays [dict create]
 set channel [open [file join [file dirname [info script]] port_budgets.tsv]]
 while {[gets $channel line] >= 0} {
   set words [regexp -all -inline {\S+} [lindex [split $line #] 0]]
@@ -26,7 +26,7 @@ while {[gets $channel line] >= 0} {
     set_output_delay -clock clk -max $maximum $ports
     set_output_delay -clock clk -min $minimum $ports
   }
-  dict set port_min_delays $direction $port $minimum
+  dict set port_delays $direction $port [list $maximum $minimum]
 }
 close $channel
 
