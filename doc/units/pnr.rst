@@ -72,33 +72,162 @@ slew, 2,775 capacitance and 345 fanout violations at WC.
 Constraints
 -----------
 
-Every unit names its clock port ``clk``, so the constraints of synthesis
-(``syn/ipr_top.sdc``) apply to each unit: the 2,035 ps clock with 50 ps of
-uncertainty, and 600 ps of maximum delay on every input and output, counted
-from the ideal clock edge. The layout reads them through
-``syn/ipr_layout.sdc``, which changes the 50 ps minimum port delays and the
-hold uncertainty.
+Every unit names its clock port ``clk``, so one set of constraints serves
+the top and every unit: ``syn/ipr_top.sdc`` in synthesis, which
+``syn/ipr_layout.sdc`` reads in layout. The clock has a period of 2,035 ps
+and 50 ps of setup uncertainty.
+
+Port budgets
+~~~~~~~~~~~~
+
+Each port of each unit takes its maximum and minimum delay from
+``syn/port_budgets.tsv``, found by the name of the design (``DESIGN_NAME``).
+A row names a unit or ``*``, a port or ``*``, the direction and the two
+delays in ps, and a later row replaces an earlier one. A ``through`` row
+names an input and an output that the unit joins without a register, and
+the ``glue`` row allows 40 ps for each cell of the top's own logic on a net
+between units (the idle terms of ``ipr_top`` and the spectrum store's read
+selection in ``ipr_corr_path``).
+
+For every net from an output of one unit to an input of another, the output
+delay of the driver and the input delay of each receiver add up to at least
+the period, plus the glue allowance. The driver then has 2,035 - 50 ps less
+its output delay from its registers to the port, and the receiver the same
+less its input delay from the port to its registers. Together they have at
+most 1,935 ps, which leaves the 50 ps of uncertainty of each side to the
+wire of the top. A feed-through is left the period less the uncertainty and
+its input and output delays, so a path through several units is held to
+one period. The minimum delays add up to zero at most: an input may change
+25 ps after the clock, and an output must hold its value until then.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 42
+
+   * - Ports
+     - Maximum (ps)
+     - Minimum (ps)
+     - Share of the unit
+   * - Outputs (default)
+     - 1,235
+     - -25
+     - 750 ps from a register to the port
+   * - Inputs (default)
+     - 800
+     - 25
+     - 1,185 ps from the port to a register
+   * - Ports of ``ipr_top``
+     - 600
+     - 50
+     - The block's own budget
+
+The table holds 204 rows besides the defaults (113 inputs, 91 outputs) and
+54 feed-throughs. They were set from the port delays of the units as
+synthesized under the former constraints, timed at WC on the netlists with
+the drive and load below, per port: from a register to each output, from
+each input to a register, and from each input to each output. For each net
+the earliest time at which the driver can deliver and the latest at which
+its receivers can take it were found along the chains of feed-throughs. A
+net keeps the default split where it fits with 50 ps to spare on either
+side, and otherwise its budget is set in the middle of that window. Where
+the estimate of synthesis then missed, budget was moved to the missing side
+from a neighbour with slack.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Worst port delay of the former netlists
+     - Delay (ps)
+     - Port
+   * - Register to output
+     - 843
+     - ``ipr_canceller`` ``rg_ready``
+   * - Input to register
+     - 1,344
+     - ``ipr_root_gen`` ``rt_rd_data``
+   * - Input to output
+     - 839
+     - ``ipr_combiner`` ``ix_log2n`` to ``acc_rd_addr``
+
+The path of the last row runs from the output registers of the inverse
+transform in ``ipr_correlator`` through ``slot_base + beat`` in
+``ipr_combiner`` to the read address of the running sums in
+``ipr_prof_buf``. It is the tightest chain between units. At the budgets of
+the table the correlator, the combiner and the profile buffer meet the
+estimate of synthesis with 4, 8 and 3 ps to spare, and the combiner's share
+of the chain is 450 ps.
+
+Drive and load
+~~~~~~~~~~~~~~
+
+Every input other than the clock is driven by ``BUFx2_ASAP7_75t_R``
+(pin ``Y``), the buffer that the layout places at the output port of the
+neighbouring unit. Every output is loaded with 10 fF: the input of that
+buffer at the neighbour (0.51 fF at WC) and 50 um of wire at the
+0.173 fF/um of the platform's signal wires. The slew and capacitance checks
+therefore cover the port nets at both corners.
+
+Checking the budgets
+~~~~~~~~~~~~~~~~~~~~
+
+``make pnr-budgets``, which ``make pnr`` runs before any unit, elaborates
+``ipr_top`` with every unit of ``syn/pnr/units.list`` as a black box, follows
+every net of the top from an output of a unit or an input of the block,
+through the top's own logic, to an input of a unit or an output of the
+block, and checks the table against it. An input of the block counts as an
+output whose delay leaves the block's input delay, and an output of the
+block likewise. The check fails on a net whose maximum delays fall short of
+the period and glue allowance, on minimum delays that add up above zero, on
+a feed-through left no time, on a row that names a port the unit lacks, on
+a cell of the top that is not combinational and on anything it cannot read.
+Rows of units that are laid out alone but placed inside another unit
+(``ipr_det_lane``, for one) face no other unit and are not checked. It lists
+every net and feed-through in ``build/pnr/budgets/connections.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Table
+     - ``make pnr-budgets``
+   * - Former constraints, 600 ps on every port, 50 ps minimum
+     - fails: 357 nets, 292 short of the period and 292 with minimum
+       delays above zero
+   * - ``syn/port_budgets.tsv``
+     - passes: 357 nets, 54 feed-throughs, no miss
+
+Layout
+~~~~~~
 
 Setup keeps 50 ps of uncertainty, and hold has 20 ps. After the clock tree
 is built the clock is propagated, so the skew that the 50 ps covered in
 synthesis is computed. The 20 ps cover the difference between the
 route estimate and extraction, and on-chip variation.
 
-The register across a port sits on a clock tree of its own, which the layout
-takes to be like the unit's own tree. The minimum delays therefore count
-from the clock's arrival at one register of the unit, the first that the
-timer lists, at each corner. Counted from the ideal edge, as before, every
-input path had to be delayed by the insertion delay of the unit's tree,
-which cost 23,000 hold buffers behind the inputs of ``ipr_stream_ingest``. A
+The top is taken to balance the clock trees of the units, so that the
+register across a port sees the clock when the unit's own registers do.
+Every port delay of the layout therefore counts from the clock's arrival at
+one register of the unit, the first that the timer lists, at each corner.
+Counted from the ideal edge, a unit's tree takes its insertion delay from
+the budget of every output and gives it to every input. The first layouts
+under the budgets were timed so and missed setup at WC by 575 ps at
+``fin_log2n`` of ``ipr_cp_window``, whose tree takes 746 ps, and by 217 ps at
+``pb_rd_data`` of ``ipr_prof_buf`` (374 ps). For the minimum delays, the
+ideal edge made hold repair delay every input path by the whole tree, which
+cost 23,000 hold buffers behind the inputs of ``ipr_stream_ingest``. A
 virtual clock with a fixed source latency was tried first. The tree is about
 1.8 times as slow at WC as at BC, so a latency measured at BC left 3,575
 input endpoints of ``ipr_stream_ingest`` short of hold at WC before repair,
 where the reference register leaves none. The reference register lies within
 the skew of the tree (up to 21 ps at BC and 27 ps at WC on
 ``ipr_stream_ingest``, and 29 ps and 46 ps on ``ipr_band_extract``), which
-is the most by which an input can reach a register earlier than the model
-counts. Synthesis times no hold and keeps the minimum delays of
-``syn/ipr_top.sdc``.
+is the most by which a port path can differ from the model.
+
+Synthesis keeps the ideal edge and estimates the tree of each unit itself
+(205 ps for ``ipr_cp_window`` and 243 ps for ``ipr_correlator``), so its
+estimate is the harder one on outputs and the easier one on inputs. It
+times no hold.
 
 Layout settings
 ---------------

@@ -3,10 +3,12 @@ Synthesis
 
 The design is synthesized for the 491.52 MHz clock (2,035 ps) at the slow
 corner of the ASAP7 PDK, with the RVT standard cells of the SS NLDM libraries
-and the constraints of ``syn/ipr_top.sdc``. Every input other than ``clk``
-has a maximum input delay of 600 ps, every output a maximum output delay of
-600 ps, the minimum delays are 50 ps, and the clock has 50 ps of
-uncertainty. ``IPR_MACROS`` is defined, so the RAM wrappers place the macros
+and the constraints of ``syn/ipr_top.sdc``. The clock has 50 ps of
+uncertainty. The ports of the design take their delays from
+``syn/port_budgets.tsv``: 600 ps on every input and output of ``ipr_top``,
+and on the units the budgets that add up between them (:doc:`pnr`,
+Constraints). Every input is driven by a ``BUFx2_ASAP7_75t_R`` and every
+output loaded with 10 fF. ``IPR_MACROS`` is defined, so the RAM wrappers place the macros
 of the memory organization (:doc:`../memory`) for each array over 4,096 bits
 and keep smaller arrays in registers.
 
