@@ -14,7 +14,9 @@ constraints of ``syn/ipr_layout.sdc`` (see `Constraints`_).
 Running
 -------
 
-``make pnr`` runs every unit of ``syn/pnr/units.list``, two at a time
+``make pnr`` first checks the port budgets (see `Checking the budgets`_)
+and lays out no unit if they do not add up. It then runs every unit of
+``syn/pnr/units.list``, two at a time
 (``PNR_JOBS``) on four cores each (``PNR_CORES``). Each unit leaves its
 synthesis, layout, timing and equivalence runs in ``build/pnr/<unit>/`` and
 one line in ``build/pnr/summary.txt``. ``PNR_UNITS`` names other units. With
@@ -332,6 +334,12 @@ module can be laid out at parameters of its own.
      - The product and estimate stages hold no reset. Without the stages the
        proof of the first layout had no answer after 35 minutes. With them
        the proof of the present layout passed.
+   * - ``ipr_spec_store``
+     - Global placement by wire length alone (``GPL_TIMING_DRIVEN = 0``)
+     - The first layout under the port budgets missed setup by 1,318 ps at
+       WC on the paths from the request registers to the banks, after
+       timing-driven placement had ended at -3.2 ns. The second, with this
+       setting, missed by 1,652 ps (see `Results`_).
    * - ``ipr_band_extract``
      - Equivalence from the end of a reset (``EQUIVALENCE_RESET``)
      - The filter rows and data stages hold no reset, so the routed netlist
@@ -1065,9 +1073,10 @@ Its first layout missed setup by 2,957 ps at WC and by 967 ps at BC, on the
 selection among the 64 bank outputs across a core of 699 um. The store now
 registers every request at its ports, again at each bank, and the read word
 at each group of four banks before the output, so no path crosses the core
-in one clock (:doc:`corr`). With these stages it passes on its second
-attempt, and the placer sets the macros in rows by sub-bank with the banks
-of a group side by side.
+in one clock (:doc:`corr`). With these stages its layout under the former
+port delays passed, with the macros in rows by sub-bank and the banks of a
+group side by side. Under the port budgets it misses setup (see
+`Results`_).
 
 ``ipr_cp_window`` places its 120 ring banks in a core of about 955 um. Its
 first layout missed setup by 343 ps at WC, from the output queue's read
@@ -1085,6 +1094,8 @@ pins over 320 ps at WC and one at BC, up to 364.8 ps at the input of a
 buffer. The second, with the slew repair on the extracted wires, leaves
 one, the output of the hold buffer ``hold59119`` (``HB1xp67_ASAP7_75t_R``),
 which drives the ``wd_in[4]`` pin of one ring macro with 323.4 ps at WC.
+Its layout under the port budgets passes every check, with no pin over a
+limit.
 
 ``ipr_detector`` routes clean with its six register files and 25 one-port
 macros and is proved equal to its RTL from any state. Both release attempts,
@@ -1092,8 +1103,9 @@ with 50 ps of hold uncertainty, missed hold at BC on the ``wd_in`` pins of
 the window-list macros of ``u_marks``, by up to 6.9 ps and then 3.9 ps,
 because the global-route estimate put the wire delay of those nets up to
 28 ps above the extracted value. With 20 ps of hold uncertainty and the
-repair after detailed routing it passes at the first attempt, with 13.0 ps
-of hold at BC and 4,422 hold buffers against 47,467.
+repair after detailed routing its layout under the former port delays
+passes at the first attempt, with 13.0 ps of hold at BC and 4,422 hold
+buffers against 47,467.
 
 In the flow the repair after global routing is the last hold repair, so a
 hold margin smaller than the gap between estimated and extracted wires left
