@@ -33,6 +33,18 @@ Targets and checks not met
        ``ipr_top`` and ``ipr_corr_path`` that joins the units is not. The
        whole top, at 974,028 cells and 273 macros, is far past what one run
        of the flow takes on the machines of the project.
+   * - Layout of ``ipr_spec_store`` under the port budgets (``make pnr``)
+     - Misses setup by 1,652 ps at WC and 370 ps at BC, from the write
+       request register to the address registers of the banks, after the
+       repair following placement inserted 67,382 buffers. Its layout under
+       the former port delays of 600 ps met every check. The cause was not
+       found (:doc:`units/pnr`, Results).
+   * - Port budgets and unequal clock trees
+     - The port delays of the layout count from one register of each unit,
+       so the budgets add up only where the top's clock tree balances the
+       trees of the units. Their insertion delays at WC range from 91 ps in
+       ``ipr_csr`` to 746 ps in ``ipr_cp_window``, at the launch of each
+       unit's worst path. The top's tree is not built.
    * - Mutant M13
      - Waived (``dv/mutants/waived.tsv``). The equivalence proof needs the
        timing, bound and state machine of admission unmatched, so each of
@@ -121,9 +133,9 @@ Weaknesses
        banks of the CP window were registered, which added 5 to 6 clocks at
        the other decimations, and not since. The limit is 1,152.
    * - Layout port delays
-     - The minimum port delays of the layout count from the clock's arrival
-       at one register of the unit, not the earliest, so they can be off by
-       the tree skew (up to 46 ps seen at WC).
+     - The port delays of the layout count from the clock's arrival at one
+       register of the unit, not the earliest, so they can be off by the
+       tree skew (up to 46 ps seen at WC).
    * - Duplicate roots in random descriptors
      - Random top-level tests can put one root into two root slots (first
        root 69 or 138 at L = 139 with four roots). It is legal input, and
