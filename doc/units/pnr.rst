@@ -445,34 +445,19 @@ parameters of the third filter of band extraction (``u_hb``).
 Results
 -------
 
-Every unit of the table was laid out again under the constraints and
-settings above, with 20 ps of hold uncertainty, the repairs after detailed
-routing, the final DEF with the pin via blockages and the slew, capacitance
-and fanout rule. Each was run alone, as
-``make pnr PNR_UNITS=<unit> PNR_JOBS=1 PNR_CORES=3``. The units were laid
-out on the release RTL, which is also that of :doc:`synth`, except
-``ipr_correlator``, ``ipr_fft`` and ``ipr_ram_line``, which were laid out on
-the RTL with the reset of the delay line fetch flag (:doc:`../memory`), and
-``ipr_detector``, which was laid out again with the three-bank peak store
-(:doc:`det`). The
-named port widths that came after change no netlist. The units that
-successive cancellation changed or added (``ipr_canceller``,
-``ipr_rg_share``, ``ipr_detector``, ``ipr_admission``, ``ipr_ctx_table``,
-``ipr_csr``, ``ipr_report_writer``, ``ipr_sc_extract``, ``ipr_combiner``,
-``ipr_correlator`` and ``ipr_spec_store``) were laid out again on the RTL of
-release 1.1, two at a time with ``PNR_JOBS=2 PNR_CORES=3``, and
-``ipr_cp_window`` once more. ``ipr_spec_store`` and ``ipr_cp_window`` were
-laid out with the second repair of the design rules after the hold repair
-on the routed wires (``syn/pnr/route_hold.tcl``), which came after their
-slew misses, and the other units before it. The proof of
-``ipr_correlator`` comes from a second run with ``PNR_KEEP_LAYOUT=1`` (see
-`Correlator`_). A unit took from 36 s to 12 minutes of wall time with its
-proof, and ``ipr_fft`` 17 minutes. Cells are the standard cells
-without fillers and taps, including the buffers of timing repair, and the
-area counts these cells and the macros. Hold buffers are those of every
-hold repair. The four timing columns give the worst slack in picoseconds,
-and the router faults are those left by the router and those found by the
-rule check of the final layout.
+Every unit of the list but ``ipr_stream_ingest`` and ``ipr_detector`` was
+laid out again under the port budgets and the drive and load of
+`Constraints`_, with the settings above, on the present RTL: release 1.1
+with the canceller's reference buffer split into one array a side and the
+two-port wrapper's model that holds every addressable word. The units ran
+two at a time, as ``make pnr PNR_UNITS="..." PNR_JOBS=2 PNR_CORES=3``, and
+took from 30 s to 15 minutes of wall time each with the proof
+(``ipr_band_extract`` 15 minutes, ``ipr_correlator`` 10, ``ipr_fft``
+12). Cells are the standard cells without fillers and taps, including
+the buffers of timing repair, and the area counts these cells and the
+macros. Hold buffers are those of every hold repair. The four timing columns
+give the worst slack in picoseconds, and the router faults are those left
+by the router and those found by the rule check of the final layout.
 
 .. list-table::
    :header-rows: 1
@@ -492,70 +477,377 @@ rule check of the final layout.
      - Equal
      - Result
    * - ``ipr_csr``
-     - 4,961
+     - 5,023
      - 0
-     - 677
+     - 681
+     - 29
      - 0
-     - 0
-     - 268.9
-     - 37.1
-     - 670.1
-     - 20.5
+     - 174.4
+     - 25.2
+     - 246.6
+     - 8.9
      - 0
      - yes
      - pass
    * - ``ipr_desc_fetch``
-     - 4,121
+     - 4,408
      - 2
-     - 1,103
+     - 1,126
+     - 440
      - 0
-     - 0
-     - 300.9
-     - 30.6
-     - 632.4
-     - 21.5
+     - 113.8
+     - 27.2
+     - 343.3
+     - 12.4
      - 0
      - yes
      - pass
    * - ``ipr_ctx_table``
-     - 25,913
+     - 26,129
      - 4
-     - 7,209
-     - 562
+     - 7,210
+     - 479
      - 0
-     - 598.8
-     - 19.6
-     - 971.6
-     - 11.8
+     - 60.6
+     - 29.3
+     - 397.4
+     - 12.8
      - 0
      - yes
      - pass
    * - ``ipr_slot_timer``
-     - 3,301
+     - 3,329
      - 0
-     - 470
-     - 4
+     - 471
+     - 20
      - 0
-     - 612.7
-     - 42.6
-     - 1109.1
-     - 7.9
+     - 189.1
+     - 38.5
+     - 371.6
+     - 8.0
      - 0
      - yes
      - pass
    * - ``ipr_admission``
-     - 16,372
+     - 16,170
      - 0
-     - 2,412
-     - 92
+     - 2,422
+     - 305
      - 0
-     - 210.5
-     - 31.2
-     - 547.1
-     - 7.4
+     - 36.7
+     - 17.7
+     - 86.0
+     - 6.6
      - 0
      - yes
      - pass
+   * - ``ipr_root_gen``
+     - 13,100
+     - 0
+     - 1,500
+     - 135
+     - 0
+     - 31.5
+     - 18.8
+     - 56.7
+     - 8.0
+     - 0
+     - yes
+     - pass
+   * - ``ipr_canceller``
+     - 65,678
+     - 27
+     - 16,551
+     - 1,852
+     - 0
+     - 149.3
+     - 21.0
+     - 366.8
+     - 4.6
+     - 0
+     - yes
+     - pass
+   * - ``ipr_rg_share``
+     - 140
+     - 0
+     - 16
+     - 0
+     - 0
+     - 23.8
+     - 29.5
+     - 72.4
+     - 4.0
+     - 0
+     - yes
+     - pass
+   * - ``ipr_report_writer``
+     - 29,524
+     - 2
+     - 7,138
+     - 419
+     - 0
+     - 153.7
+     - 26.9
+     - 325.2
+     - 9.5
+     - 0
+     - yes
+     - pass
+   * - ``ipr_fifo``
+     - 184
+     - 0
+     - 26
+     - 1
+     - 0
+     - 370.8
+     - 38.3
+     - 568.2
+     - 18.2
+     - 0
+     - yes
+     - pass
+   * - ``ipr_sc_extract``
+     - 6,812
+     - 0
+     - 1,014
+     - 397
+     - 0
+     - 274.9
+     - 19.5
+     - 325.9
+     - 7.6
+     - 0
+     - yes
+     - pass
+   * - ``ipr_combiner``
+     - 22,382
+     - 0
+     - 3,262
+     - 569
+     - 0
+     - 57.1
+     - 17.6
+     - 139.3
+     - 5.6
+     - 0
+     - yes
+     - pass
+   * - ``ipr_div_pipe``
+     - 806
+     - 0
+     - 122
+     - 23
+     - 0
+     - 232.9
+     - 4.4
+     - 653.2
+     - 3.7
+     - 0
+     - yes
+     - pass
+   * - ``ipr_div_iter``
+     - 369
+     - 0
+     - 51
+     - 4
+     - 0
+     - 568.1
+     - 19.0
+     - 665.3
+     - 8.2
+     - 0
+     - yes
+     - pass
+   * - ``ipr_band_extract``
+     - 236,357
+     - 0
+     - 34,298
+     - 855
+     - 0
+     - 165.1
+     - 20.5
+     - 298.8
+     - 8.3
+     - 0
+     - yes
+     - pass
+   * - ``ipr_bx_fir``
+     - 92,773
+     - 0
+     - 13,063
+     - 185
+     - 0
+     - 192.5
+     - 16.1
+     - 651.1
+     - 8.2
+     - 0
+     - yes
+     - pass
+   * - ``ipr_corr_cmul``
+     - 11,032
+     - 0
+     - 1,533
+     - 256
+     - 0
+     - 134.6
+     - 16.4
+     - 635.6
+     - 7.1
+     - 0
+     - yes
+     - pass
+   * - ``ipr_det_lane``
+     - 1,350
+     - 0
+     - 174
+     - 15
+     - 0
+     - 345.6
+     - 23.2
+     - 614.2
+     - 11.0
+     - 0
+     - yes
+     - pass
+   * - ``ipr_correlator``
+     - 201,428
+     - 12
+     - 45,641
+     - 2,769
+     - 0
+     - 178.0
+     - 19.7
+     - 333.0
+     - 7.5
+     - 0
+     - yes
+     - pass
+   * - ``ipr_prof_buf``
+     - 13,084
+     - 16
+     - 24,325
+     - 936
+     - 0
+     - 149.6
+     - 11.4
+     - 361.6
+     - 5.6
+     - 0
+     - yes
+     - pass
+   * - ``ipr_cp_window``
+     - 62,002
+     - 120
+     - 416,042
+     - 5,446
+     - 0
+     - 68.2
+     - 33.2
+     - 223.1
+     - 12.1
+     - 0
+     - yes
+     - pass
+   * - ``ipr_spec_store``
+     - 58,861
+     - 64
+     - 224,155
+     - 607
+     - 0
+     - -1652.4
+     - 26.5
+     - -369.9
+     - 7.9
+     - 0
+     - yes
+     - fail
+   * - ``ipr_fft``
+     - 211,598
+     - 21
+     - 59,404
+     - 3,164
+     - 0
+     - 111.2
+     - 23.3
+     - 228.4
+     - 11.0
+     - 0
+     - yes
+     - pass
+   * - ``ipr_ram_pair``
+     - 5,328
+     - 32
+     - 12,097
+     - 68
+     - 0
+     - 460.7
+     - 13.7
+     - 835.9
+     - 8.2
+     - 0
+     - yes
+     - pass
+   * - ``ipr_ram_line``
+     - 2,452
+     - 3
+     - 4,592
+     - 102
+     - 0
+     - 546.3
+     - 32.7
+     - 656.7
+     - 15.0
+     - 0
+     - yes
+     - pass
+
+A first run of every unit timed the maximum port delays from the ideal edge
+and could not time nine units at BC, because the constraints that the flow
+writes name the driving cell by its WC library. Sign-off now drops the
+library name at each corner (``syn/pnr/signoff_timing.tcl``), and the table
+is of the second run, under the constraints as they stand.
+
+``ipr_root_gen`` missed hold in the second run by 6.2 ps at WC and 15.1 ps
+at BC on its feed-through from ``req_root`` to ``rt_rd_addr``, which has
+80 ps of setup share and could not also hold its output 25 ps past the
+clock. The root address is now taken by ``ipr_ctx_table`` as changing
+at the clock (minimum delays of 0 ps on both ports), and both units were
+laid out once more. Their rows are of that run.
+
+``ipr_spec_store`` misses setup at both corners and is recorded as a miss.
+Its first layout under the budgets missed by 1,317.9 ps at WC and 295.5 ps
+at BC, with one pin over the slew limit at each corner, and the second, with
+placement by wire length (see the settings table), by 1,652.4 ps at WC and
+369.9 ps at BC, with no limit exceeded. Both worst paths run from the write
+request register ``cx_wr_stream_reg`` to the address registers of the
+banks. After placement the repair of slew and capacitance found 8,727 and
+6,851 violations and inserted 67,382 buffers, where the release layout had
+20,263 cells in all. The cause was not found in the time of the run. Both
+layouts route clean and are proved equal to the RTL.
+
+``ipr_stream_ingest`` and ``ipr_detector`` were not laid out again, because
+their RTL is being changed. Their rows below are of the layouts under the
+former port delays of 600 ps. Under the budgets both meet the estimate of
+synthesis, with 4 and 7 ps to spare (``make synth-units``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 9 6 9 8 6 7 7 7 7 8 5 6
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Hold buffers
+     - Router faults
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Slew, cap, fanout
+     - Equal
+     - Result
    * - ``ipr_stream_ingest``
      - 34,102
      - 0
@@ -566,240 +858,6 @@ rule check of the final layout.
      - 40.6
      - 734.6
      - 15.5
-     - 0
-     - yes
-     - pass
-   * - ``ipr_root_gen``
-     - 13,095
-     - 0
-     - 1,501
-     - 15
-     - 0
-     - 193.8
-     - 42.8
-     - 744.1
-     - 8.1
-     - 0
-     - yes
-     - pass
-   * - ``ipr_canceller``
-     - 64,761
-     - 27
-     - 16,496
-     - 1,565
-     - 0
-     - 169.0
-     - 25.0
-     - 798.1
-     - 6.9
-     - 0
-     - yes
-     - pass
-   * - ``ipr_rg_share``
-     - 138
-     - 0
-     - 16
-     - 0
-     - 0
-     - 506.9
-     - 59.4
-     - 651.7
-     - 21.4
-     - 0
-     - yes
-     - pass
-   * - ``ipr_report_writer``
-     - 29,336
-     - 2
-     - 7,131
-     - 430
-     - 0
-     - 358.2
-     - 19.6
-     - 891.5
-     - 9.5
-     - 0
-     - yes
-     - pass
-   * - ``ipr_fifo``
-     - 183
-     - 0
-     - 25
-     - 0
-     - 0
-     - 976.5
-     - 60.2
-     - 1183.1
-     - 22.0
-     - 0
-     - yes
-     - pass
-   * - ``ipr_sc_extract``
-     - 6,477
-     - 0
-     - 997
-     - 85
-     - 0
-     - 431.5
-     - 14.9
-     - 761.7
-     - 7.9
-     - 0
-     - yes
-     - pass
-   * - ``ipr_combiner``
-     - 22,098
-     - 0
-     - 3,223
-     - 348
-     - 0
-     - 143.7
-     - 18.9
-     - 469.7
-     - 7.5
-     - 0
-     - yes
-     - pass
-   * - ``ipr_div_pipe``
-     - 784
-     - 0
-     - 121
-     - 6
-     - 0
-     - 515.2
-     - 20.2
-     - 962.9
-     - 7.6
-     - 0
-     - yes
-     - pass
-   * - ``ipr_div_iter``
-     - 364
-     - 0
-     - 51
-     - 0
-     - 0
-     - 1028.5
-     - 45.5
-     - 1225.9
-     - 21.3
-     - 0
-     - yes
-     - pass
-   * - ``ipr_band_extract``
-     - 235,021
-     - 0
-     - 34,149
-     - 415
-     - 0
-     - 184.1
-     - 16.5
-     - 717.1
-     - 8.0
-     - 0
-     - yes
-     - pass
-   * - ``ipr_bx_fir``
-     - 92,446
-     - 0
-     - 13,027
-     - 43
-     - 0
-     - 201.4
-     - 17.1
-     - 1116.6
-     - 8.2
-     - 0
-     - yes
-     - pass
-   * - ``ipr_corr_cmul``
-     - 10,745
-     - 0
-     - 1,517
-     - 1
-     - 0
-     - 148.0
-     - 17.0
-     - 917.0
-     - 16.0
-     - 0
-     - yes
-     - pass
-   * - ``ipr_det_lane``
-     - 1,338
-     - 0
-     - 175
-     - 0
-     - 0
-     - 444.5
-     - 43.0
-     - 625.6
-     - 21.2
-     - 0
-     - yes
-     - pass
-   * - ``ipr_correlator``
-     - 198,812
-     - 12
-     - 45,480
-     - 1,967
-     - 0
-     - 202.0
-     - 23.6
-     - 997.2
-     - 7.5
-     - 0
-     - yes
-     - pass
-   * - ``ipr_prof_buf``
-     - 13,015
-     - 16
-     - 24,328
-     - 612
-     - 0
-     - 312.1
-     - 19.1
-     - 816.0
-     - 15.7
-     - 0
-     - yes
-     - pass
-   * - ``ipr_cp_window``
-     - 59,322
-     - 120
-     - 416,528
-     - 5,866
-     - 0
-     - 55.8
-     - 39.2
-     - 578.9
-     - 12.0
-     - 0
-     - yes
-     - pass
-   * - ``ipr_spec_store``
-     - 20,263
-     - 64
-     - 220,016
-     - 7,719
-     - 0
-     - 543.7
-     - 53.8
-     - 921.0
-     - 13.2
-     - 0
-     - yes
-     - pass
-   * - ``ipr_fft``
-     - 207,655
-     - 21
-     - 59,254
-     - 928
-     - 0
-     - 224.9
-     - 31.0
-     - 658.7
-     - 9.6
      - 0
      - yes
      - pass
@@ -816,51 +874,12 @@ rule check of the final layout.
      - 0
      - yes
      - pass
-   * - ``ipr_ram_pair``
-     - 5,397
-     - 32
-     - 12,102
-     - 39
-     - 0
-     - 362.5
-     - 21.6
-     - 851.9
-     - 13.5
-     - 0
-     - yes
-     - pass
-   * - ``ipr_ram_line``
-     - 2,886
-     - 3
-     - 4,634
-     - 560
-     - 0
-     - 1107.9
-     - 46.6
-     - 1241.2
-     - 12.7
-     - 0
-     - yes
-     - pass
-
-In the release layouts the minimum port delays took most of the hold
-buffers away from the inputs (23,000 to 8,941 in ``ipr_stream_ingest``),
-and the 20 ps of hold uncertainty now take most of the rest away from the
-paths between registers. ``ipr_stream_ingest`` needs one hold buffer against
-8,941 in the release layout, and 34,102 cells against 42,945.
-``ipr_band_extract`` needs 415 against 51,243, and 235,021 cells against
-285,914. ``ipr_cp_window``, ``ipr_detector`` and ``ipr_spec_store`` keep the
-most, about 4,400 to 5,000 each. The repair after detailed routing added
-between none and 70 hold buffers a unit (70 in ``ipr_cp_window``, 36 in
-``ipr_detector`` and ``ipr_band_extract``), and its slew repair changed
-three cells, all in ``ipr_cp_window``.
 
 The clock trees of the units reach their registers in the times below,
 from the sign-off timing of their layouts during the release work.
 ``ipr_admission`` was laid out again after the table was taken, the units
 that passed later are not in it, and the table was not taken again for the
-layouts above. The minimum port delays
-count from one of these registers.
+layouts above. The port delays count from one of these registers.
 
 .. list-table::
    :header-rows: 1
