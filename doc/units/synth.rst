@@ -49,18 +49,19 @@ judge the clock. Hold is not timed by synthesis.
 Results
 -------
 
-The top row is from ``make synth`` on the RTL of release 1.1. The rows of
+The top row is from ``make synth`` on the present RTL under the port
+budgets. The rows of
 the units that successive cancellation changed or added (``ipr_canceller``,
 ``ipr_detector``, ``ipr_admission``, ``ipr_ctx_table``, ``ipr_csr``,
 ``ipr_report_writer``, ``ipr_sc_extract``, ``ipr_combiner``,
 ``ipr_correlator`` and ``ipr_spec_store``) are from ``make synth-units`` on
 the same RTL, ``ipr_fft`` from the RTL with the delay line reset, and the
-other rows from the release RTL. The top meets the clock with 3 ps of
-estimated slack (1 ps before cancellation, 38 ps on release 1.0).
+other rows from the release RTL. The top meets the clock with 19 ps of
+estimated slack.
 
 The slack of a few picoseconds is expected, because synthesis trades every
 spare picosecond for area. The unbuffered figure is negative in several
-units, by up to 1,007 ps at the top (408 ps before cancellation, 744 ps on the release RTL) and 320 ps in
+units, by up to 997 ps at the top and 320 ps in
 ``ipr_band_extract``, on nets of high fan-out that layout buffers. Which of the two figures layout
 confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
 
@@ -75,11 +76,11 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - Macros
      - Unbuffered (ps)
    * - ``ipr_top``
-     - 3
-     - 1,105,585
-     - 883,803
+     - 19
+     - 1,108,146
+     - 884,079
      - 300
-     - -1007
+     - -997
    * - ``ipr_csr``
      - 152
      - 4,461

@@ -98,7 +98,7 @@ of the units have budgets that add up along every net between units
 | Mutants (deliberate test bugs) | 30 | 33 rows: 29 killed, 3 proven equivalent, 1 waived; the draw for the canceller added four rows, all killed, and M16 left the table because its line no longer exists | `make mutants` |
 | CI run on 8 cores | 30 minutes | 35.3 minutes (2,116 s, 14,513 s of processor time), 221 passed, 0 failed, beside two gate-level simulations for its first 20 minutes; 44.0 minutes beside them throughout; 24.9 minutes idle before cancellation; on 2 cores 79.5 minutes on the release RTL | `bash .ci/run` |
 | Synthesis at the slow corner, 2,035 ps | met | 19 ps estimated slack; 1,108,146 cells, 884,079 µm² and 300 macros | `make synth` |
-| Port budgets of the units: output and input delay of every net between units add up to the period | every net | 357 nets and 54 feed-throughs add up; 600 ps on every port, as before, fails 292 nets | `make pnr-budgets` |
+| Port budgets of the units: output and input delay of every net between units add up to the period | every net | 357 nets and 54 feed-throughs add up; 600 ps on every port fails 292 of them | `make pnr-budgets` |
 | Layout, unit by unit, both corners, with slew, capacitance and fanout limits, under the port budgets | clean | 24 of the 25 units laid out again pass every check and are proven equal to their RTL; `ipr_spec_store` misses setup by 1,652 ps at WC; `ipr_stream_ingest` and `ipr_detector` were not laid out again and passed under the former 600 ps port delays | `make pnr` |
 | Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check (95 checks) and `top_main_path` (2 records equal to the model) pass on the netlist of release 1.1, and the same test fails on a copy with one planted fault | `make pnr-gls`, `make pnr-gls-fault` |
 
