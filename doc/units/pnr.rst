@@ -123,17 +123,21 @@ one period. The minimum delays add up to zero at most: an input may change
      - 50
      - The block's own budget
 
-The table holds 204 rows besides the defaults (113 inputs, 91 outputs) and
-54 feed-throughs. They were set from the port delays of the units as
-synthesized under the former constraints, timed at WC on the netlists with
-the drive and load below, per port: from a register to each output, from
-each input to a register, and from each input to each output. For each net
+The table holds 206 rows besides the defaults (114 inputs, 92 outputs),
+8 of them for units laid out alone that sit inside another unit, and 54
+feed-throughs. The rows of the units at the top were set from the port
+delays of the units as synthesized under the former constraints, timed at
+WC on the netlists with the drive and load below, per port: from a register
+to each output, from each input to a register, and from each input to each
+output. For each net
 the earliest time at which the driver can deliver and the latest at which
 its receivers can take it were found along the chains of feed-throughs. A
 net keeps the default split where it fits with 50 ps to spare on either
 side, and otherwise its budget is set in the middle of that window. Where
 the estimate of synthesis then missed, budget was moved to the missing side
-from a neighbour with slack.
+from a neighbour with slack. The rows of ``ipr_det_lane`` and
+``ipr_ram_pair``, which are laid out alone as well, keep 600 ps on the ports
+of their feed-throughs and read paths, which face their parent's logic.
 
 .. list-table::
    :header-rows: 1
