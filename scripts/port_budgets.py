@@ -3,18 +3,10 @@
 
 usage: port_budgets.py TOP_JSON BUDGETS SDC UNITS [--list FILE]
 
-TOP_JSON is the top elaborated with every unit as a black box and written
-as a JSON netlist, BUDGETS the table of port delays (syn/port_budgets.tsv)
-SDC the synthesis constraints that hold the period and the setup
-uncertainty, and UNITS the list of units that are laid out. For every net from an output of one unit, or from an input of
-the top, to an input of another unit or to an output of the top, the output
-delay of the driving side and the input delay of the receiving side must
-add up to at least the period, plus the allowance of the table for each
-cell of the top's own logic on the way. Their minimum delays must add up to
-at most zero. Every feed-through of the table must leave its unit a positive
-share of the period. The script exits 1 on any miss and 2 when an input
-cannot be read. Rows of a unit that is laid out alone but placed inside
-another unit, and so faces no other unit, are not checked.
+TOP_JSON is the top written as a JSON netlist with every unit a black box,
+BUDGETS the table of port delays, SDC the constraints that hold the clock,
+and UNITS the list of units that are laid out. Exits 1 on any miss and 2
+when an input cannot be read.
 """
 import fnmatch
 import json
