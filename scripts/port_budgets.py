@@ -1,11 +1,11 @@
 #!/usr/bin/env python3
 """Check that the port budgets of the laid-out units add up at the top.
 
-usage: port_budgets.py TOP_JSON BUDGETS SDC UNITS [--list FILE]
+usage: port_budgets.py TOP_JSON BUDGETS SDC UNITS... [--list FILE]
 
 TOP_JSON is the top written as a JSON netlist with every unit a black box,
 BUDGETS the table of port delays, SDC the constraints that hold the clock,
-and UNITS the list of units that are laid out. Exits 1 on any miss and 2
+and UNITS the lists of units that are laid out or synthesized alone. Exits 1 on any miss and 2
 when an input cannot be read.
 """
 import fnmatch
@@ -186,13 +186,13 @@ def main():
         at = args.index("--list")
         list_file = args[at + 1]
         del args[at:at + 2]
-    if len(args) != 4:
-        fail_input("usage: port_budgets.py TOP_JSON BUDGETS SDC UNITS [--list FILE]")
+    if len(args) < 4:
+        fail_input("usage: port_budgets.py TOP_JSON BUDGETS SDC UNITS... [--list FILE]")
     try:
         netlist = json.load(open(args[0]))
         rows = read_budgets(args[1])
         period, uncertainty, clock = read_sdc(args[2])
-        listed = [line.split("#", 1)[0].strip() for line in open(args[3])]
+        listed = [line.split("#", 1)[0].strip() for name in args[3:] for line in open(name)]
     except (OSError, ValueError, IndexError) as error:
         fail_input(str(error))
 
