@@ -13,5 +13,5 @@ done
 ${PNR_YOSYS:-yosys} -q -l "$out_dir/links.log" -p "read_slang -f rtl/ipr.f --top ipr_top ${blackboxes[*]}; hierarchy -top ipr_top; proc; flatten; opt_clean; write_json $out_dir/links.json" \
   > /dev/null 2>&1 || { echo "port budgets: elaboration of the top failed, see $out_dir/links.log"; exit 2; }
 
-python3 scripts/port_budgets.py "$out_dir/links.json" syn/port_budgets.tsv syn/ipr_top.sdc syn/pnr/units.list \
+python3 scripts/port_budgets.py "$out_dir/links.json" syn/port_budgets.tsv syn/ipr_top.sdc syn/pnr/units.list syn/units.list \
   --list "$out_dir/connections.txt"
