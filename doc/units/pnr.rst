@@ -123,9 +123,9 @@ one period. The minimum delays add up to zero at most: an input may change
      - 50
      - The block's own budget
 
-The table holds 206 rows besides the defaults (114 inputs, 92 outputs),
-8 of them for units laid out alone that sit inside another unit, and 54
-feed-throughs. The rows of the units at the top were set from the port
+Besides the defaults, the table holds 198 rows for the units at the top
+(109 inputs, 89 outputs), 33 for modules that are laid out or synthesized
+alone but are not units of the top, and 54 feed-throughs. The rows of the units at the top were set from the port
 delays of the units as synthesized under the former constraints, timed at
 WC on the netlists with the drive and load below, per port: from a register
 to each output, from each input to a register, and from each input to each
@@ -138,6 +138,10 @@ the estimate of synthesis then missed, budget was moved to the missing side
 from a neighbour with slack. The rows of ``ipr_det_lane`` and
 ``ipr_ram_pair``, which are laid out alone as well, keep 600 ps on the ports
 of their feed-throughs and read paths, which face their parent's logic.
+``ipr_corr_path`` and ``ipr_fft_core``, synthesized alone by
+``make synth-units``, take the budgets of the units at their ports, with
+100 ps more on the outputs of ``ipr_corr_path``, whose tree synthesis
+estimates longer than those of its units.
 
 .. list-table::
    :header-rows: 1
@@ -187,8 +191,9 @@ block likewise. The check fails on a net whose maximum delays fall short of
 the period and glue allowance, on minimum delays that add up above zero, on
 a feed-through left no time, on a row that names a port the unit lacks, on
 a cell of the top that is not combinational and on anything it cannot read.
-Rows of units that are laid out alone but placed inside another unit
-(``ipr_det_lane``, for one) face no other unit and are not checked. It lists
+Rows of modules that are laid out or synthesized alone but are not units
+of the top (``ipr_det_lane`` and ``ipr_corr_path``, for two) are not
+checked. It lists
 every net and feed-through in ``build/pnr/budgets/connections.txt``.
 
 .. list-table::

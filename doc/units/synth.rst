@@ -49,20 +49,14 @@ judge the clock. Hold is not timed by synthesis.
 Results
 -------
 
-The top row is from ``make synth`` on the present RTL under the port
-budgets. The rows of
-the units that successive cancellation changed or added (``ipr_canceller``,
-``ipr_detector``, ``ipr_admission``, ``ipr_ctx_table``, ``ipr_csr``,
-``ipr_report_writer``, ``ipr_sc_extract``, ``ipr_combiner``,
-``ipr_correlator`` and ``ipr_spec_store``) are from ``make synth-units`` on
-the same RTL, ``ipr_fft`` from the RTL with the delay line reset, and the
-other rows from the release RTL. The top meets the clock with 19 ps of
-estimated slack.
+The top row is from ``make synth`` and the unit rows from
+``make synth-units``, both on the present RTL under the port budgets. The
+top meets the clock with 19 ps of estimated slack.
 
 The slack of a few picoseconds is expected, because synthesis trades every
 spare picosecond for area. The unbuffered figure is negative in several
-units, by up to 997 ps at the top and 320 ps in
-``ipr_band_extract``, on nets of high fan-out that layout buffers. Which of the two figures layout
+units, by up to 997 ps at the top and 536 ps in ``ipr_corr_path``, on
+nets of high fan-out that layout buffers. Which of the two figures layout
 confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
 
 .. list-table::
@@ -82,101 +76,101 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 300
      - -997
    * - ``ipr_csr``
-     - 152
-     - 4,461
-     - 623
+     - 23
+     - 4,463
+     - 622
      - 0
-     - 16
+     - -111
    * - ``ipr_desc_fetch``
-     - 88
-     - 3,452
-     - 1,027
-     - 2
-     - -23
-   * - ``ipr_admission``
-     - 31
-     - 15,041
-     - 2,264
-     - 0
-     - 18
-   * - ``ipr_ctx_table``
-     - 144
-     - 22,857
-     - 6,806
-     - 4
-     - 15
-   * - ``ipr_slot_timer``
-     - 551
-     - 3,060
-     - 439
-     - 0
-     - 557
-   * - ``ipr_stream_ingest``
-     - 365
-     - 32,354
-     - 4,750
-     - 0
-     - 373
-   * - ``ipr_band_extract``
-     - 5
-     - 220,049
-     - 32,717
-     - 0
-     - -320
-   * - ``ipr_cp_window``
-     - 72
-     - 37,738
-     - 407,882
-     - 120
-     - 83
-   * - ``ipr_fft``
-     - 1
-     - 194,000
-     - 57,009
-     - 21
-     - -258
-   * - ``ipr_fft_core``
-     - 15
-     - 195,553
-     - 57,206
-     - 21
-     - -295
-   * - ``ipr_root_gen``
-     - 24
-     - 12,583
-     - 1,434
-     - 0
-     - -120
-   * - ``ipr_canceller``
      - 11
-     - 57,683
-     - 15,645
-     - 27
-     - -93
-   * - ``ipr_report_writer``
-     - 45
-     - 27,030
-     - 6,776
+     - 3,342
+     - 1,019
      - 2
-     - -76
+     - -75
+   * - ``ipr_admission``
+     - 1
+     - 14,602
+     - 2,263
+     - 0
+     - -148
+   * - ``ipr_ctx_table``
+     - 8
+     - 22,926
+     - 6,815
+     - 4
+     - -116
+   * - ``ipr_slot_timer``
+     - 49
+     - 3,104
+     - 440
+     - 0
+     - -23
+   * - ``ipr_stream_ingest``
+     - 4
+     - 32,431
+     - 4,754
+     - 0
+     - 20
+   * - ``ipr_band_extract``
+     - 15
+     - 221,533
+     - 32,887
+     - 0
+     - -182
+   * - ``ipr_cp_window``
+     - 28
+     - 37,759
+     - 407,884
+     - 120
+     - -176
+   * - ``ipr_fft``
+     - 6
+     - 194,009
+     - 57,004
+     - 21
+     - -193
+   * - ``ipr_fft_core``
+     - 2
+     - 193,227
+     - 56,968
+     - 21
+     - -200
+   * - ``ipr_root_gen``
+     - 0
+     - 12,520
+     - 1,429
+     - 0
+     - -92
+   * - ``ipr_canceller``
+     - 22
+     - 57,997
+     - 15,661
+     - 27
+     - -127
+   * - ``ipr_report_writer``
+     - 1
+     - 27,543
+     - 6,791
+     - 2
+     - 52
    * - ``ipr_fifo``
-     - 882
+     - 223
      - 156
      - 22
      - 0
-     - 982
+     - 290
    * - ``ipr_corr_path``
-     - 60
-     - 226,478
-     - 286,666
+     - 13
+     - 227,385
+     - 287,033
      - 92
-     - -300
+     - -536
    * - ``ipr_sc_extract``
-     - 3
-     - 5,651
-     - 911
+     - 2
+     - 5,665
+     - 912
      - 0
-     - 7
+     - -13
    * - ``ipr_spec_store``
      - 249
      - 8,090
@@ -184,41 +178,41 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 64
      - 95
    * - ``ipr_correlator``
-     - 5
-     - 184,231
-     - 43,579
+     - 4
+     - 187,885
+     - 43,867
      - 12
-     - -196
+     - -228
    * - ``ipr_combiner``
-     - 13
-     - 20,362
-     - 3,020
+     - 8
+     - 20,532
+     - 3,041
      - 0
-     - -147
+     - -111
    * - ``ipr_prof_buf``
-     - 270
-     - 10,196
-     - 23,486
-     - 16
-     - -3
-   * - ``ipr_detector``
      - 3
-     - 251,079
-     - 59,779
+     - 9,805
+     - 23,478
+     - 16
+     - -294
+   * - ``ipr_detector``
+     - 7
+     - 250,555
+     - 59,782
      - 32
-     - -194
+     - -246
    * - ``ipr_div_pipe``
-     - 376
+     - 146
      - 710
      - 111
      - 0
-     - 326
+     - 105
    * - ``ipr_div_iter``
-     - 809
-     - 268
-     - 41
+     - 178
+     - 269
+     - 42
      - 0
-     - 917
+     - 281
 
 The top contains 200,436 registers and 273 macros. On the release RTL it
 held 200,031 registers and 272 macros, which took 712,875 um2 of its area by
