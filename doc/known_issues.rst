@@ -33,22 +33,28 @@ Targets and checks not met
        ``ipr_top`` and ``ipr_corr_path`` that joins the units is not. The
        whole top, at 974,028 cells and 273 macros, is far past what one run
        of the flow takes on the machines of the project.
-   * - Port budgets of the units
-     - Every unit is laid out with 600 ps of external delay on each input
-       and output, so a path between two units is allowed 1,385 ps in each,
-       2,770 ps in all, against 1,985 ps at the top. The budgets do not add
-       up along such paths (for example ``ix_first`` to ``acc_rd_addr`` in
-       ``ipr_combiner``, between the correlator and the profile buffer).
-   * - Drive and load of the ports
-     - No driving cell, input transition or output load is set in the
-       constraints of synthesis or layout, so the ports are timed with an
-       ideal edge and no load, and the slew and capacitance checks do not
-       cover the port nets.
+   * - Layout of ``ipr_spec_store`` under the port budgets (``make pnr``)
+     - Misses setup after two attempts. The first, with the default
+       placement, missed by 1,318 ps at WC and 296 ps at BC, the second,
+       with placement by wire length (the present setting), by 1,652 ps at
+       WC and 370 ps at BC, in both from the write
+       request register to the address registers of the banks, after the
+       repair following placement inserted 67,382 buffers. Its layout under
+       the former port delays of 600 ps met every check. The cause was not
+       found (:doc:`units/pnr`, Results).
+   * - Port budgets and unequal clock trees
+     - The port delays of the layout count from one register of each unit,
+       so the budgets add up only where the top's clock tree balances the
+       trees of the units. Their insertion delays at WC range from 91 ps in
+       ``ipr_csr`` to 746 ps in ``ipr_cp_window``, at the launch of each
+       unit's worst path. The top's tree is not built.
    * - Layout of the changed units (``make pnr``)
      - ``ipr_stream_ingest``, ``ipr_band_extract`` and ``ipr_detector``
        changed after their last layout (realignment of the first slot and of
        a late slip, the slip unit's check round, the edge tolerance and the
-       back maps) and are not laid out on the present RTL.
+       back maps) and are not laid out on the present RTL under the port
+       budgets. ``ipr_band_extract`` was laid out under the budgets on the
+       RTL before the change of the slip unit's check round.
    * - Mutant M13
      - Waived (``dv/mutants/waived.tsv``). The equivalence proof needs the
        timing, bound and state machine of admission unmatched, so each of
@@ -64,13 +70,14 @@ Weaknesses
 
    * - Item
      - Reason
-   * - CI time of release 1.1
+   * - CI time
      - The requirements aim CI at half an hour. The run of release 1.1 took
        2,638 s (44.0 minutes) on 8 cores beside two gate-level simulations,
        and 2,116 s (35.3 minutes) with them for its first 20 minutes only,
-       against 1,494 s on an idle machine before cancellation. Its coverage
-       step runs 171 tests, 32 more than before, and
-       ``top_sic_data_independence`` alone takes about 400 s there.
+       against 1,494 s on an idle machine before cancellation. The present
+       suite took 2,966 s (49.4 minutes) beside one or two unit layouts. Its
+       coverage step runs 184 tests, and ``top_sic_data_independence``
+       alone takes about 400 s there.
    * - Simulator runs in CI
      - CI takes the verdict of every simulation test from the Verilator
        coverage build. The simulator runs them under ``make test`` and
@@ -137,9 +144,9 @@ Weaknesses
        banks of the CP window were registered, which added 5 to 6 clocks at
        the other decimations, and not since. The limit is 1,152.
    * - Layout port delays
-     - The minimum port delays of the layout count from the clock's arrival
-       at one register of the unit, not the earliest, so they can be off by
-       the tree skew (up to 46 ps seen at WC).
+     - The port delays of the layout count from the clock's arrival at one
+       register of the unit, not the earliest, so they can be off by the
+       tree skew (up to 46 ps seen at WC).
    * - Duplicate roots in random descriptors
      - Random top-level tests can put one root into two root slots (first
        root 69 or 138 at L = 139 with four roots). It is legal input, and

@@ -14,7 +14,9 @@ constraints of ``syn/ipr_layout.sdc`` (see `Constraints`_).
 Running
 -------
 
-``make pnr`` runs every unit of ``syn/pnr/units.list``, two at a time
+``make pnr`` first checks the port budgets (see `Checking the budgets`_)
+and lays out no unit if they do not add up. It then runs every unit of
+``syn/pnr/units.list``, two at a time
 (``PNR_JOBS``) on four cores each (``PNR_CORES``). Each unit leaves its
 synthesis, layout, timing and equivalence runs in ``build/pnr/<unit>/`` and
 one line in ``build/pnr/summary.txt``. ``PNR_UNITS`` names other units. With
@@ -72,33 +74,171 @@ slew, 2,775 capacitance and 345 fanout violations at WC.
 Constraints
 -----------
 
-Every unit names its clock port ``clk``, so the constraints of synthesis
-(``syn/ipr_top.sdc``) apply to each unit: the 2,035 ps clock with 50 ps of
-uncertainty, and 600 ps of maximum delay on every input and output, counted
-from the ideal clock edge. The layout reads them through
-``syn/ipr_layout.sdc``, which changes the 50 ps minimum port delays and the
-hold uncertainty.
+Every unit names its clock port ``clk``, so one set of constraints serves
+the top and every unit: ``syn/ipr_top.sdc`` in synthesis, which
+``syn/ipr_layout.sdc`` reads in layout. The clock has a period of 2,035 ps
+and 50 ps of setup uncertainty.
+
+Port budgets
+~~~~~~~~~~~~
+
+Each port of each unit takes its maximum and minimum delay from
+``syn/port_budgets.tsv``, found by the name of the design (``DESIGN_NAME``).
+A row names a unit or ``*``, a port or ``*``, the direction and the two
+delays in ps, and a later row replaces an earlier one. A ``through`` row
+names an input and an output that the unit joins without a register, and
+the ``glue`` row allows 40 ps for each cell of the top's own logic on a net
+between units (the idle terms of ``ipr_top`` and the spectrum store's read
+selection in ``ipr_corr_path``).
+
+For every net from an output of one unit to an input of another, the output
+delay of the driver and the input delay of each receiver add up to at least
+the period, plus the glue allowance. The driver then has 2,035 - 50 ps less
+its output delay from its registers to the port, and the receiver the same
+less its input delay from the port to its registers. Together they have at
+most 1,935 ps, which leaves the 50 ps of uncertainty of each side to the
+wire of the top. A feed-through is left the period less the uncertainty and
+its input and output delays, so a path through several units is held to
+one period. The minimum delays add up to zero at most: an input may change
+25 ps after the clock, and an output must hold its value until then.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 42
+
+   * - Ports
+     - Maximum (ps)
+     - Minimum (ps)
+     - Share of the unit
+   * - Outputs (default)
+     - 1,235
+     - -25
+     - 750 ps from a register to the port
+   * - Inputs (default)
+     - 800
+     - 25
+     - 1,185 ps from the port to a register
+   * - Ports of ``ipr_top``
+     - 600
+     - 50
+     - The block's own budget
+
+Besides the defaults, the table holds 198 rows for the units at the top
+(109 inputs, 89 outputs), 33 for modules that are laid out or synthesized
+alone but are not units of the top, and 54 feed-throughs. The rows of the units at the top were set from the port
+delays of the units as synthesized under the former constraints, timed at
+WC on the netlists with the drive and load below, per port: from a register
+to each output, from each input to a register, and from each input to each
+output. For each net
+the earliest time at which the driver can deliver and the latest at which
+its receivers can take it were found along the chains of feed-throughs. A
+net keeps the default split where it fits with 50 ps to spare on either
+side, and otherwise its budget is set in the middle of that window. Where
+the estimate of synthesis then missed, budget was moved to the missing side
+from a neighbour with slack. The rows of ``ipr_det_lane`` and
+``ipr_ram_pair``, which are laid out alone as well, keep 600 ps on the ports
+of their feed-throughs and read paths, which face their parent's logic.
+``ipr_corr_path`` and ``ipr_fft_core``, synthesized alone by
+``make synth-units``, take the budgets of the units at their ports, with
+100 ps more on the outputs of ``ipr_corr_path``, whose tree synthesis
+estimates longer than those of its units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Worst port delay of the former netlists
+     - Delay (ps)
+     - Port
+   * - Register to output
+     - 843
+     - ``ipr_canceller`` ``rg_ready``
+   * - Input to register
+     - 1,344
+     - ``ipr_root_gen`` ``rt_rd_data``
+   * - Input to output
+     - 839
+     - ``ipr_combiner`` ``ix_log2n`` to ``acc_rd_addr``
+
+The path of the last row runs from the output registers of the inverse
+transform in ``ipr_correlator`` through ``slot_base + beat`` in
+``ipr_combiner`` to the read address of the running sums in
+``ipr_prof_buf``. It is the tightest chain between units. At the budgets of
+the table the correlator, the combiner and the profile buffer meet the
+estimate of synthesis with 4, 8 and 3 ps to spare, and the combiner's share
+of the chain is 450 ps.
+
+Drive and load
+~~~~~~~~~~~~~~
+
+Every input other than the clock is driven by ``BUFx2_ASAP7_75t_R``
+(pin ``Y``), the buffer that the layout places at the output port of the
+neighbouring unit. Every output is loaded with 10 fF: the input of that
+buffer at the neighbour (0.51 fF at WC) and 50 um of wire at the
+0.173 fF/um of the platform's signal wires. The slew and capacitance checks
+therefore cover the port nets at both corners.
+
+Checking the budgets
+~~~~~~~~~~~~~~~~~~~~
+
+``make pnr-budgets``, which ``make pnr`` runs before any unit, elaborates
+``ipr_top`` with every unit of ``syn/pnr/units.list`` as a black box, follows
+every net of the top from an output of a unit or an input of the block,
+through the top's own logic, to an input of a unit or an output of the
+block, and checks the table against it. An input of the block counts as an
+output whose delay leaves the block's input delay, and an output of the
+block likewise. The check fails on a net whose maximum delays fall short of
+the period and glue allowance, on minimum delays that add up above zero, on
+a feed-through left no time, on a row that names a port the unit lacks, on
+a cell of the top that is not combinational and on anything it cannot read.
+Rows of modules that are laid out or synthesized alone but are not units
+of the top (``ipr_det_lane`` and ``ipr_corr_path``, for two) are not
+checked. It lists
+every net and feed-through in ``build/pnr/budgets/connections.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Table
+     - ``make pnr-budgets``
+   * - Former constraints, 600 ps on every port, 50 ps minimum
+     - fails: 357 nets, 292 short of the period and 292 with minimum
+       delays above zero
+   * - ``syn/port_budgets.tsv``
+     - passes: 357 nets, 54 feed-throughs, no miss
+
+Layout
+~~~~~~
 
 Setup keeps 50 ps of uncertainty, and hold has 20 ps. After the clock tree
 is built the clock is propagated, so the skew that the 50 ps covered in
 synthesis is computed. The 20 ps cover the difference between the
 route estimate and extraction, and on-chip variation.
 
-The register across a port sits on a clock tree of its own, which the layout
-takes to be like the unit's own tree. The minimum delays therefore count
-from the clock's arrival at one register of the unit, the first that the
-timer lists, at each corner. Counted from the ideal edge, as before, every
-input path had to be delayed by the insertion delay of the unit's tree,
-which cost 23,000 hold buffers behind the inputs of ``ipr_stream_ingest``. A
+The top is taken to balance the clock trees of the units, so that the
+register across a port sees the clock when the unit's own registers do.
+Every port delay of the layout therefore counts from the clock's arrival at
+one register of the unit, the first that the timer lists, at each corner.
+Counted from the ideal edge, a unit's tree takes its insertion delay from
+the budget of every output and gives it to every input. The first layouts
+under the budgets were timed so and missed setup at WC by 575 ps at
+``fin_log2n`` of ``ipr_cp_window``, whose tree takes 746 ps, and by 217 ps at
+``pb_rd_data`` of ``ipr_prof_buf`` (374 ps). For the minimum delays, the
+ideal edge made hold repair delay every input path by the whole tree, which
+cost 23,000 hold buffers behind the inputs of ``ipr_stream_ingest``. A
 virtual clock with a fixed source latency was tried first. The tree is about
 1.8 times as slow at WC as at BC, so a latency measured at BC left 3,575
 input endpoints of ``ipr_stream_ingest`` short of hold at WC before repair,
 where the reference register leaves none. The reference register lies within
 the skew of the tree (up to 21 ps at BC and 27 ps at WC on
 ``ipr_stream_ingest``, and 29 ps and 46 ps on ``ipr_band_extract``), which
-is the most by which an input can reach a register earlier than the model
-counts. Synthesis times no hold and keeps the minimum delays of
-``syn/ipr_top.sdc``.
+is the most by which a port path can differ from the model.
+
+Synthesis keeps the ideal edge and estimates the tree of each unit itself
+(205 ps for ``ipr_cp_window`` and 243 ps for ``ipr_correlator``), so its
+estimate is the harder one on outputs and the easier one on inputs. It
+times no hold.
 
 Layout settings
 ---------------
@@ -203,6 +343,12 @@ module can be laid out at parameters of its own.
      - The product and estimate stages hold no reset. Without the stages the
        proof of the first layout had no answer after 35 minutes. With them
        the proof of the present layout passed.
+   * - ``ipr_spec_store``
+     - Global placement by wire length alone (``GPL_TIMING_DRIVEN = 0``)
+     - The first layout under the port budgets missed setup by 1,318 ps at
+       WC on the paths from the request registers to the banks, after
+       timing-driven placement had ended at -3.2 ns. The second, with this
+       setting, missed by 1,652 ps (see `Results`_).
    * - ``ipr_band_extract``
      - Equivalence from the end of a reset (``EQUIVALENCE_RESET``)
      - The filter rows and data stages hold no reset, so the routed netlist
@@ -308,34 +454,19 @@ parameters of the third filter of band extraction (``u_hb``).
 Results
 -------
 
-Every unit of the table was laid out again under the constraints and
-settings above, with 20 ps of hold uncertainty, the repairs after detailed
-routing, the final DEF with the pin via blockages and the slew, capacitance
-and fanout rule. Each was run alone, as
-``make pnr PNR_UNITS=<unit> PNR_JOBS=1 PNR_CORES=3``. The units were laid
-out on the release RTL, which is also that of :doc:`synth`, except
-``ipr_correlator``, ``ipr_fft`` and ``ipr_ram_line``, which were laid out on
-the RTL with the reset of the delay line fetch flag (:doc:`../memory`), and
-``ipr_detector``, which was laid out again with the three-bank peak store
-(:doc:`det`). The
-named port widths that came after change no netlist. The units that
-successive cancellation changed or added (``ipr_canceller``,
-``ipr_rg_share``, ``ipr_detector``, ``ipr_admission``, ``ipr_ctx_table``,
-``ipr_csr``, ``ipr_report_writer``, ``ipr_sc_extract``, ``ipr_combiner``,
-``ipr_correlator`` and ``ipr_spec_store``) were laid out again on the RTL of
-release 1.1, two at a time with ``PNR_JOBS=2 PNR_CORES=3``, and
-``ipr_cp_window`` once more. ``ipr_spec_store`` and ``ipr_cp_window`` were
-laid out with the second repair of the design rules after the hold repair
-on the routed wires (``syn/pnr/route_hold.tcl``), which came after their
-slew misses, and the other units before it. The proof of
-``ipr_correlator`` comes from a second run with ``PNR_KEEP_LAYOUT=1`` (see
-`Correlator`_). A unit took from 36 s to 12 minutes of wall time with its
-proof, and ``ipr_fft`` 17 minutes. Cells are the standard cells
-without fillers and taps, including the buffers of timing repair, and the
-area counts these cells and the macros. Hold buffers are those of every
-hold repair. The four timing columns give the worst slack in picoseconds,
-and the router faults are those left by the router and those found by the
-rule check of the final layout.
+Every unit of the list but ``ipr_stream_ingest`` and ``ipr_detector`` was
+laid out again under the port budgets and the drive and load of
+`Constraints`_, with the settings above, on the present RTL: release 1.1
+with the canceller's reference buffer split into one array a side and the
+two-port wrapper's model that holds every addressable word. The units ran
+two at a time, as ``make pnr PNR_UNITS="..." PNR_JOBS=2 PNR_CORES=3``, and
+took from 30 s to 15 minutes of wall time each with the proof
+(``ipr_band_extract`` 15 minutes, ``ipr_correlator`` 10, ``ipr_fft``
+12). Cells are the standard cells without fillers and taps, including
+the buffers of timing repair, and the area counts these cells and the
+macros. Hold buffers are those of every hold repair. The four timing columns
+give the worst slack in picoseconds, and the router faults are those left
+by the router and those found by the rule check of the final layout.
 
 .. list-table::
    :header-rows: 1
@@ -355,70 +486,377 @@ rule check of the final layout.
      - Equal
      - Result
    * - ``ipr_csr``
-     - 4,961
+     - 5,023
      - 0
-     - 677
+     - 681
+     - 29
      - 0
-     - 0
-     - 268.9
-     - 37.1
-     - 670.1
-     - 20.5
+     - 174.4
+     - 25.2
+     - 246.6
+     - 8.9
      - 0
      - yes
      - pass
    * - ``ipr_desc_fetch``
-     - 4,121
+     - 4,408
      - 2
-     - 1,103
+     - 1,126
+     - 440
      - 0
-     - 0
-     - 300.9
-     - 30.6
-     - 632.4
-     - 21.5
+     - 113.8
+     - 27.2
+     - 343.3
+     - 12.4
      - 0
      - yes
      - pass
    * - ``ipr_ctx_table``
-     - 25,913
+     - 26,129
      - 4
-     - 7,209
-     - 562
+     - 7,210
+     - 479
      - 0
-     - 598.8
-     - 19.6
-     - 971.6
-     - 11.8
+     - 60.6
+     - 29.3
+     - 397.4
+     - 12.8
      - 0
      - yes
      - pass
    * - ``ipr_slot_timer``
-     - 3,301
+     - 3,329
      - 0
-     - 470
-     - 4
+     - 471
+     - 20
      - 0
-     - 612.7
-     - 42.6
-     - 1109.1
-     - 7.9
+     - 189.1
+     - 38.5
+     - 371.6
+     - 8.0
      - 0
      - yes
      - pass
    * - ``ipr_admission``
-     - 16,372
+     - 16,170
      - 0
-     - 2,412
-     - 92
+     - 2,422
+     - 305
      - 0
-     - 210.5
-     - 31.2
-     - 547.1
-     - 7.4
+     - 36.7
+     - 17.7
+     - 86.0
+     - 6.6
      - 0
      - yes
      - pass
+   * - ``ipr_root_gen``
+     - 13,100
+     - 0
+     - 1,500
+     - 135
+     - 0
+     - 31.5
+     - 18.8
+     - 56.7
+     - 8.0
+     - 0
+     - yes
+     - pass
+   * - ``ipr_canceller``
+     - 65,678
+     - 27
+     - 16,551
+     - 1,852
+     - 0
+     - 149.3
+     - 21.0
+     - 366.8
+     - 4.6
+     - 0
+     - yes
+     - pass
+   * - ``ipr_rg_share``
+     - 140
+     - 0
+     - 16
+     - 0
+     - 0
+     - 23.8
+     - 29.5
+     - 72.4
+     - 4.0
+     - 0
+     - yes
+     - pass
+   * - ``ipr_report_writer``
+     - 29,524
+     - 2
+     - 7,138
+     - 419
+     - 0
+     - 153.7
+     - 26.9
+     - 325.2
+     - 9.5
+     - 0
+     - yes
+     - pass
+   * - ``ipr_fifo``
+     - 184
+     - 0
+     - 26
+     - 1
+     - 0
+     - 370.8
+     - 38.3
+     - 568.2
+     - 18.2
+     - 0
+     - yes
+     - pass
+   * - ``ipr_sc_extract``
+     - 6,812
+     - 0
+     - 1,014
+     - 397
+     - 0
+     - 274.9
+     - 19.5
+     - 325.9
+     - 7.6
+     - 0
+     - yes
+     - pass
+   * - ``ipr_combiner``
+     - 22,382
+     - 0
+     - 3,262
+     - 569
+     - 0
+     - 57.1
+     - 17.6
+     - 139.3
+     - 5.6
+     - 0
+     - yes
+     - pass
+   * - ``ipr_div_pipe``
+     - 806
+     - 0
+     - 122
+     - 23
+     - 0
+     - 232.9
+     - 4.4
+     - 653.2
+     - 3.7
+     - 0
+     - yes
+     - pass
+   * - ``ipr_div_iter``
+     - 369
+     - 0
+     - 51
+     - 4
+     - 0
+     - 568.1
+     - 19.0
+     - 665.3
+     - 8.2
+     - 0
+     - yes
+     - pass
+   * - ``ipr_band_extract``
+     - 236,357
+     - 0
+     - 34,298
+     - 855
+     - 0
+     - 165.1
+     - 20.5
+     - 298.8
+     - 8.3
+     - 0
+     - yes
+     - pass
+   * - ``ipr_bx_fir``
+     - 92,773
+     - 0
+     - 13,063
+     - 185
+     - 0
+     - 192.5
+     - 16.1
+     - 651.1
+     - 8.2
+     - 0
+     - yes
+     - pass
+   * - ``ipr_corr_cmul``
+     - 11,032
+     - 0
+     - 1,533
+     - 256
+     - 0
+     - 134.6
+     - 16.4
+     - 635.6
+     - 7.1
+     - 0
+     - yes
+     - pass
+   * - ``ipr_det_lane``
+     - 1,350
+     - 0
+     - 174
+     - 15
+     - 0
+     - 345.6
+     - 23.2
+     - 614.2
+     - 11.0
+     - 0
+     - yes
+     - pass
+   * - ``ipr_correlator``
+     - 201,428
+     - 12
+     - 45,641
+     - 2,769
+     - 0
+     - 178.0
+     - 19.7
+     - 333.0
+     - 7.5
+     - 0
+     - yes
+     - pass
+   * - ``ipr_prof_buf``
+     - 13,084
+     - 16
+     - 24,325
+     - 936
+     - 0
+     - 149.6
+     - 11.4
+     - 361.6
+     - 5.6
+     - 0
+     - yes
+     - pass
+   * - ``ipr_cp_window``
+     - 62,002
+     - 120
+     - 416,042
+     - 5,446
+     - 0
+     - 68.2
+     - 33.2
+     - 223.1
+     - 12.1
+     - 0
+     - yes
+     - pass
+   * - ``ipr_spec_store``
+     - 58,861
+     - 64
+     - 224,155
+     - 607
+     - 0
+     - -1652.4
+     - 26.5
+     - -369.9
+     - 7.9
+     - 0
+     - yes
+     - fail
+   * - ``ipr_fft``
+     - 211,598
+     - 21
+     - 59,404
+     - 3,164
+     - 0
+     - 111.2
+     - 23.3
+     - 228.4
+     - 11.0
+     - 0
+     - yes
+     - pass
+   * - ``ipr_ram_pair``
+     - 5,328
+     - 32
+     - 12,097
+     - 68
+     - 0
+     - 460.7
+     - 13.7
+     - 835.9
+     - 8.2
+     - 0
+     - yes
+     - pass
+   * - ``ipr_ram_line``
+     - 2,452
+     - 3
+     - 4,592
+     - 102
+     - 0
+     - 546.3
+     - 32.7
+     - 656.7
+     - 15.0
+     - 0
+     - yes
+     - pass
+
+A first run of every unit timed the maximum port delays from the ideal edge
+and could not time nine units at BC, because the constraints that the flow
+writes name the driving cell by its WC library. Sign-off now drops the
+library name at each corner (``syn/pnr/signoff_timing.tcl``), and the table
+is of the second run, under the constraints as they stand.
+
+``ipr_root_gen`` missed hold in the second run by 6.2 ps at WC and 15.1 ps
+at BC on its feed-through from ``req_root`` to ``rt_rd_addr``, which has
+80 ps of setup share and could not also hold its output 25 ps past the
+clock. The root address is now taken by ``ipr_ctx_table`` as changing
+at the clock (minimum delays of 0 ps on both ports), and both units were
+laid out once more. Their rows are of that run.
+
+``ipr_spec_store`` misses setup at both corners and is recorded as a miss.
+Its first layout under the budgets missed by 1,317.9 ps at WC and 295.5 ps
+at BC, with one pin over the slew limit at each corner, and the second, with
+placement by wire length (see the settings table), by 1,652.4 ps at WC and
+369.9 ps at BC, with no limit exceeded. Both worst paths run from the write
+request register ``cx_wr_stream_reg`` to the address registers of the
+banks. After placement the repair of slew and capacitance found 8,727 and
+6,851 violations and inserted 67,382 buffers, where the release layout had
+20,263 cells in all. The cause was not found in the time of the run. Both
+layouts route clean and are proved equal to the RTL.
+
+``ipr_stream_ingest`` and ``ipr_detector`` were not laid out again, because
+their RTL is being changed. Their rows below are of the layouts under the
+former port delays of 600 ps. Under the budgets both meet the estimate of
+synthesis, with 4 and 7 ps to spare (``make synth-units``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 9 6 9 8 6 7 7 7 7 8 5 6
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Hold buffers
+     - Router faults
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Slew, cap, fanout
+     - Equal
+     - Result
    * - ``ipr_stream_ingest``
      - 34,102
      - 0
@@ -429,240 +867,6 @@ rule check of the final layout.
      - 40.6
      - 734.6
      - 15.5
-     - 0
-     - yes
-     - pass
-   * - ``ipr_root_gen``
-     - 13,095
-     - 0
-     - 1,501
-     - 15
-     - 0
-     - 193.8
-     - 42.8
-     - 744.1
-     - 8.1
-     - 0
-     - yes
-     - pass
-   * - ``ipr_canceller``
-     - 64,761
-     - 27
-     - 16,496
-     - 1,565
-     - 0
-     - 169.0
-     - 25.0
-     - 798.1
-     - 6.9
-     - 0
-     - yes
-     - pass
-   * - ``ipr_rg_share``
-     - 138
-     - 0
-     - 16
-     - 0
-     - 0
-     - 506.9
-     - 59.4
-     - 651.7
-     - 21.4
-     - 0
-     - yes
-     - pass
-   * - ``ipr_report_writer``
-     - 29,336
-     - 2
-     - 7,131
-     - 430
-     - 0
-     - 358.2
-     - 19.6
-     - 891.5
-     - 9.5
-     - 0
-     - yes
-     - pass
-   * - ``ipr_fifo``
-     - 183
-     - 0
-     - 25
-     - 0
-     - 0
-     - 976.5
-     - 60.2
-     - 1183.1
-     - 22.0
-     - 0
-     - yes
-     - pass
-   * - ``ipr_sc_extract``
-     - 6,477
-     - 0
-     - 997
-     - 85
-     - 0
-     - 431.5
-     - 14.9
-     - 761.7
-     - 7.9
-     - 0
-     - yes
-     - pass
-   * - ``ipr_combiner``
-     - 22,098
-     - 0
-     - 3,223
-     - 348
-     - 0
-     - 143.7
-     - 18.9
-     - 469.7
-     - 7.5
-     - 0
-     - yes
-     - pass
-   * - ``ipr_div_pipe``
-     - 784
-     - 0
-     - 121
-     - 6
-     - 0
-     - 515.2
-     - 20.2
-     - 962.9
-     - 7.6
-     - 0
-     - yes
-     - pass
-   * - ``ipr_div_iter``
-     - 364
-     - 0
-     - 51
-     - 0
-     - 0
-     - 1028.5
-     - 45.5
-     - 1225.9
-     - 21.3
-     - 0
-     - yes
-     - pass
-   * - ``ipr_band_extract``
-     - 235,021
-     - 0
-     - 34,149
-     - 415
-     - 0
-     - 184.1
-     - 16.5
-     - 717.1
-     - 8.0
-     - 0
-     - yes
-     - pass
-   * - ``ipr_bx_fir``
-     - 92,446
-     - 0
-     - 13,027
-     - 43
-     - 0
-     - 201.4
-     - 17.1
-     - 1116.6
-     - 8.2
-     - 0
-     - yes
-     - pass
-   * - ``ipr_corr_cmul``
-     - 10,745
-     - 0
-     - 1,517
-     - 1
-     - 0
-     - 148.0
-     - 17.0
-     - 917.0
-     - 16.0
-     - 0
-     - yes
-     - pass
-   * - ``ipr_det_lane``
-     - 1,338
-     - 0
-     - 175
-     - 0
-     - 0
-     - 444.5
-     - 43.0
-     - 625.6
-     - 21.2
-     - 0
-     - yes
-     - pass
-   * - ``ipr_correlator``
-     - 198,812
-     - 12
-     - 45,480
-     - 1,967
-     - 0
-     - 202.0
-     - 23.6
-     - 997.2
-     - 7.5
-     - 0
-     - yes
-     - pass
-   * - ``ipr_prof_buf``
-     - 13,015
-     - 16
-     - 24,328
-     - 612
-     - 0
-     - 312.1
-     - 19.1
-     - 816.0
-     - 15.7
-     - 0
-     - yes
-     - pass
-   * - ``ipr_cp_window``
-     - 59,322
-     - 120
-     - 416,528
-     - 5,866
-     - 0
-     - 55.8
-     - 39.2
-     - 578.9
-     - 12.0
-     - 0
-     - yes
-     - pass
-   * - ``ipr_spec_store``
-     - 20,263
-     - 64
-     - 220,016
-     - 7,719
-     - 0
-     - 543.7
-     - 53.8
-     - 921.0
-     - 13.2
-     - 0
-     - yes
-     - pass
-   * - ``ipr_fft``
-     - 207,655
-     - 21
-     - 59,254
-     - 928
-     - 0
-     - 224.9
-     - 31.0
-     - 658.7
-     - 9.6
      - 0
      - yes
      - pass
@@ -679,51 +883,12 @@ rule check of the final layout.
      - 0
      - yes
      - pass
-   * - ``ipr_ram_pair``
-     - 5,397
-     - 32
-     - 12,102
-     - 39
-     - 0
-     - 362.5
-     - 21.6
-     - 851.9
-     - 13.5
-     - 0
-     - yes
-     - pass
-   * - ``ipr_ram_line``
-     - 2,886
-     - 3
-     - 4,634
-     - 560
-     - 0
-     - 1107.9
-     - 46.6
-     - 1241.2
-     - 12.7
-     - 0
-     - yes
-     - pass
-
-In the release layouts the minimum port delays took most of the hold
-buffers away from the inputs (23,000 to 8,941 in ``ipr_stream_ingest``),
-and the 20 ps of hold uncertainty now take most of the rest away from the
-paths between registers. ``ipr_stream_ingest`` needs one hold buffer against
-8,941 in the release layout, and 34,102 cells against 42,945.
-``ipr_band_extract`` needs 415 against 51,243, and 235,021 cells against
-285,914. ``ipr_cp_window``, ``ipr_detector`` and ``ipr_spec_store`` keep the
-most, about 4,400 to 5,000 each. The repair after detailed routing added
-between none and 70 hold buffers a unit (70 in ``ipr_cp_window``, 36 in
-``ipr_detector`` and ``ipr_band_extract``), and its slew repair changed
-three cells, all in ``ipr_cp_window``.
 
 The clock trees of the units reach their registers in the times below,
 from the sign-off timing of their layouts during the release work.
 ``ipr_admission`` was laid out again after the table was taken, the units
 that passed later are not in it, and the table was not taken again for the
-layouts above. The minimum port delays
-count from one of these registers.
+layouts above. The port delays count from one of these registers.
 
 .. list-table::
    :header-rows: 1
@@ -936,9 +1101,10 @@ Its first layout missed setup by 2,957 ps at WC and by 967 ps at BC, on the
 selection among the 64 bank outputs across a core of 699 um. The store now
 registers every request at its ports, again at each bank, and the read word
 at each group of four banks before the output, so no path crosses the core
-in one clock (:doc:`corr`). With these stages it passes on its second
-attempt, and the placer sets the macros in rows by sub-bank with the banks
-of a group side by side.
+in one clock (:doc:`corr`). With these stages its layout under the former
+port delays passed, with the macros in rows by sub-bank and the banks of a
+group side by side. Under the port budgets it misses setup (see
+`Results`_).
 
 ``ipr_cp_window`` places its 120 ring banks in a core of about 955 um. Its
 first layout missed setup by 343 ps at WC, from the output queue's read
@@ -956,6 +1122,8 @@ pins over 320 ps at WC and one at BC, up to 364.8 ps at the input of a
 buffer. The second, with the slew repair on the extracted wires, leaves
 one, the output of the hold buffer ``hold59119`` (``HB1xp67_ASAP7_75t_R``),
 which drives the ``wd_in[4]`` pin of one ring macro with 323.4 ps at WC.
+Its layout under the port budgets passes every check, with no pin over a
+limit.
 
 ``ipr_detector`` routes clean with its six register files and 25 one-port
 macros and is proved equal to its RTL from any state. Both release attempts,
@@ -963,8 +1131,9 @@ with 50 ps of hold uncertainty, missed hold at BC on the ``wd_in`` pins of
 the window-list macros of ``u_marks``, by up to 6.9 ps and then 3.9 ps,
 because the global-route estimate put the wire delay of those nets up to
 28 ps above the extracted value. With 20 ps of hold uncertainty and the
-repair after detailed routing it passes at the first attempt, with 13.0 ps
-of hold at BC and 4,422 hold buffers against 47,467.
+repair after detailed routing its layout under the former port delays
+passes at the first attempt, with 13.0 ps of hold at BC and 4,422 hold
+buffers against 47,467.
 
 In the flow the repair after global routing is the last hold repair, so a
 hold margin smaller than the gap between estimated and extracted wires left

@@ -3,10 +3,12 @@ Synthesis
 
 The design is synthesized for the 491.52 MHz clock (2,035 ps) at the slow
 corner of the ASAP7 PDK, with the RVT standard cells of the SS NLDM libraries
-and the constraints of ``syn/ipr_top.sdc``. Every input other than ``clk``
-has a maximum input delay of 600 ps, every output a maximum output delay of
-600 ps, the minimum delays are 50 ps, and the clock has 50 ps of
-uncertainty. ``IPR_MACROS`` is defined, so the RAM wrappers place the macros
+and the constraints of ``syn/ipr_top.sdc``. The clock has 50 ps of
+uncertainty. The ports of the design take their delays from
+``syn/port_budgets.tsv``: 600 ps on every input and output of ``ipr_top``,
+and on the units the budgets that add up between them (:doc:`pnr`,
+Constraints). Every input is driven by a ``BUFx2_ASAP7_75t_R`` and every
+output loaded with 10 fF. ``IPR_MACROS`` is defined, so the RAM wrappers place the macros
 of the memory organization (:doc:`../memory`) for each array over 4,096 bits
 and keep smaller arrays in registers.
 
@@ -47,21 +49,14 @@ judge the clock. Hold is not timed by synthesis.
 Results
 -------
 
-The top row is from ``make synth`` on the present RTL, with the realigning
-stream ingest and the detector's edge tolerance and back maps. The rows of
-the units that successive cancellation changed or added (``ipr_canceller``,
-``ipr_admission``, ``ipr_ctx_table``, ``ipr_csr``,
-``ipr_report_writer``, ``ipr_sc_extract``, ``ipr_combiner``,
-``ipr_correlator`` and ``ipr_spec_store``) are from ``make synth-units`` on
-the same RTL, ``ipr_fft`` from the RTL with the delay line reset,
-``ipr_detector`` from the RTL with the backward move to the previous window
-and its back maps, and the other rows from the release RTL. The top meets the clock with 39 ps of
-estimated slack (3 ps on release 1.1, 38 ps on release 1.0).
+The top row is from ``make synth`` and the unit rows from
+``make synth-units``, both on the present RTL under the port budgets. The
+top meets the clock with 28 ps of estimated slack.
 
 The slack of a few picoseconds is expected, because synthesis trades every
 spare picosecond for area. The unbuffered figure is negative in several
-units, by up to 1,004 ps at the top (1,007 ps on release 1.1, 744 ps on release 1.0) and 320 ps in
-``ipr_band_extract``, on nets of high fan-out that layout buffers. Which of the two figures layout
+units, by up to 1,003 ps at the top and 536 ps in ``ipr_corr_path``, on
+nets of high fan-out that layout buffers. Which of the two figures layout
 confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
 
 .. list-table::
@@ -75,107 +70,107 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - Macros
      - Unbuffered (ps)
    * - ``ipr_top``
-     - 39
-     - 1,124,532
-     - 896,399
+     - 28
+     - 1,115,425
+     - 895,267
      - 303
-     - -1004
+     - -1003
    * - ``ipr_csr``
-     - 152
-     - 4,461
-     - 623
+     - 23
+     - 4,463
+     - 622
      - 0
-     - 16
+     - -111
    * - ``ipr_desc_fetch``
-     - 88
-     - 3,452
-     - 1,027
-     - 2
-     - -23
-   * - ``ipr_admission``
-     - 31
-     - 15,041
-     - 2,264
-     - 0
-     - 18
-   * - ``ipr_ctx_table``
-     - 144
-     - 22,857
-     - 6,806
-     - 4
-     - 15
-   * - ``ipr_slot_timer``
-     - 551
-     - 3,060
-     - 439
-     - 0
-     - 557
-   * - ``ipr_stream_ingest``
-     - 365
-     - 32,354
-     - 4,750
-     - 0
-     - 373
-   * - ``ipr_band_extract``
-     - 5
-     - 220,049
-     - 32,717
-     - 0
-     - -320
-   * - ``ipr_cp_window``
-     - 72
-     - 37,738
-     - 407,882
-     - 120
-     - 83
-   * - ``ipr_fft``
-     - 1
-     - 194,000
-     - 57,009
-     - 21
-     - -258
-   * - ``ipr_fft_core``
-     - 15
-     - 195,553
-     - 57,206
-     - 21
-     - -295
-   * - ``ipr_root_gen``
-     - 24
-     - 12,583
-     - 1,434
-     - 0
-     - -120
-   * - ``ipr_canceller``
      - 11
-     - 57,683
-     - 15,645
-     - 27
-     - -93
-   * - ``ipr_report_writer``
-     - 45
-     - 27,030
-     - 6,776
+     - 3,342
+     - 1,019
      - 2
-     - -76
+     - -75
+   * - ``ipr_admission``
+     - 1
+     - 14,602
+     - 2,263
+     - 0
+     - -148
+   * - ``ipr_ctx_table``
+     - 8
+     - 22,926
+     - 6,815
+     - 4
+     - -116
+   * - ``ipr_slot_timer``
+     - 49
+     - 3,104
+     - 440
+     - 0
+     - -23
+   * - ``ipr_stream_ingest``
+     - 5
+     - 34,955
+     - 5,029
+     - 0
+     - -68
+   * - ``ipr_band_extract``
+     - 23
+     - 219,712
+     - 32,687
+     - 0
+     - -206
+   * - ``ipr_cp_window``
+     - 28
+     - 37,759
+     - 407,884
+     - 120
+     - -176
+   * - ``ipr_fft``
+     - 6
+     - 194,009
+     - 57,004
+     - 21
+     - -193
+   * - ``ipr_fft_core``
+     - 2
+     - 193,227
+     - 56,968
+     - 21
+     - -200
+   * - ``ipr_root_gen``
+     - 0
+     - 12,520
+     - 1,429
+     - 0
+     - -92
+   * - ``ipr_canceller``
+     - 22
+     - 57,997
+     - 15,661
+     - 27
+     - -127
+   * - ``ipr_report_writer``
+     - 1
+     - 27,543
+     - 6,791
+     - 2
+     - 52
    * - ``ipr_fifo``
-     - 882
+     - 223
      - 156
      - 22
      - 0
-     - 982
+     - 290
    * - ``ipr_corr_path``
-     - 60
-     - 226,478
-     - 286,666
+     - 13
+     - 227,385
+     - 287,033
      - 92
-     - -300
+     - -536
    * - ``ipr_sc_extract``
-     - 3
-     - 5,651
-     - 911
+     - 2
+     - 5,665
+     - 912
      - 0
-     - 7
+     - -13
    * - ``ipr_spec_store``
      - 249
      - 8,090
@@ -183,41 +178,41 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 64
      - 95
    * - ``ipr_correlator``
-     - 5
-     - 184,231
-     - 43,579
+     - 4
+     - 187,885
+     - 43,867
      - 12
-     - -196
+     - -228
    * - ``ipr_combiner``
-     - 13
-     - 20,362
-     - 3,020
+     - 8
+     - 20,532
+     - 3,041
      - 0
-     - -147
+     - -111
    * - ``ipr_prof_buf``
-     - 270
-     - 10,196
-     - 23,486
+     - 3
+     - 9,805
+     - 23,478
      - 16
-     - -3
+     - -294
    * - ``ipr_detector``
-     - 1
-     - 258,404
-     - 70,963
+     - 7
+     - 258,394
+     - 70,971
      - 35
-     - -226
+     - -212
    * - ``ipr_div_pipe``
-     - 376
+     - 146
      - 710
      - 111
      - 0
-     - 326
+     - 105
    * - ``ipr_div_iter``
-     - 809
-     - 268
-     - 41
+     - 178
+     - 269
+     - 42
      - 0
-     - 917
+     - 281
 
 The top contains 200,436 registers and 273 macros. On the release RTL it
 held 200,031 registers and 272 macros, which took 712,875 um2 of its area by
@@ -231,8 +226,9 @@ their Liberty views, and the standard cells took the remaining 142,411 um2.
      - Count
      - Placed by
    * - ``fakeram7_2048x39``
-     - 184
-     - ``ipr_cp_window`` (120), ``ipr_spec_store`` in ``ipr_corr_path`` (64)
+     - 187
+     - ``ipr_cp_window`` (120), ``ipr_spec_store`` in ``ipr_corr_path`` (64),
+       ``ipr_detector`` (3)
    * - ``fakeram_256x128``
      - 67
      - ``ipr_fft`` (21), ``ipr_correlator`` (12) and ``ipr_prof_buf`` (16) in

@@ -76,7 +76,9 @@ and the tool versions, are in `tools/README.rst`.
 
 Every figure comes from the make target named with it. Missed targets,
 failing tests kept in the suite and open weaknesses are listed in
-`doc/known_issues.rst`.
+`doc/known_issues.rst`. The block is laid out unit by unit, and the ports
+of the units have budgets that add up along every net between units
+(`syn/port_budgets.tsv`). The assembled block is not timed as a whole.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -91,12 +93,13 @@ failing tests kept in the suite and open weaknesses are listed in
 | Fixed-point against double-precision decisions | 99% | 100% of 52,992 | `make model-accuracy` |
 | Delay error, peaks 6 dB above threshold, at least 210 peaks a mode over 1, 4 and 8 streams | ±2 samples | within 1.00 sample in four modes; five modes miss, at the Cramér-Rao bound (`doc/known_issues.rst`) | `make model-accuracy` |
 | Records equal to the model, top level | every record | 78 top-level tests with every unit checker bound, 16 of them with cancellation; 184 simulation tests in all, each run once in the coverage build | `bash .ci/run` |
-| Line and branch coverage of the RTL | 90% | 99.4% and 99.6%, 39 of 39 cover points, on the RTL of release 1.1 | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 99.4% and 99.7%, 39 of 39 cover points, on the RTL before the slip unit's change of check round | `make coverage` |
 | Formal proofs | | 7 jobs pass: FIFO, context table, arm queue, queue of ends and descriptor fetch proven; report writer record order and releases proven with 4 tokens and checked to 44 cycles with 32 | `make formal` |
 | Mutants (deliberate test bugs) | 30 | 33 rows: 29 killed, 3 proven equivalent, 1 waived; the draw for the canceller added four rows, all killed, and M16 left the table because its line no longer exists | `make mutants` |
-| CI run on 8 cores | 30 minutes | 35.3 minutes (2,116 s, 14,513 s of processor time), 221 passed, 0 failed, beside two gate-level simulations for its first 20 minutes; 44.0 minutes beside them throughout; 24.9 minutes idle before cancellation; on 2 cores 79.5 minutes on the release RTL | `bash .ci/run` |
-| Synthesis at the slow corner, 2,035 ps | met | 39 ps estimated slack; 1,124,532 cells, 896,399 µm² and 303 macros | `make synth` |
-| Layout, unit by unit, both corners, with slew, capacitance and fanout limits | clean | 27 of 27 units passed every check and were proven equal to their RTL, the eleven units that cancellation changed or added on the release 1.1 RTL; `ipr_stream_ingest`, `ipr_band_extract` and `ipr_detector` have changed since and are not laid out on the present RTL, and the port constraints of every unit are listed as open (`doc/known_issues.rst`) | `make pnr` |
+| CI run on 8 cores | 30 minutes | 49.4 minutes (2,966 s, 16,628 s of processor time), 235 passed, 0 failed, beside one or two unit layouts, on the RTL before the slip unit's change of check round; 35.3 minutes on release 1.1 beside two gate-level simulations for its first 20 minutes, 44.0 minutes beside them throughout; 24.9 minutes idle before cancellation; on 2 cores 79.5 minutes on the release RTL | `bash .ci/run` |
+| Synthesis at the slow corner, 2,035 ps | met | 28 ps estimated slack; 1,115,425 cells, 895,267 µm² and 303 macros | `make synth` |
+| Port budgets of the units: output and input delay of every net between units add up to the period | every net | 357 nets and 54 feed-throughs add up; 600 ps on every port fails 292 of them | `make pnr-budgets` |
+| Layout, unit by unit, both corners, with slew, capacitance and fanout limits, under the port budgets | clean | 24 of the 25 units laid out again pass every check and are proven equal to their RTL; `ipr_spec_store` misses setup after two attempts (best -1,318 ps at WC); `ipr_stream_ingest`, `ipr_band_extract` and `ipr_detector` changed after these layouts and are not laid out on the present RTL (`doc/known_issues.rst`) | `make pnr` |
 | Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check (95 checks) and `top_main_path` (2 records equal to the model) pass on the netlist of release 1.1, and the same test fails on a copy with one planted fault | `make pnr-gls`, `make pnr-gls-fault` |
 
 ## Release 1.1
