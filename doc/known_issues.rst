@@ -48,13 +48,6 @@ Targets and checks not met
        trees of the units. Their insertion delays at WC range from 91 ps in
        ``ipr_csr`` to 746 ps in ``ipr_cp_window``, at the launch of each
        unit's worst path. The top's tree is not built.
-   * - Layout of the changed units (``make pnr``)
-     - ``ipr_stream_ingest``, ``ipr_band_extract`` and ``ipr_detector``
-       changed after their last layout (realignment of the first slot and of
-       a late slip, the slip unit's check round, the edge tolerance and the
-       back maps) and are not laid out on the present RTL under the port
-       budgets. ``ipr_band_extract`` was laid out under the budgets on the
-       RTL before the change of the slip unit's check round.
    * - Mutant M13
      - Waived (``dv/mutants/waived.tsv``). The equivalence proof needs the
        timing, bound and state machine of admission unmatched, so each of

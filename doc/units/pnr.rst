@@ -454,14 +454,18 @@ parameters of the third filter of band extraction (``u_hb``).
 Results
 -------
 
-Every unit of the list but ``ipr_stream_ingest`` and ``ipr_detector`` was
-laid out again under the port budgets and the drive and load of
-`Constraints`_, with the settings above, on the present RTL: release 1.1
-with the canceller's reference buffer split into one array a side and the
-two-port wrapper's model that holds every addressable word. The units ran
+Every unit of the list was laid out again under the port budgets and the
+drive and load of `Constraints`_, with the settings above, on the present
+RTL. ``ipr_stream_ingest`` (realignment of the first slot and of a late
+slip), ``ipr_band_extract`` (the slip unit's check round after a late
+realignment) and ``ipr_detector`` (edge tolerance and back maps) were laid
+out on their changed RTL, one at a time, the other units on the RTL of
+release 1.1 with the canceller's reference buffer split into one array a
+side and the two-port wrapper's model that holds every addressable word,
+which those changes do not touch. The units ran
 two at a time, as ``make pnr PNR_UNITS="..." PNR_JOBS=2 PNR_CORES=3``, and
-took from 30 s to 15 minutes of wall time each with the proof
-(``ipr_band_extract`` 15 minutes, ``ipr_correlator`` 10, ``ipr_fft``
+took from 30 s to 19 minutes of wall time each with the proof
+(``ipr_detector`` 19 minutes, ``ipr_band_extract`` 15 to 17, ``ipr_correlator`` 10, ``ipr_fft``
 12). Cells are the standard cells without fillers and taps, including
 the buffers of timing repair, and the area counts these cells and the
 macros. Hold buffers are those of every hold repair. The four timing columns
@@ -667,16 +671,42 @@ by the router and those found by the rule check of the final layout.
      - 0
      - yes
      - pass
+   * - ``ipr_stream_ingest``
+     - 36,898
+     - 0
+     - 5,287
+     - 193
+     - 0
+     - 207.7
+     - 33.2
+     - 286.6
+     - 12.5
+     - 0
+     - yes
+     - pass
    * - ``ipr_band_extract``
-     - 236,357
+     - 235,476
      - 0
-     - 34,298
-     - 855
+     - 34,162
+     - 658
      - 0
-     - 165.1
-     - 20.5
-     - 298.8
-     - 8.3
+     - 149.4
+     - 18.3
+     - 296.6
+     - 6.2
+     - 0
+     - yes
+     - pass
+   * - ``ipr_detector``
+     - 286,212
+     - 35
+     - 74,512
+     - 6,388
+     - 0
+     - 40.6
+     - 38.8
+     - 134.1
+     - 11.6
      - 0
      - yes
      - pass
@@ -834,55 +864,6 @@ banks. After placement the repair of slew and capacitance found 8,727 and
 6,851 violations and inserted 67,382 buffers, where the release layout had
 20,263 cells in all. The cause was not found in the time of the run. Both
 layouts route clean and are proved equal to the RTL.
-
-``ipr_stream_ingest`` and ``ipr_detector`` were not laid out again, because
-their RTL is being changed. Their rows below are of the layouts under the
-former port delays of 600 ps. Under the budgets both meet the estimate of
-synthesis, with 4 and 7 ps to spare (``make synth-units``).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 9 6 9 8 6 7 7 7 7 8 5 6
-
-   * - Unit
-     - Cells
-     - Macros
-     - Area (um2)
-     - Hold buffers
-     - Router faults
-     - WC setup
-     - WC hold
-     - BC setup
-     - BC hold
-     - Slew, cap, fanout
-     - Equal
-     - Result
-   * - ``ipr_stream_ingest``
-     - 34,102
-     - 0
-     - 4,979
-     - 1
-     - 0
-     - 685.1
-     - 40.6
-     - 734.6
-     - 15.5
-     - 0
-     - yes
-     - pass
-   * - ``ipr_detector``
-     - 278,074
-     - 32
-     - 63,086
-     - 5,394
-     - 0
-     - 97.2
-     - 31.5
-     - 683.3
-     - 10.1
-     - 0
-     - yes
-     - pass
 
 The clock trees of the units reach their registers in the times below,
 from the sign-off timing of their layouts during the release work.

@@ -99,7 +99,7 @@ of the units have budgets that add up along every net between units
 | CI run on 8 cores | 30 minutes | 49.4 minutes (2,966 s, 16,628 s of processor time), 235 passed, 0 failed, beside one or two unit layouts, on the RTL before the slip unit's change of check round; 35.3 minutes on release 1.1 beside two gate-level simulations for its first 20 minutes, 44.0 minutes beside them throughout; 24.9 minutes idle before cancellation; on 2 cores 79.5 minutes on the release RTL | `bash .ci/run` |
 | Synthesis at the slow corner, 2,035 ps | met | 28 ps estimated slack; 1,115,425 cells, 895,267 µm² and 303 macros | `make synth` |
 | Port budgets of the units: output and input delay of every net between units add up to the period | every net | 357 nets and 54 feed-throughs add up; 600 ps on every port fails 292 of them | `make pnr-budgets` |
-| Layout, unit by unit, both corners, with slew, capacitance and fanout limits, under the port budgets | clean | 24 of the 25 units laid out again pass every check and are proven equal to their RTL; `ipr_spec_store` misses setup after two attempts (best -1,318 ps at WC); `ipr_stream_ingest`, `ipr_band_extract` and `ipr_detector` changed after these layouts and are not laid out on the present RTL (`doc/known_issues.rst`) | `make pnr` |
+| Layout, unit by unit, both corners, with slew, capacitance and fanout limits, under the port budgets | clean | 26 of the 27 units pass every check and are proven equal to their RTL, on the present RTL; `ipr_spec_store` misses setup after two attempts (best -1,318 ps at WC, `doc/known_issues.rst`) | `make pnr` |
 | Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check (95 checks) and `top_main_path` (2 records equal to the model) pass on the netlist of release 1.1, and the same test fails on a copy with one planted fault | `make pnr-gls`, `make pnr-gls-fault` |
 
 ## Release 1.1
@@ -123,7 +123,9 @@ first round of the slot, and a peak is assigned to a cyclic-shift window by
 its interpolated position with a tolerance of two samples, in both
 directions, so a preamble delayed to the end of its zone keeps its index.
 The detector holds three more macros for this. Two bound checkers and the
-cover-point verdict of the coverage step were corrected.
+cover-point verdict of the coverage step were corrected. The ports of every
+unit now have delay budgets that add up along every net between units, and
+a driving cell and a load, and every unit was laid out again under them.
 
 ## Release 1.0
 
