@@ -31,8 +31,8 @@ Targets and checks not met
    * - Layout of the top (``make pnr``)
      - Every unit of ``syn/pnr/units.list`` is laid out, and the logic of
        ``ipr_top`` and ``ipr_corr_path`` that joins the units is not. The
-       whole top, at 974,028 cells and 273 macros, is far past what one run
-       of the flow takes on the machines of the project.
+       whole top is far past what one run of the flow takes on the machines
+       of the project.
    * - Layout of ``ipr_spec_store`` under the port budgets (``make pnr``)
      - Misses setup after two attempts. The first, with the default
        placement, missed by 1,318 ps at WC and 296 ps at BC, the second,

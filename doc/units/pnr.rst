@@ -1,9 +1,9 @@
 Place and route
 ===============
 
-The block is laid out unit by unit. The whole of ``ipr_top`` synthesizes to
-974,028 cells and 273 macros, far past what one run of the stock
-OpenROAD-flow-scripts takes on the machines of the project, so each unit of
+The block is laid out unit by unit. The whole of ``ipr_top`` is far past
+what one run of the stock OpenROAD-flow-scripts takes on the machines of the
+project (:doc:`synth` gives its size), so each unit of
 ``syn/pnr/units.list`` is synthesized alone and placed and routed as a block
 of its own on the asap7 platform. The list holds every module of
 ``rtl/ipr.f``, alone or inside a unit (see `Coverage`_). Every unit takes
@@ -1168,9 +1168,9 @@ passes on the same rule as every simulation.
 
 The simulator ran the netlist of an earlier release candidate at about 135
 cycles a second, with one thread as with four, so the test took 55 minutes
-and the whole step, with synthesis, 61 minutes. On the present netlist it
-took 49 minutes on a machine shared with a CI run. Its two-state mode with a
-random start and Verilator were tried and are not faster on a netlist of
+and the whole step, with synthesis, 61 minutes. On the netlist of the RTL
+before release 1.1 it took 49 minutes on a machine shared with a CI run. Its
+two-state mode with a random start and Verilator were tried and are not faster on a netlist of
 this size. Both grew past 8 GB, and the Verilator build was stopped after
 26 minutes, before its model was written.
 
@@ -1193,19 +1193,19 @@ this size. Both grew past 8 GB, and the Verilator build was stopped after
      - not printed
      - 64 min
      - pass, 2 records compared
-   * - Reset check
+   * - Reset check, before release 1.1
      - 974,028 cells, 273 macros
      - 80
      - 6 s
      - pass, 95 checks
-   * - ``top_main_path``
+   * - ``top_main_path``, before release 1.1
      - 974,028 cells, 273 macros
      - not printed
      - 49 min
      - pass, 2 records compared
 
-The netlist in the table is the one of ``make synth`` on the present RTL
-(:doc:`synth`), given to the step by ``PNR_GLS_NETLIST``. The release
+Each netlist in the table is the one of ``make synth`` on the RTL its row
+names, given to the step by ``PNR_GLS_NETLIST``. The release 1.0
 netlist (970,423 cells, 272 macros) passed the same two checks, the test in
 63 minutes. On the netlist the test compares
 both records word by word with the model and measures the same worst

@@ -214,9 +214,9 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 0
      - 281
 
-The top contains 200,436 registers and 273 macros. On the release RTL it
-held 200,031 registers and 272 macros, which took 712,875 um2 of its area by
-their Liberty views, and the standard cells took the remaining 142,411 um2.
+The top contains 229,127 registers. Its macros take 731,743 um2 of its area
+by their Liberty views, and the standard cells take the remaining
+163,524 um2.
 
 .. list-table::
    :header-rows: 1
@@ -235,8 +235,8 @@ their Liberty views, and the standard cells took the remaining 142,411 um2.
        ``ipr_corr_path``, ``ipr_detector`` (14), ``ipr_ctx_table`` (2),
        ``ipr_report_writer`` (2)
    * - ``fakeregfile_128x64``
-     - 8
-     - ``ipr_detector`` (6), ``ipr_desc_fetch`` (2)
+     - 35
+     - ``ipr_canceller`` (27), ``ipr_detector`` (6), ``ipr_desc_fetch`` (2)
    * - ``fakeram_512x8``
      - 12
      - ``ipr_detector``

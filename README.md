@@ -37,9 +37,8 @@ one 491.52 MHz clock on ASAP7.
   again, with the cancelled entries flagged in the record.
 - Record times that follow the descriptors alone, never the samples, within
   a bound that admission computes for every occasion.
-- Memories on one-port macros in their largest usable shapes (303 macros in
-  all, 35 of them register files), with the plan and its bank maps in
-  `doc/memory.rst`.
+- Memories on one-port macros in their largest usable shapes, with the plan
+  and its bank maps in `doc/memory.rst`.
 - Shadow settings switched at slot starts, soft reset that drains the AXI
   master, interrupt with enables and counters. The register header for
   software is `include/ipr_regs.h`.
@@ -97,7 +96,7 @@ of the units have budgets that add up along every net between units
 | Formal proofs | | 7 jobs pass: FIFO, context table, arm queue, queue of ends and descriptor fetch proven; report writer record order and releases proven with 4 tokens and checked to 44 cycles with 32 | `make formal` |
 | Mutants (deliberate test bugs) | 30 | 33 rows: 29 killed, 3 proven equivalent, 1 waived; the draw for the canceller added four rows, all killed, and M16 left the table because its line no longer exists | `make mutants` |
 | CI run on 8 cores | 30 minutes | 49.4 minutes (2,966 s, 16,628 s of processor time), 235 passed, 0 failed, beside one or two unit layouts, on the RTL before the slip unit's change of check round; 35.3 minutes on release 1.1 beside two gate-level simulations for its first 20 minutes, 44.0 minutes beside them throughout; 24.9 minutes idle before cancellation; on 2 cores 79.5 minutes on the release RTL | `bash .ci/run` |
-| Synthesis at the slow corner, 2,035 ps | met | 28 ps estimated slack; 1,115,425 cells, 895,267 µm² and 303 macros | `make synth` |
+| Synthesis at the slow corner, 2,035 ps | met | 28 ps estimated slack; cells, area and macros of every unit in `doc/units/synth.rst` | `make synth` |
 | Port budgets of the units: output and input delay of every net between units add up to the period | every net | 357 nets and 54 feed-throughs add up; 600 ps on every port fails 292 of them | `make pnr-budgets` |
 | Layout, unit by unit, both corners, with slew, capacitance and fanout limits, under the port budgets | clean | 26 of the 27 units pass every check and are proven equal to their RTL, on the present RTL; `ipr_spec_store` misses setup after two attempts (best -1,318 ps at WC, `doc/known_issues.rst`) | `make pnr` |
 | Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check (95 checks) and `top_main_path` (2 records equal to the model) pass on the netlist of release 1.1, and the same test fails on a copy with one planted fault | `make pnr-gls`, `make pnr-gls-fault` |
