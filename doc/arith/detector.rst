@@ -76,6 +76,16 @@ profile in that order. Windows of one profile are numbered by their ordinal
 o = 3·i + κ, where i is the position of the preamble among the profile's
 preambles.
 
+A bin that belongs to no window of the profile is uncovered. The search of a
+window holds its bins and, when bin b_s - 1 is uncovered, that bin as well.
+The first bin of the search, b_0, is then b_s - 1, and otherwise b_s, and
+the search order runs from b_0 upwards mod M. The extra bin matters where
+lags before a window's start belong to no window, because an undelayed
+preamble whose fractional start lies less than half a bin after b_s - 1 has
+its highest bin there. For example, L = 139 with four preambles of
+N_cs = 34 leaves lags 34 to 36 uncovered, and the window of C_v = 102
+starts at lag 37, bin 69, whose fractional position is 68.14 bins.
+
 The fractional position of a lag x in 1/256 of a bin is
 
     S256(x) = (x·R_L + 2^(h - 1)) >> h,  h = n_L + 15 - m,  0 ≤ x < 2L
@@ -105,8 +115,9 @@ one sample at 1.25 kHz subcarrier spacing.
 Peaks
 ~~~~~
 
-For every window the maximum P_w is found, at bin b_w, the first bin in
-window order that holds it. The window gives a peak if both hold:
+For every window the maximum P_w of its search is found, at bin b_w, the
+first bin in search order that holds it. The window gives a peak if both
+hold:
 
 1. P_w > T_β.
 2. P_w > P[b_w - 1] and P_w ≥ P[b_w + 1] (a local maximum, compared with the
@@ -220,10 +231,12 @@ Assignment to a window
 
 A peak is first held by the window w that found it. With
 
-    rel = x256 - S256(c) + (256·M if b_w < b_s, else 0)
+    rel = 256·(b_s + j) + q_c - S256(c)
     len = S256(c + N) - S256(c)
 
-and the edge tolerance
+where j is the place of b_w in the search counted from b_s, that is
+(b_w - b_s) mod M for a bin of the window and -1 for the extra bin, and
+the edge tolerance
 
     E256 = floor(2^(m + 9 - f) / D)
 
@@ -245,9 +258,10 @@ before the window's end:
 
 If no such window exists, the peak stays. A peak moves at most once.
 Because b_s is never before the fractional start, rel is below zero only by
-the interpolation offset and the rounding of S256, so a backward move needs
-a peak whose maximum bin is the first bin of its window and whose
-interpolated position lies more than E256 before it.
+the interpolation offset, the rounding of S256 and the extra bin, so a
+backward move needs a peak whose maximum bin is the first bin of its search
+and whose interpolated position lies more than E256 before the window's
+start.
 
 The delay in 1/256 bin is t256 = max(0, rel) if the peak stays,
 max(0, rel - len) if it moved forward and rel + len' if it moved back. A
