@@ -13,8 +13,12 @@ module tb_bx_slip;
   localparam int S5 = FIRST_SLOT + 5 * SLOT;
   localparam int S6 = FIRST_SLOT + 6 * SLOT;
   localparam int S7 = FIRST_SLOT + 7 * SLOT;
-  localparam int MAX_OCC = 48;
-  localparam int MAX_SLIP = 24;
+  localparam int S8 = FIRST_SLOT + 8 * SLOT;
+  localparam int S9 = FIRST_SLOT + 9 * SLOT;
+  localparam int S10 = FIRST_SLOT + 10 * SLOT;
+  localparam int S11 = FIRST_SLOT + 11 * SLOT;
+  localparam int MAX_OCC = 64;
+  localparam int MAX_SLIP = 48;
 
   logic clk = 0;
   logic rst_n = 0;
@@ -216,6 +220,8 @@ module tb_bx_slip;
     int late_bad[4] = '{35, 39, 40, 41};
     int realign_good[1] = '{45};
     int realign_bad[2] = '{43, 44};
+    int every_late_good[2] = '{48, 49};
+    int every_late_bad[3] = '{46, 47, 50};
 
     // windows ordered in time, tags unique except contexts taken again
     add_occasion(0, 6, S1 - 895, 8'b0010_0100, 0, 0);  // ends before the check
@@ -276,7 +282,23 @@ module tb_bx_slip;
     add_late_slip(5, S5);
     add_late_slip(5, S6);
     add_slip(5, S7 + 3000);
-    n_rounds = S7 + 4000;
+
+    // every stream slips late at one slot start, so the last streams wait
+    // for their compare past the move of their check rounds, and streams
+    // 0, 1, 4 and 5 slip early in the next round, 4 and 5 while their late
+    // slips still wait
+    add_occasion(0, 6, S8 - 447, 8'b1000_0000, 7, S8 - 2000);  // ends at the check
+    add_occasion(0, 6, S9 - 697, 8'b1000_0000, 8, S8 - 2000);  // closed before the slips
+    add_occasion(0, 6, S9 + 3000, 8'hff, 9, S8 - 2000);  // after the realignment
+    for (int k = 0; k < 8; k++) add_late_slip(k, S9);
+    add_occasion(0, 6, S10 - 448, 8'b0001_0000, 10, S10 - 2000);  // ends one before the check
+    add_occasion(0, 6, S11 - 697, 8'b0001_0000, 11, S10 - 2000);  // closed before the slips
+    for (int k = 0; k < 8; k++) add_late_slip(k, S11);
+    add_slip(0, S11 + 1);
+    add_slip(1, S11 + 1);
+    add_slip(4, S11 + 1);
+    add_slip(5, S11 + 1);
+    n_rounds = S11 + 4000;
     expect_marks();
     foreach (good_cases[i]) begin
       if (occ_expect_bad[good_cases[i]]) $fatal(1, "occasion %0d is not good", good_cases[i]);
@@ -297,6 +319,14 @@ module tb_bx_slip;
     end
     foreach (realign_bad[i]) begin
       if (!occ_expect_bad[realign_bad[i]]) $fatal(1, "occasion %0d is not bad", realign_bad[i]);
+    end
+    foreach (every_late_good[i]) begin
+      if (occ_expect_bad[every_late_good[i]])
+        $fatal(1, "occasion %0d is not good", every_late_good[i]);
+    end
+    foreach (every_late_bad[i]) begin
+      if (!occ_expect_bad[every_late_bad[i]])
+        $fatal(1, "occasion %0d is not bad", every_late_bad[i]);
     end
 
     for (int t = 0; t < 16; t++) tag_owner[t] = 0;
