@@ -56,8 +56,8 @@ module ipr_bx_slip (
   // slips waiting for their compare
   reg [NS-1:0] slip_seen_reg;
   reg [NS-1:0] slip_req_reg;
-  reg [NS-1:0] slip_known_reg;
   reg [TIME_W-1:0] slip_time_reg[0:NS-1];
+  reg [TIME_W-1:0] slip_start_reg[0:NS-1];
 
   // compare stage
   reg cmp_valid_reg;
@@ -85,6 +85,7 @@ module ipr_bx_slip (
   reg [NS-1:0] lane_bad;
   reg [NS-1:0] capture;
   reg [NS-1:0] slip_req_next;
+  reg [NS-1:0] slip_fresh;
   reg [NS-1:0] pick_stream;
   reg [SID_W-1:0] pick_sid;
   reg [NC-1:0] match;
@@ -158,6 +159,7 @@ module ipr_bx_slip (
       end
     end
     slip_req_next = (slip_req_reg & ~pick_stream) | capture;
+    slip_fresh = ~slip_req_reg | pick_stream;
   end
 
   always @(posedge clk) begin
@@ -172,16 +174,23 @@ module ipr_bx_slip (
     end
   end
 
+  // The interval start is taken at the capture, because the check round of
+  // a late slip moves in the next round, before a busy queue reaches it. A
+  // slip taken while the stream's previous one still waits begins no later
+  // than the round after it, so the request keeps the older start and
+  // covers both.
   always @(posedge clk) begin
     for (k = 0; k < NS; k = k + 1) begin
       if (capture[k]) begin
-        slip_time_reg[k]  <= ing_time;
-        slip_known_reg[k] <= good_reg[k];
+        slip_time_reg[k] <= ing_time;
+      end
+      if (capture[k] & slip_fresh[k]) begin
+        slip_start_reg[k] <= good_reg[k] ? check_time_reg[k] : ing_time;
       end
     end
     cmp_stream_reg <= pick_stream;
     cmp_time_reg   <= slip_time_reg[pick_sid];
-    cmp_start_reg  <= slip_known_reg[pick_sid] ? check_time_reg[pick_sid] : slip_time_reg[pick_sid];
+    cmp_start_reg  <= slip_start_reg[pick_sid];
   end
 
   // all windows against one slip

@@ -247,7 +247,8 @@ after a late one.
        previous round.
    * - Slips
      - 8
-     - T and a request flag, set by the stream's own lane of round T.
+     - T, the start of the interval and a request flag, set by the stream's
+       own lane of round T.
    * - Windows
      - 16, by tag
      - Mask, A, E, open flag and age. Written at the arm round, E at the
@@ -255,6 +256,14 @@ after a late one.
    * - Pending marks
      - 16
      - One bit per tag.
+
+The start of the interval (C, or T after a damaged round) is taken at the
+lane of round T, because C moves at the next round after a late slip and
+a slip can wait longer than that for its compare. A stream that slips again
+while its previous slip still waits, such as an early slip in the round
+after a late one, keeps one request with the new T and the older start.
+Its new interval starts between the older start and the round after the
+previous T, so the one compare marks the same windows as two would.
 
 One slipping stream a clock, lowest first, is compared with all sixteen
 windows in parallel, and the matches are set in the pending mask. Pending
@@ -293,7 +302,7 @@ Tests
    * - ``bx_damage``
      - Damaged samples of masked and unmasked streams inside the window.
    * - ``bx_slip``
-     - Slips of one, two and all eight streams over seven slots, early and
+     - Slips of one, two and all eight streams over eleven slots, early and
        late, against windows that end at C or one round before it, open or
        closed windows, windows that arm one or two rounds after T, masks
        without the slipped stream, and contexts taken by a new descriptor
@@ -301,7 +310,10 @@ Tests
        T, one followed by an early slip in the next round and one by a
        second late slip a slot later, with windows that end at the next C.
        An early slip one round before a slot start, with a window that ends
-       one round before the next C. Marks are also
+       one round before the next C. Late slips of all eight streams at one
+       slot start, once alone and once followed by early slips of streams
+       0, 1, 4 and 5 in the next round, with windows of streams 7 and 4
+       that end at C, between C and T or one round before C. Marks are also
        made to wait for a damage mark and for an arm's header read. Every
        occasion's outcome is compared with the rule computed from the
        schedule.

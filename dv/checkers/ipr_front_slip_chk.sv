@@ -7,6 +7,14 @@ module ipr_front_slip_chk (
     input logic [ 7:0] capture,
     input logic [ 7:0] slip_seen_reg,
     input logic [ 7:0] slip_req_reg,
+    input logic [ 7:0] pick_stream,
+    input logic [31:0] ing_time,
+    input logic [31:0] check_time_reg [8],
+    input logic [31:0] slip_time_reg  [8],
+    input logic [31:0] slip_start_reg [8],
+    input logic        cmp_valid_reg,
+    input logic [31:0] cmp_time_reg,
+    input logic [31:0] cmp_start_reg,
     input logic [15:0] entry_valid_reg,
     input logic [15:0] entry_open_reg,
     input logic [15:0] pending_reg,
@@ -37,6 +45,31 @@ module ipr_front_slip_chk (
 
   a_slip_taken :
   assert property (@(posedge clk) disable iff (!rst_n) (ing_slip & slip_seen_reg) == 0);
+
+  // A slip taken while the stream's previous one waits is merged into it,
+  // which marks the same windows only if the two intervals meet.
+  genvar m;
+  generate
+    for (m = 0; m < 8; m++) begin : g_merge
+      logic [31:0] start;
+      logic signed [31:0] from_older;
+      logic signed [31:0] from_time;
+      assign start = good_reg[m] ? check_time_reg[m] : ing_time;
+      assign from_older = start - slip_start_reg[m];
+      assign from_time = start - slip_time_reg[m];
+
+      a_merge_meets :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          capture[m] && slip_req_reg[m] && !pick_stream[m] |-> from_older >= 0 && from_time <= 1);
+    end
+  endgenerate
+
+  // compared intervals run forward
+  logic signed [31:0] cmp_span;
+  assign cmp_span = cmp_time_reg - cmp_start_reg;
+
+  a_cmp_order :
+  assert property (@(posedge clk) disable iff (!rst_n) cmp_valid_reg |-> cmp_span >= 0);
 
   // the header port is left to the arm read
   a_port_yield :
