@@ -170,14 +170,20 @@ Weaknesses
        alike. The same holds at L = 139 for N_cs of 8, 19, 23 and 27, and at
        L = 839 for N_cs of 13, 15, 18, 26, 38 and 76, on the last shift of
        each root. The slip tests place their preambles on other entries.
-   * - Eight late slips at one slot start
-     - The slip unit compares slips one stream at a time, so when every
-       stream slips late at the same slot start, stream 7 is compared after
-       its check round has already moved to the round after the slip. Its
-       damaged interval then starts at the slip round instead of the
-       previous slot start, and an occasion on stream 7 whose window ended
-       in the previous slot is not marked. Seen in a scratch run of the slip
-       unit, and not covered by a test of the suite.
+   * - Slip checker on a late and an early slip in consecutive rounds
+     - The assertion ``a_slip_taken`` of ``ipr_front_slip_chk`` requires
+       that no slip pulse of a stream arrives while its previous one waits
+       for its lane. When stream 6 or 7 slips late and then early in the next
+       round, the second pulse comes in the clock of the first capture, which
+       the slip unit handles, and the assertion fires. No test of the suite
+       drives this order.
+   * - Slip compare order under many slips
+     - Slips are compared one a clock, lowest stream first, so when every
+       stream slips late and six streams slip early in the next round,
+       stream 7 waits nine clocks for its compare. The marks still reach
+       their occasions well inside the 64 clocks of the Slip row, but the
+       assertion ``a_slip_served`` and the front-end chapter give eight
+       clocks. No test of the suite drives this load.
    * - Strobe off its period during an occasion
      - The specification lets a strobe off its period realign the streams
        at the announced slot or at the next one, and the testbench accepts
