@@ -56,6 +56,11 @@ its own index, and every record acknowledged within the bound of
    * - ``top_slip_late``, ``top_slip_early``
      - A first-of-slot sample three rounds late or early on one stream,
        with valid occasions of that slot after the round of the slip.
+   * - ``top_slip_all_late``
+     - Every stream three rounds late at one slot start, with occasions of
+       the previous slot on stream 0 alone and on stream 7 alone whose
+       records are still unwritten at the slip, and a valid occasion on
+       every stream after it.
    * - ``top_first_slot``, ``top_first_slot_early``, ``top_first_slot_late``,
        ``top_first_slot_running``, ``top_first_slot_soft_reset``
      - An occasion in the slot announced by the first strobe after ``rst_n``
