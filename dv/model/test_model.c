@@ -1462,6 +1462,171 @@ static void test_edge_review(void)
     }
 }
 
+/* clean preambles next to lags that no window holds, one root of floor(L/N_cs) preambles */
+typedef struct {
+    const char *name;
+    int format;
+    int scs;
+    int lcode;
+    int length;
+    int nncs;
+    int ncs[6];
+} gap_mode;
+
+static const gap_mode gap_modes[3] = {
+    {"30 kHz L=139", IPR_FMT_C0, 3, 0, 139, 5, {8, 19, 23, 27, 34}},
+    {"1.25 kHz L=839", IPR_FMT_0, 0, 2, 839, 6, {13, 15, 18, 26, 38, 76}},
+    {"5 kHz L=839", IPR_FMT_3, 1, 2, 839, 6, {13, 15, 18, 26, 38, 76}},
+};
+
+static void gap_occasion(const gap_mode *md, int ncs, unsigned int *d)
+{
+    char name[96];
+
+    ipr_desc_build(d, md->format, md->scs, md->lcode, 0, 0, 0x01, 0x35);
+    ipr_desc_set_time(d, 100, 5, 0, 0, 0, -1);
+    sprintf(name, "gap %s N_cs %d, one root", md->name, ncs);
+    expect(name, ipr_desc_set_preambles(d, 92, ncs, md->length / ncs), 1);
+}
+
+/* the UE on entry pre at the given delay, reported there within two samples and alone */
+static void gap_case(const gap_mode *md, int ncs, int pre, double delay, int seed)
+{
+    unsigned int d[256];
+    unsigned int r[1088];
+    char name[160];
+    int mode;
+
+    gap_occasion(md, ncs, d);
+    ipr_gen_reset(seed);
+    ipr_gen_set_noise(10.0 * log10(2.0 * 25.0 / 1073741824.0));
+    ipr_gen_add_ue(d, 0, pre, delay, 20.0 * log10(1500.0 / 32768.0), 0.0, 1, 0x01);
+
+    for (mode = 0; mode < 2; mode++) {
+        const char *how = mode == IPR_MODE_FIXED ? "fixed" : "double";
+        int others = 0;
+        int got = 0;
+        int p;
+
+        sprintf(name, "gap %s N_cs %d entry %d delay %.2f %s, records", md->name, ncs, pre, delay, how);
+        expect(name, ipr_model_run(d, 3, 0x300, 0xa00, mode, r), 1);
+        for (p = 0; p < 64; p++)
+            if (p != pre)
+                others += ipr_rec_preamble(r, p, NULL, NULL);
+        sprintf(name, "gap %s N_cs %d entry %d delay %.2f %s, detected", md->name, ncs, pre, delay, how);
+        expect(name, ipr_rec_preamble(r, pre, &got, NULL), 1);
+        sprintf(name, "gap %s N_cs %d entry %d delay %.2f %s, other entries", md->name, ncs, pre, delay,
+                how);
+        expect(name, others, 0);
+        sprintf(name, "gap %s N_cs %d entry %d delay %.2f %s, reported %.2f within two samples", md->name,
+                ncs, pre, delay, how, got / 16.0);
+        expect(name, fabs(got / 16.0 - delay) <= 2.0, 1);
+    }
+}
+
+static void test_gap(const gap_mode *md)
+{
+    static const double delays[7] = {0.0, 0.5, 1.0, 1.75, 2.5, 3.25, 4.0};
+    static const double before_end[7] = {2.5, 3.5, 5.0, 7.0, 10.0, 20.0, 30.0};
+    unsigned int d[256];
+    int k;
+    int j;
+
+    for (k = 0; k < md->nncs; k++) {
+        int ncs = md->ncs[k];
+        double zone;
+
+        gap_occasion(md, ncs, d);
+        zone = (double)ncs * ipr_desc_field(d, "NU") / md->length;
+
+        /* last shift, whose window starts after the gap */
+        for (j = 0; j < 7; j++)
+            gap_case(md, ncs, md->length / ncs - 1, delays[j], 32 * k + j);
+
+        /* first shift near the end of its zone, which the gap follows */
+        for (j = 0; j < 7; j++)
+            gap_case(md, ncs, 0, zone - before_end[j], 32 * k + 16 + j);
+    }
+}
+
+/* N_cs = 69 at L = 139 leaves bin 128 alone between two windows, and a UE between the zones
+ * is reported once */
+static void test_gap_one_bin(void)
+{
+    unsigned int d[256];
+    unsigned int r[1088];
+    char name[96];
+    int k;
+    int mode;
+
+    for (k = 1; k < 8; k++) {
+        double lag = 69.0 + k / 8.0;
+
+        gap_occasion(&gap_modes[0], 69, d);
+        ipr_gen_reset(k);
+        ipr_gen_set_noise(10.0 * log10(2.0 * 25.0 / 1073741824.0));
+        ipr_gen_add_ue(d, 0, 0, lag * 4096.0 / 139.0, 20.0 * log10(1500.0 / 32768.0), 0.0, 1, 0x01);
+        for (mode = 0; mode < 2; mode++) {
+            int hits = 0;
+            int p;
+            ipr_model_run(d, 3, 0x300, 0xa00, mode, r);
+            for (p = 0; p < 64; p++)
+                hits += ipr_rec_preamble(r, p, NULL, NULL);
+            sprintf(name, "one-bin gap, lag %.3f %s, detections", lag, mode ? "double" : "fixed");
+            expect(name, hits, 1);
+        }
+    }
+}
+
+/* a strong preamble whose skirt reaches the uncovered bin before a window does not take away the
+ * weaker preamble that the window holds, 20 dB apart at L = 139, 30 kHz */
+static void test_gap_near_far(void)
+{
+    static const struct {
+        int ncs;
+        int strong;
+        double strong_delay;
+        int weak;
+        double weak_delay;
+    } cases[3] = {
+        {46, 0, 1296.6, 1, 0.0},
+        {23, 0, 626.2, 5, 338.9},
+        {46, 0, 1303.9, 2, 677.8},
+    };
+    unsigned int d[256];
+    unsigned int r[1088];
+    char name[96];
+    int k;
+    int mode;
+
+    for (k = 0; k < 3; k++) {
+        gap_occasion(&gap_modes[0], cases[k].ncs, d);
+        ipr_gen_reset(1);
+        ipr_gen_set_noise(10.0 * log10(2.0 * 25.0 / 1073741824.0));
+        ipr_gen_add_ue(d, 0, cases[k].strong, cases[k].strong_delay, 20.0 * log10(4750.0 / 32768.0), 0.0, 1,
+                       0x01);
+        ipr_gen_add_ue(d, 0, cases[k].weak, cases[k].weak_delay, 20.0 * log10(475.0 / 32768.0), 0.0, 1, 0x01);
+        for (mode = 0; mode < 2; mode++) {
+            const char *how = mode ? "double" : "fixed";
+            int delay = 0;
+            int hits = 0;
+            int p;
+            ipr_model_run(d, 3, 0x300, 0xa00, mode, r);
+            for (p = 0; p < 64; p++)
+                hits += ipr_rec_preamble(r, p, NULL, NULL);
+            sprintf(name, "gap near-far N_cs %d %s, strong entry %d", cases[k].ncs, how, cases[k].strong);
+            expect(name, ipr_rec_preamble(r, cases[k].strong, &delay, NULL), 1);
+            sprintf(name, "gap near-far N_cs %d %s, strong delay %.2f within two samples", cases[k].ncs, how,
+                    delay / 16.0);
+            expect(name, fabs(delay / 16.0 - cases[k].strong_delay) <= 2.0, 1);
+            sprintf(name, "gap near-far N_cs %d %s, weak entry %d", cases[k].ncs, how, cases[k].weak);
+            expect(name, ipr_rec_preamble(r, cases[k].weak, NULL, NULL), 1);
+            sprintf(name, "gap near-far N_cs %d %s, detections", cases[k].ncs, how);
+            expect(name, hits, 2);
+        }
+    }
+}
+
 /* repeated roots in the root table */
 static void test_roots(void)
 {
@@ -1522,6 +1687,10 @@ int main(void)
     test_edge_backward(&edge_modes[1], 7);
     test_edge_backward(&edge_modes[2], 5);
     test_edge_review();
+    for (k = 0; k < 3; k++)
+        test_gap(&gap_modes[k]);
+    test_gap_one_bin();
+    test_gap_near_far();
     test_receiver();
     printf("test_model: %d passed, %d failed\n", passed, failed);
     return failed != 0 || passed == 0;
