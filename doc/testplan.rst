@@ -42,6 +42,11 @@ its own index, and every record acknowledged within the bound of
        (L = 139 at 30 kHz, N_cs = 17, four streams), beyond the two-sample
        edge tolerance of the detector. It must be detected at its own index
        within ±2 samples of its delay, and no other preamble may be.
+   * - ``top_gap_shift``
+     - A clean preamble 0 to 4 samples late on the last shift of a root
+       whose lags before its window lie in no zone (L = 139 at 30 kHz,
+       N_cs = 34, C_v = 102, four streams). It must be detected at its own
+       index within ±2 samples of its delay, and no other preamble may be.
    * - ``top_reject``, ``top_desc_error``, ``top_write_error``
      - Every reject reason, a descriptor read error with halt and queue
        reset, a record write error.

@@ -24,6 +24,7 @@ module ipr_tb_top
   `include "ipr_t_random_modes.svh"
   `include "ipr_t_window_edge.svh"
   `include "ipr_t_zone_end.svh"
+  `include "ipr_t_gap_shift.svh"
   `include "ipr_t_ncs_zero.svh"
   `include "ipr_t_near_far.svh"
   `include "ipr_t_full_scale.svh"
@@ -147,6 +148,9 @@ module ipr_tb_top
   end
   if (ONLY == "" || ONLY == "top_zone_end") begin : g_top_zone_end
     initial if (selected("top_zone_end")) test_zone_end();
+  end
+  if (ONLY == "" || ONLY == "top_gap_shift") begin : g_top_gap_shift
+    initial if (selected("top_gap_shift")) test_gap_shift();
   end
   if (ONLY == "" || ONLY == "top_ncs_zero") begin : g_top_ncs_zero
     initial if (selected("top_ncs_zero")) test_ncs_zero();
