@@ -5,11 +5,21 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "../../model/ipr_detect.h"
 #include "../detector/det_ref.h"
 
 #define MAX_FO 8
 #define MAX_ROOT 8
 #define MAX_SRC 4
+#define TRUTH_ABSENT (-1)
+#define TRUTH_UNSCORED (-2)
+
+/* gap cases: modes, N_cs of each mode, occasions of each N_cs, and the alias cases */
+#define GAP_MODES 5
+#define GAP_NCS 15
+#define GAP_PARTS 5
+#define GAP_SWEEP (GAP_MODES * GAP_NCS * GAP_PARTS)
+#define GAP_ALIAS 2
 
 typedef struct {
     double shift; /* cyclic shift plus delay, sequence samples */
@@ -48,6 +58,9 @@ typedef struct {
     /* edge cases: the preamble and delay (1/16 sample) each frequency occasion was built for */
     int truth_pre[MAX_FO];
     int truth_delay[MAX_FO];
+    /* gap cases: the delay (1/16 sample) of every preamble sent, or TRUTH_UNSCORED, and
+       TRUTH_ABSENT for the others */
+    int truth[MAX_FO][DET_MAX_PRE];
 } occasion_t;
 
 static occasion_t occ;
@@ -195,7 +208,8 @@ enum {
     SC_SIC = SC_ALL, /* SC_SIC + c: two-pass occasions, run by the cancellation test */
     SC_SIC_TIMING = SC_SIC + 8, /* SC_SIC_TIMING + k: one descriptor with data kind k */
     SC_EDGE = SC_SIC_TIMING + 3, /* SC_EDGE + c: peaks near a zone end, run by the edge test */
-    SC_END = SC_EDGE + 9
+    SC_GAP = SC_EDGE + 9,        /* SC_GAP + c: shifts after lags of no window, run by the gap test */
+    SC_END = SC_GAP + GAP_SWEEP + GAP_ALIAS
 };
 
 /* descriptors of the timing test and the kinds of data run on each */
@@ -212,7 +226,9 @@ int tb_timing_kinds(void) { return KINDS; }
 int tb_margin_first(void) { return SC_MARGIN; }
 int tb_margin_count(void) { return SC_ALL - SC_MARGIN; }
 int tb_edge_first(void) { return SC_EDGE; }
-int tb_edge_count(void) { return SC_END - SC_EDGE; }
+int tb_edge_count(void) { return SC_GAP - SC_EDGE; }
+int tb_gap_first(void) { return SC_GAP; }
+int tb_gap_count(void) { return SC_END - SC_GAP; }
 
 static const char *names[SC_ALL] = {
     "shift 0", "shift 13", "shift 26", "shift 39", "shift 52", "shift 65", "shift 78",
@@ -246,7 +262,7 @@ static const char *sic_names[SC_SIC_TIMING - SC_SIC] = {
     "alias window only, and a peak exactly at the gamma level",
     "peaks handed between a main and an alias window"};
 
-static const char *edge_names[SC_END - SC_EDGE] = {
+static const char *edge_names[SC_GAP - SC_EDGE] = {
     "L 139 at 30 kHz, 2.5 to 7.5 samples before the zone end",
     "L 139 at 15 kHz, 2.5 to 7.5 samples before the zone end",
     "L 139 at 30 kHz, 0.25 to 1.5 samples before the zone end",
@@ -257,9 +273,15 @@ static const char *edge_names[SC_END - SC_EDGE] = {
     "L 139 at 15 kHz, preambles 1, 2 and 5, 5.2 to 7.5 samples before the zone end",
     "L 139 at 30 kHz, preambles 1, 2 and 5, 5.2 to 7.5 samples before the zone end"};
 
+static void gap_name(int c, char *text, size_t size);
+
 const char *tb_scenario_name(int s)
 {
     static char text[96];
+    if (s >= SC_GAP) {
+        gap_name(s - SC_GAP, text, sizeof text);
+        return text;
+    }
     if (s >= SC_EDGE)
         return edge_names[s - SC_EDGE];
     if (s >= SC_SIC_TIMING) {
@@ -957,6 +979,219 @@ static void edge_build(int c)
     }
 }
 
+/* Every unrestricted N_cs of L = 139 at 30 and 15 kHz and of L = 839 at 1.25 and 5 kHz (both
+   decimations), with as many preambles on one root as the table holds, so that the lags
+   between the zone of C_v = 0 and that of the last shift belong to no window. Each N_cs runs
+   five occasions: the last shift at 16 delays from 0 to 4 samples, other shifts with a weaker
+   preamble on the last shift and a plateau, and C_v = 0 at 16 delays over the last half bin
+   of its zone. */
+static const int gap_ncs[GAP_MODES][GAP_NCS] = {
+    {2, 4, 6, 8, 10, 12, 13, 15, 17, 19, 23, 27, 34, 46, 69},
+    {2, 4, 6, 8, 10, 12, 13, 15, 17, 19, 23, 27, 34, 46, 69},
+    {13, 15, 18, 22, 26, 32, 38, 46, 59, 76, 93, 119, 167, 279, 419},
+    {13, 26, 33, 38, 41, 49, 55, 64, 76, 93, 119, 139, 209, 279, 419},
+    {13, 26, 33, 38, 41, 49, 55, 64, 76, 93, 119, 139, 209, 279, 419}};
+static const int gap_lcode[GAP_MODES] = {0, 0, 2, 2, 2};
+static const int gap_fft_log2[GAP_MODES] = {11, 12, 13, 11, 13};
+static const int gap_dec[GAP_MODES] = {2, 2, 12, 12, 3};
+static const char *gap_modes[GAP_MODES] = {"L 139 at 30 kHz", "L 139 at 15 kHz",
+                                           "L 839 at 1.25 kHz", "L 839 at 5 kHz, D 12",
+                                           "L 839 at 5 kHz, D 3"};
+static const char *gap_parts[GAP_PARTS] = {
+    "last shift at 0 to 1.9 samples", "last shift at 2.1 to 4 samples",
+    "other shifts, the last 20 dB down and a plateau", "C_v 0 at 1/2 to 9/32 bin before its zone end",
+    "C_v 0 at 1/4 to 1/32 bin before its zone end"};
+
+static void gap_name(int c, char *text, size_t size)
+{
+    if (c >= GAP_SWEEP) {
+        snprintf(text, size, "gap %s, N_cs %d, alias windows next to lags of no window",
+                 c == GAP_SWEEP ? gap_modes[0] : gap_modes[2], c == GAP_SWEEP ? 34 : 76);
+        return;
+    }
+    int config = c / GAP_PARTS;
+    snprintf(text, size, "gap %s, N_cs %d, %s", gap_modes[config / GAP_NCS],
+             gap_ncs[config / GAP_NCS][config % GAP_NCS], gap_parts[c % GAP_PARTS]);
+}
+
+/* samples at 122.88 Msps in one sequence sample and in one bin */
+static double sequence_samples(void) { return (double)(occ.dec << occ.fft_log2) / occ.len; }
+static double bin_samples(void) { return (double)(occ.dec << occ.fft_log2) / (1 << occ.log2m); }
+
+static void gap_clear(int f)
+{
+    for (int p = 0; p < DET_MAX_PRE; p++)
+        occ.truth[f][p] = TRUTH_ABSENT;
+}
+
+/* a path of preamble p through window kind at delay samples, kept as the truth of its profile */
+static source_t gap_source(int f, int p, int kind, double delay, double power)
+{
+    int offset = kind ? occ.pre[p].alias[kind - 1] : 0;
+    source_t src = {(double)(occ.pre[p].cv + offset) - delay / sequence_samples(), power};
+    occ.truth[f][p] = (int)floor(16.0 * delay + 0.5);
+    return src;
+}
+
+static int lag_distance(int a, int b)
+{
+    int d = abs(a - b) % occ.len;
+    return occ.len - d < d ? occ.len - d : d;
+}
+
+/* The gap cases take their expected results from the block model, whose detector carries
+   the rule for bins of no window. A frequency occasion holds one root. */
+static void evaluate_model(void)
+{
+    static ipr_pre table[DET_MAX_PRE];
+    static double power[DET_MAX_BINS];
+    ipr_det_ctx ctx;
+    memset(&ctx, 0, sizeof ctx);
+    ctx.length = occ.len;
+    ctx.log2m = occ.log2m;
+    ctx.log2n = occ.fft_log2;
+    ctx.dec = occ.dec;
+    ctx.alpha = occ.alpha;
+    ctx.beta = occ.beta;
+    ctx.npre = occ.npre;
+    ctx.pre = table;
+    for (int k = 0; k <= 128; k++)
+        ctx.bias[k] = ipr_bias_entry(occ.len, 1 << occ.log2m, k);
+    for (int p = 0; p < occ.npre; p++) {
+        table[p].root = occ.root[p];
+        table[p].cv = occ.pre[p].cv;
+        table[p].ncs = occ.pre[p].ncs;
+        table[p].nalias = occ.pre[p].nalias;
+        table[p].alias[0] = occ.pre[p].alias[0];
+        table[p].alias[1] = occ.pre[p].alias[1];
+    }
+    for (int f = 0; f < occ.nfo; f++) {
+        ipr_profile pf;
+        ipr_det_result res;
+        for (int b = 0; b < (1 << occ.log2m); b++)
+            power[b] = occ.bins[f][0][b];
+        pf.root_slot = 0;
+        pf.exponent = occ.exp[f][0];
+        pf.sum = (double)occ.sum[f][0];
+        pf.power = power;
+        ipr_detect_profile(&ctx, &pf, 1, &res);
+        occ.noise[f] = (uint32_t)res.noise;
+        occ.fo_exp[f] = occ.exp[f][0];
+        for (int p = 0; p < occ.npre; p++) {
+            occ.res[f][p].detect = res.det[p];
+            occ.res[f][p].delay = (uint32_t)res.delay[p];
+            occ.res[f][p].power = (uint32_t)res.power[p];
+        }
+    }
+}
+
+/* Two preambles of N_cs = 34 (76 at L = 839) with one alias window each. The main window
+   of preamble 1 and its alias window start after lags of no window, and the main and alias
+   windows of preamble 0 end before them. */
+static void gap_alias(int c)
+{
+    int ncs = c == 0 ? 34 : 76;
+    setup(c == 0 ? 0 : 2, c == 0 ? 11 : 13, c == 0 ? 2 : 12, 8, 1);
+    add_pre(0, 0, ncs, 1, c == 0 ? 69 : 187, 0);
+    add_pre(0, ncs, ncs, 1, c == 0 ? 69 : 187, 0);
+    double end = ncs * sequence_samples();
+    double eighth = bin_samples() / 8;
+    static const int pre[8] = {1, 1, 1, 1, 0, 0, 0, 0};
+    static const int kind[8] = {1, 1, 0, 0, 0, 0, 1, 1};
+    double delay[8] = {0.0, 2.5, 0.0, 2.5, end - 3 * eighth, end - eighth, end - 3 * eighth,
+                       end - eighth};
+    for (int f = 0; f < 8; f++) {
+        gap_clear(f);
+        source_t src = gap_source(f, pre[f], kind[f], delay[f], 1.0e9);
+        set_profile(f, 0, f % 3 - 1, &src, 1, 1.0e4);
+    }
+}
+
+/* Bins b_s - 1 and b_s of the last shift's window set equal, on a preamble placed midway
+   between them. Only where the window's fractional start lies in the first half of bin
+   b_s - 1, so that the delay is positive. */
+static int gap_plateau(int f, int last)
+{
+    int size = 1 << occ.log2m;
+    int lag = (occ.len - occ.pre[last].cv) % occ.len;
+    double start = (double)lag * size / occ.len;
+    int first = (int)ceil(start);
+    if (first - start <= 0.5)
+        return 0;
+    source_t src = gap_source(f, last, 0, (first - 0.5 - start) * bin_samples(), 1.0e9);
+    set_profile(f, 0, f % 3 - 1, &src, 1, 1.0e4);
+    uint32_t *bins = occ.bins[f][0];
+    uint32_t top = bins[first - 1] > bins[first] ? bins[first - 1] : bins[first];
+    occ.sum[f][0] += 2 * (uint64_t)top - bins[first - 1] - bins[first];
+    bins[first - 1] = top;
+    bins[first] = top;
+    return 1;
+}
+
+static void gap_build(int c)
+{
+    if (c >= GAP_SWEEP) {
+        gap_alias(c - GAP_SWEEP);
+        evaluate_model();
+        return;
+    }
+    int config = c / GAP_PARTS;
+    int part = c % GAP_PARTS;
+    int mode = config / GAP_NCS;
+    int ncs = gap_ncs[mode][config % GAP_NCS];
+    setup(gap_lcode[mode], gap_fft_log2[mode], gap_dec[mode], 8, 1);
+    int count = occ.len / ncs < DET_MAX_PRE ? occ.len / ncs : DET_MAX_PRE;
+    standard_set(0, count, ncs);
+    int last = count - 1;
+
+    /* the shift farthest from the last one in lag, for the stronger preamble */
+    int far = 0;
+    for (int v = 0; v < last; v++)
+        if (lag_distance(ncs * v, ncs * last) > lag_distance(ncs * far, ncs * last))
+            far = v;
+    int others[4] = {0, 1 < last ? 1 : 0, count / 2 < last ? count / 2 : 0, last > 0 ? last - 1 : 0};
+
+    for (int f = 0; f < 8; f++) {
+        gap_clear(f);
+        source_t src[2];
+        int nsrc = 1;
+        if (part < 2) {
+            src[0] = gap_source(f, last, 0, 4.0 * (8 * part + f) / 15, 1.0e9);
+        } else if (part > 2) {
+            double before = bin_samples() * (16 - 8 * (part - 3) - f) / 32;
+            src[0] = gap_source(f, 0, 0, ncs * sequence_samples() - before, 1.0e9);
+        } else if (f < 4) {
+            src[0] = gap_source(f, others[f], 0, 2.0 * (f % 2), 1.0e9);
+        } else if (f < 7) {
+            src[0] = gap_source(f, far, 0, 1.0, 2.0e9);
+            src[1] = gap_source(f, last, 0, 1.5 * (f - 4), 2.0e7);
+            nsrc = 2;
+        } else if (gap_plateau(f, last)) {
+            continue;
+        } else {
+            src[0] = gap_source(f, others[1], 0, 0.5, 1.0e9);
+        }
+        set_profile(f, 0, f % 3 - 1, src, nsrc, 1.0e4);
+    }
+    evaluate_model();
+
+    /* The stronger preamble's sidelobes set the noise floor, so the weaker one can lie less
+       than 6 dB above T_beta, where the accuracy target does not hold. Its delay is then
+       not scored, but it must still be detected. */
+    for (int f = 4; part == 2 && f < 7; f++) {
+        uint64_t level = 4 * (((uint64_t)occ.beta * occ.noise[f]) >> 8);
+        if (occ.res[f][last].power < level)
+            occ.truth[f][last] = TRUTH_UNSCORED;
+    }
+}
+
+int tb_truth(int fo, int p)
+{
+    if (fo < 0 || fo >= MAX_FO || p < 0 || p >= DET_MAX_PRE)
+        return TRUTH_ABSENT;
+    return occ.truth[fo][p];
+}
+
 int tb_truth_pre(int fo) { return occ.truth_pre[fo]; }
 int tb_truth_delay(int fo) { return occ.truth_delay[fo]; }
 
@@ -965,6 +1200,10 @@ void tb_build(int s, int seed)
     rng_state = 12345u + 7919u * (uint32_t)seed + 104729u * (uint32_t)s;
     occ.k = 0;
     occ.pass = 0;
+    if (s >= SC_GAP) {
+        gap_build(s - SC_GAP);
+        return;
+    }
     if (s >= SC_EDGE) {
         edge_build(s - SC_EDGE);
         return;

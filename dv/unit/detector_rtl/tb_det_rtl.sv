@@ -9,6 +9,7 @@ module tb_det_rtl #(
     parameter bit MARGINS = 1'b0,
     parameter bit SIC = 1'b0,
     parameter bit EDGE = 1'b0,
+    parameter bit GAP = 1'b0,
     parameter int PT_LAT = 1
 );
 
@@ -60,8 +61,12 @@ module tb_det_rtl #(
   import "DPI-C" function int tb_edge_count();
   import "DPI-C" function int tb_truth_pre(input int fo);
   import "DPI-C" function int tb_truth_delay(input int fo);
+  import "DPI-C" function int tb_gap_first();
+  import "DPI-C" function int tb_gap_count();
+  import "DPI-C" function int tb_truth(input int fo, input int p);
 
-  localparam int WATCHDOG = 400000;
+  // the gap sweep runs 377 occasions, about 610,000 cycles
+  localparam int WATCHDOG = GAP ? 1000000 : 400000;
   localparam int SLOTS = 8;
   // profiles before the steady state
   localparam int SETTLE = 2;
@@ -326,6 +331,42 @@ module tb_det_rtl #(
       end
     end
   end
+
+  // gap cases: every preamble sent is detected within two samples of its delay, and no other
+  localparam int TRUTH_ABSENT = -1;
+  localparam int TRUTH_UNSCORED = -2;
+
+  function automatic bit truth_met(int want, bit detect, int delay);
+    if (want == TRUTH_ABSENT) return !detect;
+    if (want == TRUTH_UNSCORED) return detect;
+    return detect && delay <= want + 32 && delay + 32 >= want;
+  endfunction
+
+  function automatic string truth_text(int want);
+    if (want == TRUTH_ABSENT) return "not sent";
+    if (want == TRUTH_UNSCORED) return "sent less than 6 dB above the threshold";
+    return $sformatf("sent at %0d/16", want);
+  endfunction
+
+  int gap_scenario = 0;
+  always @(posedge clk) begin
+    if (GAP && rst_n && expecting && dr_valid) begin
+      automatic int want = tb_truth(int'(dr_fo), int'(dr_pre));
+      if (!truth_met(want, dr_detect, int'(dr_delay)))
+        fail($sformatf("%s, fo %0d pre %0d: detector gives det %0d delay %0d/16, %s",
+                       tb_scenario_name(gap_scenario), dr_fo, dr_pre, dr_detect, dr_delay,
+                       truth_text(want)));
+    end
+  end
+
+  task automatic check_reference_truth(int s);
+    for (int f = 0; f < tb_nfo(); f++)
+      for (int p = 0; p < tb_npre(); p++)
+        if (!truth_met(tb_truth(f, p), tb_want_detect(f, p) != 0, tb_want_delay(f, p)))
+          fail($sformatf("%s, fo %0d pre %0d: reference gives det %0d delay %0d/16, %s",
+                         tb_scenario_name(s), f, p, tb_want_detect(f, p), tb_want_delay(f, p),
+                         truth_text(tb_truth(f, p))));
+  endtask
 
   // profile driver
   bit search_pass = 1'b0;
@@ -1026,6 +1067,14 @@ module tb_det_rtl #(
           fail($sformatf("%s: the reference model does not give the case the scenario was built for",
                          tb_scenario_name(tb_edge_first() + c)));
         $display("scenario %s done, %0d comparisons, %0d errors", tb_scenario_name(tb_edge_first() + c),
+                 compared, errors);
+      end
+    end else if (GAP) begin
+      for (int c = 0; c < tb_gap_count(); c++) begin
+        gap_scenario = tb_gap_first() + c;
+        run(gap_scenario, c % 16, 1'b0);
+        check_reference_truth(gap_scenario);
+        $display("scenario %s done, %0d comparisons, %0d errors", tb_scenario_name(gap_scenario),
                  compared, errors);
       end
     end else if (MARGINS) begin
