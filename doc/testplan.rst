@@ -174,6 +174,10 @@ Units
    * - ``det_edge``
      - Clean preambles a few samples before the end of their zone, each
        detected at the preamble and delay the window assignment gives.
+   * - ``det_gap``
+     - Clean preambles next to lags of no window, on the last shift and at
+       the end of the zone of C_v = 0 for every unrestricted N_cs, with a
+       weaker preamble, a plateau and alias windows.
    * - ``det_timing``, ``det_margins``
      - Detector timing that does not follow the data, and the pass interval
        and start against ``C_D`` and ``T_DS`` for tables of many windows.

@@ -596,6 +596,26 @@ N_cs = 13 are run at 15 kHz. Besides the comparison with the reference,
 every detection must be within 2 samples of the delay that the profile was
 built with.
 
+``det_gap`` uses the same testbench on every unrestricted N_cs of L = 139
+at 30 and 15 kHz and of L = 839 at 1.25 and 5 kHz (decimation 12 and 3).
+Each root holds as many preambles as the table allows, so the lags between
+the zone of C_v = 0 and that of the last shift belong to no window. Each
+N_cs runs five occasions of eight profiles. Two put a clean preamble on the
+last shift at 16 delays from 0 to 4 samples, and two put one on C_v = 0 at
+16 delays over the last half bin of its zone. The fifth holds four other
+shifts at 0 and 2 samples, three profiles with a preamble on the last shift
+20 dB below one on the shift farthest from it, and a profile in which bins
+b_s - 1 and b_s of the last shift are set equal, where that window starts
+in the first half of bin b_s - 1. Two more occasions place preambles at the
+edges of alias windows next to lags of no window (L = 139 with N_cs = 34
+and L = 839 with N_cs = 76). The expected records come from the detector of
+the block model. Besides the comparison, every preamble sent must be
+detected at its own index within 2 samples of its delay, and no other
+preamble may be detected. The delay of the weaker preamble of a pair is
+scored only when its power is at least 4·T_β, because the stronger
+preamble's sidelobes raise the noise floor and the accuracy target holds
+only 6 dB above the threshold. The 377 occasions take about 5 s.
+
 ``det_rate`` uses the same testbench with back-to-back profiles of every
 length, compares the results in the same way, and fails when the mean
 interval between accepted profiles after the first two exceeds M/4 + 4.
