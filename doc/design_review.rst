@@ -627,8 +627,9 @@ cases raised.
        there and is found by no window, and so for other N_cs at L = 139
        and L = 839.
      - high
-     - None yet. Listed in :doc:`known_issues`.
-     - Not covered
+     - A window takes its peak on an uncovered bin next to either of its
+       edges (rows R8 and R9).
+     - ``det_gap``, ``top_gap_shift``, model checks
    * - R3
      - A preamble delayed into the last two samples of its zone is reported
        as the next preamble with delay zero.
@@ -662,3 +663,53 @@ cases raised.
      - low
      - Corrected.
      - Review of the text
+
+Review of the peak on an uncovered bin
+--------------------------------------
+
+The first form of the change for R2, a window searched from the bin before
+its first bin when that bin lies in no window, was reviewed before it was
+built, by a reviewer who had no part in it, on an implementation of the
+arithmetic chapter of its own over ideal profiles with and without noise.
+It swept every unrestricted N_cs of 38.211 for L = 139 and L = 839 with
+one clean preamble on each shift, and pairs of preambles 15 to 25 dB apart.
+The rule was changed as rows R8 and R9 give before the design was changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Change
+     - Covered by
+   * - R8
+     - With the bin before the first bin inside the search, the skirt of a
+       strong preamble near the end of the previous zone can become the
+       window's maximum, and a preamble 20 dB weaker in that window is lost
+       (L = 139 at 30 kHz, N_cs = 46, strong C_v = 0 at 1,296.6 samples,
+       weak C_v = 46 undelayed).
+     - medium
+     - The maximum is taken over the window's own bins, and the peak steps
+       to the uncovered bin only when the maximum is on the first bin and
+       the uncovered bin is not lower.
+     - ``det_gap``, model checks
+   * - R9
+     - The end bin of a zone before uncovered lags is searched by no window,
+       so a clean preamble a few samples before the end of its zone is
+       missed or reported as another preamble (L = 139 at 30 kHz, N_cs = 19,
+       C_v = 0 at 552.1 samples).
+     - high
+     - The peak also steps to an uncovered end bin when the maximum is on
+       the window's last bin and the end bin is higher. A one-bin gap is
+       split by the distance of the interpolated position to the two window
+       edges.
+     - ``det_gap``, ``top_window_edge``, model checks
+   * - R10
+     - The text did not say that a backward move from the bin before the
+       first bin needs overlapping windows.
+     - low
+     - Corrected.
+     - Review of the text
+
