@@ -267,16 +267,20 @@ backward move needs a peak at b_s or b_s - 1 whose interpolated position
 lies more than E256 before the window's start. From b_s - 1 this happens
 only when windows overlap, because otherwise no window ends at lag c.
 
-An uncovered bin g can be both the end bin of a window A and the bin before
-the first bin of a window B (a gap of one bin), so both can take their peak
-there. With
+An uncovered bin can be both the end bin of one window and the bin before
+the first bin of another (a gap of one bin), so both can take their peak
+there. Each window then keeps the peak only on its own side of the gap's
+midpoint, measured with the one-lag widths
 
-    d = (x256 - S256(c_A + N_A)) mod 256·M,  G = (S256(c_B) - S256(c_A + N_A)) mod 256·M
+    G_e = (S256((c + N + 1) mod L) - S256(c + N)) mod 256·M
+    G_s = (S256(c) - S256((c - 1) mod L)) mod 256·M
 
-each taken in -128·M to 128·M, A gives a peak there only if 2·d < G and B
-only if 2·d ≥ G, so the peak is held by the window whose edge lies nearer to
-it. A window that does not keep such a peak gives no peak, also for the
-leakage mask.
+after its end and before its start. A window whose peak stepped to its end
+bin keeps it only if 2·(rel - len) < G_e, and a window whose peak stepped to
+b_s - 1 keeps it only if 2·rel + G_s ≥ 0. The two tests split the gap at the
+same point, except that S256(c + N) with c + N ≥ L can differ from the
+position of (c + N) mod L plus 256·M by one unit of rounding. A window that
+does not keep its peak gives no peak, also for the leakage mask.
 
 The delay in 1/256 bin is t256 = max(0, rel) if the peak stays,
 max(0, rel - len) if it moved forward and rel + len' if it moved back. A
