@@ -120,6 +120,7 @@ typedef struct {
 
 typedef struct {
     int found_by;
+    int window;
     int held_by;
     int bin;
     double power;
@@ -127,7 +128,6 @@ typedef struct {
     double x256;
     int removed;
     int side;
-    double edge;
 } peak_t;
 
 static int stronger(const peak_t *a, const peak_t *b)
@@ -157,6 +157,15 @@ static double edge_tolerance(const ipr_det_ctx *c, int fixed)
     if (!fixed)
         return ldexp(1.0, shift) / c->dec;
     return (double)((1LL << shift) / c->dec);
+}
+
+/* v mod span, taken in -span/2 .. span/2 */
+static double centred(double v, double span)
+{
+    v = fmod(v, span);
+    if (v < 0.0)
+        v += span;
+    return v >= 0.5 * span ? v - span : v;
 }
 
 static int lag_of(const ipr_det_ctx *c, int b)
@@ -293,7 +302,7 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
         {
             int before = (wd->first_bin - 1) & (m_size - 1);
             int after = (wd->first_bin + wd->bins) & (m_size - 1);
-            if (place == 0 && !covered[before] && p[before] > best) {
+            if (place == 0 && !covered[before] && p[before] >= best) {
                 best = p[before];
                 best_bin = before;
                 place = -1;
@@ -348,6 +357,7 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
 
             pk = &peaks[npeak++];
             pk->found_by = wd->ordinal;
+            pk->window = w;
             pk->held_by = w;
             pk->bin = best_bin;
             pk->power = best;
@@ -355,7 +365,6 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
             pk->x256 = x256;
             pk->t256 = rel > 0.0 ? rel : 0.0;
             pk->side = side;
-            pk->edge = side > 0 ? rel - len : -rel;
 
             /* peaks within two samples of the end move to the next window */
             if (wd->length < c->length && rel + edge_tolerance(c, fixed) >= len) {
@@ -390,23 +399,52 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
         }
     }
 
-    /* an uncovered bin taken from both sides stays with the nearer window edge */
+    /* one-bin gaps go to the nearer window edge */
     {
-        unsigned char lose[192];
         int kept = 0;
         for (i = 0; i < npeak; i++) {
             const peak_t *pk = &peaks[i];
-            lose[i] = 0;
-            for (k = 0; k < npeak && pk->side != 0; k++) {
-                const peak_t *po = &peaks[k];
-                if (po->side == -pk->side && po->bin == pk->bin &&
-                    (po->edge < pk->edge || (po->edge == pk->edge && po->found_by < pk->found_by)))
-                    lose[i] = 1;
+            int gap_bin = pk->bin;
+            int next_bin = (gap_bin + 1) & (m_size - 1);
+            int win_a = -1;
+            int win_b = -1;
+            int keep = 1;
+            if (pk->side > 0) {
+                win_a = pk->window;
+                for (w = 0; w < nwin && win_b < 0; w++)
+                    if (windows[w].first_bin == next_bin)
+                        win_b = w;
+            } else if (pk->side < 0) {
+                win_b = pk->window;
+                for (w = 0; w < nwin; w++)
+                    if (windows[w].length < c->length && windows[w].end_bin == gap_bin &&
+                        (win_a < 0 || windows[w].ordinal < windows[win_a].ordinal))
+                        win_a = w;
             }
-        }
-        for (i = 0; i < npeak; i++)
-            if (!lose[i])
+            /* double precision works in 1/256 bin times L, where a path midway between the
+             * zones is an exact tie and goes to the window after the gap */
+            if (win_a >= 0 && win_b >= 0) {
+                const window_t *wa = &windows[win_a];
+                double scale = fixed ? 1.0 : (double)c->length;
+                double span = 256.0 * m_size * scale;
+                double end_a;
+                double start_b;
+                double d;
+                double g;
+                if (fixed) {
+                    end_a = frac_pos(c, wa->start_lag + wa->length, 1);
+                    start_b = frac_pos(c, windows[win_b].start_lag, 1);
+                } else {
+                    end_a = 256.0 * m_size * (wa->start_lag + wa->length);
+                    start_b = 256.0 * m_size * windows[win_b].start_lag;
+                }
+                d = centred(pk->x256 * scale - end_a, span);
+                g = centred(start_b - end_a, span);
+                keep = pk->side > 0 ? 2.0 * d < g : 2.0 * d >= g;
+            }
+            if (keep)
                 peaks[kept++] = peaks[i];
+        }
         npeak = kept;
     }
 
