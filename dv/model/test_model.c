@@ -1627,6 +1627,140 @@ static void test_gap_near_far(void)
     }
 }
 
+/* a plateau on the uncovered bin before a window and the window's first bin peaks on the
+ * uncovered bin, L = 139 with four preambles of N_cs = 34 */
+static void test_gap_plateau(void)
+{
+    static double power[256];
+    ipr_pre pre[4];
+    ipr_det_result res;
+    long long t256;
+    char name[64];
+    int fixed;
+    int k;
+
+    for (k = 0; k < 4; k++) {
+        ipr_pre one = {0, 34 * k, 34, 0, {0, 0}};
+        pre[k] = one;
+    }
+    flat(power);
+    power[67] = 3000.0;
+    power[68] = 10000.0;
+    power[69] = 10000.0;
+    power[70] = 3000.0;
+    expect("plateau, lag of bin 68", (68 * 139) >> 8, 36);
+    expect("plateau, lag of bin 69", (69 * 139) >> 8, 37);
+    t256 = 256 * 68 + ipr_bias_entry(139, 256, quotient(3000, 10000, 10000)) - s256_139(37);
+    for (fixed = 0; fixed < 2; fixed++) {
+        int hits = 0;
+        run_edge(&edge_modes[0], pre, 4, power, fixed, &res);
+        for (k = 0; k < 4; k++)
+            hits += res.det[k];
+        sprintf(name, "plateau %s, C_v 102 detected", fixed ? "fixed" : "double");
+        expect(name, res.det[3], 1);
+        sprintf(name, "plateau %s, detections", fixed ? "fixed" : "double");
+        expect(name, hits, 1);
+        if (fixed)
+            expect("plateau fixed, delay", (long long)res.delay[3], delay_139(t256));
+    }
+}
+
+/* ideal paths of the given powers at fractional bins over a floor of 1000 */
+static void two_paths(const edge_mode *md, double *power, double first, double first_bin, double second,
+                      double second_bin)
+{
+    int m_size = 1 << md->log2m;
+    int k;
+
+    for (k = 0; k < m_size; k++)
+        power[k] = floor(first * edge_gain(k - first_bin, md->length, m_size) +
+                         second * edge_gain(k - second_bin, md->length, m_size)) +
+                   1000.0;
+}
+
+/* C_v 0 and N_cs = L/2 leave one bin between the zones, which only the window with the nearer
+ * edge keeps even when the other window does not take it */
+static void test_gap_one_side(void)
+{
+    const edge_mode *md = &edge_modes[0];
+    ipr_pre pre[2] = {
+        {0, 0, 69, 0, {0, 0}},
+        {0, 69, 69, 0, {0, 0}},
+    };
+    static double power[256];
+    ipr_det_result res;
+    char name[96];
+    int fixed;
+
+    expect("one side, end bin of C_v 0", ((128 * 139) >> 8) == 69 && ((127 * 139) >> 8) == 68, 1);
+    expect("one side, first bin of C_v 69", ((129 * 139) >> 8) == 70, 1);
+
+    /* the window after the gap takes it, but its edge is the further one */
+    two_paths(md, power, 3.0e9, 55.0, 1.0e9, 127.8);
+    for (fixed = 0; fixed < 2; fixed++) {
+        run_edge(md, pre, 2, power, fixed, &res);
+        sprintf(name, "one side 55 and 127.8 %s, C_v 0", fixed ? "fixed" : "double");
+        expect(name, res.det[0], 1);
+        sprintf(name, "one side 55 and 127.8 %s, C_v 69 not on the gap", fixed ? "fixed" : "double");
+        expect(name, res.det[1], 0);
+    }
+
+    /* the window before the gap takes it, but its edge is the further one */
+    two_paths(md, power, 3.0e9, 200.0, 1.0e9, 128.3);
+    for (fixed = 0; fixed < 2; fixed++) {
+        run_edge(md, pre, 2, power, fixed, &res);
+        sprintf(name, "one side 200 and 128.3 %s, C_v 0 not on the gap", fixed ? "fixed" : "double");
+        expect(name, res.det[0], 0);
+        sprintf(name, "one side 200 and 128.3 %s, C_v 69", fixed ? "fixed" : "double");
+        expect(name, res.det[1], 1);
+        sprintf(name, "one side 200 and 128.3 %s, bin of C_v 69", fixed ? "fixed" : "double");
+        expect(name, res.bin[1], 200);
+    }
+}
+
+/* a path exactly on the gap bin, midway between the zones, goes to the window after the gap */
+static void test_gap_tie(const edge_mode *md, int ncs)
+{
+    int m_size = 1 << md->log2m;
+    int gap = (int)((((long long)ncs << md->log2m) + md->length - 1) / md->length);
+    ipr_pre pre[2] = {
+        {0, 0, ncs, 0, {0, 0}},
+        {0, ncs, ncs, 0, {0, 0}},
+    };
+    static double power[IPR_MAX_FFT];
+    ipr_det_result res;
+    long long d;
+    long long g;
+    char name[96];
+    int fixed;
+
+    sprintf(name, "tie %s, bin %d is the end bin", md->name, gap);
+    expect(name, ((long long)gap * md->length) >> md->log2m, ncs);
+    sprintf(name, "tie %s, bin %d is before the first bin", md->name, gap);
+    expect(name, ((long long)(gap + 1) * md->length) >> md->log2m, ncs + 1);
+    d = 256LL * gap - edge_s256(md, ncs);
+    g = edge_s256(md, ncs + 1) - edge_s256(md, ncs);
+    sprintf(name, "tie %s, 2d = G in fixed point", md->name);
+    expect(name, 2 * d, g);
+    sprintf(name, "tie %s, bin %d is midway between lags %d and %d", md->name, gap, ncs, ncs + 1);
+    expect(name, 2LL * gap * md->length, (2LL * ncs + 1) * m_size);
+
+    two_paths(md, power, 1.0e9, gap, 0.0, 0.0);
+    sprintf(name, "tie %s, equal neighbours", md->name);
+    expect(name, power[gap - 1] == power[gap + 1], 1);
+
+    for (fixed = 0; fixed < 2; fixed++) {
+        const char *how = fixed ? "fixed" : "double";
+        run_edge(md, pre, 2, power, fixed, &res);
+        sprintf(name, "tie %s %s, C_v 0", md->name, how);
+        expect(name, res.det[0], 0);
+        sprintf(name, "tie %s %s, C_v %d", md->name, how, ncs);
+        expect(name, res.det[1], 1);
+        sprintf(name, "tie %s %s, delay", md->name, how);
+        expect(name, (long long)floor(res.delay[1] + 0.5), 0);
+    }
+}
+
 /* repeated roots in the root table */
 static void test_roots(void)
 {
@@ -1691,6 +1825,10 @@ int main(void)
         test_gap(&gap_modes[k]);
     test_gap_one_bin();
     test_gap_near_far();
+    test_gap_plateau();
+    test_gap_one_side();
+    test_gap_tie(&edge_modes[0], 69);
+    test_gap_tie(&edge_modes[2], 419);
     test_receiver();
     printf("test_model: %d passed, %d failed\n", passed, failed);
     return failed != 0 || passed == 0;
