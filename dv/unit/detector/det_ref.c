@@ -11,6 +11,7 @@ typedef struct {
     int lag;      /* start lag c */
     int width;    /* N */
     int first;    /* b_s */
+    int end;      /* b_e, or -1 for N = L */
     int pre;      /* position among the profile's preambles */
     int ordinal;
 } window_t;
@@ -23,6 +24,7 @@ typedef struct {
     int holder;   /* window that holds it after assignment */
     int64_t t256;
     int64_t x256;
+    int outside;  /* -1 on b_s - 1, 1 on b_e, 0 inside the window */
 } peak_t;
 
 static int bit_length64(uint64_t value)
@@ -93,6 +95,21 @@ static int64_t pos256(int64_t x, int len, int m)
     int64_t recip = ((((int64_t)1 << (n + 24)) / len) + 1) >> 1;
     int h = n + 15 - m;
     return (x * recip + ((int64_t)1 << (h - 1))) >> h;
+}
+
+static int lowest_bin(int lag, int len, int m)
+{
+    int b = 0;
+    while (lag_cell(b, len, m) != lag)
+        b++;
+    return b;
+}
+
+/* v mod period, in -period/2 .. period/2 */
+static int64_t centred_mod(int64_t v, int64_t period)
+{
+    int64_t r = ((v % period) + period) % period;
+    return 2 * r >= period ? r - period : r;
 }
 
 /* peak o stronger than peak c */
@@ -168,39 +185,61 @@ uint32_t det_ref_search(const det_cfg_t *cfg, const uint32_t *bins, uint64_t pf_
             w->width = pre[i].ncs ? pre[i].ncs : len;
             w->pre = i;
             w->ordinal = 3 * i + kind;
-            w->first = 0;
-            while (lag_cell(w->first, len, m) != w->lag)
-                w->first++;
+            w->first = lowest_bin(w->lag, len, m);
+            w->end = w->width < len ? lowest_bin((w->lag + w->width) % len, len, m) : -1;
         }
     }
 
     /* a window stops at the first start or end bin of any window of the profile */
     static unsigned char boundary[DET_MAX_BINS];
-    for (int b = 0; b < size; b++)
+    static unsigned char covered[DET_MAX_BINS];
+    for (int b = 0; b < size; b++) {
         boundary[b] = 0;
+        covered[b] = 0;
+    }
     for (int k = 0; k < nwin; k++) {
         boundary[win[k].first] = 1;
-        if (win[k].width < len) {
-            int end_lag = (win[k].lag + win[k].width) % len;
-            int end = 0;
-            while (lag_cell(end, len, m) != end_lag)
-                end++;
-            boundary[end] = 1;
-        }
+        if (win[k].end >= 0)
+            boundary[win[k].end] = 1;
     }
-
-    /* window maxima, peak test, interpolation, assignment */
+    int last[DET_MAX_WIN];
     for (int k = 0; k < nwin; k++) {
-        window_t *w = &win[k];
-        peak_t *p = &peak[k];
-        int best = w->first;
+        const window_t *w = &win[k];
+        last[k] = w->first;
+        covered[w->first] = 1;
         for (int t = 1; t < size; t++) {
             int b = (w->first + t) & (size - 1);
             int rel_lag = ((lag_cell(b, len, m) - w->lag) % len + len) % len;
             if (rel_lag >= w->width || boundary[b])
                 break;
-            if (bins[b] > bins[best])
-                best = b;
+            covered[b] = 1;
+            last[k] = b;
+        }
+    }
+
+    /* window maxima, peak bin, peak test, interpolation, assignment */
+    for (int k = 0; k < nwin; k++) {
+        window_t *w = &win[k];
+        peak_t *p = &peak[k];
+        int top_bin = w->first;
+        for (int b = w->first; b != last[k];) {
+            b = (b + 1) & (size - 1);
+            if (bins[b] > bins[top_bin])
+                top_bin = b;
+        }
+        int before = (w->first - 1) & (size - 1);
+        int after = (top_bin + 1) & (size - 1);
+        int best = top_bin;
+        int place = (top_bin - w->first) & (size - 1);
+        p->outside = 0;
+        if (top_bin == w->first && !covered[before] && bins[before] >= bins[w->first]) {
+            best = before;
+            place = -1;
+            p->outside = -1;
+        } else if (w->end >= 0 && after == w->end && !covered[after] && bins[after] > bins[top_bin]) {
+            best = after;
+            place = (after - w->first) & (size - 1);
+            p->outside = 1;
         }
         uint32_t centre = bins[best];
         uint32_t left = bins[(best - 1) & (size - 1)];
@@ -231,7 +270,7 @@ uint32_t det_ref_search(const det_cfg_t *cfg, const uint32_t *bins, uint64_t pf_
 
         int64_t x256 = FRAC * (int64_t)best + qc;
         p->x256 = x256;
-        int64_t rel = x256 - pos256(w->lag, len, m) + (best < w->first ? FRAC * (int64_t)size : 0);
+        int64_t rel = FRAC * ((int64_t)w->first + place) + qc - pos256(w->lag, len, m);
         int64_t span = pos256((int64_t)w->lag + w->width, len, m) - pos256(w->lag, len, m);
         int64_t t256 = rel;
         int back = 0;
@@ -257,6 +296,34 @@ uint32_t det_ref_search(const det_cfg_t *cfg, const uint32_t *bins, uint64_t pf_
             }
         }
         p->t256 = t256 < 0 && !back ? 0 : t256;
+    }
+
+    /* a one-bin gap stays only with the window whose edge is nearer */
+    for (int k = 0; k < nwin; k++) {
+        peak_t *p = &peak[k];
+        if (!p->valid || p->outside == 0)
+            continue;
+        int a = -1;
+        int b = -1;
+        if (p->outside > 0) {
+            a = k;
+            for (int j = 0; j < nwin && b < 0; j++)
+                if (win[j].first == ((p->bin + 1) & (size - 1)))
+                    b = j;
+        } else {
+            b = k;
+            for (int j = 0; j < nwin && a < 0; j++)
+                if (win[j].end == p->bin)
+                    a = j;
+        }
+        if (a < 0 || b < 0)
+            continue;
+        int64_t period = FRAC * (int64_t)size;
+        int64_t edge_a = pos256((int64_t)win[a].lag + win[a].width, len, m);
+        int64_t d = centred_mod(p->x256 - edge_a, period);
+        int64_t g = centred_mod(pos256(win[b].lag, len, m) - edge_a, period);
+        if (p->outside > 0 ? 2 * d >= g : 2 * d < g)
+            p->valid = 0;
     }
 
     /* masking set */

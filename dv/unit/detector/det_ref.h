@@ -33,8 +33,8 @@ typedef struct {
 typedef struct {
     int main;       /* held by a main window after the assignment */
     uint32_t power; /* P_w, profile units */
-    int bin;        /* b_w */
-    int64_t x256;   /* 256 b_w + q_c */
+    int bin;        /* b_p */
+    int64_t x256;   /* 256 b_p + q_c */
 } det_peak_t;
 
 /* a cancelled peak of the profile, in first-search terms */
