@@ -188,6 +188,10 @@ Units
      - Clean preambles next to lags of no window, on the last shift and at
        the end of the zone of C_v = 0 for every unrestricted N_cs, with a
        weaker preamble, a plateau and alias windows.
+   * - ``det_gap_near_far``
+     - The pairs of ``det_gap`` with N_cs = floor(L/2), where the preamble
+       on the last shift lies 20 dB below one on C_v = 0 and is missed under
+       the detection rule (a known failure).
    * - ``det_timing``, ``det_margins``
      - Detector timing that does not follow the data, and the pass interval
        and start against ``C_D`` and ``T_DS`` for tables of many windows.

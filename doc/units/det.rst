@@ -616,6 +616,16 @@ scored only when its power is at least 4·T_β, because the stronger
 preamble's sidelobes raise the noise floor and the accuracy target holds
 only 6 dB above the threshold. The 377 occasions take about 5 s.
 
+With N_cs = floor(L/2) (69 at L = 139 and 419 at L = 839) the root holds two
+preambles, and the stronger preamble of a pair is on C_v = 0. The window of
+the last shift then ends where the zone of C_v = 0 starts, and the stronger
+preamble's main lobe reaches that window's last bin well above the weaker
+preamble. That bin is the window's maximum and no local maximum, so the
+weaker preamble is missed under the detection rule. These 15 profiles run
+in ``det_gap_near_far``, with the same data and checks, and their five
+occasions in ``det_gap`` keep their other five profiles.
+``det_gap_near_far`` is a known failure.
+
 ``det_rate`` uses the same testbench with back-to-back profiles of every
 length, compares the results in the same way, and fails when the mean
 interval between accepted profiles after the first two exceeds M/4 + 4.

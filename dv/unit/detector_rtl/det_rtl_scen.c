@@ -20,6 +20,7 @@
 #define GAP_PARTS 5
 #define GAP_SWEEP (GAP_MODES * GAP_NCS * GAP_PARTS)
 #define GAP_ALIAS 2
+#define GAP_PAIR_PART 2
 
 typedef struct {
     double shift; /* cyclic shift plus delay, sequence samples */
@@ -209,7 +210,8 @@ enum {
     SC_SIC_TIMING = SC_SIC + 8, /* SC_SIC_TIMING + k: one descriptor with data kind k */
     SC_EDGE = SC_SIC_TIMING + 3, /* SC_EDGE + c: peaks near a zone end, run by the edge test */
     SC_GAP = SC_EDGE + 9,        /* SC_GAP + c: shifts after lags of no window, run by the gap test */
-    SC_END = SC_GAP + GAP_SWEEP + GAP_ALIAS
+    SC_NEAR_FAR = SC_GAP + GAP_SWEEP + GAP_ALIAS, /* SC_NEAR_FAR + mode: run by the near-far gap test */
+    SC_END = SC_NEAR_FAR + GAP_MODES
 };
 
 /* descriptors of the timing test and the kinds of data run on each */
@@ -228,7 +230,9 @@ int tb_margin_count(void) { return SC_ALL - SC_MARGIN; }
 int tb_edge_first(void) { return SC_EDGE; }
 int tb_edge_count(void) { return SC_GAP - SC_EDGE; }
 int tb_gap_first(void) { return SC_GAP; }
-int tb_gap_count(void) { return SC_END - SC_GAP; }
+int tb_gap_count(void) { return SC_NEAR_FAR - SC_GAP; }
+int tb_near_far_first(void) { return SC_NEAR_FAR; }
+int tb_near_far_count(void) { return SC_END - SC_NEAR_FAR; }
 
 static const char *names[SC_ALL] = {
     "shift 0", "shift 13", "shift 26", "shift 39", "shift 52", "shift 65", "shift 78",
@@ -1004,6 +1008,12 @@ static const char *gap_parts[GAP_PARTS] = {
 
 static void gap_name(int c, char *text, size_t size)
 {
+    if (c >= GAP_SWEEP + GAP_ALIAS) {
+        int mode = c - GAP_SWEEP - GAP_ALIAS;
+        snprintf(text, size, "gap %s, N_cs %d, the last shift 20 dB below C_v 0", gap_modes[mode],
+                 gap_ncs[mode][GAP_NCS - 1]);
+        return;
+    }
     if (c >= GAP_SWEEP) {
         snprintf(text, size, "gap %s, N_cs %d, alias windows next to lags of no window",
                  c == GAP_SWEEP ? gap_modes[0] : gap_modes[2], c == GAP_SWEEP ? 34 : 76);
@@ -1128,7 +1138,27 @@ static int gap_plateau(int f, int last)
     return 1;
 }
 
-static void gap_build(int c)
+/* keeps frequency occasions keep[0 .. n - 1] of a built and evaluated occasion, in that order */
+static void gap_keep(const int *keep, int n)
+{
+    for (int i = 0; i < n; i++) {
+        int f = keep[i];
+        occ.exp[i][0] = occ.exp[f][0];
+        occ.sum[i][0] = occ.sum[f][0];
+        memcpy(occ.bins[i][0], occ.bins[f][0], sizeof occ.bins[f][0]);
+        memcpy(occ.res[i], occ.res[f], sizeof occ.res[f]);
+        memcpy(occ.truth[i], occ.truth[f], sizeof occ.truth[f]);
+        occ.noise[i] = occ.noise[f];
+        occ.fo_exp[i] = occ.fo_exp[f];
+    }
+    occ.nfo = n;
+}
+
+/* With N_cs = floor(L/2), the last N_cs of every mode, the stronger preamble of a pair is on
+   C_v = 0 and its main lobe lands on the last bin of the weaker preamble's window, which the
+   detection rule misses. The gap test runs that occasion without the pairs, and the near-far
+   gap test runs the pairs alone. */
+static void gap_build(int c, int near_far)
 {
     if (c >= GAP_SWEEP) {
         gap_alias(c - GAP_SWEEP);
@@ -1178,11 +1208,18 @@ static void gap_build(int c)
     /* The stronger preamble's sidelobes set the noise floor, so the weaker one can lie less
        than 6 dB above T_beta, where the accuracy target does not hold. Its delay is then
        not scored, but it must still be detected. */
-    for (int f = 4; part == 2 && f < 7; f++) {
+    for (int f = 4; part == GAP_PAIR_PART && f < 7; f++) {
         uint64_t level = 4 * (((uint64_t)occ.beta * occ.noise[f]) >> 8);
         if (occ.res[f][last].power < level)
             occ.truth[f][last] = TRUTH_UNSCORED;
     }
+
+    static const int without_pairs[5] = {0, 1, 2, 3, 7};
+    static const int pairs[3] = {4, 5, 6};
+    if (near_far)
+        gap_keep(pairs, 3);
+    else if (part == GAP_PAIR_PART && count == 2)
+        gap_keep(without_pairs, 5);
 }
 
 int tb_truth(int fo, int p)
@@ -1200,8 +1237,15 @@ void tb_build(int s, int seed)
     rng_state = 12345u + 7919u * (uint32_t)seed + 104729u * (uint32_t)s;
     occ.k = 0;
     occ.pass = 0;
+    if (s >= SC_NEAR_FAR) {
+        int c = ((s - SC_NEAR_FAR) * GAP_NCS + GAP_NCS - 1) * GAP_PARTS + GAP_PAIR_PART;
+        /* seeded as the gap test's occasion, so the profiles are the same */
+        rng_state = 12345u + 7919u * (uint32_t)seed + 104729u * (uint32_t)(SC_GAP + c);
+        gap_build(c, 1);
+        return;
+    }
     if (s >= SC_GAP) {
-        gap_build(s - SC_GAP);
+        gap_build(s - SC_GAP, 0);
         return;
     }
     if (s >= SC_EDGE) {

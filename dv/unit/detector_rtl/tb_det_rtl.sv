@@ -10,6 +10,7 @@ module tb_det_rtl #(
     parameter bit SIC = 1'b0,
     parameter bit EDGE = 1'b0,
     parameter bit GAP = 1'b0,
+    parameter bit NEAR_FAR = 1'b0,
     parameter int PT_LAT = 1
 );
 
@@ -63,6 +64,8 @@ module tb_det_rtl #(
   import "DPI-C" function int tb_truth_delay(input int fo);
   import "DPI-C" function int tb_gap_first();
   import "DPI-C" function int tb_gap_count();
+  import "DPI-C" function int tb_near_far_first();
+  import "DPI-C" function int tb_near_far_count();
   import "DPI-C" function int tb_truth(input int fo, input int p);
 
   // the gap sweep runs 377 occasions, about 610,000 cycles
@@ -1070,8 +1073,10 @@ module tb_det_rtl #(
                  compared, errors);
       end
     end else if (GAP) begin
-      for (int c = 0; c < tb_gap_count(); c++) begin
-        gap_scenario = tb_gap_first() + c;
+      automatic int first = NEAR_FAR ? tb_near_far_first() : tb_gap_first();
+      automatic int count = NEAR_FAR ? tb_near_far_count() : tb_gap_count();
+      for (int c = 0; c < count; c++) begin
+        gap_scenario = first + c;
         run(gap_scenario, c % 16, 1'b0);
         check_reference_truth(gap_scenario);
         $display("scenario %s done, %0d comparisons, %0d errors", tb_scenario_name(gap_scenario),
