@@ -34,7 +34,8 @@ its own index, and every record acknowledged within the bound of
        and memory back-pressure.
    * - ``top_window_edge``, ``top_ncs_zero``, ``top_near_far``,
        ``top_full_scale``, ``top_desc_change``, ``top_alias``
-     - The corner cases: delays at a window edge, N_cs = 0, two preambles
+     - The corner cases: delays at a window edge (also with the highest bin
+       on an end bin that no window holds), N_cs = 0, two preambles
        20 dB apart on one root, saturated input, descriptor changes between
        back-to-back C0 occasions, restricted-set alias windows.
    * - ``top_zone_end``

@@ -39,9 +39,10 @@ task automatic test_window_edge();
   window_edge_occasion(2, 2, 0, WINDOW_EDGE - 0.3 * WINDOW_SEQ, 'hE04, occ);
   env.expect_detection(occ, 0, 0, WINDOW_EDGE - 0.3 * WINDOW_SEQ);
 
-  // closer to that end the highest bin is the end bin, which no window holds, so the UE is lost
+  // closer to that end the highest bin is the end bin, which no window holds, and the window takes it
   window_edge_occasion(2, 8, 0, WINDOW_EDGE - 0.1 * WINDOW_SEQ, 'hE05, occ);
-  occ.no_detection = 1;
+  occ.delay_tol = 2.0;
+  env.expect_detection(occ, 0, 0, WINDOW_EDGE - 0.1 * WINDOW_SEQ);
   env.publish();
 
   env.finish();
