@@ -34,7 +34,8 @@ its own index, and every record acknowledged within the bound of
        and memory back-pressure.
    * - ``top_window_edge``, ``top_ncs_zero``, ``top_near_far``,
        ``top_full_scale``, ``top_desc_change``, ``top_alias``
-     - The corner cases: delays at a window edge, N_cs = 0, two preambles
+     - The corner cases: delays at a window edge (also with the highest bin
+       on an end bin that no window holds), N_cs = 0, two preambles
        20 dB apart on one root, saturated input, descriptor changes between
        back-to-back C0 occasions, restricted-set alias windows.
    * - ``top_zone_end``
@@ -188,6 +189,10 @@ Units
      - Clean preambles next to lags of no window, on the last shift and at
        the end of the zone of C_v = 0 for every unrestricted N_cs, with a
        weaker preamble, a plateau and alias windows.
+   * - ``det_gap_near_far``
+     - The pairs of ``det_gap`` with N_cs = floor(L/2), where the preamble
+       on the last shift lies 20 dB below one on C_v = 0 and is missed under
+       the detection rule (a known failure).
    * - ``det_timing``, ``det_margins``
      - Detector timing that does not follow the data, and the pass interval
        and start against ``C_D`` and ``T_DS`` for tables of many windows.
