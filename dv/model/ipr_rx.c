@@ -431,8 +431,12 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
                 double start_b;
                 double d;
                 double g;
+                /* the window after the gap measures from the gap's own lag */
                 if (fixed) {
-                    end_a = frac_pos(c, wa->start_lag + wa->length, 1);
+                    if (pk->side > 0)
+                        end_a = frac_pos(c, wa->start_lag + wa->length, 1);
+                    else
+                        end_a = frac_pos(c, (windows[win_b].start_lag + c->length - 1) % c->length, 1);
                     start_b = frac_pos(c, windows[win_b].start_lag, 1);
                 } else {
                     end_a = 256.0 * m_size * (wa->start_lag + wa->length);

@@ -319,7 +319,8 @@ uint32_t det_ref_search(const det_cfg_t *cfg, const uint32_t *bins, uint64_t pf_
         if (a < 0 || b < 0)
             continue;
         int64_t period = FRAC * (int64_t)size;
-        int64_t edge_a = pos256((int64_t)win[a].lag + win[a].width, len, m);
+        int64_t edge_a = p->outside > 0 ? pos256((int64_t)win[a].lag + win[a].width, len, m)
+                                        : pos256((win[b].lag + len - 1) % len, len, m);
         int64_t d = centred_mod(p->x256 - edge_a, period);
         int64_t g = centred_mod(pos256(win[b].lag, len, m) - edge_a, period);
         if (p->outside > 0 ? 2 * d >= g : 2 * d < g)
