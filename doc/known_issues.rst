@@ -160,16 +160,13 @@ Weaknesses
      - The release times of the store halves stay valid through a
        realignment because the count runs on, but no test runs a strobe off
        its period during an occasion with ``K`` above zero.
-   * - Peak in a lag between windows
-     - A window is searched from its first bin on. When the lags before a
-       window's start belong to no window (for example L = 139 with four
-       preambles of N_cs 34, whose windows leave lags 34 to 36 uncovered),
-       a peak whose highest bin lies there is found by no window. A
-       preamble on the window after the gap is then missed at delays up to
-       about 5 samples at 30 kHz, in the reference model and the RTL
-       alike. The same holds at L = 139 for N_cs of 8, 19, 23 and 27, and at
-       L = 839 for N_cs of 13, 15, 18, 26, 38 and 76, on the last shift of
-       each root. The slip tests place their preambles on other entries.
+   * - Weak preamble beside a strong one across lag 0, N_cs = floor(L/2)
+     - With two preambles on a root (N_cs of 69 at L = 139 or 419 at
+       L = 839), a preamble 20 dB weaker on the second shift is missed when
+       the strong one is on C_v = 0, because the strong one's main lobe
+       lands on the last bin of the weak one's window, which then holds no
+       local maximum. The reference model and the RTL agree, and
+       ``det_gap_near_far`` fails on these 15 cases (``dv/known_failing.list``).
    * - Slip checker on a late and an early slip in consecutive rounds
      - The assertion ``a_slip_taken`` of ``ipr_front_slip_chk`` requires
        that no slip pulse of a stream arrives while its previous one waits
