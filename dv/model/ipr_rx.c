@@ -115,6 +115,7 @@ typedef struct {
     int length;
     int first_bin;
     int end_bin;
+    int bins;
 } window_t;
 
 typedef struct {
@@ -125,6 +126,8 @@ typedef struct {
     double t256;
     double x256;
     int removed;
+    int side;
+    double edge;
 } peak_t;
 
 static int stronger(const peak_t *a, const peak_t *b)
@@ -181,6 +184,7 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
     window_t windows[192];
     peak_t peaks[192];
     unsigned char boundary[IPR_MAX_FFT];
+    unsigned char covered[IPR_MAX_FFT];
     int nwin = 0;
     int npeak = 0;
     double threshold;
@@ -249,28 +253,58 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
         i++;
     }
 
+    /* bins of each window, which stops before the next first or end bin of any window */
+    memset(covered, 0, sizeof(covered));
+    for (w = 0; w < nwin; w++) {
+        window_t *wd = &windows[w];
+        int step;
+        wd->bins = 0;
+        for (step = 0; step < m_size; step++) {
+            int b = (wd->first_bin + step) & (m_size - 1);
+            int rel_lag = ((lag_of(c, b) - wd->start_lag) % c->length + c->length) % c->length;
+            if ((step > 0 && boundary[b]) || rel_lag >= wd->length)
+                break;
+            covered[b] = 1;
+            wd->bins++;
+        }
+    }
+
     /* one peak at most per window */
     for (w = 0; w < nwin; w++) {
         window_t *wd = &windows[w];
         double best = -1.0;
         int best_bin = -1;
+        int place = 0;
+        int side = 0;
         int step;
 
-        /* the window stops before the next first or end bin of any window */
-        for (step = 0; step < m_size; step++) {
+        for (step = 0; step < wd->bins; step++) {
             int b = (wd->first_bin + step) & (m_size - 1);
-            int rel_lag = ((lag_of(c, b) - wd->start_lag) % c->length + c->length) % c->length;
-            if (step > 0 && boundary[b])
-                break;
-            if (rel_lag >= wd->length)
-                continue;
             if (p[b] > best) {
                 best = p[b];
                 best_bin = b;
+                place = step;
             }
         }
         if (best_bin < 0)
             continue;
+
+        /* a higher uncovered bin next to the window's first or last bin takes the peak */
+        {
+            int before = (wd->first_bin - 1) & (m_size - 1);
+            int after = (wd->first_bin + wd->bins) & (m_size - 1);
+            if (place == 0 && !covered[before] && p[before] > best) {
+                best = p[before];
+                best_bin = before;
+                place = -1;
+                side = -1;
+            } else if (place == wd->bins - 1 && after == wd->end_bin && !covered[after] && p[after] > best) {
+                best = p[after];
+                best_bin = after;
+                place = wd->bins;
+                side = 1;
+            }
+        }
         {
             double left = p[(best_bin - 1) & (m_size - 1)];
             double right = p[(best_bin + 1) & (m_size - 1)];
@@ -309,7 +343,7 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
             }
             x256 = 256.0 * best_bin + qc;
 
-            rel = x256 - frac_pos(c, wd->start_lag, fixed) + (best_bin < wd->first_bin ? 256.0 * m_size : 0.0);
+            rel = 256.0 * (wd->first_bin + place) + qc - frac_pos(c, wd->start_lag, fixed);
             len = frac_pos(c, wd->start_lag + wd->length, fixed) - frac_pos(c, wd->start_lag, fixed);
 
             pk = &peaks[npeak++];
@@ -320,6 +354,8 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
             pk->removed = 0;
             pk->x256 = x256;
             pk->t256 = rel > 0.0 ? rel : 0.0;
+            pk->side = side;
+            pk->edge = side > 0 ? rel - len : -rel;
 
             /* peaks within two samples of the end move to the next window */
             if (wd->length < c->length && rel + edge_tolerance(c, fixed) >= len) {
@@ -352,6 +388,26 @@ void ipr_detect_profile(const ipr_det_ctx *c, const ipr_profile *pf, int fixed,
                 }
             }
         }
+    }
+
+    /* an uncovered bin taken from both sides stays with the nearer window edge */
+    {
+        unsigned char lose[192];
+        int kept = 0;
+        for (i = 0; i < npeak; i++) {
+            const peak_t *pk = &peaks[i];
+            lose[i] = 0;
+            for (k = 0; k < npeak && pk->side != 0; k++) {
+                const peak_t *po = &peaks[k];
+                if (po->side == -pk->side && po->bin == pk->bin &&
+                    (po->edge < pk->edge || (po->edge == pk->edge && po->found_by < pk->found_by)))
+                    lose[i] = 1;
+            }
+        }
+        for (i = 0; i < npeak; i++)
+            if (!lose[i])
+                peaks[kept++] = peaks[i];
+        npeak = kept;
     }
 
     /* leakage mask from the four strongest peaks */
