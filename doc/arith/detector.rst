@@ -76,15 +76,13 @@ profile in that order. Windows of one profile are numbered by their ordinal
 o = 3·i + κ, where i is the position of the preamble among the profile's
 preambles.
 
-A bin that belongs to no window of the profile is uncovered. The search of a
-window holds its bins and, when bin b_s - 1 is uncovered, that bin as well.
-The first bin of the search, b_0, is then b_s - 1, and otherwise b_s, and
-the search order runs from b_0 upwards mod M. The extra bin matters where
-lags before a window's start belong to no window, because an undelayed
-preamble whose fractional start lies less than half a bin after b_s - 1 has
-its highest bin there. For example, L = 139 with four preambles of
-N_cs = 34 leaves lags 34 to 36 uncovered, and the window of C_v = 102
-starts at lag 37, bin 69, whose fractional position is 68.14 bins.
+A bin that belongs to no window of the profile is uncovered. A window can
+take its peak one bin outside its own bins, on an uncovered bin next to its
+first bin or at its end bin, because a preamble at either end of its zone
+has its highest bin there when the window's edge lies within half a bin of
+that bin. For example, L = 139 with four preambles of N_cs = 34 leaves lags
+34 to 36 uncovered, and the window of C_v = 102 starts at lag 37, bin 69,
+whose fractional position is 68.14 bins.
 
 The fractional position of a lag x in 1/256 of a bin is
 
@@ -115,12 +113,18 @@ one sample at 1.25 kHz subcarrier spacing.
 Peaks
 ~~~~~
 
-For every window the maximum P_w of its search is found, at bin b_w, the
-first bin in search order that holds it. The window gives a peak if both
-hold:
+For every window the maximum of its bins is found, at bin b_w, the first
+bin in window order that holds it. The peak bin b_p is
+
+- b_s - 1, if b_w = b_s, bin b_s - 1 is uncovered and P[b_s - 1] ≥ P[b_s],
+- otherwise the end bin b_e, if N < L, b_w + 1 = b_e, b_e is uncovered and
+  P[b_e] > P[b_w],
+- otherwise b_w.
+
+P_w = P[b_p] is the window's maximum. The window gives a peak if both hold:
 
 1. P_w > T_β.
-2. P_w > P[b_w - 1] and P_w ≥ P[b_w + 1] (a local maximum, compared with the
+2. P_w > P[b_p - 1] and P_w ≥ P[b_p + 1] (a local maximum, compared with the
    neighbours whether or not they are in the window).
 
 A plateau of equal bins therefore gives a peak only at its first bin, and
@@ -129,7 +133,7 @@ two windows that meet at a plateau give one peak between them.
 Interpolation
 ~~~~~~~~~~~~~
 
-With l = P[b_w - 1], c0 = P[b_w] and r = P[b_w + 1]:
+With l = P[b_p - 1], c0 = P[b_p] and r = P[b_p + 1]:
 
     num = r - l  (signed)              den = 2·(2·c0 - l - r) ≥ 2
     s = max(0, bitlen(den) - 16)       n' = |num| >> s,  d' = den >> s
@@ -155,7 +159,7 @@ e(t) = (G(1 - t) - G(-1 - t)) / (2·(2·G(-t) - G(-1 - t) - G(1 - t))).
 B_L[k] = floor(256·t_k + 1/2), where t_k in [0, 1/2] solves e(t_k) = k/256
 by 60 steps of bisection, and t_k = 1/2 when e(1/2) < k/256.
 
-The refined position of the peak is x256 = 256·b_w + q_c (1/256 bin).
+The refined position of the peak is x256 = 256·b_p + q_c (1/256 bin).
 
 Delay precision
 ~~~~~~~~~~~~~~~
@@ -234,8 +238,8 @@ A peak is first held by the window w that found it. With
     rel = 256·(b_s + j) + q_c - S256(c)
     len = S256(c + N) - S256(c)
 
-where j is the place of b_w in the search counted from b_s, that is
-(b_w - b_s) mod M for a bin of the window and -1 for the extra bin, and
+where j is the place of b_p counted from b_s, that is -1 for b_p = b_s - 1
+and (b_p - b_s) mod M otherwise, and
 the edge tolerance
 
     E256 = floor(2^(m + 9 - f) / D)
@@ -258,10 +262,21 @@ before the window's end:
 
 If no such window exists, the peak stays. A peak moves at most once.
 Because b_s is never before the fractional start, rel is below zero only by
-the interpolation offset, the rounding of S256 and the extra bin, so a
-backward move needs a peak whose maximum bin is the first bin of its search
-and whose interpolated position lies more than E256 before the window's
-start.
+the interpolation offset, the rounding of S256 and the step to b_s - 1, so a
+backward move needs a peak at b_s or b_s - 1 whose interpolated position
+lies more than E256 before the window's start. From b_s - 1 this happens
+only when windows overlap, because otherwise no window ends at lag c.
+
+An uncovered bin g can be both the end bin of a window A and the bin before
+the first bin of a window B (a gap of one bin), so both can take their peak
+there. With
+
+    d = (x256 - S256(c_A + N_A)) mod 256·M,  G = (S256(c_B) - S256(c_A + N_A)) mod 256·M
+
+each taken in -128·M to 128·M, A gives a peak there only if 2·d < G and B
+only if 2·d ≥ G, so the peak is held by the window whose edge lies nearer to
+it. A window that does not keep such a peak gives no peak, also for the
+leakage mask.
 
 The delay in 1/256 bin is t256 = max(0, rel) if the peak stays,
 max(0, rel - len) if it moved forward and rel + len' if it moved back. A
@@ -283,7 +298,7 @@ a stronger peak o of the masking set satisfies
 
     P_c < (P_o·Λ[x]) >> 16,  x = (dist·L) >> m
 
-where dist is the cyclic bin distance min(|b_c - b_o|, M - |b_c - b_o|).
+where dist is the cyclic distance min(|b_c - b_o|, M - |b_c - b_o|) of their peak bins.
 Λ has 32 entries, u16, generated by ``scripts/gen_det_tables.py``:
 
     Λ[0] = 65535,  Λ[x] = min(65535, floor(65536·4/(π·x)^2)) for x = 1 … 31
