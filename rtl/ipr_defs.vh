@@ -325,6 +325,7 @@
 `define IPR_LAG_W            11
 `define IPR_RECIP_W          24
 `define IPR_T256_W           21
+`define IPR_GAP_W            9
 `define IPR_WIN_W            8
 `define IPR_OFFSET_W         8
 `define IPR_INTERP_W         16

@@ -1,7 +1,7 @@
 `include "ipr_defs.vh"
 
 module ipr_det_marks #(
-    parameter LIST_W = 2 * `IPR_WIN_W + 2 * `IPR_PROF_BIN_W + 2 * `IPR_T256_W + 1
+    parameter LIST_W = 2 * `IPR_WIN_W + 2 * `IPR_PROF_BIN_W + 2 * `IPR_T256_W + 2 * `IPR_GAP_W + 1
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -16,6 +16,8 @@ module ipr_det_marks #(
     input  wire [`IPR_PROF_BIN_W-1:0] mark_end,
     input  wire [    `IPR_T256_W-1:0] mark_pos,
     input  wire [    `IPR_T256_W-1:0] mark_len,
+    input  wire [     `IPR_GAP_W-1:0] mark_gap_after,
+    input  wire [     `IPR_GAP_W-1:0] mark_gap_before,
     input  wire                       mark_wide,
     input  wire                       lane_valid,
     input  wire [                1:0] lane_set,
@@ -98,6 +100,8 @@ module ipr_det_marks #(
   reg [`IPR_PROF_BIN_W-1:0] owner_end_reg;
   reg [`IPR_T256_W-1:0] owner_pos_reg;
   reg [`IPR_T256_W-1:0] owner_len_reg;
+  reg [`IPR_GAP_W-1:0] owner_gap_after_reg;
+  reg [`IPR_GAP_W-1:0] owner_gap_before_reg;
   reg owner_wide_reg;
   reg [GROUP-1:0] owner_group_reg;
   reg [GROUP-1:0] owner_end_group_reg;
@@ -122,19 +126,21 @@ module ipr_det_marks #(
   // the first window of a bin is written one cycle after its mark, so a
   // second window on the same bin in the next cycle takes its owner directly
   always @(posedge clk) begin
-    owner_set_reg       <= mark_set;
-    owner_index_reg     <= mark_index;
-    owner_id_reg        <= mark_id;
-    owner_start_reg     <= mark_start;
-    owner_end_reg       <= mark_end;
-    owner_pos_reg       <= mark_pos;
-    owner_len_reg       <= mark_len;
-    owner_wide_reg      <= mark_wide;
-    owner_group_reg     <= start_group(mark_set, mark_start[10:6]);
-    owner_end_group_reg <= end_group(mark_set, mark_end[10:6]);
-    forward_reg         <= mark_first && (owner_set_reg == mark_set) &&
+    owner_set_reg        <= mark_set;
+    owner_index_reg      <= mark_index;
+    owner_id_reg         <= mark_id;
+    owner_start_reg      <= mark_start;
+    owner_end_reg        <= mark_end;
+    owner_pos_reg        <= mark_pos;
+    owner_len_reg        <= mark_len;
+    owner_gap_after_reg  <= mark_gap_after;
+    owner_gap_before_reg <= mark_gap_before;
+    owner_wide_reg       <= mark_wide;
+    owner_group_reg      <= start_group(mark_set, mark_start[10:6]);
+    owner_end_group_reg  <= end_group(mark_set, mark_end[10:6]);
+    forward_reg          <= mark_first && (owner_set_reg == mark_set) &&
         (owner_start_reg == mark_start);
-    forward_id_reg      <= owner_id_reg;
+    forward_id_reg       <= owner_id_reg;
   end
 
   // end maps: owner of every first bin, one map per set. Preparation reads
@@ -209,6 +215,8 @@ module ipr_det_marks #(
             owner_end_reg,
             owner_pos_reg,
             owner_len_reg,
+            owner_gap_after_reg,
+            owner_gap_before_reg,
             owner_wide_reg
           }),
           .rdata(list_bank_data[index])

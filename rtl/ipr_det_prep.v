@@ -31,6 +31,8 @@ module ipr_det_prep #(
     output wire [ `IPR_PROF_BIN_W-1:0] win_end,
     output wire [     `IPR_T256_W-1:0] win_pos,
     output wire [     `IPR_T256_W-1:0] win_len,
+    output wire [      `IPR_GAP_W-1:0] win_gap_after,
+    output wire [      `IPR_GAP_W-1:0] win_gap_before,
     output wire                        win_wide
 );
 
@@ -249,6 +251,7 @@ module ipr_det_prep #(
   wire g2_full = (g2_ncs_reg == 11'd0) || (g2_ncs_reg >= len_reg);
   reg [`IPR_LAG_W-1:0] g3_lag_reg;
   reg [`IPR_LAG_W-1:0] g3_width_reg;
+  reg [`IPR_LAG_W-1:0] g3_prior_reg;
   reg g3_wide_reg;
   reg [`IPR_WIN_W-1:0] g3_id_reg;
   reg [`IPR_WIN_W-1:0] g3_index_reg;
@@ -256,23 +259,33 @@ module ipr_det_prep #(
   always @(posedge clk) begin
     g3_lag_reg   <= (g2_shift_reg == 11'd0) ? 11'd0 : len_reg - g2_shift_reg;
     g3_width_reg <= g2_full ? len_reg : g2_ncs_reg;
+    g3_prior_reg <= len_reg - 11'd1 - g2_shift_reg;
     g3_wide_reg  <= g2_full;
     g3_id_reg    <= g2_id_reg;
     g3_index_reg <= g2_index_reg;
   end
 
-  // stage 4: end lag, stage 5: reciprocal products
+  // stage 4: end lag, and the lags after the end and before the start, mod L, whose
+  // positions give the distance across a gap of one lag
+  wire [12:0] after_lag = {2'b00, g3_lag_reg} + {2'b00, g3_width_reg} + 13'd1;
+  wire [12:0] after_once = after_lag - {2'b00, len_reg};
+  wire [12:0] after_twice = after_lag - {1'b0, len_reg, 1'b0};
   reg [11:0] g4_lag_reg;
   reg [11:0] g4_end_reg;
+  reg [11:0] g4_next_reg;
+  reg [11:0] g4_prior_reg;
   reg g4_wide_reg;
   reg [`IPR_WIN_W-1:0] g4_id_reg;
   reg [`IPR_WIN_W-1:0] g4_index_reg;
 
   always @(posedge clk) begin
-    g4_lag_reg   <= {1'b0, g3_lag_reg};
-    g4_end_reg   <= {1'b0, g3_lag_reg} + {1'b0, g3_width_reg};
-    g4_wide_reg  <= g3_wide_reg;
-    g4_id_reg    <= g3_id_reg;
+    g4_lag_reg <= {1'b0, g3_lag_reg};
+    g4_end_reg <= {1'b0, g3_lag_reg} + {1'b0, g3_width_reg};
+    g4_next_reg  <= !after_twice[12] ? after_twice[11:0] : !after_once[12] ? after_once[11:0] :
+        after_lag[11:0];
+    g4_prior_reg <= {1'b0, g3_prior_reg};
+    g4_wide_reg <= g3_wide_reg;
+    g4_id_reg <= g3_id_reg;
     g4_index_reg <= g3_index_reg;
   end
 
@@ -280,6 +293,16 @@ module ipr_det_prep #(
   reg [23:0] g5_lag_low_reg;
   reg [23:0] g5_end_high_reg;
   reg [23:0] g5_end_low_reg;
+  // only the low bits of these positions are needed, and no carry comes down
+  localparam GAP_SUM_W = `IPR_GAP_W + 3;
+  wire [23:0] next_high = g4_next_reg * recip_reg[23:12];
+  wire [23:0] next_low = g4_next_reg * recip_reg[11:0];
+  wire [23:0] prior_high = g4_prior_reg * recip_reg[23:12];
+  wire [23:0] prior_low = g4_prior_reg * recip_reg[11:0];
+  reg [GAP_SUM_W-1:0] g5_next_high_reg;
+  reg [GAP_SUM_W-1:0] g5_next_low_reg;
+  reg [GAP_SUM_W-1:0] g5_prior_high_reg;
+  reg [GAP_SUM_W-1:0] g5_prior_low_reg;
   reg [11:0] g5_lag_reg;
   reg [11:0] g5_end_reg;
   reg g5_wide_reg;
@@ -287,15 +310,19 @@ module ipr_det_prep #(
   reg [`IPR_WIN_W-1:0] g5_index_reg;
 
   always @(posedge clk) begin
-    g5_lag_high_reg <= g4_lag_reg * recip_reg[23:12];
-    g5_lag_low_reg  <= g4_lag_reg * recip_reg[11:0];
-    g5_end_high_reg <= g4_end_reg * recip_reg[23:12];
-    g5_end_low_reg  <= g4_end_reg * recip_reg[11:0];
-    g5_lag_reg      <= g4_lag_reg;
-    g5_end_reg      <= g4_end_reg;
-    g5_wide_reg     <= g4_wide_reg;
-    g5_id_reg       <= g4_id_reg;
-    g5_index_reg    <= g4_index_reg;
+    g5_lag_high_reg   <= g4_lag_reg * recip_reg[23:12];
+    g5_lag_low_reg    <= g4_lag_reg * recip_reg[11:0];
+    g5_end_high_reg   <= g4_end_reg * recip_reg[23:12];
+    g5_end_low_reg    <= g4_end_reg * recip_reg[11:0];
+    g5_next_high_reg  <= next_high[GAP_SUM_W-1:0];
+    g5_next_low_reg   <= next_low[12+:GAP_SUM_W];
+    g5_prior_high_reg <= prior_high[GAP_SUM_W-1:0];
+    g5_prior_low_reg  <= prior_low[12+:GAP_SUM_W];
+    g5_lag_reg        <= g4_lag_reg;
+    g5_end_reg        <= g4_end_reg;
+    g5_wide_reg       <= g4_wide_reg;
+    g5_id_reg         <= g4_id_reg;
+    g5_index_reg      <= g4_index_reg;
   end
 
   // stage 6: rounded positions in 1/256 bin
@@ -304,8 +331,12 @@ module ipr_det_prep #(
   localparam [24:0] ROUND_HIGH = 25'd4;
   wire [24:0] lag_sum = {1'b0, g5_lag_high_reg} + {13'd0, g5_lag_low_reg[23:12]} + ROUND_HIGH;
   wire [24:0] end_sum = {1'b0, g5_end_high_reg} + {13'd0, g5_end_low_reg[23:12]} + ROUND_HIGH;
+  wire [GAP_SUM_W-1:0] next_sum = g5_next_high_reg + g5_next_low_reg + ROUND_HIGH[GAP_SUM_W-1:0];
+  wire [GAP_SUM_W-1:0] prior_sum = g5_prior_high_reg + g5_prior_low_reg + ROUND_HIGH[GAP_SUM_W-1:0];
   reg [`IPR_T256_W-1:0] g6_lag_pos_reg;
   reg [`IPR_T256_W-1:0] g6_end_pos_reg;
+  reg [`IPR_GAP_W-1:0] g6_next_pos_reg;
+  reg [`IPR_GAP_W-1:0] g6_prior_pos_reg;
   reg [11:0] g6_lag_reg;
   reg [11:0] g6_end_reg;
   reg g6_wide_reg;
@@ -313,13 +344,15 @@ module ipr_det_prep #(
   reg [`IPR_WIN_W-1:0] g6_index_reg;
 
   always @(posedge clk) begin
-    g6_lag_pos_reg <= lag_sum[23:3];
-    g6_end_pos_reg <= end_sum[23:3];
-    g6_lag_reg     <= g5_lag_reg;
-    g6_end_reg     <= g5_end_reg;
-    g6_wide_reg    <= g5_wide_reg;
-    g6_id_reg      <= g5_id_reg;
-    g6_index_reg   <= g5_index_reg;
+    g6_lag_pos_reg   <= lag_sum[23:3];
+    g6_end_pos_reg   <= end_sum[23:3];
+    g6_next_pos_reg  <= next_sum[GAP_SUM_W-1:3];
+    g6_prior_pos_reg <= prior_sum[GAP_SUM_W-1:3];
+    g6_lag_reg       <= g5_lag_reg;
+    g6_end_reg       <= g5_end_reg;
+    g6_wide_reg      <= g5_wide_reg;
+    g6_id_reg        <= g5_id_reg;
+    g6_index_reg     <= g5_index_reg;
   end
 
   // stage 7: lag cells of the candidate first bins
@@ -335,6 +368,8 @@ module ipr_det_prep #(
   reg [22:0] g7_end_limit_reg;
   reg [`IPR_T256_W-1:0] g7_lag_pos_reg;
   reg [`IPR_T256_W-1:0] g7_len_reg;
+  reg [`IPR_GAP_W-1:0] g7_gap_after_reg;
+  reg [`IPR_GAP_W-1:0] g7_gap_before_reg;
   reg g7_wide_reg;
   reg [`IPR_WIN_W-1:0] g7_id_reg;
   reg [`IPR_WIN_W-1:0] g7_index_reg;
@@ -350,6 +385,8 @@ module ipr_det_prep #(
     g7_end_limit_reg   <= {11'd0, g6_end_reg} << log2n_reg;
     g7_lag_pos_reg     <= g6_lag_pos_reg;
     g7_len_reg         <= g6_end_pos_reg - g6_lag_pos_reg;
+    g7_gap_after_reg   <= g6_next_pos_reg - g6_end_pos_reg[`IPR_GAP_W-1:0];
+    g7_gap_before_reg  <= g6_lag_pos_reg[`IPR_GAP_W-1:0] - g6_prior_pos_reg;
     g7_wide_reg        <= g6_wide_reg;
     g7_id_reg          <= g6_id_reg;
     g7_index_reg       <= g6_index_reg;
@@ -371,6 +408,8 @@ module ipr_det_prep #(
   reg [`IPR_PROF_BIN_W-1:0] g8_end_reg;
   reg [`IPR_T256_W-1:0] g8_pos_reg;
   reg [`IPR_T256_W-1:0] g8_len_reg;
+  reg [`IPR_GAP_W-1:0] g8_gap_after_reg;
+  reg [`IPR_GAP_W-1:0] g8_gap_before_reg;
   reg g8_wide_reg;
 
   always @(posedge clk) begin
@@ -381,30 +420,36 @@ module ipr_det_prep #(
     g8_end_reg   <= end_wrapped[10:0];
     g8_pos_reg   <= g7_lag_pos_reg;
     g8_len_reg   <= g7_len_reg;
+    g8_gap_after_reg  <= g7_gap_after_reg;
+    g8_gap_before_reg <= g7_gap_before_reg;
     g8_wide_reg  <= g7_wide_reg;
   end
 
-  assign ready      = !walking_reg && (pipe_empty || (lcode == lcode_reg && log2n == log2n_reg));
-  assign pt_rd_en   = issue;
+  assign ready = !walking_reg && (pipe_empty || (lcode == lcode_reg && log2n == log2n_reg));
+  assign pt_rd_en = issue;
   assign pt_rd_addr = {tag_reg, ptr_reg[5:0]};
-  assign stop       = stop_reg;
-  assign pre_next   = stop_ptr_reg;
-  assign pre_count  = stop_count_reg;
-  assign win_count  = stop_windows_reg;
-  assign done       = stop_pipe_reg[DONE_DELAY-1];
-  assign cur_log2n  = log2n_reg;
-  assign win_valid  = g8_valid_reg;
-  assign win_set    = g_set_reg[8];
-  assign win_index  = g8_index_reg;
-  assign win_id     = g8_id_reg;
-  assign win_start  = g8_start_reg;
-  assign win_end    = g8_end_reg;
-  assign win_pos    = g8_pos_reg;
-  assign win_len    = g8_len_reg;
-  assign win_wide   = g8_wide_reg;
+  assign stop = stop_reg;
+  assign pre_next = stop_ptr_reg;
+  assign pre_count = stop_count_reg;
+  assign win_count = stop_windows_reg;
+  assign done = stop_pipe_reg[DONE_DELAY-1];
+  assign cur_log2n = log2n_reg;
+  assign win_valid = g8_valid_reg;
+  assign win_set = g_set_reg[8];
+  assign win_index = g8_index_reg;
+  assign win_id = g8_id_reg;
+  assign win_start = g8_start_reg;
+  assign win_end = g8_end_reg;
+  assign win_pos = g8_pos_reg;
+  assign win_len = g8_len_reg;
+  assign win_gap_after = g8_gap_after_reg;
+  assign win_gap_before = g8_gap_before_reg;
+  assign win_wide = g8_wide_reg;
 
   wire unused_ok = &{1'b0, entry_reg, flight_next[PT_LAT], lag_first[12:11], end_wrapped[12:11], lag_sum[24],
                      lag_sum[2:0], end_sum[24], end_sum[2:0], g5_lag_low_reg[11:0],
-                     g5_end_low_reg[11:0], npre_reg[6]};
+                     g5_end_low_reg[11:0], npre_reg[6], next_high[23:GAP_SUM_W],
+                     next_low[11:0], prior_high[23:GAP_SUM_W], prior_low[11:0], next_sum[2:0],
+                     prior_sum[2:0]};
 
 endmodule

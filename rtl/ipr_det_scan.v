@@ -1,7 +1,9 @@
 `include "ipr_defs.vh"
 
 module ipr_det_scan #(
-    parameter PIECE_W = 3 * `IPR_PROF_W + `IPR_PROF_BIN_W + 1
+    parameter PIECE_W = 3 * `IPR_PROF_W + `IPR_PROF_BIN_W + 5,
+    parameter CAND_W  = 2 * `IPR_PROF_W + `IPR_PROF_BIN_W + 2,
+    parameter EDGE_W  = `IPR_PROF_W + 2
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
@@ -33,8 +35,11 @@ module ipr_det_scan #(
     output wire [           PIECE_W-1:0] piece_rd_data,
     output wire [         8*PIECE_W-1:0] heads,
     output wire [                   7:0] heads_at_boundary,
+    output wire [                   7:0] heads_owned,
     output wire [     8*`IPR_PROF_W-1:0] first_powers,
-    output wire [     8*`IPR_PROF_W-1:0] last_powers
+    output wire [     8*`IPR_PROF_W-1:0] last_powers,
+    output wire [          8*CAND_W-1:0] before_cands,
+    output wire [          8*EDGE_W-1:0] after_edges
 );
 
   localparam PW = `IPR_PROF_W;
@@ -132,9 +137,29 @@ module ipr_det_scan #(
   wire [PIECE_W-1:0] piece_bank_data[0:7];
   wire [PIECE_W-1:0] lane_head[0:3];
   wire [3:0] lane_head_boundary;
+  wire [3:0] lane_head_owned;
   wire [PW-1:0] lane_first[0:3];
+  wire [PW-1:0] lane_second[0:3];
+  wire [3:0] lane_second_owned;
   wire [PW-1:0] lane_last[0:3];
+  wire [PW-1:0] lane_second_last[0:3];
+  wire [3:0] lane_last_boundary;
+  wire [3:0] lane_tail_owned;
+  wire [3:0] lane_tail_plain;
+  wire [3:0] lane_lead_valid;
+  wire [3:0] lane_lead_edge;
+  wire [3:0] lane_lead_left_edge;
+  wire [3:0] lane_lead_ahead;
+  wire [`IPR_PROF_BIN_W-1:0] lane_lead_bin[0:3];
+  wire [PW-1:0] lane_lead_centre[0:3];
+  wire [PW-1:0] lane_lead_left[0:3];
   reg [2:0] piece_bank_reg;
+  reg write_parity_reg;
+
+  // the lanes write a piece a cycle after it closes
+  always @(posedge clk) begin
+    write_parity_reg <= r2_parity_reg;
+  end
 
   genvar q;
   genvar p;
@@ -147,30 +172,44 @@ module ipr_det_scan #(
       ipr_det_lane #(
           .PIECE_W(PIECE_W)
       ) u_lane (
-          .clk             (clk),
-          .rst_n           (rst_n),
-          .in_valid        (r2_valid_reg),
-          .in_first        (r2_word_reg == 9'd0),
-          .in_last         (r2_last_reg),
-          .in_bin          (r2_bin_reg[q]),
-          .in_power        (pb_rd_data[PW*q+:PW]),
-          .in_boundary     (lane_boundary[q]),
-          .in_owned        (lane_owned[q]),
-          .in_owner        (lane_owner[8*q+:8]),
-          .piece_wr_en     (wr_en),
-          .piece_wr_id     (wr_id),
-          .piece_wr_data   (wr_data),
-          .head            (lane_head[q]),
-          .head_at_boundary(lane_head_boundary[q]),
-          .first_power     (lane_first[q]),
-          .last_power      (lane_last[q])
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .in_valid         (r2_valid_reg),
+          .in_first         (r2_word_reg == 9'd0),
+          .in_last          (r2_last_reg),
+          .in_bin           (r2_bin_reg[q]),
+          .in_power         (pb_rd_data[PW*q+:PW]),
+          .in_boundary      (lane_boundary[q]),
+          .in_owned         (lane_owned[q]),
+          .in_owner         (lane_owner[8*q+:8]),
+          .piece_wr_en      (wr_en),
+          .piece_wr_id      (wr_id),
+          .piece_wr_data    (wr_data),
+          .head             (lane_head[q]),
+          .head_at_boundary (lane_head_boundary[q]),
+          .head_owned       (lane_head_owned[q]),
+          .first_power      (lane_first[q]),
+          .second_power     (lane_second[q]),
+          .second_owned     (lane_second_owned[q]),
+          .last_power       (lane_last[q]),
+          .second_last_power(lane_second_last[q]),
+          .last_boundary    (lane_last_boundary[q]),
+          .tail_owned       (lane_tail_owned[q]),
+          .tail_plain       (lane_tail_plain[q]),
+          .lead_valid       (lane_lead_valid[q]),
+          .lead_edge        (lane_lead_edge[q]),
+          .lead_left_edge   (lane_lead_left_edge[q]),
+          .lead_ahead       (lane_lead_ahead[q]),
+          .lead_bin         (lane_lead_bin[q]),
+          .lead_centre      (lane_lead_centre[q]),
+          .lead_left        (lane_lead_left[q])
       );
 
-      // the last piece closes one cycle after the last bin, before the next
-      // pass reaches the lanes. One bank a parity, the lane writes the parity
-      // being scanned while the window stage reads the other.
+      // the last piece is written two cycles after the last bin, before the next pass
+      // reaches the lanes. One bank a parity, the lane writes the parity being scanned
+      // while the window stage reads the other.
       for (p = 0; p < 2; p = p + 1) begin : g_parity
-        wire piece_write = wr_en && (r2_parity_reg == p);
+        wire piece_write = wr_en && (write_parity_reg == p);
         wire piece_read = piece_rd_en && (piece_rd_quarter == q) && (piece_rd_parity == p);
 
         ipr_ram_sp #(
@@ -197,19 +236,71 @@ module ipr_det_scan #(
 
   assign piece_rd_data = piece_bank_data[piece_bank_reg];
 
-  // quarter heads and edge powers, kept per profile parity for the window phase
-  reg [1:0] snap_reg;
+  // whether the last bin of a quarter lies in a window, from the nearest quarter with a
+  // boundary at or before it
+  reg [3:0] tail_covered;
+  integer back;
+
+  always @(*) begin
+    for (lane = 0; lane < 4; lane = lane + 1) begin
+      tail_covered[lane] = 1'b0;
+      for (back = 3; back >= 0; back = back - 1) begin
+        if (!lane_tail_plain[lane[1:0]-back[1:0]]) begin
+          tail_covered[lane] = lane_tail_owned[lane[1:0]-back[1:0]];
+        end
+      end
+    end
+  end
+
+  // steps across quarter edges, for the window stage
+  reg [CAND_W-1:0] lane_cand[0:3];
+  reg [EDGE_W-1:0] lane_edge[0:3];
+  reg [1:0] earlier;
+  reg [1:0] later;
+
+  always @(*) begin
+    for (lane = 0; lane < 4; lane = lane + 1) begin
+      earlier = lane[1:0] - 2'd1;
+      later   = lane[1:0] + 2'd1;
+      if (lane_lead_edge[lane]) begin
+        lane_cand[lane] = {
+          lane_lead_valid[lane] && !tail_covered[earlier] && lane_last[earlier] >= lane_first[lane],
+          lane_last_boundary[earlier],
+          lane_lead_bin[lane],
+          lane_last[earlier],
+          lane_second_last[earlier]
+        };
+      end else begin
+        lane_cand[lane] = {
+          lane_lead_valid[lane] && !tail_covered[earlier] && lane_lead_ahead[lane],
+          1'b0,
+          lane_lead_bin[lane],
+          lane_lead_centre[lane],
+          lane_lead_left_edge[lane] ? lane_last[earlier] : lane_lead_left[lane]
+        };
+      end
+      lane_edge[lane] = {
+        lane_first[later] > lane_last[lane], lane_second_owned[later], lane_second[later]
+      };
+    end
+  end
+
+  // quarter heads, edge powers and steps, kept per profile parity for the window phase
+  reg [2:0] snap_reg;
   reg snap_parity_reg;
   reg [PIECE_W-1:0] head_keep_reg[0:7];
   reg [7:0] head_boundary_keep_reg;
+  reg [7:0] head_owned_keep_reg;
   reg [PW-1:0] first_keep_reg[0:7];
   reg [PW-1:0] last_keep_reg[0:7];
+  reg [CAND_W-1:0] cand_keep_reg[0:7];
+  reg [EDGE_W-1:0] edge_keep_reg[0:7];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      snap_reg <= 2'd0;
+      snap_reg <= 3'd0;
     end else begin
-      snap_reg <= {snap_reg[0], r2_valid_reg && r2_last_reg};
+      snap_reg <= {snap_reg[1:0], r2_valid_reg && r2_last_reg};
     end
   end
 
@@ -217,25 +308,31 @@ module ipr_det_scan #(
     if (r2_valid_reg && r2_last_reg) begin
       snap_parity_reg <= r2_parity_reg;
     end
-    if (snap_reg[1]) begin
+    if (snap_reg[2]) begin
       for (lane = 0; lane < 4; lane = lane + 1) begin
         head_keep_reg[{snap_parity_reg, lane[1:0]}]          <= lane_head[lane];
         head_boundary_keep_reg[{snap_parity_reg, lane[1:0]}] <= lane_head_boundary[lane];
+        head_owned_keep_reg[{snap_parity_reg, lane[1:0]}]    <= lane_head_owned[lane];
         first_keep_reg[{snap_parity_reg, lane[1:0]}]         <= lane_first[lane];
         last_keep_reg[{snap_parity_reg, lane[1:0]}]          <= lane_last[lane];
+        cand_keep_reg[{snap_parity_reg, lane[1:0]}]          <= lane_cand[lane];
+        edge_keep_reg[{snap_parity_reg, lane[1:0]}]          <= lane_edge[lane];
       end
     end
   end
 
   generate
     for (q = 0; q < 8; q = q + 1) begin : g_keep
-      assign heads[PIECE_W*q+:PIECE_W] = head_keep_reg[q];
-      assign first_powers[PW*q+:PW]    = first_keep_reg[q];
-      assign last_powers[PW*q+:PW]     = last_keep_reg[q];
+      assign heads[PIECE_W*q+:PIECE_W]      = head_keep_reg[q];
+      assign first_powers[PW*q+:PW]         = first_keep_reg[q];
+      assign last_powers[PW*q+:PW]          = last_keep_reg[q];
+      assign before_cands[CAND_W*q+:CAND_W] = cand_keep_reg[q];
+      assign after_edges[EDGE_W*q+:EDGE_W]  = edge_keep_reg[q];
     end
   endgenerate
 
   assign heads_at_boundary = head_boundary_keep_reg;
+  assign heads_owned = head_owned_keep_reg;
 
   // noise sum over the bins below the alpha level
   reg [PW-1:0] n1_power_reg[0:3];

@@ -1,8 +1,10 @@
 `include "ipr_defs.vh"
 
 module ipr_det_window #(
-    parameter PIECE_W = 3 * `IPR_PROF_W + `IPR_PROF_BIN_W + 1,
-    parameter LIST_W  = 2 * `IPR_WIN_W + 2 * `IPR_PROF_BIN_W + 2 * `IPR_T256_W + 1
+    parameter PIECE_W = 3 * `IPR_PROF_W + `IPR_PROF_BIN_W + 5,
+    parameter LIST_W  = 2 * `IPR_WIN_W + 2 * `IPR_PROF_BIN_W + 2 * `IPR_T256_W + 2 * `IPR_GAP_W + 1,
+    parameter CAND_W  = 2 * `IPR_PROF_W + `IPR_PROF_BIN_W + 2,
+    parameter EDGE_W  = `IPR_PROF_W + 2
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -36,8 +38,11 @@ module ipr_det_window #(
     input  wire [        PIECE_W-1:0] piece_rd_data,
     input  wire [      8*PIECE_W-1:0] heads,
     input  wire [                7:0] heads_at_boundary,
+    input  wire [                7:0] heads_owned,
     input  wire [  8*`IPR_PROF_W-1:0] first_powers,
     input  wire [  8*`IPR_PROF_W-1:0] last_powers,
+    input  wire [       8*CAND_W-1:0] before_cands,
+    input  wire [       8*EDGE_W-1:0] after_edges,
     output wire                       peak_valid,
     output wire                       peak_last,
     output wire                       peak_found,
@@ -50,11 +55,35 @@ module ipr_det_window #(
 );
 
   localparam PW = `IPR_PROF_W;
-  // window fields carried along: id, start, pos, len, wide, target, target valid,
-  // previous window, its length, previous valid
-  localparam BACK_W = `IPR_WIN_W + `IPR_T256_W + 1;
-  localparam CTX_W = `IPR_WIN_W + `IPR_PROF_BIN_W + 2 * `IPR_T256_W + 1 + `IPR_WIN_W + 1 + BACK_W;
-  localparam PEAK_W = PW + `IPR_PROF_BIN_W + 2 * PW;
+  localparam BW = `IPR_PROF_BIN_W;
+  localparam TW = `IPR_T256_W;
+  localparam GW = `IPR_GAP_W;
+
+  // window fields carried along, from the lowest bit
+  localparam C_PREVIOUS_VALID = 0;
+  localparam C_PREVIOUS_LEN = C_PREVIOUS_VALID + 1;
+  localparam C_PREVIOUS = C_PREVIOUS_LEN + TW;
+  localparam C_TARGET_VALID = C_PREVIOUS + `IPR_WIN_W;
+  localparam C_TARGET = C_TARGET_VALID + 1;
+  localparam C_WIDE = C_TARGET + `IPR_WIN_W;
+  localparam C_LEN = C_WIDE + 1;
+  localparam C_POS = C_LEN + TW;
+  localparam C_START = C_POS + TW;
+  localparam C_ID = C_START + BW;
+  localparam C_LAST = C_ID + `IPR_WIN_W;
+  localparam C_GAP_AFTER = C_LAST + BW;
+  localparam C_GAP_BEFORE = C_GAP_AFTER + GW;
+  localparam CTX_W = C_GAP_BEFORE + GW;
+
+  // piece records: flags, then the bin, the maximum and its neighbours
+  localparam PEAK_W = PIECE_W - 1;
+  localparam P_AFTER_GAP = BW + 3 * PW;
+  localparam P_AFTER = P_AFTER_GAP + 1;
+  localparam P_BEFORE_GAP = P_AFTER + 1;
+  localparam P_BEFORE = P_BEFORE_GAP + 1;
+
+  // steps to a bin of no window: gap, after, before
+  localparam STEP_W = 3;
   // a set is free once the lookups of the last window have been issued
   localparam RELEASE_DELAY = 3;
 
@@ -146,8 +175,11 @@ module ipr_det_window #(
   wire [`IPR_PROF_BIN_W-1:0] list_end = list_rd_data[LIST_W-28-:11];
   wire [`IPR_T256_W-1:0] list_pos = list_rd_data[LIST_W-39-:21];
   wire [`IPR_T256_W-1:0] list_len = list_rd_data[LIST_W-60-:21];
+  wire [GW-1:0] list_gap_after = list_rd_data[GW+1+:GW];
+  wire [GW-1:0] list_gap_before = list_rd_data[1+:GW];
   wire list_wide = list_rd_data[0];
   wire [`IPR_PROF_BIN_W-1:0] list_shifted = list_start >> quarter_shift;
+  wire [`IPR_PROF_BIN_W-1:0] bin_mask = (11'd1 << log2n_reg) - 11'd1;
 
   assign look_en  = s1_valid_reg;
   assign look_set = s1_lookup_set_reg;
@@ -182,16 +214,22 @@ module ipr_det_window #(
   reg [`IPR_T256_W-1:0] s2_len_reg;
   reg s2_wide_reg;
   reg [1:0] s2_quarter_reg;
+  reg [`IPR_PROF_BIN_W-1:0] s2_last_reg;
+  reg [GW-1:0] s2_gap_after_reg;
+  reg [GW-1:0] s2_gap_before_reg;
 
   always @(posedge clk) begin
-    s2_valid_reg   <= s1_valid_reg && rst_n;
-    s2_id_reg      <= list_id;
-    s2_owner_reg   <= list_owner;
-    s2_start_reg   <= list_start;
-    s2_pos_reg     <= list_pos;
-    s2_len_reg     <= list_len;
-    s2_wide_reg    <= list_wide;
-    s2_quarter_reg <= list_shifted[1:0];
+    s2_valid_reg      <= s1_valid_reg && rst_n;
+    s2_id_reg         <= list_id;
+    s2_owner_reg      <= list_owner;
+    s2_start_reg      <= list_start;
+    s2_pos_reg        <= list_pos;
+    s2_len_reg        <= list_len;
+    s2_wide_reg       <= list_wide;
+    s2_quarter_reg    <= list_shifted[1:0];
+    s2_last_reg       <= (list_end - 11'd1) & bin_mask;
+    s2_gap_after_reg  <= list_gap_after;
+    s2_gap_before_reg <= list_gap_before;
   end
 
   assign piece_rd_en      = s2_valid_reg;
@@ -199,18 +237,32 @@ module ipr_det_window #(
   assign piece_rd_parity  = flag_parity[2];
   assign piece_rd_id      = s2_owner_reg;
 
-  // stage 3: which quarter heads continue the window
+  // stage 3: which quarter heads continue the window, and a step left by the lanes
   reg s3_valid_reg;
   reg [CTX_W-1:0] s3_ctx_reg;
   reg [1:0] s3_quarter_reg;
+  reg s3_cand_reg;
+  wire [CAND_W-1:0] s2_cand = before_cands[CAND_W*{flag_parity[2], s2_quarter_reg}+:CAND_W];
 
   always @(posedge clk) begin
     s3_valid_reg <= s2_valid_reg && rst_n;
     s3_ctx_reg <= {
-      s2_id_reg, s2_start_reg, s2_pos_reg, s2_len_reg, s2_wide_reg, look_target, look_target_valid,
-      look_previous, look_previous_len, look_previous_valid
+      s2_gap_before_reg,
+      s2_gap_after_reg,
+      s2_last_reg,
+      s2_id_reg,
+      s2_start_reg,
+      s2_pos_reg,
+      s2_len_reg,
+      s2_wide_reg,
+      look_target,
+      look_target_valid,
+      look_previous,
+      look_previous_len,
+      look_previous_valid
     };
     s3_quarter_reg <= s2_quarter_reg;
+    s3_cand_reg <= s2_cand[CAND_W-1] && (s2_cand[2*PW+:BW] == s2_start_reg);
   end
 
   reg [4:0] follow;
@@ -232,6 +284,8 @@ module ipr_det_window #(
   reg [PEAK_W-1:0] c_best_reg[0:4];
   reg [3:0] c_take_reg[0:4];
   reg [1:0] c_quarter_reg[0:4];
+  reg c_cand_reg[0:4];
+  reg [CAND_W-1:0] x_cand_reg;
   reg [PEAK_W-1:0] c_head[1:4];
   reg [1:0] head_quarter[1:4];
   integer stage;
@@ -248,6 +302,8 @@ module ipr_det_window #(
     c_ctx_reg[0]     <= s3_ctx_reg;
     c_best_reg[0]    <= piece_rd_data[PEAK_W-1:0];
     c_quarter_reg[0] <= s3_quarter_reg;
+    c_cand_reg[0]    <= s3_cand_reg;
+    x_cand_reg       <= before_cands[CAND_W*{flag_parity[7], c_quarter_reg[3]}+:CAND_W];
     for (step = 1; step <= 4; step = step + 1) begin
       c_take_reg[0][step-1] <= follow[step-1] &&
           !heads_at_boundary[{flag_parity[3], next_quarter[step]}];
@@ -256,6 +312,7 @@ module ipr_det_window #(
       c_valid_reg[stage]   <= c_valid_reg[stage-1] && rst_n;
       c_ctx_reg[stage]     <= c_ctx_reg[stage-1];
       c_quarter_reg[stage] <= c_quarter_reg[stage-1];
+      c_cand_reg[stage]    <= c_cand_reg[stage-1];
       c_take_reg[stage]    <= c_take_reg[stage-1];
       if (c_take_reg[stage-1][stage-1] &&
           c_head[stage][2*PW+:PW] > c_best_reg[stage-1][2*PW+:PW]) begin
@@ -266,17 +323,35 @@ module ipr_det_window #(
     end
   end
 
-  // stage 8: neighbours across quarter edges
+  // stage 8: neighbours across quarter edges, and the step to a bin of no window
   wire [PEAK_W-1:0] best = c_best_reg[4];
-  wire [`IPR_PROF_BIN_W-1:0] best_bin = best[PEAK_W-1-:11];
+  wire [`IPR_PROF_BIN_W-1:0] best_bin = best[3*PW+:BW];
   wire [PW-1:0] best_power = best[2*PW+:PW];
   wire [`IPR_PROF_BIN_W-1:0] best_offset = best_bin & offset_mask;
   wire [`IPR_PROF_BIN_W-1:0] best_shifted = best_bin >> quarter_shift;
   wire [1:0] best_quarter = best_shifted[1:0];
   wire [1:0] left_quarter = best_quarter - 2'd1;
   wire [1:0] right_quarter = best_quarter + 2'd1;
+  wire [PW-1:0] last_left = last_powers[PW*{flag_parity[8], left_quarter}+:PW];
+  wire [PW-1:0] first_right = first_powers[PW*{flag_parity[8], right_quarter}+:PW];
+  wire [PW-1:0] left_in_place = (best_offset == 11'd0) ? last_left : best[PW+:PW];
+  wire [PW-1:0] right_in_place = (best_offset == offset_mask) ? first_right : best[0+:PW];
+  wire [EDGE_W-1:0] next_edge = after_edges[EDGE_W*{flag_parity[8], best_quarter}+:EDGE_W];
+  wire [CTX_W-1:0] c_ctx = c_ctx_reg[4];
+  wire at_first = (best_bin == c_ctx[C_START+:BW]);
+  wire at_last = !c_ctx[C_WIDE] && !c_ctx[C_TARGET_VALID] && (best_bin == c_ctx[C_LAST+:BW]);
+  wire from_cand = at_first && c_cand_reg[4];
+  wire edge_step = (best_offset == offset_mask);
+  wire before_second = (best_offset == 11'd1);
+  wire after_second = (best_offset == offset_mask - 11'd1);
+  wire step_before = at_first && (best[P_BEFORE] || c_cand_reg[4]);
+  wire step_after = !step_before && at_last && (edge_step ? next_edge[EDGE_W-1] : best[P_AFTER]);
+  wire before_gap = from_cand ? x_cand_reg[CAND_W-2] : best[P_BEFORE_GAP];
+  wire after_gap = edge_step ? next_edge[EDGE_W-2] :
+      after_second ? heads_owned[{flag_parity[8], right_quarter}] : best[P_AFTER_GAP];
   reg n_valid_reg;
   reg [CTX_W-1:0] n_ctx_reg;
+  reg [STEP_W-1:0] n_step_reg;
   reg [`IPR_PROF_BIN_W-1:0] n_bin_reg;
   reg [PW-1:0] n_centre_reg;
   reg [PW-1:0] n_left_reg;
@@ -284,17 +359,30 @@ module ipr_det_window #(
 
   always @(posedge clk) begin
     n_valid_reg <= c_valid_reg[4] && rst_n;
-    n_ctx_reg <= c_ctx_reg[4];
-    n_bin_reg <= best_bin;
-    n_centre_reg <= best_power;
-    n_left_reg <= (best_offset == 11'd0) ? last_powers[PW*{flag_parity[8], left_quarter}+:PW] :
-        best[PW+:PW];
-    n_right_reg <= (best_offset == offset_mask) ?
-        first_powers[PW*{flag_parity[8], right_quarter}+:PW] : best[0+:PW];
+    n_ctx_reg   <= c_ctx;
+    if (step_before) begin
+      n_step_reg   <= {before_gap, 2'b01};
+      n_bin_reg    <= (best_bin - 11'd1) & bin_mask;
+      n_centre_reg <= from_cand ? x_cand_reg[PW+:PW] : left_in_place;
+      n_left_reg   <= from_cand ? x_cand_reg[0+:PW] : before_second ? last_left : best[0+:PW];
+      n_right_reg  <= best_power;
+    end else if (step_after) begin
+      n_step_reg   <= {after_gap, 2'b10};
+      n_bin_reg    <= (best_bin + 11'd1) & bin_mask;
+      n_centre_reg <= right_in_place;
+      n_left_reg   <= best_power;
+      n_right_reg  <= edge_step ? next_edge[0+:PW] : after_second ? first_right : best[PW+:PW];
+    end else begin
+      n_step_reg   <= {STEP_W{1'b0}};
+      n_bin_reg    <= best_bin;
+      n_centre_reg <= best_power;
+      n_left_reg   <= left_in_place;
+      n_right_reg  <= right_in_place;
+    end
   end
 
   // stage 9: peak test, low halves of r - l, l - r and 2c - l
-  localparam CARRY_W = 1 + CTX_W + `IPR_PROF_BIN_W + PW;
+  localparam CARRY_W = 1 + STEP_W + CTX_W + `IPR_PROF_BIN_W + PW;
   localparam HALF = 16;
   reg p_valid_reg;
   reg [CARRY_W-1:0] p_carry_reg;
@@ -307,7 +395,7 @@ module ipr_det_window #(
 
   always @(posedge clk) begin
     p_valid_reg    <= n_valid_reg && rst_n;
-    p_carry_reg    <= {n_found, n_ctx_reg, n_bin_reg, n_centre_reg};
+    p_carry_reg    <= {n_found, n_step_reg, n_ctx_reg, n_bin_reg, n_centre_reg};
     p_left_high_reg <= n_left_reg[PW-1:HALF];
     p_right_reg    <= n_right_reg;
     p_up_low_reg   <= {1'b0, n_right_reg[HALF-1:0]} - {1'b0, n_left_reg[HALF-1:0]};
@@ -444,6 +532,7 @@ module ipr_det_window #(
   end
 
   wire h_found = h_carry_reg[CARRY_W-1];
+  wire [STEP_W-1:0] h_step = h_carry_reg[CARRY_W-2-:STEP_W];
   wire [CTX_W-1:0] h_ctx = h_carry_reg[11+PW+:CTX_W];
   wire [`IPR_PROF_BIN_W-1:0] h_bin = h_carry_reg[PW+:11];
   wire [PW-1:0] h_power = h_carry_reg[PW-1:0];
@@ -453,6 +542,7 @@ module ipr_det_window #(
   wire [PW+2:0] den_scaled = h_den_reg >> h_shift_reg;
   reg q_valid_reg;
   reg q_found_reg;
+  reg [STEP_W-1:0] q_step_reg;
   reg [CTX_W-1:0] q_ctx_reg;
   reg [`IPR_PROF_BIN_W-1:0] q_bin_reg;
   reg [PW-1:0] q_power_reg;
@@ -464,6 +554,7 @@ module ipr_det_window #(
   always @(posedge clk) begin
     q_valid_reg    <= h_valid_reg && rst_n;
     q_found_reg    <= h_found;
+    q_step_reg     <= h_step;
     q_ctx_reg      <= h_ctx;
     q_bin_reg      <= h_bin;
     q_power_reg    <= h_power;
@@ -474,7 +565,7 @@ module ipr_det_window #(
   end
 
   wire saturate = {q_num_reg, 1'b0} >= {1'b0, q_den_reg};
-  localparam DIV_TAG_W = 1 + CTX_W + `IPR_PROF_BIN_W + PW + 3;
+  localparam DIV_TAG_W = 1 + STEP_W + CTX_W + `IPR_PROF_BIN_W + PW + 3;
   wire div_valid;
   wire [8:0] div_quotient;
   wire [DIV_TAG_W-1:0] div_tag;
@@ -490,7 +581,14 @@ module ipr_det_window #(
       .in_num(saturate ? 16'd0 : q_num_reg),
       .in_den(saturate ? 16'd1 : q_den_reg),
       .in_tag({
-        q_found_reg, q_ctx_reg, q_bin_reg, q_power_reg, q_negative_reg, q_zero_reg, saturate
+        q_found_reg,
+        q_step_reg,
+        q_ctx_reg,
+        q_bin_reg,
+        q_power_reg,
+        q_negative_reg,
+        q_zero_reg,
+        saturate
       }),
       .out_valid(div_valid),
       .out_quotient(div_quotient),
@@ -536,10 +634,12 @@ module ipr_det_window #(
   wire [PW-1:0] t_power = v_tag_reg[2+:PW];
   wire [`IPR_PROF_BIN_W-1:0] t_bin = v_tag_reg[2+PW+:11];
   wire [CTX_W-1:0] t_ctx = v_tag_reg[13+PW+:CTX_W];
+  wire [STEP_W-1:0] t_step = v_tag_reg[TAIL_W-2-:STEP_W];
   wire t_found = v_tag_reg[TAIL_W-1];
   wire [21:0] offset = t_zero ? 22'd0 : t_negative ? -{14'd0, v_bias_reg} : {14'd0, v_bias_reg};
   reg b_valid_reg;
   reg b_found_reg;
+  reg [STEP_W-1:0] b_step_reg;
   reg [CTX_W-1:0] b_ctx_reg;
   reg [`IPR_PROF_BIN_W-1:0] b_bin_reg;
   reg [PW-1:0] b_power_reg;
@@ -548,39 +648,48 @@ module ipr_det_window #(
   always @(posedge clk) begin
     b_valid_reg <= v_valid_reg && rst_n;
     b_found_reg <= t_found;
+    b_step_reg  <= t_step;
     b_ctx_reg   <= t_ctx;
     b_bin_reg   <= t_bin;
     b_power_reg <= t_power;
     b_x256_reg  <= {3'd0, t_bin, 8'd0} + offset;
   end
 
-  // stages 16 to 18: position in the window and the move to the next or previous window
-  wire [`IPR_PROF_BIN_W-1:0] b_start = b_ctx_reg[CTX_W-9-:11];
-  wire [`IPR_T256_W-1:0] b_pos = b_ctx_reg[CTX_W-20-:21];
+  // stages 16 to 18: position in the window and the move to the next or previous window. The
+  // bin before the first bin is place -1, also when it is bin M - 1.
+  wire [`IPR_PROF_BIN_W-1:0] b_start = b_ctx_reg[C_START+:BW];
+  wire [`IPR_T256_W-1:0] b_pos = b_ctx_reg[C_POS+:TW];
   reg r_valid_reg;
   reg r_found_reg;
+  reg [1:0] r_step_reg;
   reg [CTX_W-1:0] r_ctx_reg;
   reg [`IPR_PROF_BIN_W-1:0] r_bin_reg;
   reg [PW-1:0] r_power_reg;
   reg [21:0] r_rel_reg;
-  reg r_wrap_reg;
+  reg [21:0] r_wrap_reg;
   reg [`IPR_POS256_W-1:0] r_pos_reg;
+  wire [21:0] wrap_add = 22'd256 << log2n_reg;
+  wire [21:0] unwrap_add = ~(wrap_add - 22'd1);
 
   always @(posedge clk) begin
-    r_valid_reg <= b_valid_reg && rst_n;
-    r_found_reg <= b_found_reg;
-    r_ctx_reg   <= b_ctx_reg;
-    r_bin_reg   <= b_bin_reg;
-    r_power_reg <= b_power_reg;
-    r_rel_reg   <= b_x256_reg - {1'b0, b_pos};
-    r_wrap_reg  <= (b_bin_reg < b_start);
-    r_pos_reg   <= b_x256_reg[`IPR_POS256_W-1:0];
+    r_valid_reg  <= b_valid_reg && rst_n;
+    r_found_reg  <= b_found_reg;
+    r_step_reg   <= b_step_reg[2:1];
+    r_ctx_reg    <= b_ctx_reg;
+    r_bin_reg    <= b_bin_reg;
+    r_power_reg  <= b_power_reg;
+    r_rel_reg    <= b_x256_reg - {1'b0, b_pos};
+    r_wrap_reg   <= b_step_reg[0] ? ((b_start == 11'd0) ? unwrap_add : 22'd0) :
+        (b_bin_reg < b_start) ? wrap_add : 22'd0;
+    r_pos_reg    <= b_x256_reg[`IPR_POS256_W-1:0];
   end
 
-  wire [`IPR_T256_W-1:0] r_len = r_ctx_reg[BACK_W+10+:21];
-  wire [21:0] wrap_add = 22'd256 << log2n_reg;
+  wire [`IPR_T256_W-1:0] r_len = r_ctx_reg[C_LEN+:TW];
   reg e_valid_reg;
   reg e_found_reg;
+  reg [1:0] e_step_reg;
+  reg [22:0] e_after_edge_reg;
+  reg [GW-1:0] e_before_edge_reg;
   reg [CTX_W-1:0] e_ctx_reg;
   reg [`IPR_PROF_BIN_W-1:0] e_bin_reg;
   reg [PW-1:0] e_power_reg;
@@ -590,24 +699,33 @@ module ipr_det_window #(
   reg [`IPR_POS256_W-1:0] e_pos_reg;
 
   always @(posedge clk) begin
-    e_valid_reg <= r_valid_reg && rst_n;
-    e_found_reg <= r_found_reg;
-    e_ctx_reg   <= r_ctx_reg;
-    e_bin_reg   <= r_bin_reg;
-    e_power_reg <= r_power_reg;
-    e_rel_reg   <= r_rel_reg + (r_wrap_reg ? wrap_add : 22'd0);
-    e_len_reg   <= r_len;
-    e_near_reg  <= {1'b0, r_len} - {13'd0, edge_reg};
-    e_pos_reg   <= r_pos_reg;
+    e_valid_reg       <= r_valid_reg && rst_n;
+    e_found_reg       <= r_found_reg;
+    e_step_reg        <= r_step_reg;
+    e_ctx_reg         <= r_ctx_reg;
+    e_bin_reg         <= r_bin_reg;
+    e_power_reg       <= r_power_reg;
+    e_rel_reg         <= r_rel_reg + r_wrap_reg;
+    e_after_edge_reg  <= {1'b0, r_len, 1'b0} + {14'd0, r_ctx_reg[C_GAP_AFTER+:GW]};
+    e_before_edge_reg <= r_ctx_reg[C_GAP_BEFORE+:GW];
+    e_len_reg         <= r_len;
+    e_near_reg        <= {1'b0, r_len} - {13'd0, edge_reg};
+    e_pos_reg         <= r_pos_reg;
   end
 
-  wire e_wide = e_ctx_reg[BACK_W+9];
-  wire [`IPR_WIN_W-1:0] e_target = e_ctx_reg[BACK_W+1+:8];
-  wire e_target_valid = e_ctx_reg[BACK_W];
-  wire [`IPR_WIN_W-1:0] e_previous = e_ctx_reg[BACK_W-1-:8];
-  wire [`IPR_T256_W-1:0] e_previous_len = e_ctx_reg[1+:21];
-  wire e_previous_valid = e_ctx_reg[0];
-  wire [`IPR_WIN_W-1:0] e_id = e_ctx_reg[CTX_W-1-:8];
+  wire e_wide = e_ctx_reg[C_WIDE];
+  wire [`IPR_WIN_W-1:0] e_target = e_ctx_reg[C_TARGET+:`IPR_WIN_W];
+  wire e_target_valid = e_ctx_reg[C_TARGET_VALID];
+  wire [`IPR_WIN_W-1:0] e_previous = e_ctx_reg[C_PREVIOUS+:`IPR_WIN_W];
+  wire [`IPR_T256_W-1:0] e_previous_len = e_ctx_reg[C_PREVIOUS_LEN+:TW];
+  wire e_previous_valid = e_ctx_reg[C_PREVIOUS_VALID];
+  wire [`IPR_WIN_W-1:0] e_id = e_ctx_reg[C_ID+:`IPR_WIN_W];
+
+  // one bin between two windows is kept on the side of the nearer edge
+  wire [23:0] e_twice = {e_rel_reg[21], e_rel_reg, 1'b0};
+  wire [23:0] e_after_side = e_twice - {1'b0, e_after_edge_reg};
+  wire [23:0] e_before_side = e_twice + {15'd0, e_before_edge_reg};
+  wire e_kept = e_step_reg[0] ? e_after_side[23] : !e_before_side[23];
 
   // forward within E256 of the end, back when more than E256 before the start
   wire [21:0] e_moved = e_rel_reg - {1'b0, e_len_reg};
@@ -628,7 +746,7 @@ module ipr_det_window #(
 
   always @(posedge clk) begin
     o_valid_reg  <= e_valid_reg && rst_n;
-    o_found_reg  <= e_found_reg;
+    o_found_reg  <= e_found_reg && (!e_step_reg[1] || e_kept);
     o_power_reg  <= e_power_reg;
     o_bin_reg    <= e_bin_reg;
     o_finder_reg <= e_id;
@@ -653,6 +771,7 @@ module ipr_det_window #(
 
   wire unused_ok = &{1'b0, list_shifted[10:2], best_shifted[10:2], num_scaled[PW+2:16],
       den_scaled[PW+2:16], rounded_sum[9], rounded_sum[0], b_ctx_reg, r_ctx_reg, e_ctx_reg,
-      e_reach[20:0], e_early[20:0]};
+      e_reach[20:0], e_early[20:0], e_after_side[22:0], e_before_side[22:0], s2_cand,
+      x_cand_reg[CAND_W-3-:BW]};
 
 endmodule

@@ -55,8 +55,10 @@ module ipr_detector #(
 );
 
   localparam PW = `IPR_PROF_W;
-  localparam PIECE_W = 3 * PW + `IPR_PROF_BIN_W + 1;
-  localparam LIST_W = 2 * `IPR_WIN_W + 2 * `IPR_PROF_BIN_W + 2 * `IPR_T256_W + 1;
+  localparam PIECE_W = 3 * PW + `IPR_PROF_BIN_W + 5;
+  localparam LIST_W = 2 * `IPR_WIN_W + 2 * `IPR_PROF_BIN_W + 2 * `IPR_T256_W + 2 * `IPR_GAP_W + 1;
+  localparam CAND_W = 2 * PW + `IPR_PROF_BIN_W + 2;
+  localparam EDGE_W = PW + 2;
 
   wire [2:0] emit_seq;
   wire accept;
@@ -302,39 +304,43 @@ module ipr_detector #(
   wire [`IPR_PROF_BIN_W-1:0] win_end;
   wire [`IPR_T256_W-1:0] win_pos;
   wire [`IPR_T256_W-1:0] win_len;
+  wire [`IPR_GAP_W-1:0] win_gap_after;
+  wire [`IPR_GAP_W-1:0] win_gap_before;
   wire win_wide;
   ipr_det_prep #(
       .PT_LAT(PT_LAT)
   ) u_prep (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (prep_start),
-      .set       (prep_set),
-      .tag       (prep_tag),
-      .root      (prep_root),
-      .pre_first (prep_first),
-      .npre      (prep_npre),
-      .lcode     (prep_lcode),
-      .log2n     (prep_log2n),
-      .ready     (prep_ready),
-      .pt_rd_en  (pt_rd_en),
-      .pt_rd_addr(pt_rd_addr),
-      .pt_rd_data(pt_rd_data),
-      .stop      (prep_stop),
-      .pre_next  (prep_next),
-      .pre_count (prep_count),
-      .win_count (prep_windows),
-      .done      (prep_done),
-      .cur_log2n (mark_log2n),
-      .win_valid (win_valid),
-      .win_set   (win_set),
-      .win_index (win_index),
-      .win_id    (win_id),
-      .win_start (win_start),
-      .win_end   (win_end),
-      .win_pos   (win_pos),
-      .win_len   (win_len),
-      .win_wide  (win_wide)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (prep_start),
+      .set           (prep_set),
+      .tag           (prep_tag),
+      .root          (prep_root),
+      .pre_first     (prep_first),
+      .npre          (prep_npre),
+      .lcode         (prep_lcode),
+      .log2n         (prep_log2n),
+      .ready         (prep_ready),
+      .pt_rd_en      (pt_rd_en),
+      .pt_rd_addr    (pt_rd_addr),
+      .pt_rd_data    (pt_rd_data),
+      .stop          (prep_stop),
+      .pre_next      (prep_next),
+      .pre_count     (prep_count),
+      .win_count     (prep_windows),
+      .done          (prep_done),
+      .cur_log2n     (mark_log2n),
+      .win_valid     (win_valid),
+      .win_set       (win_set),
+      .win_index     (win_index),
+      .win_id        (win_id),
+      .win_start     (win_start),
+      .win_end       (win_end),
+      .win_pos       (win_pos),
+      .win_len       (win_len),
+      .win_gap_after (win_gap_after),
+      .win_gap_before(win_gap_before),
+      .win_wide      (win_wide)
   );
 
   // boundaries, owners and window lists of three profiles
@@ -375,6 +381,8 @@ module ipr_detector #(
       .mark_end           (win_end),
       .mark_pos           (win_pos),
       .mark_len           (win_len),
+      .mark_gap_after     (win_gap_after),
+      .mark_gap_before    (win_gap_before),
       .mark_wide          (win_wide),
       .lane_valid         (lane_valid),
       .lane_set           (lane_set),
@@ -406,10 +414,15 @@ module ipr_detector #(
   wire [PIECE_W-1:0] piece_rd_data;
   wire [8*PIECE_W-1:0] heads;
   wire [7:0] heads_at_boundary;
+  wire [7:0] heads_owned;
   wire [8*PW-1:0] first_powers;
   wire [8*PW-1:0] last_powers;
+  wire [8*CAND_W-1:0] before_cands;
+  wire [8*EDGE_W-1:0] after_edges;
   ipr_det_scan #(
-      .PIECE_W(PIECE_W)
+      .PIECE_W(PIECE_W),
+      .CAND_W (CAND_W),
+      .EDGE_W (EDGE_W)
   ) u_scan (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -441,8 +454,11 @@ module ipr_detector #(
       .piece_rd_data    (piece_rd_data),
       .heads            (heads),
       .heads_at_boundary(heads_at_boundary),
+      .heads_owned      (heads_owned),
       .first_powers     (first_powers),
-      .last_powers      (last_powers)
+      .last_powers      (last_powers),
+      .before_cands     (before_cands),
+      .after_edges      (after_edges)
   );
 
   // windows, one a clock, profiles back to back
@@ -457,7 +473,9 @@ module ipr_detector #(
   wire [`IPR_POS256_W-1:0] peak_pos;
   ipr_det_window #(
       .PIECE_W(PIECE_W),
-      .LIST_W (LIST_W)
+      .LIST_W (LIST_W),
+      .CAND_W (CAND_W),
+      .EDGE_W (EDGE_W)
   ) u_window (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -491,8 +509,11 @@ module ipr_detector #(
       .piece_rd_data      (piece_rd_data),
       .heads              (heads),
       .heads_at_boundary  (heads_at_boundary),
+      .heads_owned        (heads_owned),
       .first_powers       (first_powers),
       .last_powers        (last_powers),
+      .before_cands       (before_cands),
+      .after_edges        (after_edges),
       .peak_valid         (peak_valid),
       .peak_last          (peak_last),
       .peak_found         (peak_found),

@@ -7,7 +7,7 @@ bind ipr_detector ipr_det_stage_chk u_stage_chk (
     .fo_div_busy       (u_emit.division_busy),
     .piece_wr          ({u_scan.g_lane[3].wr_en, u_scan.g_lane[2].wr_en, u_scan.g_lane[1].wr_en,
                          u_scan.g_lane[0].wr_en}),
-    .piece_wr_parity   (u_scan.r2_parity_reg),
+    .piece_wr_parity   (u_scan.write_parity_reg),
     .piece_rd_en       (piece_rd_en),
     .piece_rd_parity   (piece_rd_parity),
     .best_mask_rd      (u_peak.k_valid_reg),

@@ -3,7 +3,7 @@
 module tb_det_scan_reset;
 
   localparam int PW = `IPR_PROF_W;
-  localparam int PIECE_W = 3 * PW + 12;
+  localparam int PIECE_W = 3 * PW + 16;
   localparam int LOG2N = 8;
   localparam int WORDS = (1 << LOG2N) / 4;
   localparam int CUTS = WORDS + 12;
