@@ -5,6 +5,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "../../model/ipr_detect.h"
 #include "../detector/det_ref.h"
 
 #define MAX_FO 8
@@ -48,6 +49,11 @@ typedef struct {
     /* edge cases: the preamble and delay (1/16 sample) each frequency occasion was built for */
     int truth_pre[MAX_FO];
     int truth_delay[MAX_FO];
+    /* bin of the strongest kept peak of each preamble in the model */
+    int peak_bin[MAX_FO][DET_MAX_PRE];
+    /* gap cases: the uncovered bin the model must take the peak on, and its preamble */
+    int truth_bin[MAX_FO];
+    int truth_bin_pre[MAX_FO];
 } occasion_t;
 
 static occasion_t occ;
@@ -122,6 +128,75 @@ static void set_profile(int fo, int root, int exp, const source_t *src, int nsrc
     occ.sum[fo][root] = build_profile(occ.bins[fo][root], occ.len, occ.log2m, src, nsrc, noise);
 }
 
+/* bias tables of the model, one for each length */
+static int bias_table[4][129];
+static int bias_ready[4];
+
+/* one profile through the reference model's search in its fixed-point mode, with the
+   cancelled peaks of a second search given in the profile's own root slot */
+static uint32_t model_search(const det_cfg_t *cfg, const uint32_t *bins, uint64_t sum,
+                             const det_pre_t *pre, int npre, det_res_t *out, det_peak_t *peak,
+                             const det_canc_t *canc, int ncanc, int exp)
+{
+    static double power[DET_MAX_BINS];
+    static ipr_det_ctx ctx;
+    ipr_pre list[DET_MAX_PRE];
+    ipr_profile pf;
+    ipr_det_result res;
+    int size = 1 << cfg->log2m;
+    int mode = cfg->len == 139 ? 0 : cfg->len == 571 ? 1 : cfg->len == 839 ? 2 : 3;
+
+    if (!bias_ready[mode]) {
+        for (int k = 0; k <= 128; k++)
+            bias_table[mode][k] = ipr_bias_entry(cfg->len, size, k);
+        bias_ready[mode] = 1;
+    }
+    memset(&ctx, 0, sizeof ctx);
+    ctx.length = cfg->len;
+    ctx.log2m = cfg->log2m;
+    ctx.log2n = cfg->fft_log2;
+    ctx.dec = cfg->dec;
+    ctx.alpha = cfg->alpha;
+    ctx.beta = cfg->beta;
+    for (int i = 0; i < npre; i++) {
+        list[i].root = 0;
+        list[i].cv = pre[i].cv;
+        list[i].ncs = pre[i].ncs;
+        list[i].nalias = pre[i].nalias;
+        list[i].alias[0] = pre[i].alias[0];
+        list[i].alias[1] = pre[i].alias[1];
+    }
+    ctx.npre = npre;
+    ctx.pre = list;
+    memcpy(ctx.bias, bias_table[mode], sizeof ctx.bias);
+    ctx.ncanc = ncanc;
+    for (int k = 0; k < ncanc; k++) {
+        ctx.canc_root[k] = 0;
+        ctx.canc_bin[k] = canc[k].bin;
+        ctx.canc_power[k] = canc[k].power;
+        ctx.canc_exp[k] = canc[k].exp;
+    }
+    for (int b = 0; b < size; b++)
+        power[b] = bins[b];
+    pf.root_slot = 0;
+    pf.exponent = exp;
+    pf.sum = (double)sum;
+    pf.power = power;
+    ipr_detect_profile(&ctx, &pf, 1, &res);
+    for (int i = 0; i < npre; i++) {
+        out[i].detect = res.det[i];
+        out[i].delay = (uint32_t)res.delay[i];
+        out[i].power = (uint32_t)res.power[i];
+        if (peak) {
+            peak[i].main = res.det[i] && res.kind[i] == 0;
+            peak[i].power = (uint32_t)res.power[i];
+            peak[i].bin = res.bin[i];
+            peak[i].x256 = (int64_t)res.x256[i];
+        }
+    }
+    return (uint32_t)res.noise;
+}
+
 /* expected results of every frequency occasion from the reference model */
 static void evaluate(void)
 {
@@ -137,6 +212,7 @@ static void evaluate(void)
             det_pre_t list[DET_MAX_PRE];
             int index[DET_MAX_PRE];
             det_res_t out[DET_MAX_PRE];
+            det_peak_t peak[DET_MAX_PRE];
             int n = 0;
             for (int p = 0; p < occ.npre; p++) {
                 if (occ.root[p] == r) {
@@ -144,11 +220,13 @@ static void evaluate(void)
                     index[n++] = p;
                 }
             }
-            uint32_t noise = det_ref_profile(&cfg, occ.bins[f][r], occ.sum[f][r], list, n, out);
+            uint32_t noise = model_search(&cfg, occ.bins[f][r], occ.sum[f][r], list, n, out, peak,
+                                          NULL, 0, occ.exp[f][r]);
             det_fo_add(&acc, noise, occ.exp[f][r]);
             for (int i = 0; i < n; i++) {
                 raw[index[i]] = out[i];
                 raw_exp[index[i]] = occ.exp[f][r];
+                occ.peak_bin[f][index[i]] = peak[i].bin;
             }
         }
         occ.noise[f] = det_fo_noise(&acc);
@@ -195,7 +273,9 @@ enum {
     SC_SIC = SC_ALL, /* SC_SIC + c: two-pass occasions, run by the cancellation test */
     SC_SIC_TIMING = SC_SIC + 8, /* SC_SIC_TIMING + k: one descriptor with data kind k */
     SC_EDGE = SC_SIC_TIMING + 3, /* SC_EDGE + c: peaks near a zone end, run by the edge test */
-    SC_END = SC_EDGE + 9
+    SC_END = SC_EDGE + 9,
+    SC_GAP = SC_END, /* SC_GAP + c: peaks next to lags in no window, run by the gap test */
+    SC_GAP_END = SC_GAP + 16
 };
 
 /* descriptors of the timing test and the kinds of data run on each */
@@ -213,6 +293,8 @@ int tb_margin_first(void) { return SC_MARGIN; }
 int tb_margin_count(void) { return SC_ALL - SC_MARGIN; }
 int tb_edge_first(void) { return SC_EDGE; }
 int tb_edge_count(void) { return SC_END - SC_EDGE; }
+int tb_gap_first(void) { return SC_GAP; }
+int tb_gap_count(void) { return SC_GAP_END - SC_GAP; }
 
 static const char *names[SC_ALL] = {
     "shift 0", "shift 13", "shift 26", "shift 39", "shift 52", "shift 65", "shift 78",
@@ -257,9 +339,29 @@ static const char *edge_names[SC_END - SC_EDGE] = {
     "L 139 at 15 kHz, preambles 1, 2 and 5, 5.2 to 7.5 samples before the zone end",
     "L 139 at 30 kHz, preambles 1, 2 and 5, 5.2 to 7.5 samples before the zone end"};
 
+static const char *gap_names[SC_GAP_END - SC_GAP] = {
+    "L 139 at 30 kHz, N_cs 34, C_v 102 undelayed",
+    "L 139 at 30 kHz, N_cs 34, C_v 102 1 sample late",
+    "L 139 at 30 kHz, N_cs 34, C_v 102 2.5 samples late",
+    "L 139 at 30 kHz, N_cs 34, C_v 102 4 samples late",
+    "L 839 at 1.25 kHz, N_cs 13, C_v 819 0 to 4 samples late",
+    "L 139 at 30 kHz, first bin at a quarter start after a gap",
+    "L 139 at 15 kHz, gap across a quarter start before the first bin",
+    "L 139 at 15 kHz, C_v 0 0.5 to 3 samples before the end of its zone",
+    "L 139 at 30 kHz, end bin at a quarter start",
+    "L 139 at 30 kHz, peak taken at bin M - 1 by the window at bin 0",
+    "L 139 at 30 kHz, one-bin gap at a quarter start",
+    "L 839 at 1.25 kHz, one-bin gap inside a quarter",
+    "L 839 at 1.25 kHz, C_v 0 10 to 29 samples before the end of its zone",
+    "L 139 at 30 kHz, one-bin gap at bin M - 1 before the window at bin 0",
+    "L 139 at 30 kHz, two windows at bin 0, peak after the end of the shorter",
+    "L 139 at 30 kHz, a window of N = L cut by a window of N_cs 30"};
+
 const char *tb_scenario_name(int s)
 {
     static char text[96];
+    if (s >= SC_GAP)
+        return gap_names[s - SC_GAP];
     if (s >= SC_EDGE)
         return edge_names[s - SC_EDGE];
     if (s >= SC_SIC_TIMING) {
@@ -528,8 +630,8 @@ static void evaluate_sic(void)
                     index[n++] = p;
                 }
             }
-            uint32_t noise = det_ref_search(&cfg, occ.bins[f][r], occ.sum[f][r], list, n, out, peak,
-                                            NULL, 0, occ.exp[f][r]);
+            uint32_t noise = model_search(&cfg, occ.bins[f][r], occ.sum[f][r], list, n, out, peak,
+                                          NULL, 0, occ.exp[f][r]);
             det_fo_add(&acc, noise, occ.exp[f][r]);
             for (int i = 0; i < n; i++) {
                 occ.first[f][index[i]] = out[i];
@@ -601,9 +703,10 @@ static void evaluate_sic(void)
                 canc[nc++].exp = exp_of[p];
             }
             det_res_t alone[DET_MAX_PRE];
-            uint32_t noise = det_ref_search(&cfg, occ.bins2[f][r], occ.sum2[f][r], list, n, out, NULL,
-                                            canc, nc, occ.exp2[f][r]);
-            det_ref_profile(&cfg, occ.bins2[f][r], occ.sum2[f][r], list, n, alone);
+            uint32_t noise = model_search(&cfg, occ.bins2[f][r], occ.sum2[f][r], list, n, out, NULL,
+                                          canc, nc, occ.exp2[f][r]);
+            model_search(&cfg, occ.bins2[f][r], occ.sum2[f][r], list, n, alone, NULL, NULL, 0,
+                         occ.exp2[f][r]);
             det_fo_add(&acc, noise, occ.exp2[f][r]);
             for (int i = 0; i < n; i++) {
                 bare[index[i]] = alone[i];
@@ -957,6 +1060,154 @@ static void edge_build(int c)
     }
 }
 
+/* A clean preamble whose highest bin lies on a bin of no window. f is the frequency
+   occasion, p the preamble, lag the peak's lag in sequence samples. With a delay of zero or
+   more, p must be detected alone within two samples of it. With a bin of zero or more, the
+   model must take the peak there, for p or, when p is negative, for the one preamble it
+   detects. */
+static void gap_source(int f, int p, double lag, double delay, int bin)
+{
+    source_t src = {-lag, 1.0e9};
+    set_profile(f, 0, f % 3 - 1, &src, 1, 1.0e4);
+    occ.truth_pre[f] = delay >= 0.0 ? p : -1;
+    occ.truth_delay[f] = delay >= 0.0 ? (int)floor(16.0 * delay + 0.5) : 0;
+    occ.truth_bin[f] = bin;
+    occ.truth_bin_pre[f] = p;
+}
+
+/* lag of preamble p delayed by delay samples at 122.88 Msps */
+static double late(int p, double delay)
+{
+    double seq = (double)(occ.dec << occ.fft_log2) / occ.len;
+    return delay / seq - occ.pre[p].cv;
+}
+
+/* lag of preamble p whose zone ends gap samples after the peak */
+static double before_end(int p, double gap)
+{
+    double seq = (double)(occ.dec << occ.fft_log2) / occ.len;
+    return late(p, occ.pre[p].ncs * seq - gap);
+}
+
+static void gap_build(int c)
+{
+    static const double report[4] = {0.0, 1.0, 2.5, 4.0};
+    double seq;
+    if (c < 4) {
+        /* the report's occasions, one preamble on the last shift */
+        setup(0, 11, 2, 1, 1);
+        standard_set(0, 4, 34);
+        gap_source(0, 3, late(3, report[c]), report[c], 68);
+    } else if (c == 4) {
+        setup(2, 13, 12, 4, 1);
+        standard_set(0, 64, 13);
+        for (int f = 0; f < 4; f++)
+            gap_source(f, 63, late(63, report[f]), report[f], 24);
+    } else if (c == 5) {
+        /* lag 69 starts at bin 128, lags 60 to 68 belong to no window */
+        setup(0, 11, 2, 2, 1);
+        add_pre(0, 0, 60, 0, 0, 0);
+        add_pre(0, 70, 60, 0, 0, 0);
+        for (int f = 0; f < 2; f++)
+            gap_source(f, 1, late(1, f), f, 127);
+    } else if (c == 6) {
+        /* lag 73 starts at bin 135, bins 111 to 134 belong to no window */
+        setup(0, 12, 2, 2, 1);
+        add_pre(0, 0, 60, 0, 0, 0);
+        add_pre(0, 66, 60, 0, 0, 0);
+        for (int f = 0; f < 2; f++)
+            gap_source(f, 1, late(1, 1.5 * f), 1.5 * f, 134);
+    } else if (c == 7) {
+        /* the zone of C_v 0 ends at lag 34, at bin 63, and lags 34 to 36 belong to no window */
+        static const double gaps[4] = {0.5, 1.0, 1.5, 3.0};
+        setup(0, 12, 2, 4, 1);
+        standard_set(0, 4, 34);
+        seq = (double)(occ.dec << occ.fft_log2) / occ.len;
+        for (int f = 0; f < 4; f++)
+            gap_source(f, 0, before_end(0, gaps[f]), 34.0 * seq - gaps[f], 63);
+    } else if (c == 8) {
+        /* the window of C_v 69 ends at lag 104, bin 192, which no window starts at */
+        static const double gaps[2] = {0.2, 0.4};
+        setup(0, 11, 2, 2, 1);
+        add_pre(0, 0, 34, 0, 0, 0);
+        add_pre(0, 69, 34, 0, 0, 0);
+        seq = (double)(occ.dec << occ.fft_log2) / occ.len;
+        for (int f = 0; f < 2; f++)
+            gap_source(f, 1, before_end(1, gaps[f]), 34.0 * seq - gaps[f], 192);
+    } else if (c == 9) {
+        /* the window at bin 0 after lags 132 to 138, which belong to no window */
+        setup(0, 11, 2, 2, 1);
+        add_pre(0, 0, 13, 0, 0, 0);
+        add_pre(0, 20, 13, 0, 0, 0);
+        for (int f = 0; f < 2; f++)
+            gap_source(f, 0, -0.3 - 0.1 * f, -1.0, 255);
+    } else if (c == 10) {
+        /* lag 69 is bin 128 alone, between the windows of N_cs 69 */
+        static const double lags[4] = {69.25, 69.4, 69.55, 69.7};
+        setup(0, 11, 2, 4, 1);
+        standard_set(0, 2, 69);
+        for (int f = 0; f < 4; f++)
+            gap_source(f, -1, lags[f], -1.0, 128);
+    } else if (c == 11) {
+        /* lag 100 is bin 123 alone, between windows that end and start there */
+        static const double bins[2] = {122.6, 123.0};
+        setup(2, 13, 12, 2, 1);
+        add_pre(0, 0, 100, 0, 0, 0);
+        add_pre(0, 738, 100, 0, 0, 0);
+        for (int f = 0; f < 2; f++)
+            gap_source(f, -1, bins[f] * occ.len / 1024.0, -1.0, 123);
+    } else if (c == 13) {
+        /* lag 138 is bin 255 alone, between the window of C_v 70 and the window at bin 0 */
+        static const double lags[4] = {138.2, 138.35, 138.5, 138.65};
+        setup(0, 11, 2, 4, 1);
+        add_pre(0, 0, 69, 0, 0, 0);
+        add_pre(0, 70, 69, 0, 0, 0);
+        for (int f = 0; f < 4; f++)
+            gap_source(f, -1, lags[f], -1.0, 255);
+    } else if (c == 14) {
+        /* both windows start at bin 0, the shorter ends at bin 56, where the longer stops */
+        setup(0, 11, 2, 2, 1);
+        add_pre(0, 0, 30, 0, 0, 0);
+        add_pre(0, 0, 40, 0, 0, 0);
+        for (int f = 0; f < 2; f++)
+            gap_source(f, 0, 30.2 + 0.15 * f, -1.0, 56);
+    } else if (c == 15) {
+        /* the window of N = L at bin 0 stops at bin 128, and bins 183 to 255 lie in no window */
+        setup(0, 11, 2, 2, 1);
+        add_pre(0, 0, 0, 0, 0, 0);
+        add_pre(0, 70, 30, 0, 0, 0);
+        gap_source(0, 0, -0.35, -1.0, 255);
+        gap_source(1, 1, 99.15, -1.0, 183);
+    } else {
+        /* the zone of C_v 0 ends at lag 13, bin 16, and lags 13 to 19 belong to no window */
+        static const double gaps[4] = {29.0, 24.0, 17.0, 10.0};
+        setup(2, 13, 12, 4, 1);
+        standard_set(0, 64, 13);
+        seq = (double)(occ.dec << occ.fft_log2) / occ.len;
+        for (int f = 0; f < 4; f++)
+            gap_source(f, 0, before_end(0, gaps[f]), 13.0 * seq - gaps[f], -1);
+    }
+    evaluate();
+    occ.intent = 1;
+    for (int f = 0; f < occ.nfo; f++) {
+        int count = 0, found = -1;
+        for (int p = 0; p < occ.npre; p++) {
+            count += occ.res[f][p].detect;
+            if (occ.res[f][p].detect)
+                found = p;
+        }
+        int held = occ.truth_bin_pre[f] >= 0 ? occ.truth_bin_pre[f] : found;
+        occ.intent &= count == 1;
+        if (occ.truth_pre[f] >= 0) {
+            const det_res_t *r = &occ.res[f][occ.truth_pre[f]];
+            occ.intent &= r->detect && abs((int)r->delay - occ.truth_delay[f]) <= 32;
+        }
+        if (occ.truth_bin[f] >= 0)
+            occ.intent &= held >= 0 && occ.res[f][held].detect &&
+                          occ.peak_bin[f][held] == occ.truth_bin[f];
+    }
+}
+
 int tb_truth_pre(int fo) { return occ.truth_pre[fo]; }
 int tb_truth_delay(int fo) { return occ.truth_delay[fo]; }
 
@@ -965,6 +1216,10 @@ void tb_build(int s, int seed)
     rng_state = 12345u + 7919u * (uint32_t)seed + 104729u * (uint32_t)s;
     occ.k = 0;
     occ.pass = 0;
+    if (s >= SC_GAP) {
+        gap_build(s - SC_GAP);
+        return;
+    }
     if (s >= SC_EDGE) {
         edge_build(s - SC_EDGE);
         return;

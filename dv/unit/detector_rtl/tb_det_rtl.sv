@@ -9,6 +9,7 @@ module tb_det_rtl #(
     parameter bit MARGINS = 1'b0,
     parameter bit SIC = 1'b0,
     parameter bit EDGE = 1'b0,
+    parameter bit GAP = 1'b0,
     parameter int PT_LAT = 1
 );
 
@@ -58,6 +59,8 @@ module tb_det_rtl #(
   import "DPI-C" function int tb_want_sel_pos(input int fo, input int j);
   import "DPI-C" function int tb_edge_first();
   import "DPI-C" function int tb_edge_count();
+  import "DPI-C" function int tb_gap_first();
+  import "DPI-C" function int tb_gap_count();
   import "DPI-C" function int tb_truth_pre(input int fo);
   import "DPI-C" function int tb_truth_delay(input int fo);
 
@@ -306,20 +309,20 @@ module tb_det_rtl #(
     end
   end
 
-  // edge cases: one detection a frequency occasion, at the preamble and delay the profile
-  // was built for, within two samples
+  // edge and gap cases: one detection a frequency occasion, at the preamble and delay the
+  // profile was built for, within two samples, where the case gives them
   int edge_detections = 0;
   always @(posedge clk) begin
-    if (EDGE && rst_n && expecting) begin
+    if ((EDGE || GAP) && rst_n && expecting) begin
       if (dr_valid && dr_detect) begin
         edge_detections++;
-        if (int'(dr_pre) != tb_truth_pre(dr_fo) ||
-            int'(dr_delay) > tb_truth_delay(dr_fo) + 32 || int'(dr_delay) + 32 < tb_truth_delay(dr_fo))
+        if (tb_truth_pre(dr_fo) >= 0 && (int'(dr_pre) != tb_truth_pre(dr_fo) ||
+            int'(dr_delay) > tb_truth_delay(dr_fo) + 32 || int'(dr_delay) + 32 < tb_truth_delay(dr_fo)))
           fail($sformatf("fo %0d: detection at preamble %0d delay %0d/16, sent to preamble %0d at %0d/16",
                          dr_fo, dr_pre, dr_delay, tb_truth_pre(dr_fo), tb_truth_delay(dr_fo)));
       end
       if (dr_fo_valid) begin
-        if (edge_detections != 1)
+        if (tb_truth_pre(dr_fo_index) >= 0 && edge_detections != 1)
           fail($sformatf("fo %0d: %0d detections of one clean preamble", dr_fo_index,
                          edge_detections));
         edge_detections = 0;
@@ -1019,13 +1022,15 @@ module tb_det_rtl #(
       run(16, 12, 1'b0);
       check_sic_timing();
       $display("two-pass runs done, %0d comparisons, %0d errors", compared, errors);
-    end else if (EDGE) begin
-      for (int c = 0; c < tb_edge_count(); c++) begin
-        run(tb_edge_first() + c, c, 1'b0);
+    end else if (EDGE || GAP) begin
+      automatic int first = GAP ? tb_gap_first() : tb_edge_first();
+      automatic int count = GAP ? tb_gap_count() : tb_edge_count();
+      for (int c = 0; c < count; c++) begin
+        run(first + c, c % 16, 1'b0);
         if (!tb_intent())
           fail($sformatf("%s: the reference model does not give the case the scenario was built for",
-                         tb_scenario_name(tb_edge_first() + c)));
-        $display("scenario %s done, %0d comparisons, %0d errors", tb_scenario_name(tb_edge_first() + c),
+                         tb_scenario_name(first + c)));
+        $display("scenario %s done, %0d comparisons, %0d errors", tb_scenario_name(first + c),
                  compared, errors);
       end
     end else if (MARGINS) begin
