@@ -231,8 +231,8 @@ and the accesses it sees in the worst clock.
        window lookups read another set.
      - 48 ``fakeregfile_128x64``
    * - Window list (``ipr_det_marks``, ``u_list``)
-     - 1,024 x 81
-     - 82,944
+     - 1,024 x 99
+     - 101,376
      - Preparation writes one set, the window phase reads another.
      - 16 ``fakeregfile_128x64``
    * - Owner maps (``ipr_det_marks``, ``u_map``), 4 quarters
@@ -242,8 +242,8 @@ and the accesses it sees in the worst clock.
        quarter a clock.
      - 64 ``fakeregfile_128x64``
    * - Piece banks (``ipr_det_scan``, ``u_pieces``), 4 quarters
-     - 512 x 108
-     - 221,184
+     - 512 x 112
+     - 229,376
      - The lane writes one parity, the window phase reads the other.
      - 32 ``fakeregfile_128x64``
    * - Peak store (``ipr_det_peak``, ``u_peaks``)
@@ -940,11 +940,11 @@ reaches only its own bank.
        scanned, which is never the same set.
      - 12 ``fakeram_512x8``
    * - Window list
-     - 3 sets, 256 x 81
+     - 3 sets, 256 x 99
      - Preparation writes its set, the window phase reads its own.
      - 3 ``fakeram_256x128``
    * - Piece banks
-     - 4 quarters x 2 parities, 256 x 108
+     - 4 quarters x 2 parities, 256 x 112
      - The lane writes the parity being scanned, the window phase reads the
        other.
      - 8 ``fakeram_256x128``

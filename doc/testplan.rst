@@ -174,6 +174,11 @@ Units
    * - ``det_edge``
      - Clean preambles a few samples before the end of their zone, each
        detected at the preamble and delay the window assignment gives.
+   * - ``det_gap``
+     - Clean preambles whose highest bin lies in no window, next to a
+       window's first or end bin, at quarter edges, at bin M - 1 and in gaps
+       of one bin, each given by the model as built and, where it has a
+       delay, detected alone at its own index within ±2 samples.
    * - ``det_timing``, ``det_margins``
      - Detector timing that does not follow the data, and the pass interval
        and start against ``C_D`` and ``T_DS`` for tables of many windows.

@@ -120,7 +120,8 @@ profile in flight.
    * - ``ipr_det_prep``
      - Walks the preamble table from the occasion's running pointer, one
        entry a clock, and turns every window into its first bin, end bin,
-       S256(c) and length through a nine-stage pipeline.
+       S256(c), length and the widths of a one-lag gap at either edge through
+       a nine-stage pipeline.
    * - ``ipr_det_marks``
      - Boundary bitmaps, owner maps, end maps, back maps and window lists of three
        profiles.
@@ -129,11 +130,13 @@ profile in flight.
        keeps the piece banks, quarter heads and edge powers of two profiles.
    * - ``ipr_det_lane``
      - Running maximum of one quarter of the profile, split into pieces at
-       every boundary bin.
+       every boundary bin, with the power tests of the steps to a bin of no
+       window.
    * - ``ipr_det_window``
-     - One window a clock: piece lookup, quarter heads, local maximum test,
-       interpolation through ``ipr_div_pipe`` (nine quotient bits) and the
-       bias table, and the move to the next or previous window.
+     - One window a clock: piece lookup, quarter heads, the step to a bin of
+       no window, local maximum test, interpolation through ``ipr_div_pipe``
+       (nine quotient bits) and the bias table, the split of a one-bin gap
+       and the move to the next or previous window.
    * - ``ipr_det_peak``
      - Masking sets and window tokens of three profiles, the threshold, the
        leakage mask and the strongest kept peak of each preamble.
@@ -213,7 +216,52 @@ A window is the piece at its first bin followed by quarter heads, as long as
 the previous piece ended at the end of its quarter and the next quarter does
 not start at a boundary. Four compare stages take at most four heads, and a
 head replaces the maximum only when it is strictly larger, which keeps the
-first maximum in window order. The window stage does not wait for the
+first maximum in window order.
+
+A bin lies in no window exactly when the piece that holds it starts at an end
+bin that is no first bin, or is a quarter head without a boundary and the
+last bin of the previous quarter lies in no window. Each lane marks its
+pieces as starting at a first bin, at an end bin alone, or as a head without
+a boundary, and the last bin of every quarter is resolved from these marks
+when the pass closes. The steps of the peak to b_s - 1 or to the end bin
+(:doc:`../arithmetic`, Detection, Peaks) then need no compare in the window
+stage:
+
+- A first bin that follows a piece of no window in its own quarter is
+  tested in the lane. When P[b_s - 1] ≥ P[b_s] and the maximum of the piece
+  stays on b_s, the piece is marked, and its right neighbour is replaced by
+  P[b_s - 2].
+- A first bin at the start of a quarter, or the first boundary of a quarter
+  that starts without one when that boundary is a first bin, is tested when
+  the pass closes, with the coverage of the previous quarter's last bin. The
+  bins before it are kept per quarter.
+- A piece whose maximum is on its last bin and which closes at a boundary
+  with more power is marked, and its left neighbour is replaced by the bin
+  after that boundary. Pieces are written a cycle after they close, so that
+  this bin is known. A last bin at the end of a quarter is tested against
+  the next quarter's first bin when the pass closes.
+
+A replaced neighbour is only read after the step, because a peak that stays
+on its bin fails the local maximum test in both cases. The window stage
+takes the step to b_s - 1 whenever the maximum is on b_s and the piece or
+the quarter is marked, and the step to the end bin when the maximum is on
+the bin before the window's own end bin, no window starts at the end bin and
+the piece or the quarter edge is marked. The neighbours across quarter edges
+come from the first, second, last and second to last bins of every quarter.
+
+When the bin stepped to lies between two windows (a gap of one bin), the
+window keeps its peak only on its side of the midpoint. Preparation gives
+every window two widths in 1/256 bin, G_e = S256((c + N + 1) mod L) -
+S256(c + N) after its end and G_s = S256(c) - S256((c - 1) mod L) before its
+start, each mod 256·M. The last stage keeps the peak if 2·(rel - len) < G_e
+after a step to the end bin, and if 2·rel + G_s ≥ 0 after a step to
+b_s - 1. G_s stands for S256(c_B) - S256(c_A + N_A) of the arithmetic. The
+two differ by one unit when the window that ends in the gap crosses lag 0
+and c - 1 is one of a few lags of L = 571, 839 or 1151, because only the
+window's own start is known to this stage. A window that does not keep its
+peak gives a token without a local maximum.
+
+The window stage does not wait for the
 threshold. It stores a token for every window, at the window's place in the
 list, with a flag that tells whether the window gave a local maximum, and the
 masking set holds the four strongest local maxima. The mask stage drops the
@@ -397,6 +445,12 @@ following paths are split over two cycles:
        move itself is decided by the sign of rel - (len - E256). The
        backward move is decided by the sign of rel + E256 in the same
        stage, beside rel + len'.
+   * - Step to a bin of no window
+     - The power tests are made in the lanes beside the running maximum and
+       in the cycle that keeps the quarter heads. The neighbour stage of the
+       window only selects, and the wrap of rel for b_s - 1 is chosen in the
+       stage before the add. The split of a one-bin gap adds 2·len + G in
+       the stage before its test.
    * - Result read
      - The best peak is registered before the delay is scaled by D.
    * - Noise sums
@@ -513,17 +567,18 @@ macros, because preparation reads and writes the same set in one clock.
      - Lowest window of N < L that ends at each bin and its length, read
        for the target of a backward move.
    * - Window list
-     - 3 × 256 × 81
+     - 3 × 256 × 99
      - One-port, a bank a set, ``fakeram_256x128``
      - Window geometry and owner in preparation order.
    * - Piece banks
-     - 8 × 256 × 108
+     - 8 × 256 × 112
      - One-port, a bank a quarter and parity, ``fakeram_256x128``
      - Pieces by owner ordinal.
    * - Quarter heads and edges
-     - 2 × 4 × 173 bits
+     - 2 × 4 × 289 bits
      - Flip-flops
-     - Taken when the last piece of a pass closes.
+     - Taken after the last piece of a pass is written, with the steps
+       across quarter edges.
    * - Token store
      - 3 × 256 × 100
      - One-port, a bank a profile in turn, ``fakeram_256x128``
@@ -562,9 +617,11 @@ Verification
 ~~~~~~~~~~~~
 
 ``det_div`` tests both dividers against the testbench's own division.
-``det_rtl`` runs the RTL against ``dv/unit/detector/det_ref.c`` over DPI-C
+``det_rtl`` runs the RTL against the search of the reference model
+(``ipr_detect_profile`` in ``dv/model``) in its fixed-point mode over DPI-C
 and compares every ``dr_valid``, ``dr_fo_valid`` and ``dr_occ_done``
-bit-exactly. The profiles are built in C: a clean undelayed preamble at
+bit-exactly. The selection, the merge and the noise of a frequency occasion
+come from ``dv/unit/detector/det_ref.c``. The profiles are built in C: a clean undelayed preamble at
 every cyclic shift of one root, C_v = 104 with L = 139, a delay straddling
 two windows, N_cs = 0, two preambles 20 dB apart, alias windows, noise-only
 profiles, three frequency occasions of three roots with different
@@ -581,7 +638,11 @@ preambles and ``dr_occ_done`` last. The checker ``ipr_det_win_chk``
 asserts that the interpolation divider gets n' < d', that the bias table
 index is at most 128, that the window stage never takes a profile of
 another mode while tokens are in flight, and that a peak moves back only
-from the first bin of its window and to a delay that is not negative.
+from the first bin of its window or the bin before it and to a delay that is
+not negative. From the boundary bitmaps of the set, read when a window
+issues, it asserts that a peak steps to b_s - 1 only when that bin lies in
+no window, and to the bin after the window's last bin only when that is the
+window's own end bin and no window starts there.
 
 ``det_edge`` uses the same testbench on clean preambles of L = 139 with
 N_cs = 17 at 30 and 15 kHz. Each frequency occasion holds one preamble
@@ -595,6 +656,20 @@ peak must move back. The undelayed preambles of C_v = 104 and 117 with
 N_cs = 13 are run at 15 kHz. Besides the comparison with the reference,
 every detection must be within 2 samples of the delay that the profile was
 built with.
+
+``det_gap`` uses the same testbench on clean preambles next to bins of no
+window. Four occasions of L = 139 at 30 kHz with N_cs = 34 carry C_v = 102
+at 0, 1, 2.5 and 4 samples, and L = 839 at 1.25 kHz with N_cs = 13 carries
+C_v = 819 at the same delays. Further cases place the first bin after a gap
+at a quarter start and after a gap that crosses a quarter start, a
+preamble 0.5 to 3 samples before the end of a zone that no window follows
+(L = 139 at 15 kHz) and 10 to 29 samples before it (L = 839), an end bin
+at a quarter start, the step from bin 0 to bin M - 1, one-bin gaps at a
+quarter start, inside a quarter and at bin M - 1, two windows at one first
+bin of which the shorter ends in a gap, and a window of N = L cut by
+another window. Where a case gives a delay, the preamble must be detected
+alone at its own index within 2 samples of it. Every case must be given by
+the reference model as built, with the peak on the intended bin.
 
 ``det_rate`` uses the same testbench with back-to-back profiles of every
 length, compares the results in the same way, and fails when the mean
