@@ -190,9 +190,15 @@ Units
        the end of the zone of C_v = 0 for every unrestricted N_cs, with a
        weaker preamble, a plateau and alias windows.
    * - ``det_gap_near_far``
-     - The pairs of ``det_gap`` with N_cs = floor(L/2), where the preamble
-       on the last shift lies 20 dB below one on C_v = 0 and is missed under
-       the detection rule (a known failure).
+     - The near-far pairs of the gap sweep with N_cs = floor(L/2), where the
+       preamble on the last shift lies 20 dB below one on C_v = 0 and is
+       missed under the detection rule (a known failure).
+   * - ``det_gap_edges``
+     - Clean preambles whose highest bin lies in no window, next to a
+       window's first or end bin, at quarter edges, at bin M - 1 and in gaps
+       of one bin, each given by the reference with the peak on the intended
+       bin and, where it has a delay, detected alone at its own index within
+       ±2 samples.
    * - ``det_timing``, ``det_margins``
      - Detector timing that does not follow the data, and the pass interval
        and start against ``C_D`` and ``T_DS`` for tables of many windows.
