@@ -62,6 +62,11 @@ typedef struct {
     /* gap cases: the delay (1/16 sample) of every preamble sent, or TRUTH_UNSCORED, and
        TRUTH_ABSENT for the others */
     int truth[MAX_FO][DET_MAX_PRE];
+    /* bin of the strongest kept peak of each preamble in the reference */
+    int peak_bin[MAX_FO][DET_MAX_PRE];
+    /* gap edge cases: the uncovered bin the reference must take the peak on, and its preamble */
+    int truth_bin[MAX_FO];
+    int truth_bin_pre[MAX_FO];
 } occasion_t;
 
 static occasion_t occ;
@@ -151,6 +156,7 @@ static void evaluate(void)
             det_pre_t list[DET_MAX_PRE];
             int index[DET_MAX_PRE];
             det_res_t out[DET_MAX_PRE];
+            det_peak_t peak[DET_MAX_PRE];
             int n = 0;
             for (int p = 0; p < occ.npre; p++) {
                 if (occ.root[p] == r) {
@@ -158,11 +164,13 @@ static void evaluate(void)
                     index[n++] = p;
                 }
             }
-            uint32_t noise = det_ref_profile(&cfg, occ.bins[f][r], occ.sum[f][r], list, n, out);
+            uint32_t noise = det_ref_search(&cfg, occ.bins[f][r], occ.sum[f][r], list, n, out, peak,
+                                            NULL, 0, occ.exp[f][r]);
             det_fo_add(&acc, noise, occ.exp[f][r]);
             for (int i = 0; i < n; i++) {
                 raw[index[i]] = out[i];
                 raw_exp[index[i]] = occ.exp[f][r];
+                occ.peak_bin[f][index[i]] = peak[i].bin;
             }
         }
         occ.noise[f] = det_fo_noise(&acc);
@@ -211,7 +219,8 @@ enum {
     SC_EDGE = SC_SIC_TIMING + 3, /* SC_EDGE + c: peaks near a zone end, run by the edge test */
     SC_GAP = SC_EDGE + 9,        /* SC_GAP + c: shifts after lags of no window, run by the gap test */
     SC_NEAR_FAR = SC_GAP + GAP_SWEEP + GAP_ALIAS, /* SC_NEAR_FAR + mode: run by the near-far gap test */
-    SC_END = SC_NEAR_FAR + GAP_MODES
+    SC_GAP_EDGES = SC_NEAR_FAR + GAP_MODES, /* SC_GAP_EDGES + c: gaps at quarter starts and bin 0 */
+    SC_END = SC_GAP_EDGES + 16
 };
 
 /* descriptors of the timing test and the kinds of data run on each */
@@ -232,7 +241,9 @@ int tb_edge_count(void) { return SC_GAP - SC_EDGE; }
 int tb_gap_first(void) { return SC_GAP; }
 int tb_gap_count(void) { return SC_NEAR_FAR - SC_GAP; }
 int tb_near_far_first(void) { return SC_NEAR_FAR; }
-int tb_near_far_count(void) { return SC_END - SC_NEAR_FAR; }
+int tb_near_far_count(void) { return SC_GAP_EDGES - SC_NEAR_FAR; }
+int tb_gap_edges_first(void) { return SC_GAP_EDGES; }
+int tb_gap_edges_count(void) { return SC_END - SC_GAP_EDGES; }
 
 static const char *names[SC_ALL] = {
     "shift 0", "shift 13", "shift 26", "shift 39", "shift 52", "shift 65", "shift 78",
@@ -277,11 +288,31 @@ static const char *edge_names[SC_GAP - SC_EDGE] = {
     "L 139 at 15 kHz, preambles 1, 2 and 5, 5.2 to 7.5 samples before the zone end",
     "L 139 at 30 kHz, preambles 1, 2 and 5, 5.2 to 7.5 samples before the zone end"};
 
+static const char *gap_edge_names[SC_END - SC_GAP_EDGES] = {
+    "L 139 at 30 kHz, N_cs 34, C_v 102 undelayed",
+    "L 139 at 30 kHz, N_cs 34, C_v 102 1 sample late",
+    "L 139 at 30 kHz, N_cs 34, C_v 102 2.5 samples late",
+    "L 139 at 30 kHz, N_cs 34, C_v 102 4 samples late",
+    "L 839 at 1.25 kHz, N_cs 13, C_v 819 0 to 4 samples late",
+    "L 139 at 30 kHz, first bin at a quarter start after a gap",
+    "L 139 at 15 kHz, gap across a quarter start before the first bin",
+    "L 139 at 15 kHz, C_v 0 0.5 to 3 samples before the end of its zone",
+    "L 139 at 30 kHz, end bin at a quarter start",
+    "L 139 at 30 kHz, peak taken at bin M - 1 by the window at bin 0",
+    "L 139 at 30 kHz, one-bin gap at a quarter start",
+    "L 839 at 1.25 kHz, one-bin gap inside a quarter",
+    "L 839 at 1.25 kHz, C_v 0 10 to 29 samples before the end of its zone",
+    "L 139 at 30 kHz, one-bin gap at bin M - 1 before the window at bin 0",
+    "L 139 at 30 kHz, two windows at bin 0, peak after the end of the shorter",
+    "L 139 at 30 kHz, a window of N = L cut by a window of N_cs 30"};
+
 static void gap_name(int c, char *text, size_t size);
 
 const char *tb_scenario_name(int s)
 {
     static char text[96];
+    if (s >= SC_GAP_EDGES)
+        return gap_edge_names[s - SC_GAP_EDGES];
     if (s >= SC_GAP) {
         gap_name(s - SC_GAP, text, sizeof text);
         return text;
@@ -1222,6 +1253,150 @@ static void gap_build(int c, int near_far)
         gap_keep(without_pairs, 5);
 }
 
+/* A clean preamble whose highest bin lies on a bin of no window. f is the frequency
+   occasion, p the preamble, lag the peak's lag in sequence samples. With a delay of zero or
+   more, p must be detected alone within two samples of it. With a bin of zero or more, the
+   reference must take the peak there, for p or, when p is negative, for the one preamble it
+   detects. */
+static void edges_source(int f, int p, double lag, double delay, int bin)
+{
+    source_t src = {-lag, 1.0e9};
+    set_profile(f, 0, f % 3 - 1, &src, 1, 1.0e4);
+    occ.truth_pre[f] = delay >= 0.0 ? p : -1;
+    occ.truth_delay[f] = delay >= 0.0 ? (int)floor(16.0 * delay + 0.5) : 0;
+    occ.truth_bin[f] = bin;
+    occ.truth_bin_pre[f] = p;
+}
+
+/* lag of preamble p delayed by delay samples at 122.88 Msps */
+static double delayed_lag(int p, double delay)
+{
+    return delay / sequence_samples() - occ.pre[p].cv;
+}
+
+/* lag of preamble p whose zone ends gap samples after the peak */
+static double lag_before_end(int p, double gap)
+{
+    return delayed_lag(p, occ.pre[p].ncs * sequence_samples() - gap);
+}
+
+static void edges_build(int c)
+{
+    static const double report[4] = {0.0, 1.0, 2.5, 4.0};
+    if (c < 4) {
+        /* the report's occasions, one preamble on the last shift */
+        setup(0, 11, 2, 1, 1);
+        standard_set(0, 4, 34);
+        edges_source(0, 3, delayed_lag(3, report[c]), report[c], 68);
+    } else if (c == 4) {
+        setup(2, 13, 12, 4, 1);
+        standard_set(0, 64, 13);
+        for (int f = 0; f < 4; f++)
+            edges_source(f, 63, delayed_lag(63, report[f]), report[f], 24);
+    } else if (c == 5) {
+        /* lag 69 starts at bin 128, lags 60 to 68 belong to no window */
+        setup(0, 11, 2, 2, 1);
+        add_pre(0, 0, 60, 0, 0, 0);
+        add_pre(0, 70, 60, 0, 0, 0);
+        for (int f = 0; f < 2; f++)
+            edges_source(f, 1, delayed_lag(1, f), f, 127);
+    } else if (c == 6) {
+        /* lag 73 starts at bin 135, bins 111 to 134 belong to no window */
+        setup(0, 12, 2, 2, 1);
+        add_pre(0, 0, 60, 0, 0, 0);
+        add_pre(0, 66, 60, 0, 0, 0);
+        for (int f = 0; f < 2; f++)
+            edges_source(f, 1, delayed_lag(1, 1.5 * f), 1.5 * f, 134);
+    } else if (c == 7) {
+        /* the zone of C_v 0 ends at lag 34, at bin 63, and lags 34 to 36 belong to no window */
+        static const double gaps[4] = {0.5, 1.0, 1.5, 3.0};
+        setup(0, 12, 2, 4, 1);
+        standard_set(0, 4, 34);
+        for (int f = 0; f < 4; f++)
+            edges_source(f, 0, lag_before_end(0, gaps[f]), 34.0 * sequence_samples() - gaps[f], 63);
+    } else if (c == 8) {
+        /* the window of C_v 69 ends at lag 104, bin 192, which no window starts at */
+        static const double gaps[2] = {0.2, 0.4};
+        setup(0, 11, 2, 2, 1);
+        add_pre(0, 0, 34, 0, 0, 0);
+        add_pre(0, 69, 34, 0, 0, 0);
+        for (int f = 0; f < 2; f++)
+            edges_source(f, 1, lag_before_end(1, gaps[f]), 34.0 * sequence_samples() - gaps[f], 192);
+    } else if (c == 9) {
+        /* the window at bin 0 after lags 132 to 138, which belong to no window */
+        setup(0, 11, 2, 2, 1);
+        add_pre(0, 0, 13, 0, 0, 0);
+        add_pre(0, 20, 13, 0, 0, 0);
+        for (int f = 0; f < 2; f++)
+            edges_source(f, 0, -0.3 - 0.1 * f, -1.0, 255);
+    } else if (c == 10) {
+        /* lag 69 is bin 128 alone, between the windows of N_cs 69 */
+        static const double lags[4] = {69.25, 69.4, 69.55, 69.7};
+        setup(0, 11, 2, 4, 1);
+        standard_set(0, 2, 69);
+        for (int f = 0; f < 4; f++)
+            edges_source(f, -1, lags[f], -1.0, 128);
+    } else if (c == 11) {
+        /* lag 100 is bin 123 alone, between windows that end and start there */
+        static const double bins[2] = {122.6, 123.0};
+        setup(2, 13, 12, 2, 1);
+        add_pre(0, 0, 100, 0, 0, 0);
+        add_pre(0, 738, 100, 0, 0, 0);
+        for (int f = 0; f < 2; f++)
+            edges_source(f, -1, bins[f] * occ.len / 1024.0, -1.0, 123);
+    } else if (c == 13) {
+        /* lag 138 is bin 255 alone, between the window of C_v 70 and the window at bin 0 */
+        static const double lags[4] = {138.2, 138.35, 138.5, 138.65};
+        setup(0, 11, 2, 4, 1);
+        add_pre(0, 0, 69, 0, 0, 0);
+        add_pre(0, 70, 69, 0, 0, 0);
+        for (int f = 0; f < 4; f++)
+            edges_source(f, -1, lags[f], -1.0, 255);
+    } else if (c == 14) {
+        /* both windows start at bin 0, the shorter ends at bin 56, where the longer stops */
+        setup(0, 11, 2, 2, 1);
+        add_pre(0, 0, 30, 0, 0, 0);
+        add_pre(0, 0, 40, 0, 0, 0);
+        for (int f = 0; f < 2; f++)
+            edges_source(f, 0, 30.2 + 0.15 * f, -1.0, 56);
+    } else if (c == 15) {
+        /* the window of N = L at bin 0 stops at bin 128, and bins 183 to 255 lie in no window */
+        setup(0, 11, 2, 2, 1);
+        add_pre(0, 0, 0, 0, 0, 0);
+        add_pre(0, 70, 30, 0, 0, 0);
+        edges_source(0, 0, -0.35, -1.0, 255);
+        edges_source(1, 1, 99.15, -1.0, 183);
+    } else {
+        /* the zone of C_v 0 ends at lag 13, bin 16, and lags 13 to 19 belong to no window */
+        static const double gaps[4] = {29.0, 24.0, 17.0, 10.0};
+        setup(2, 13, 12, 4, 1);
+        standard_set(0, 64, 13);
+        for (int f = 0; f < 4; f++)
+            edges_source(f, 0, lag_before_end(0, gaps[f]), 13.0 * sequence_samples() - gaps[f], -1);
+    }
+    evaluate();
+
+    /* one detection in each frequency occasion, at the truth and on the intended bin */
+    occ.intent = 1;
+    for (int f = 0; f < occ.nfo; f++) {
+        int count = 0, found = -1;
+        for (int p = 0; p < occ.npre; p++) {
+            count += occ.res[f][p].detect;
+            if (occ.res[f][p].detect)
+                found = p;
+        }
+        int held = occ.truth_bin_pre[f] >= 0 ? occ.truth_bin_pre[f] : found;
+        occ.intent &= count == 1;
+        if (occ.truth_pre[f] >= 0) {
+            const det_res_t *r = &occ.res[f][occ.truth_pre[f]];
+            occ.intent &= r->detect && abs((int)r->delay - occ.truth_delay[f]) <= 32;
+        }
+        if (occ.truth_bin[f] >= 0)
+            occ.intent &= held >= 0 && occ.res[f][held].detect &&
+                          occ.peak_bin[f][held] == occ.truth_bin[f];
+    }
+}
+
 int tb_truth(int fo, int p)
 {
     if (fo < 0 || fo >= MAX_FO || p < 0 || p >= DET_MAX_PRE)
@@ -1237,6 +1412,10 @@ void tb_build(int s, int seed)
     rng_state = 12345u + 7919u * (uint32_t)seed + 104729u * (uint32_t)s;
     occ.k = 0;
     occ.pass = 0;
+    if (s >= SC_GAP_EDGES) {
+        edges_build(s - SC_GAP_EDGES);
+        return;
+    }
     if (s >= SC_NEAR_FAR) {
         int c = ((s - SC_NEAR_FAR) * GAP_NCS + GAP_NCS - 1) * GAP_PARTS + GAP_PAIR_PART;
         /* seeded as the gap test's occasion, so the profiles are the same */
