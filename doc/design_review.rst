@@ -705,7 +705,7 @@ The rule was changed as rows R8 and R9 give before the design was changed.
        the window's last bin and the end bin is higher. A one-bin gap is
        split by the distance of the interpolated position to the two window
        edges.
-     - ``det_gap``, ``top_window_edge``, model checks
+     - ``det_gap``, ``det_gap_edges``, ``top_window_edge``, model checks
    * - R10
      - The text did not say that a backward move from the bin before the
        first bin needs overlapping windows.
