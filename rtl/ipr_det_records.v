@@ -152,7 +152,6 @@ module ipr_det_records (
     if (accept) begin
       ctx_index_reg           <= accept_index;
       ctx_tag_reg             <= pf_tag;
-      rec_tag[accept_index]   <= pf_tag;
       rec_fo[accept_index]    <= pf_fo;
       rec_root[accept_index]  <= pf_root;
       rec_base[accept_index]  <= pf_base;
@@ -162,7 +161,11 @@ module ipr_det_records (
       rec_last[accept_index]  <= pf_last;
       rec_pass[accept_index]  <= pf_pass;
     end
+    // The tag is stored a clock late, so that pf_tag drives only the context
+    // read port and its register on its way through. Preparation never
+    // starts in this clock.
     if (ctx_valid_reg) begin
+      rec_tag[ctx_index_reg]      <= ctx_tag_reg;
       rec_lcode[ctx_index_reg]    <= ctx_rd_hdr[`IPR_CX_LCODE];
       rec_dec[ctx_index_reg]      <= ctx_rd_hdr[`IPR_CX_DEC];
       rec_fft_log2[ctx_index_reg] <= ctx_rd_hdr[`IPR_CX_FFT_LOG2];
@@ -280,7 +283,7 @@ module ipr_det_records (
   assign open_first         = !fo_open_reg;
   assign open_end           = ctx_end;
   assign open_last          = rec_last[ctx_index_reg];
-  assign open_tag           = rec_tag[ctx_index_reg];
+  assign open_tag           = ctx_tag_reg;
   assign open_fo            = rec_fo[ctx_index_reg];
   assign open_npre          = ctx_rd_hdr[`IPR_CX_NPRE];
   assign open_exp           = rec_exp[ctx_index_reg];
