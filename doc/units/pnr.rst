@@ -454,21 +454,19 @@ parameters of the third filter of band extraction (``u_hb``).
 Results
 -------
 
-Every unit of the list was laid out again under the port budgets and the
-drive and load of `Constraints`_, with the settings above, on the present
-RTL. ``ipr_stream_ingest`` (realignment of the first slot and of a late
-slip), ``ipr_band_extract`` (the slip unit's check round after a late
-realignment) and ``ipr_detector`` (edge tolerance and back maps) were laid
-out on their changed RTL, one at a time, the other units on the RTL of
-release 1.1 with the canceller's reference buffer split into one array a
-side and the two-port wrapper's model that holds every addressable word,
-which those changes do not touch. The units ran
-two at a time, as ``make pnr PNR_UNITS="..." PNR_JOBS=2 PNR_CORES=3``, and
-took from 30 s to 19 minutes of wall time each with the proof
-(``ipr_detector`` 19 minutes, ``ipr_band_extract`` 15 to 17, ``ipr_correlator`` 10, ``ipr_fft``
-12). Cells are the standard cells without fillers and taps, including
-the buffers of timing repair, and the area counts these cells and the
-macros. Hold buffers are those of every hold repair. The four timing columns
+Every unit of the list was laid out under the port budgets and the drive
+and load of `Constraints`_, with the settings above. The rows are of the
+present RTL, except those of ``ipr_detector`` and ``ipr_det_lane``, which
+are of the RTL before a window could take its peak on an uncovered bin next
+to its edge. On the present RTL the detector does not reach layout (see
+`Detector`_). Most units ran two at a time, as
+``make pnr PNR_UNITS="..." PNR_JOBS=2 PNR_CORES=3``, and took from 30 s to
+19 minutes of wall time each with the proof (``ipr_detector`` 19 minutes,
+``ipr_correlator`` 10, ``ipr_fft`` 12). ``ipr_band_extract`` ran alone, as
+``make pnr PNR_UNITS=ipr_band_extract PNR_JOBS=1 PNR_CORES=3``, in 707 s
+with the proof. Cells are the standard cells without fillers and taps,
+including the buffers of timing repair, and the area counts these cells and
+the macros. Hold buffers are those of every hold repair. The four timing columns
 give the worst slack in picoseconds, and the router faults are those left
 by the router and those found by the rule check of the final layout.
 
@@ -685,15 +683,15 @@ by the router and those found by the rule check of the final layout.
      - yes
      - pass
    * - ``ipr_band_extract``
-     - 235,476
+     - 233,560
      - 0
-     - 34,162
-     - 658
+     - 34,145
+     - 738
      - 0
      - 149.4
-     - 18.3
-     - 296.6
-     - 6.2
+     - 25.9
+     - 299.4
+     - 7.1
      - 0
      - yes
      - pass
@@ -982,9 +980,60 @@ The filter rows and the data stages hold no reset, so the checker leaves
 them free after the reset, and a pass says that the netlist behaves as the
 RTL from every state that a reset of 16 clocks leaves. The proof of the
 release layout took 35 minutes on two threads, and that of the present
-layout 6 minutes on three. Because the whole unit is proved, its submodules
-were not proved one by one. ``ipr_bx_fir`` is laid out and proved alone as
-well.
+layout 413 s on three, with a peak of 2.5 GB (``make pnr``). Because the
+whole unit is proved, its submodules were not proved one by one.
+``ipr_bx_fir`` is laid out and proved alone as well.
+
+Detector
+~~~~~~~~
+
+On the present RTL the synthesis of ``ipr_detector`` misses the clock by
+16 ps in the estimate of the layout, so ``make pnr`` fails the unit after
+synthesis, in 25 s, and no layout is made. The paths that miss are the four
+bits of the feed-through from ``pf_tag`` to ``ctx_rd_tag`` in
+``ipr_det_records``, which presents ``pf_tag`` as the read tag of the
+context table in the clock of an accept and ``ctx_tag_reg`` while the read
+is held. Each runs through the input buffer of ``pf_tag``, which also drives
+``ctx_tag_reg`` and the eight record tags (ten pins), and one AO21 cell to
+the port. ``ipr_det_records`` is the same on both RTL versions. The rest of
+the unit grew by 15,855 cells, and the estimate gives the tag nets longer
+wires and the feed-through less time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Synthesis of ``ipr_detector``
+     - Present RTL
+     - RTL of the last layout
+   * - Cells (registers)
+     - 274,249 (65,091)
+     - 258,394 (62,039)
+   * - Estimated slack of the unit
+     - -16 ps
+     - 7 ps
+   * - Slack from ``pf_tag`` to ``ctx_rd_tag``, worst bit
+     - -15.8 ps (bit 0)
+     - 34.7 ps (bit 1)
+   * - Time left from port to port, bit 0
+     - 129.0 ps
+     - 160.7 ps
+   * - Input buffer of ``pf_tag[0]``, load and delay
+     - 11.4 fF, 72.7 ps
+     - 7.5 fF, 60.1 ps
+   * - AO21 cell to ``ctx_rd_tag[0]``, load and delay
+     - 8.5 fF, 72.1 ps
+     - 6.7 fF, 65.1 ps
+
+The present RTL was synthesized by ``make pnr`` and the RTL of the last
+layout by ``make synth-units SYNTH_UNITS=ipr_detector``, with the same
+script. The other three bits miss by 14.6, 12.8 and 10.9 ps. The worst paths
+of the other kinds, from a register to a register, from a register to a port
+and from a port to a register, meet with 37.5, 40.2 and 104.3 ps.
+
+On the RTL of its row in `Results`_, the layout of ``ipr_detector`` routes
+clean with its six register files and 29 one-port macros and is proved
+equal to its RTL from any state.
 
 Correlator
 ~~~~~~~~~~
@@ -1106,15 +1155,13 @@ which drives the ``wd_in[4]`` pin of one ring macro with 323.4 ps at WC.
 Its layout under the port budgets passes every check, with no pin over a
 limit.
 
-``ipr_detector`` routes clean with its six register files and 25 one-port
-macros and is proved equal to its RTL from any state. Both release attempts,
-with 50 ps of hold uncertainty, missed hold at BC on the ``wd_in`` pins of
-the window-list macros of ``u_marks``, by up to 6.9 ps and then 3.9 ps,
-because the global-route estimate put the wire delay of those nets up to
-28 ps above the extracted value. With 20 ps of hold uncertainty and the
-repair after detailed routing its layout under the former port delays
-passes at the first attempt, with 13.0 ps of hold at BC and 4,422 hold
-buffers against 47,467.
+Both release attempts of ``ipr_detector``, with 50 ps of hold uncertainty,
+missed hold at BC on the ``wd_in`` pins of the window-list macros of
+``u_marks``, by up to 6.9 ps and then 3.9 ps, because the global-route
+estimate put the wire delay of those nets up to 28 ps above the extracted
+value. With 20 ps of hold uncertainty and the repair after detailed routing
+its layout under the former port delays passes at the first attempt, with
+13.0 ps of hold at BC and 4,422 hold buffers against 47,467.
 
 In the flow the repair after global routing is the last hold repair, so a
 hold margin smaller than the gap between estimated and extracted wires left

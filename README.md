@@ -98,7 +98,7 @@ of the units have budgets that add up along every net between units
 | CI run on 8 cores | 30 minutes | 49.4 minutes (2,966 s, 16,628 s of processor time), 235 passed, 0 failed, beside one or two unit layouts, on the RTL before the slip unit's change of check round; 35.3 minutes on release 1.1 beside two gate-level simulations for its first 20 minutes, 44.0 minutes beside them throughout; 24.9 minutes idle before cancellation; on 2 cores 79.5 minutes on the release RTL | `bash .ci/run` |
 | Synthesis at the slow corner, 2,035 ps | met | 28 ps estimated slack; cells, area and macros of every unit in `doc/units/synth.rst` | `make synth` |
 | Port budgets of the units: output and input delay of every net between units add up to the period | every net | 357 nets and 54 feed-throughs add up; 600 ps on every port fails 292 of them | `make pnr-budgets` |
-| Layout, unit by unit, both corners, with slew, capacitance and fanout limits, under the port budgets | clean | 26 of the 27 units pass every check and are proven equal to their RTL, on the present RTL; `ipr_spec_store` misses setup after two attempts (best -1,318 ps at WC, `doc/known_issues.rst`) | `make pnr` |
+| Layout, unit by unit, both corners, with slew, capacitance and fanout limits, under the port budgets | clean | 25 of the 27 units pass every check and are proven equal to their RTL, 24 of them on the present RTL and `ipr_det_lane` on the RTL before the detector's peak on an uncovered bin; `ipr_spec_store` misses setup after two attempts (best -1,318 ps at WC, `doc/known_issues.rst`); on the present RTL the synthesis of `ipr_detector` misses the clock by 16 ps from `pf_tag` to `ctx_rd_tag`, so it is not laid out (Place and route, Detector) | `make pnr` |
 | Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check (95 checks) and `top_main_path` (2 records equal to the model) pass on the netlist of release 1.1, and the same test fails on a copy with one planted fault | `make pnr-gls`, `make pnr-gls-fault` |
 
 ## Release 1.1
