@@ -27,7 +27,7 @@ Targets and checks not met
        it and no estimator change was made (:doc:`arith/detector`, Delay
        precision). With eight streams only formats 0 to 2 (bound 2.59) and
        L = 139 at 15 kHz (1.30) still miss. Decisions agree on 100 % of
-       52,992.
+       52,928.
    * - Layout of the top (``make pnr``)
      - Every unit of ``syn/pnr/units.list`` is laid out, and the logic of
        ``ipr_top`` and ``ipr_corr_path`` that joins the units is not. The

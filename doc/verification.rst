@@ -1148,7 +1148,7 @@ two modes. It takes two worker processes and 8 to 10 minutes (484 s and
      - 100%
      - 0.59, 0.39, 0.21
 
-The two modes agree on 100% of 52,992 decisions. Five modes miss ±2
+The two modes agree on 100% of 52,928 decisions. Five modes miss ±2
 samples, in both modes alike, so the fixed-point arithmetic is not the cause.
 The Cramér-Rao bound at the scoring level and its derivation are given in
 :doc:`arith/detector` (Delay precision). With one stream it is 7.31 samples

@@ -455,18 +455,17 @@ Results
 -------
 
 Every unit of the list was laid out under the port budgets and the drive
-and load of `Constraints`_, with the settings above. The rows are of the
-present RTL, except those of ``ipr_detector`` and ``ipr_det_lane``, which
-are of the RTL before a window could take its peak on an uncovered bin next
-to its edge. On the present RTL the detector does not reach layout (see
-`Detector`_). Most units ran two at a time, as
+and load of `Constraints`_, with the settings above, on the present RTL.
+Most units ran two at a time, as
 ``make pnr PNR_UNITS="..." PNR_JOBS=2 PNR_CORES=3``, and took from 30 s to
-19 minutes of wall time each with the proof (``ipr_detector`` 19 minutes,
-``ipr_correlator`` 10, ``ipr_fft`` 12). ``ipr_band_extract`` ran alone, as
-``make pnr PNR_UNITS=ipr_band_extract PNR_JOBS=1 PNR_CORES=3``, in 707 s
-with the proof. Cells are the standard cells without fillers and taps,
-including the buffers of timing repair, and the area counts these cells and
-the macros. Hold buffers are those of every hold repair. The four timing columns
+12 minutes of wall time each with the proof (``ipr_correlator`` 10 minutes,
+``ipr_fft`` 12). ``ipr_band_extract`` ran alone, as
+``make pnr PNR_UNITS=ipr_band_extract PNR_JOBS=1 PNR_CORES=3``, in 707 s,
+and ``ipr_detector`` with ``ipr_det_lane``, as
+``make pnr PNR_UNITS="ipr_detector ipr_det_lane" PNR_JOBS=1 PNR_CORES=4``,
+in 11 minutes, each with the proof. Cells are the standard cells without
+fillers and taps, including the buffers of timing repair, and the area
+counts these cells and the macros. Hold buffers are those of every hold repair. The four timing columns
 give the worst slack in picoseconds, and the router faults are those left
 by the router and those found by the rule check of the final layout.
 
@@ -696,15 +695,15 @@ by the router and those found by the rule check of the final layout.
      - yes
      - pass
    * - ``ipr_detector``
-     - 286,212
+     - 305,950
      - 35
-     - 74,512
-     - 6,388
+     - 76,861
+     - 6,435
      - 0
-     - 40.6
-     - 38.8
-     - 134.1
-     - 11.6
+     - 51.6
+     - 30.7
+     - 140.5
+     - 12.6
      - 0
      - yes
      - pass
@@ -735,15 +734,15 @@ by the router and those found by the rule check of the final layout.
      - yes
      - pass
    * - ``ipr_det_lane``
-     - 1,350
+     - 2,441
      - 0
-     - 174
-     - 15
+     - 326
+     - 38
      - 0
-     - 345.6
-     - 23.2
-     - 614.2
-     - 11.0
+     - 291.7
+     - 25.0
+     - 511.2
+     - 9.6
      - 0
      - yes
      - pass
@@ -987,53 +986,14 @@ whole unit is proved, its submodules were not proved one by one.
 Detector
 ~~~~~~~~
 
-On the present RTL the synthesis of ``ipr_detector`` misses the clock by
-16 ps in the estimate of the layout, so ``make pnr`` fails the unit after
-synthesis, in 25 s, and no layout is made. The paths that miss are the four
-bits of the feed-through from ``pf_tag`` to ``ctx_rd_tag`` in
-``ipr_det_records``, which presents ``pf_tag`` as the read tag of the
-context table in the clock of an accept and ``ctx_tag_reg`` while the read
-is held. Each runs through the input buffer of ``pf_tag``, which also drives
-``ctx_tag_reg`` and the eight record tags (ten pins), and one AO21 cell to
-the port. ``ipr_det_records`` is the same on both RTL versions. The rest of
-the unit grew by 15,855 cells, and the estimate gives the tag nets longer
-wires and the feed-through less time.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 46 27 27
-
-   * - Synthesis of ``ipr_detector``
-     - Present RTL
-     - RTL of the last layout
-   * - Cells (registers)
-     - 274,249 (65,091)
-     - 258,394 (62,039)
-   * - Estimated slack of the unit
-     - -16 ps
-     - 7 ps
-   * - Slack from ``pf_tag`` to ``ctx_rd_tag``, worst bit
-     - -15.8 ps (bit 0)
-     - 34.7 ps (bit 1)
-   * - Time left from port to port, bit 0
-     - 129.0 ps
-     - 160.7 ps
-   * - Input buffer of ``pf_tag[0]``, load and delay
-     - 11.4 fF, 72.7 ps
-     - 7.5 fF, 60.1 ps
-   * - AO21 cell to ``ctx_rd_tag[0]``, load and delay
-     - 8.5 fF, 72.1 ps
-     - 6.7 fF, 65.1 ps
-
-The present RTL was synthesized by ``make pnr`` and the RTL of the last
-layout by ``make synth-units SYNTH_UNITS=ipr_detector``, with the same
-script. The other three bits miss by 14.6, 12.8 and 10.9 ps. The worst paths
-of the other kinds, from a register to a register, from a register to a port
-and from a port to a register, meet with 37.5, 40.2 and 104.3 ps.
-
-On the RTL of its row in `Results`_, the layout of ``ipr_detector`` routes
-clean with its six register files and 29 one-port macros and is proved
-equal to its RTL from any state.
+The feed-through from ``pf_tag`` to ``ctx_rd_tag`` in ``ipr_det_records``
+has the least time of the unit's paths under the port budgets, 129 ps
+between the port delays in the synthesis estimate. ``pf_tag`` therefore
+drives only the tag register and the read-tag multiplexer, and the record
+tags are written from the register a clock later, with which synthesis
+meets the clock by 18 ps (``make synth-units``). The layout of
+``ipr_detector`` routes clean with its six register files and 29 one-port
+macros and is proved equal to its RTL from any state.
 
 Correlator
 ~~~~~~~~~~

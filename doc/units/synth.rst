@@ -70,11 +70,11 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - Macros
      - Unbuffered (ps)
    * - ``ipr_top``
-     - 28
-     - 1,115,425
-     - 895,267
+     - 13
+     - 1,129,148
+     - 897,341
      - 303
-     - -1003
+     - -1001
    * - ``ipr_csr``
      - 23
      - 4,463
@@ -112,11 +112,11 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 0
      - -68
    * - ``ipr_band_extract``
-     - 23
-     - 219,712
-     - 32,687
+     - 7
+     - 219,587
+     - 32,701
      - 0
-     - -206
+     - -316
    * - ``ipr_cp_window``
      - 28
      - 37,759
@@ -196,11 +196,11 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 16
      - -294
    * - ``ipr_detector``
-     - 7
-     - 258,394
-     - 70,971
+     - 18
+     - 274,194
+     - 73,100
      - 35
-     - -212
+     - -288
    * - ``ipr_div_pipe``
      - 146
      - 710
@@ -214,9 +214,9 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 0
      - 281
 
-The top contains 229,127 registers. Its macros take 731,743 um2 of its area
+The top contains 232,423 registers. Its macros take 731,743 um2 of its area
 by their Liberty views, and the standard cells take the remaining
-163,524 um2.
+165,599 um2.
 
 .. list-table::
    :header-rows: 1
@@ -254,9 +254,9 @@ Worst paths
    * - Module
      - Latest path
    * - ``ipr_top``
-     - Third filter of band extraction, ``u_band_extract.u_hb.e2_select_reg``
+     - Decimation 3 filter of band extraction, ``u_band_extract.u_d3.e2_select_reg``
        through the partial sum add to its accumulator rows
-       ``g_acc[5].acc_reg``.
+       ``g_acc[13].acc_reg``.
    * - ``ipr_cp_window``
      - Context header input ``ctx_rd_hdr`` through the lane decoding to the
        sample registers of a stream (``gather_reg``).
@@ -275,7 +275,8 @@ Worst paths
      - Input ``ix_first`` to the output ``acc_rd_addr``, between the port
        budgets.
    * - ``ipr_detector``
-     - Peak token ``u_peak.token_reg`` to ``u_peak.m5_low_reg``.
+     - Noise index ``u_records.noise_index_reg`` through the γ product to
+       ``u_records.gamma_high_reg``.
 
 The partial sums of ``ipr_bx_fir`` are held in one register row for each
 lane, component and pair, selected by the pair, rather than in an array.

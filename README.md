@@ -30,7 +30,8 @@ one 491.52 MHz clock on ASAP7.
 - Zadoff-Chu roots generated from the closed form with modular arithmetic and
   no per-root storage.
 - Detector with a noise floor that excludes peaks, programmable threshold, a
-  single-peak rule across window edges and sub-bin delay interpolation.
+  single-peak rule across window edges, peaks taken beside lags that no
+  window holds, and sub-bin delay interpolation.
 - Successive cancellation, chosen per descriptor (field `K`, 0 to 4): the K
   strongest preambles of each frequency occasion above a programmed level
   are subtracted from the stored spectra and the occasion is searched
@@ -89,16 +90,16 @@ of the units have budgets that add up along every net between units
 | Latency independent of the data with K = 1 to 4 (noise, strong preambles, clipped input) | equal record times | 11 of 11 records equal over three runs | `make unit T=top_sic_data_independence` |
 | Cancellation depth: clean preamble 30 dB above the noise, 32 fractional delays, L = 139 at 15 and 30 kHz, 571, 839 at 1.25 and 5 kHz, 1151 | 20 dB at the peak bin | at least 51.9 dB in fixed point and 57.3 dB in double precision | `make model-cancel` |
 | Near-far gain: L = 139 at 30 kHz, a preamble 40 dB above the noise and one 15 dB weaker on another root, 100 draws | weak one found in 90% with K = 1 | single search 7 of 100, K = 1 100 of 100 in both modes, strong one reported once in 100 of 100 | `make model-cancel` |
-| Fixed-point against double-precision decisions | 99% | 100% of 52,992 | `make model-accuracy` |
+| Fixed-point against double-precision decisions | 99% | 100% of 52,928 | `make model-accuracy` |
 | Delay error, peaks 6 dB above threshold, at least 210 peaks a mode over 1, 4 and 8 streams | ±2 samples | within 1.00 sample in four modes; five modes miss, at the Cramér-Rao bound (`doc/known_issues.rst`) | `make model-accuracy` |
-| Records equal to the model, top level | every record | 78 top-level tests with every unit checker bound, 16 of them with cancellation; 184 simulation tests in all, each run once in the coverage build | `bash .ci/run` |
+| Records equal to the model, top level | every record | 80 top-level tests with every unit checker bound, 16 of them with cancellation; 189 simulation tests in all, each run once in the coverage build, one of them a known failure (`doc/known_issues.rst`) | `bash .ci/run` |
 | Line and branch coverage of the RTL | 90% | 99.4% and 99.7%, 39 of 39 cover points, on the RTL before the slip unit's change of check round | `make coverage` |
 | Formal proofs | | 7 jobs pass: FIFO, context table, arm queue, queue of ends and descriptor fetch proven; report writer record order and releases proven with 4 tokens and checked to 44 cycles with 32 | `make formal` |
 | Mutants (deliberate test bugs) | 30 | 33 rows: 29 killed, 3 proven equivalent, 1 waived; the draw for the canceller added four rows, all killed, and M16 left the table because its line no longer exists | `make mutants` |
 | CI run on 8 cores | 30 minutes | 49.4 minutes (2,966 s, 16,628 s of processor time), 235 passed, 0 failed, beside one or two unit layouts, on the RTL before the slip unit's change of check round; 35.3 minutes on release 1.1 beside two gate-level simulations for its first 20 minutes, 44.0 minutes beside them throughout; 24.9 minutes idle before cancellation; on 2 cores 79.5 minutes on the release RTL | `bash .ci/run` |
-| Synthesis at the slow corner, 2,035 ps | met | 28 ps estimated slack; cells, area and macros of every unit in `doc/units/synth.rst` | `make synth` |
+| Synthesis at the slow corner, 2,035 ps | met | 13 ps estimated slack; cells, area and macros of every unit in `doc/units/synth.rst` | `make synth` |
 | Port budgets of the units: output and input delay of every net between units add up to the period | every net | 357 nets and 54 feed-throughs add up; 600 ps on every port fails 292 of them | `make pnr-budgets` |
-| Layout, unit by unit, both corners, with slew, capacitance and fanout limits, under the port budgets | clean | 25 of the 27 units pass every check and are proven equal to their RTL, 24 of them on the present RTL and `ipr_det_lane` on the RTL before the detector's peak on an uncovered bin; `ipr_spec_store` misses setup after two attempts (best -1,318 ps at WC, `doc/known_issues.rst`); on the present RTL the synthesis of `ipr_detector` misses the clock by 16 ps from `pf_tag` to `ctx_rd_tag`, so it is not laid out (Place and route, Detector) | `make pnr` |
+| Layout, unit by unit, both corners, with slew, capacitance and fanout limits, under the port budgets | clean | 26 of the 27 units pass every check and are proven equal to their RTL, on the present RTL; `ipr_spec_store` misses setup after two attempts (best -1,318 ps at WC, `doc/known_issues.rst`) | `make pnr` |
 | Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check (95 checks) and `top_main_path` (2 records equal to the model) pass on the netlist of release 1.1, and the same test fails on a copy with one planted fault | `make pnr-gls`, `make pnr-gls-fault` |
 
 ## Release 1.1
