@@ -67,11 +67,10 @@ Weaknesses
      - The requirements aim CI at half an hour. The run of release 1.1 took
        2,638 s (44.0 minutes) on 8 cores beside two gate-level simulations,
        and 2,116 s (35.3 minutes) with them for its first 20 minutes only,
-       against 1,494 s on an idle machine before cancellation. The suite
-       before the latest slip and detector changes took 2,305 s
-       (38.4 minutes) beside other simulations. The coverage step now runs
-       189 tests, and ``top_sic_data_independence`` alone takes about 400 s
-       there.
+       against 1,494 s on an idle machine before cancellation. The present
+       suite takes 2,308 s (38.5 minutes) on an idle machine. Its coverage
+       step runs 189 tests in 2,301 s, and ``top_data_independence_long``
+       alone takes 1,075 s there.
    * - Simulator runs in CI
      - CI takes the verdict of every simulation test from the Verilator
        coverage build. The simulator runs them under ``make test`` and
