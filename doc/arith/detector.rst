@@ -275,9 +275,10 @@ midpoint, measured with the one-lag widths
     G_e = (S256((c + N + 1) mod L) - S256(c + N)) mod 256·M
     G_s = (S256(c) - S256((c - 1) mod L)) mod 256·M
 
-after its end and before its start. A window whose peak stepped to its end
-bin keeps it only if 2·(rel - len) < G_e, and a window whose peak stepped to
-b_s - 1 keeps it only if 2·rel + G_s ≥ 0. The two tests split the gap at the
+after its end and before its start. In a gap of one bin, a window whose peak
+stepped to its end bin keeps it only if 2·(rel - len) < G_e, and one whose
+peak stepped to b_s - 1 keeps it only if 2·rel + G_s ≥ 0. Elsewhere a
+stepped peak is kept. The two tests split the gap at the
 same point, except that S256(c + N) with c + N ≥ L can differ from the
 position of (c + N) mod L plus 256·M by one unit of rounding. A window that
 does not keep its peak gives no peak, also for the leakage mask.
