@@ -1,49 +1,14 @@
 Memory organization
 ===================
 
-The block holds about 7.4 Mbit in RAM wrappers. Two stores carry most of it,
+The block holds about 7.8 Mbit in RAM arrays. Two stores carry most of it,
 the input ring of the CP window (3.9 Mbit) and the spectrum store (1.9 Mbit).
-The profile buffer, the transform delay lines and the detector hold most of
-the rest. Every RAM is an ``ipr_ram_sp`` (one port) or ``ipr_ram_dp`` (one
-read and one write port) wrapper, and with ``IPR_MACROS`` defined the
-wrappers tile every array over 4,096 bits with macros of the ASAP7 platform.
-Arrays of 4,096 bits or less are registers.
-
-The organization given here replaces the present tiling. It places 303
-macros instead of 1,348, most of them one-port macros with sparse pins.
-The counts are taken from the tiling rules of the wrappers. For the units
-built so far, ``make synth-units`` places the same numbers of macros. The
-profile buffer is built with one-port final profiles (`Profile buffer`_) and
-places 16 macros, eight for each array.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Unit
-     - Macros
-     - Slack (ps)
-     - Cells
-   * - ``ipr_cp_window``
-     - 120
-     - 72
-     - 37,738
-   * - ``ipr_spec_store``
-     - 64
-     - 813
-     - 2,676
-   * - ``ipr_prof_buf``
-     - 16
-     - 270
-     - 10,196
-   * - ``ipr_fft``
-     - 21
-     - 26
-     - 193,856
-   * - ``ipr_corr_path``
-     - 92
-     - 52
-     - 223,737
+The profile buffer, the transform delay lines, the detector and the
+canceller hold most of the rest. Every RAM array is held in one of four
+wrappers (`Wrappers`_), and with ``IPR_MACROS`` defined the wrappers place
+the arrays on macros of the ASAP7 platform. Most arrays are on one-port
+macros whose pins are 0.288 um apart or more. The top places 303 macros, and the count
+of every unit is given in :doc:`units/synth`, section Results.
 
 Macros
 ------
@@ -51,10 +16,10 @@ Macros
 The platform's macros have all their signal pins on one long edge. The
 router faults of the units with ``fakeregfile`` macros sit in front of pins
 that are 0.144 um apart (:doc:`units/pnr`). The table gives the closest pin
-spacing of every shape, measured on the LEF views. Shapes with pins 0.288 um
-apart or more are used. ``ipr_prof_buf``, with 16 ``fakeram_256x128``, is
-laid out by ``make pnr`` with no router or rule-check fault. Area is the LEF
-outline.
+spacing of every shape, measured between pin centres on the LEF views, and
+the outline area. Shapes with pins 0.288 um apart or more are used, except
+for the register files of the detector's end maps, the canceller's buffers
+and the descriptor buffer.
 
 .. list-table::
    :header-rows: 1
@@ -69,12 +34,12 @@ outline.
      - 20.33 x 166.60
      - 3,387
      - 1.776
-     - Input ring, spectrum store
+     - Input ring, spectrum store, detector back maps
    * - ``fakeram_256x128``
      - 16.72 x 84.00
      - 1,404
      - 0.288
-     - Profile buffer, delay lines, tables, detector
+     - Profile buffer, delay lines, preamble table, report buffer, detector
    * - ``fakeram_256x64``
      - 16.72 x 42.00
      - 702
@@ -124,7 +89,7 @@ outline.
      - 8.36 x 33.60
      - 281
      - 0.144
-     - Descriptor buffer, detector end maps
+     - Descriptor buffer, canceller, detector end maps
    * - ``fakeregfile_64x64``, ``fakeregfile_32x46``
      - 8.36 x 28.00, 6.08 x 16.80
      - 234, 102
@@ -134,140 +99,12 @@ outline.
 Every one-port macro has ``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in``
 and ``rd_out`` and no write mask. Only the ``fakeregfile`` macros have a
 separate read port and a bit write mask (``wmask_in``). The clock to output
-delay of the macros is 218 ps in their Liberty views, so every organization
-below keeps a registered read of one clock at the macro.
+delay of the macros is 218 ps in their Liberty views, so every array has a
+registered read of one clock at the macro. The simulation models of the
+shapes that the wrappers place are in ``syn/pnr/macro_models.v``.
 
-Present tiling
---------------
-
-``ipr_ram_sp`` tiles arrays of up to 1,024 words with ``fakeram7_256x32`` and
-deeper arrays with ``fakeram7_2048x39``. ``ipr_ram_dp`` tiles arrays of up to
-64 words with ``fakeregfile_64x64`` and deeper arrays with
-``fakeregfile_128x64``. Each wrapper places ceil(depth / macro depth) x
-ceil(width / macro width) macros. The table lists every array over 4,096 bits
-and the accesses it sees in the worst clock.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 14 10 34 20
-
-   * - Array (unit, instance)
-     - Depth x width
-     - Bits
-     - Accesses a clock
-     - Present macros
-   * - Input ring (``ipr_cpw_stream``, ``u_bank``), 24 banks
-     - 1,024 x 160
-     - 3,932,160
-     - Word operations (read, add, write three clocks later) at one word per
-       4 samples of a stream, transform reads at one word a clock of one
-       stream. One access per bank.
-     - 480 ``256x32``
-   * - Spectrum store (``ipr_spec_store``, ``u_ram``), 64 banks
-     - 844 x 36
-     - 1,944,576
-     - Extraction writes four bins a clock (one per sub-bank), the
-       correlator reads four bins a clock. One access per bank.
-     - 512 ``256x32``
-   * - Running sums (``ipr_prof_buf``, ``u_acc``)
-     - 2,048 x 128
-     - 262,144
-     - Combiner read-modify-write, one read and one write a clock, both
-       streaming.
-     - 32 ``fakeregfile_128x64``
-   * - Final profiles (``ipr_prof_buf``, ``u_final``)
-     - 2,048 x 128
-     - 262,144
-     - Combiner writes one word a clock, detector reads one word a clock,
-       both streaming and on different profiles.
-     - 32 ``fakeregfile_128x64``
-   * - Forward delay lines (``ipr_fft_sdf_stage``, ``u_line``), H = 1,024 to 32
-     - H x 152
-     - 306,432
-     - One read and one write a clock, circular.
-     - 45 ``fakeregfile_128x64``, 6 ``fakeregfile_64x64``
-   * - Inverse delay lines (``ipr_correlator``), H = 256 to 32
-     - H x 152
-     - 72,960
-     - One read and one write a clock, circular.
-     - 9 ``fakeregfile_128x64``, 6 ``fakeregfile_64x64``
-   * - Context headers (``ipr_ctx_table``, ``u_hdr``), 5 copies
-     - 16 x 371
-     - 29,680
-     - One write a descriptor, one random read a clock per copy.
-     - 30 ``fakeregfile_64x64``
-   * - Root table (``ipr_ctx_table``, ``u_root``)
-     - 1,024 x 16
-     - 16,384
-     - Admission writes one entry a clock in slot order, root generation
-       reads at most one every second clock at random.
-     - 8 ``fakeregfile_128x64``
-   * - Preamble table (``ipr_ctx_table``, ``u_pre``)
-     - 1,024 x 64
-     - 65,536
-     - Admission writes one entry a clock in slot order, the detector
-       preparation walks one entry a clock.
-     - 8 ``fakeregfile_128x64``
-   * - Report buffer (``ipr_report_writer``, ``u_buf_even``, ``u_buf_odd``)
-     - 2 x 512 x 64
-     - 65,536
-     - One result a clock in preamble order, one 128-bit beat a clock out.
-     - 8 ``fakeregfile_128x64``
-   * - Descriptor buffer (``ipr_desc_fetch``, ``u_ram``)
-     - 128 x 128
-     - 16,384
-     - One beat a clock in, one beat a clock out.
-     - 2 ``fakeregfile_128x64``
-   * - Result store (``ipr_det_emit``, ``u_store``)
-     - 128 x 65
-     - 8,320
-     - One result a clock in, one a clock out, on different frequency
-       occasions.
-     - 2 ``fakeregfile_128x64``
-   * - End maps (``ipr_det_marks``, ``u_end_map``), 3 sets
-     - 2,048 x 8
-     - 49,152
-     - Preparation reads and writes the set it prepares at random bins, the
-       window lookups read another set.
-     - 48 ``fakeregfile_128x64``
-   * - Window list (``ipr_det_marks``, ``u_list``)
-     - 1,024 x 99
-     - 101,376
-     - Preparation writes one set, the window phase reads another.
-     - 16 ``fakeregfile_128x64``
-   * - Owner maps (``ipr_det_marks``, ``u_map``), 4 quarters
-     - 2,048 x 8
-     - 65,536
-     - Preparation writes one set, the lanes read another, one word per
-       quarter a clock.
-     - 64 ``fakeregfile_128x64``
-   * - Piece banks (``ipr_det_scan``, ``u_pieces``), 4 quarters
-     - 512 x 112
-     - 229,376
-     - The lane writes one parity, the window phase reads the other.
-     - 32 ``fakeregfile_128x64``
-   * - Peak store (``ipr_det_peak``, ``u_peaks``)
-     - 512 x 80
-     - 40,960
-     - Peaks of one parity in, the mask reads the other parity.
-     - 8 ``fakeregfile_128x64``
-
-The sum is 1,348 macros with 446,344 um2 of outline. The netlist of
-``make synth`` in :doc:`units/pnr` holds 1,331 macros. The difference is the
-17 header tiles whose data no reader uses, which synthesis removes at the
-top: five of the CP window's copy, five of the detector's, three of band
-extraction's and two each of the copies of extraction and the correlator.
-In ``ipr_ctx_table`` synthesized alone every read bit is a port, so all 46
-tiles remain.
-
-Wrapper changes
----------------
-
-The one-port wrappers take a ``SHAPE`` parameter that names the macro, with
-the present rule as its default. A new wrapper, ``ipr_ram_pair``, gives a
-one-read-one-write interface on a one-port array of rows of two words. A
-second one, ``ipr_ram_line``, holds a delay-feedback line on a one-port array.
-``ipr_ram_dp`` gains a byte write enable for the end maps.
+Wrappers
+--------
 
 .. list-table::
    :header-rows: 1
@@ -276,47 +113,69 @@ second one, ``ipr_ram_line``, holds a delay-feedback line on a one-port array.
    * - Wrapper
      - Function
    * - ``ipr_ram_sp``
-     - ``SHAPE`` selects ``fakeram7_2048x39``, ``fakeram_256x128``,
-       ``fakeram7_256x32`` or ``fakeram_512x8``. Tiling is unchanged. An
-       array of 4,096 bits or less stays in registers unless ``SHAPE`` is
-       given, which places the named macro at any size. Only the owner maps
-       of the detector use this (12 arrays of exactly 4,096 bits, where 12
-       small macros replace 49,152 flip-flops).
+     - One port. ``SHAPE`` names the macro (``2048x39``, ``256x128``,
+       ``256x32`` or ``512x8``) and places it at any size, even for 4,096
+       bits or less. With the default ``AUTO``, an array of 4,096 bits or
+       less is held in registers, an array of up to 1,024 words is tiled
+       with ``fakeram7_256x32`` and a deeper one with ``fakeram7_2048x39``.
+   * - ``ipr_ram_dp``
+     - One read and one write port. An array of 4,096 bits or less is held
+       in registers, an array of up to 64 words is tiled with
+       ``fakeregfile_64x64`` and a deeper one with ``fakeregfile_128x64``.
+       With ``BYTES`` set, ``wr_en`` has one enable a byte (WIDTH/8 bits),
+       mapped onto ``wmask_in``, and a write takes place when any enable is
+       asserted. A read of the address written in the same clock returns the
+       old word.
    * - ``ipr_ram_pair``
-     - Ports of ``ipr_ram_dp``, plus ``wr_flush``. The array is DEPTH/2 rows
-       of 2·WIDTH bits. A clock phase, reset to 0 and toggled every clock,
-       gives reads the even clocks and writes the odd clocks. A read fetches
-       the row of its word into a row register on the first even clock at or
-       after the request, and a read whose row is already held is served
-       from the register. A write of an even address waits in a one-row
-       write buffer for its odd partner and the full row is written on the
-       next odd clock. ``wr_flush`` writes a half row with the other half
-       zero. Reads of a word held in the write buffer are forwarded from it,
-       and a write into the held row, in the buffer or to the array, updates
-       the row register, so a read never returns a word that a later write
-       has replaced. ``READ_LAT`` is 2 when read runs start at even
-       addresses and 3 for runs that start anywhere.
+     - The ports of ``ipr_ram_dp`` on a one-port ``ipr_ram_sp`` of DEPTH/2
+       rows of 2·WIDTH bits (`Two-word wrapper`_). ``SHAPE`` is passed to
+       the row array.
    * - ``ipr_ram_line``
-     - A delay line of H words on H/2 rows of two words, driven by the
-       stage's ``advance`` and position. An advance at an even position
-       fetches the row two positions ahead. An advance at an odd position
-       writes the row of its own word and the word of the previous advance.
-       The output keeps the one-clock latency of the present line. A reset
-       clears the fetch flag.
-   * - ``ipr_ram_dp`` with ``BYTES``
-     - ``wr_en`` widens to one enable a byte (WIDTH/8 bits), mapped onto
-       ``wmask_in`` of ``fakeregfile_128x64``. A write takes place when any
-       enable is asserted. Without ``BYTES`` the port stays one bit wide.
+     - A delay-feedback line of 2^LOG2H words on a one-port ``ipr_ram_sp``
+       of H/2 rows of two words (`Delay-line wrapper`_). ``SHAPE`` is
+       ``256x128`` by default.
 
-The wrappers without ``IPR_MACROS`` keep the same rows, phase, write buffer
-and latency, so that simulation of the RTL sees the timing of the macros.
-``fakeram_256x128`` and ``fakeram_512x8`` join the macro list and the memory
-models of the layout configuration. With macros the read data of
-``ipr_ram_sp`` is valid in the clock after the read only, because a macro
-write also changes its output. The flip-flop model holds it, so users must
-not rely on the hold.
+A wrapper on macros places ceil(DEPTH / macro depth) x ceil(WIDTH / macro
+width) macros. With macros the read data of ``ipr_ram_sp`` is valid in the
+clock after the read only, because a macro write also changes its output.
+The register model holds it, and users must not rely on the hold. Without
+``IPR_MACROS`` the wrappers keep the rows, phase, write buffer and latency of
+the macro build, so that simulation of the RTL sees the timing of the
+macros.
 
-``ipr_ram_pair`` has the ports of ``ipr_ram_dp`` and two more.
+Every access that a wrapper is given must have an address below its
+``DEPTH``. The arrays of ``DEPTH`` words that are not a power of two (the
+spectrum store's 844) would otherwise alias into another tile of the macro
+build or return unknown data. The bound checker of every wrapper asserts the
+rule on every enabled read and write (``ipr_ram_sp_chk``, ``ipr_ram_dp_chk``,
+and ``ipr_ram_pair_chk`` on both ports). ``ipr_ram_sp`` and ``ipr_ram_dp``
+have no reset, so their checkers apply the rule from the second clock edge
+on, once the reset registers of the unit that drives them have left their
+power-up state. The address of ``ipr_ram_line`` is its position, whose
+``LOG2H`` bits name exactly its ``2^LOG2H`` words, and its array is an
+``ipr_ram_sp`` with the checker above. The register model of ``ipr_ram_sp``
+and ``ipr_ram_dp`` that simulation and the elaboration check read holds
+``2^AW`` words, so that no read of it passes the end of the array.
+
+The wrappers are tested by the unit tests of ``dv/lists/ram.list`` with
+directed and random traffic against array models, with and without the
+macro models.
+
+Two-word wrapper
+~~~~~~~~~~~~~~~~
+
+``ipr_ram_pair`` gives a one-read-one-write interface on a one-port array. A
+clock phase, reset to 0 and toggled every clock, gives the array to reads on
+the even clocks and to writes on the odd clocks. A read fetches the row of
+its word into a row register on the first even clock at or after the
+request, and a read whose row is already held is served from the register.
+A write of an even address waits in a one-row write buffer for its odd
+partner, and the full row is written on the next odd clock. Reads of a word
+held in the write buffer are forwarded from it, and a write into the held
+row, in the buffer or to the array, updates the row register, so a read
+never returns a word that a later write has replaced.
+
+It has the ports of ``ipr_ram_dp`` (with one write enable) and these.
 
 .. list-table::
    :header-rows: 1
@@ -339,16 +198,25 @@ not rely on the hold.
      - Word of the read issued ``READ_LAT`` clocks before, held until the
        next read returns.
 
-A completed row waits in the buffer and is written on the first odd clock
-after the clock it completes in. Fetches are queued (two entries) and issued
-on even clocks. A read takes its word from the row register in its request
-clock when its row is held, and otherwise in the clock after its fetch.
-When a row is fetched, the halves that wait in the write buffer or are
-written in the fetch clock are taken from the buffer, and only the others
-from the array output.
+``READ_LAT`` is 2 when read runs start at even addresses and 3 for runs that
+start anywhere. A completed row waits in the buffer and is written on the
+first odd clock after the clock it completes in. Fetches are queued (two
+entries) and issued on even clocks. A read takes its word from the row
+register in its request clock when its row is held, and otherwise in the
+clock after its fetch. When a row is fetched, the halves that wait in the
+write buffer or are written in the fetch clock are taken from the buffer,
+and only the others from the array output.
 
-``ipr_ram_pair`` access rules, which the bound checker
-(``dv/checkers/ipr_ram_pair_chk.sv``) asserts:
+A run of reads at one a clock needs one row every second clock, and a run of
+writes at one a clock fills one row every second clock, so the port never
+sees two accesses in one clock. A write row that completes on an even clock
+waits one clock in the buffer. A second row can complete no earlier than two
+clocks later, so one waiting row and one filling row are enough. A reset
+clears the phase, the row register and the write buffer. A half-written row
+and a row completed in the two clocks before the reset are dropped, which
+loses only data that the reset abandons with its occasion or descriptor.
+
+The access rules, which the bound checker (``ipr_ram_pair_chk``) asserts:
 
 * At most one read and one write are requested a clock, and ``wr_flush`` is
   never asserted with ``wr_en``.
@@ -376,17 +244,21 @@ waits while the next row completes, that the fetch queue never overflows,
 that every read finds its row by its data clock, and that every read returns
 the last value written to its address or the zero half of a flush.
 
-A run of reads at one a clock needs one row every second clock, and a run of
-writes at one a clock fills one row every second clock. The even clocks serve
-the reads and the odd clocks the writes, so the port never sees two accesses
-in one clock. A write row that completes on an even clock waits one clock in
-the buffer. A second row can complete no earlier than two clocks later, so
-one waiting row and one filling row are enough. A reset clears the phase,
-the row register and the write buffer. A half-written row and a row
-completed in the two clocks before the reset are dropped, which loses only
-data that the reset abandons with its occasion or descriptor.
+Delay-line wrapper
+~~~~~~~~~~~~~~~~~~
 
-``ipr_ram_line`` has these ports.
+``ipr_ram_line`` holds a delay line of H = 2^LOG2H words on H/2 rows of two
+words. The stage writes position a and reads position a + 1 at every
+advance. An advance at an even position fetches the row two positions
+ahead, and an advance at an odd position writes the row of its own word and
+the word of the previous advance, so the port sees at most one access a
+clock whatever the pattern of advances. The row fetched at position e holds
+the words e + 2 and e + 3, which are needed at the advances e + 1 and e + 2.
+Word e + 3 was last written at position e + 3 of the previous lap, H - 3
+advances before the fetch, and this lap writes that row only at position
+e + 3, after both uses. The output register is loaded at each advance from
+the macro output in the clock after a fetch and from the row register
+otherwise, so the line has a latency of one clock.
 
 .. list-table::
    :header-rows: 1
@@ -414,97 +286,174 @@ data that the reset abandons with its occasion or descriptor.
      - After the advance of position a, word a + 1 as written H advances
        before.
 
-The rows, the row register and the output register are not reset. The
-transform core advances its stages while it is in reset, so an advance during
-a reset still reaches the array, but the line returns none of its words. The
-bound checker (``ipr_ram_line_chk.sv``) asserts that the position steps by one
-or restarts at 0 and that ``fetched_reg`` is low in the clock after a reset.
-It compares every word written since the last restart or reset with a shadow
-array. The position pipeline of the transform stage is not reset, so the step
-check starts after four steps in a row. A jump of the position, which only the
-unreset pipeline produces, can leave the word below an odd target position
-wrong for one lap.
+The transform core restarts the position at 0 only with an empty pipeline,
+which is also when a job of another size enters and after a reset, so a row
+pairs the words of one lap. The rows, the row register and the output
+register are not reset. The core advances its stages while it is in reset,
+so an advance during a reset still reaches the array, but the line returns
+none of its words.
 
-The wrappers are tested by the unit tests of ``dv/lists/ram.list`` with
-directed and random traffic against array models, with and without the
-macro models.
-Every ``ipr_ram_line`` test starts from a random register state with the
-line advancing in reset. ``ram_line_reset`` also resets the line in
-mid-traffic, about once in 500 advances, with an advance in the first clock
-after each reset.
+The bound checker (``ipr_ram_line_chk``) asserts that the position steps by
+one or restarts at 0 and that ``fetched_reg`` is low in the clock after a
+reset. It compares every word written since the last restart or reset with a
+shadow array. The position pipeline of the transform stage is not reset, so
+the step check starts after four steps in a row. A jump of the position,
+which only the unreset pipeline produces, can leave the word below an odd
+target position wrong for one lap. Every ``ipr_ram_line`` test starts from a
+random register state with the line advancing in reset. ``ram_line_reset``
+also resets the line in mid-traffic, about once in 500 advances, with an
+advance in the first clock after each reset.
 
-Every access that a wrapper is given must have an address below its
-``DEPTH``. The arrays of ``DEPTH`` words that are not a power of two (the
-spectrum store's 844) would otherwise alias into another tile of the macro
-build or return unknown data. The bound checker of every wrapper asserts the
-rule on every enabled read and write (``ipr_ram_sp_chk``, ``ipr_ram_dp_chk``,
-and ``ipr_ram_pair_chk`` on both ports). ``ipr_ram_sp`` and ``ipr_ram_dp``
-have no reset, so their checkers apply the rule from the second clock edge
-on, once the reset registers of the unit that drives them have left their
-power-up state. The address of ``ipr_ram_line`` is its position, whose
-``LOG2H`` bits name exactly its ``2^LOG2H`` words, and its array is an
-``ipr_ram_sp`` with the checker above. The flop model of ``ipr_ram_sp`` that
-simulation and the elaboration check read holds ``2^AW`` words, so that no
-read of it passes the end of the array.
+Arrays
+------
+
+The table lists every array that is placed on macros. Area is the sum of the
+LEF outlines of its macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 24 14 18 10 10
+
+   * - Array (instance)
+     - Banks x depth x width
+     - Wrapper
+     - Macro
+     - Macros
+     - Area (um2)
+   * - Input ring (``ipr_cpw_stream``, ``u_bank``)
+     - 24 x 1,024 x 160
+     - ``ipr_ram_sp``
+     - ``fakeram7_2048x39``
+     - 120
+     - 406,437
+   * - Spectrum store (``ipr_spec_store``, ``u_ram``)
+     - 64 x 844 x 36
+     - ``ipr_ram_sp``
+     - ``fakeram7_2048x39``
+     - 64
+     - 216,767
+   * - Running sums (``ipr_prof_buf``, ``u_acc``)
+     - 2,048 x 128
+     - ``ipr_ram_pair``
+     - ``fakeram_256x128``
+     - 8
+     - 11,236
+   * - Final profiles (``ipr_prof_buf``, ``u_final``)
+     - 4 x 512 x 128
+     - ``ipr_ram_sp``
+     - ``fakeram_256x128``
+     - 8
+     - 11,236
+   * - Forward delay lines (``ipr_fft``, ``u_line``)
+     - H x 152, H = 1,024 to 32
+     - ``ipr_ram_line``
+     - ``fakeram_256x128``
+     - 21
+     - 29,494
+   * - Inverse delay lines (``ipr_correlator``, ``u_line``)
+     - H x 152, H = 256 to 32
+     - ``ipr_ram_line``
+     - ``fakeram_256x128``
+     - 12
+     - 16,854
+   * - Root table (``ipr_ctx_table``, ``u_root``)
+     - 1,024 x 16
+     - ``ipr_ram_pair``
+     - ``fakeram7_256x32``
+     - 2
+     - 702
+   * - Preamble table (``ipr_ctx_table``, ``u_pre``)
+     - 1,024 x 64
+     - ``ipr_ram_pair``
+     - ``fakeram_256x128``
+     - 2
+     - 2,809
+   * - Report buffer (``ipr_rw_store``, ``u_buf``)
+     - 512 x 128
+     - ``ipr_ram_pair``
+     - ``fakeram_256x128``
+     - 2
+     - 2,809
+   * - Descriptor buffer (``ipr_desc_fetch``, ``u_ram``)
+     - 128 x 128
+     - ``ipr_ram_dp``
+     - ``fakeregfile_128x64``
+     - 2
+     - 562
+   * - Detector stores (`Detector`_)
+     - 658,688 bits
+     - ``ipr_ram_sp``, ``ipr_ram_dp``
+     - four shapes
+     - 35
+     - 33,616
+   * - Canceller buffers (`Canceller`_)
+     - 159,528 bits
+     - ``ipr_ram_dp``
+     - ``fakeregfile_128x64``
+     - 27
+     - 7,584
+   * - Total
+     - 7,762,472 bits
+     -
+     -
+     - 303
+     - 740,105
+
+The arrays of the wrappers that are held in registers are the buffers of
+stream ingest (8 x 32 x 32) and, in the detector, the best peaks, the peak
+places, the result store and its selection fields (:doc:`units/det`, section
+Storage). The context headers are a register array with one read port per
+reader (:doc:`units/ctrl`). The partial sums of band extraction are
+registers as well, because every row is read, shifted and written back in
+every clock (:doc:`units/synth`).
 
 Input ring
 ----------
 
 The ring keeps 8 streams of 3 thirds of 1,024 words of 160 bits, one
-``ipr_ram_sp`` bank a stream and third in ``ipr_cpw_stream``. Every bank has
-``SHAPE`` 2048x39, five ``fakeram7_2048x39`` wide at half their depth, so the
-24 banks take 120 macros. The bank map, the accesses and the read latency do
-not change.
+``ipr_ram_sp`` bank a stream and third in ``ipr_cpw_stream``
+(:doc:`units/fft`, section CP window). Every bank has ``SHAPE`` 2048x39,
+five ``fakeram7_2048x39`` wide at half their depth. A bank sees one access
+a clock, from the word operations of its stream (read, add, write three
+clocks later, one word per four samples) or from the transform reads at one
+word a clock.
 
-Streams s and s + 2 of a third could share one array of 2,048 x 160 bits,
-with bit 1 of the stream as the top address bit, in 60 macros. A word
-operation uses its third in the clock after the word's last sample and two
-clocks later. Band extraction delivers stream pair p in phase p of a round of
-four clocks or more, so the operations of streams s and s + 2 would never
-meet. The unit tests of the CP window drive the kept streams of a mask
-packed two a clock, with rounds of one clock, which puts streams s and s + 2
-in one clock or two clocks apart for many masks. The shared array clashed in
-``cp_window_reps`` and ``cp_window_masks``, so each stream keeps its own
-banks. Sharing needs the input rule of the CP window narrowed to the
-extraction schedule and those tests driven to it.
+A word operation uses its bank in the clock after the word's last sample and
+two clocks later. The input rule of the CP window lets the kept streams of a
+mask arrive two a clock, which can put the operations of streams s and s + 2
+in the same clock or two clocks apart, so every stream keeps its own banks.
 
 Spectrum store
 --------------
 
-The store keeps its 64 banks of 844 x 36 bits and its bank map
-(:doc:`units/corr`). Every bank becomes one ``fakeram7_2048x39`` through
-``SHAPE``, which gives 64 macros instead of 512. The banks cannot share
-macros. The correlator reads a stream of one half while extraction writes
-another stream of the same half or any stream of the other half, so every
-pair of banks with the same sub-bank can be accessed in one clock. The depth
-of 844 words is set by L = 839 with four frequency occasions (211 words
-each).
-
-The 2,048-word macro is 41% full here and the store's macro area grows from
-179,773 um2 to 216,767 um2. Four ``fakeram_256x64`` a bank would keep the
-present area with 256 macros. The count is preferred.
+The store has 64 banks of 844 x 36 bits, and its bank map is given in
+:doc:`units/corr`, section Spectrum store. Every bank is one
+``fakeram7_2048x39`` through ``SHAPE``. The banks cannot share macros. The
+correlator reads a stream of one half while extraction writes another stream
+of the same half or any stream of the other half, so every pair of banks
+with the same sub-bank can be accessed in one clock. The depth of 844 words
+is set by L = 839 with four frequency occasions (211 words each), so the
+macros are 41% full.
 
 Profile buffer
 --------------
 
 The inverse transform gives the combiner the M/4 quarter columns of a job in
 bit-reversed order, one a clock, and every pass of a profile uses the same
-order. The detector reads a final profile in natural order.
+order. The detector reads a final profile in natural order. The arrays and
+their users are described in :doc:`units/corr`, section Profile buffer.
 
 * Running sums. The array is an ``ipr_ram_pair`` with DEPTH 2,048, WIDTH 128
   and ``READ_LAT`` 2, that is 1,024 rows of 256 bits on eight
   ``fakeram_256x128`` (four deep, two wide). The combiner stores the sum of
-  a column at its beat number within the job instead of its column, so
-  every pass reads and writes the slot in an ascending run of M/4 words
-  from a base that is a multiple of 64. A word is read again on the next
-  stream's pass, M/4 clocks or more after its read, and its update is
-  written six clocks after its read.
+  a column at its beat number within the job, so every pass reads and
+  writes the slot in an ascending run of M/4 words from a base that is a
+  multiple of 64. A word is read again on the next stream's pass, M/4
+  clocks or more after its read, and its update is written six clocks after
+  its read. The combiner gives the address from its ``c0`` stage, two
+  clocks ahead of its use.
 * Final profiles. Four one-port banks of 512 x 128 bits, each on two
   ``fakeram_256x128``, with a write buffer of one word (`Final profiles`_).
-
-The combiner gives the running-sum address from its ``c0`` stage, two
-clocks ahead of its use, so the sums keep their timing and ``T_CL`` does not
-change. The two arrays take 16 macros instead of 64.
 
 Final profiles
 ~~~~~~~~~~~~~~
@@ -513,8 +462,8 @@ A profile of M points fills 2^l words, with l = log2(M/4), from a base that
 is a multiple of 2^l. Word A of the array (A = base + a, where a is the word
 within the profile) is placed in bank {A[l - 1], A[0]} at row
 {A[10:l], A[l - 2:1]}. Each bank is an ``ipr_ram_sp`` of 512 words with
-``SHAPE`` 256x128, so the array takes eight ``fakeram_256x128``. Row bit 8
-is A[10] at every size and selects the macro within the bank.
+``SHAPE`` 256x128. Row bit 8 is A[10] at every size and selects the macro
+within the bank.
 
 .. list-table::
    :header-rows: 1
@@ -576,15 +525,14 @@ port carries these rules, which the bound checker asserts:
   read stays below word 2,048.
 * ``pb_rd_data`` is valid in exactly one clock, two clocks after the request.
   With macros the output changes when the bank is next read or written, so
-  a reader must take the word in that clock. The flip-flop model keeps it
+  a reader must take the word in that clock. The register model keeps it
   longer, and no reader may rely on that.
 
 The detector (``ipr_det_scan``) reads a pass at one word a clock without a
 pause and takes the data in its ``r2`` stage, two clocks after the request.
 The reader stubs of the ``combiner`` and ``corr_path_*`` benches step to the
-next word at every read and leave random gaps, so they follow the rules
-unchanged. The ``correlator_slow_detector`` bench has no profile buffer and
-issues no reads.
+next word at every read and leave random gaps. The
+``correlator_slow_detector`` bench has no profile buffer and issues no reads.
 
 Write buffer
 ^^^^^^^^^^^^
@@ -679,13 +627,8 @@ of the next occasion that the combiner writes. Their words never share a
 location. For the larger size l2, the top 11 - l2 bits of the row are
 A[10:l2] for both profiles, and the smaller profile lies outside the aligned
 range that the larger one fills. The script checks every pair of live slots.
-
 A size change can put the last beat of one job and the first beat of the
-next in consecutive clocks. This was counted once in each run of the sizes
-scenario with the behavioural transform (``corr_path_sizes``,
-``corr_path_reset`` and ``corr_path_reset_held``), and never with the real
-transform core (``corr_path_core_sizes`` and the top-level tests). The bank
-order holds across it, as stated above.
+next in consecutive clocks, and the bank order holds across it.
 
 A reset clears the hold register, the registered read and the size table,
 and writes are ignored while ``rst_n`` is low. A word held in the clock of
@@ -698,14 +641,10 @@ announced.
 Latency and ports
 ^^^^^^^^^^^^^^^^^
 
-The read latency stays two clocks: the request clock, in which the bank and
+The read latency is two clocks: the request clock, in which the bank and
 row are registered, the macro read, and the bank select on the output in
-the data clock. ``T_CL``, ``C`` and ``C_D`` do not change, because the
-announcement leaves the combiner in the same clock as before and no read
-waits for a write.
-
-``ipr_prof_buf`` has one new input and ``ipr_combiner`` the matching output,
-which ``ipr_corr_path`` connects. No other port changes.
+the data clock. No read waits for a write. ``ipr_prof_buf`` takes the size
+of every final word from ``ipr_combiner``, connected in ``ipr_corr_path``.
 
 .. list-table::
    :header-rows: 1
@@ -721,8 +660,8 @@ which ``ipr_corr_path`` connects. No other port changes.
      - log2 of the transform size of the job whose word is on
        ``fin_wr_data``, valid with ``fin_wr_en``. Only 8, 10 and 11 occur.
 
-Checks
-^^^^^^
+Bound checker
+^^^^^^^^^^^^^
 
 The bound checker of the profile buffer (``ipr_corr_profile_chk``) computes
 the bank and row of every request itself, from ``fin_wr_addr`` and
@@ -747,188 +686,59 @@ for a read. It asserts:
   address, kept in a shadow array of 2,048 words, so a dropped write or a
   wrong entry of the size table fails.
 
-Cover points count held words at every size, at the last beat of a job,
-before a pause of the writes, during a gap of the reader and at a reset.
-Every bench prints the counts in a ``MEASURE`` line. The ``combiner``,
+Cover points count held words at each size (M = 256, 1,024 and 2,048), at
+the last beat of a job, before a pause of the writes, during a gap of the
+reader and at a reset, and the checker prints the counts in ``MEASURE``
+lines. ``corr_path_reset_held`` resets in the first clock with a held word
+after the first 2,000 clocks of the sizes scenario. The ``combiner``,
 ``corr_path_*`` and ``correlator_slow_detector`` tests check the words at
 the detector port bit-exactly against the model. The ``combiner`` and
 ``corr_path_*`` tests without the core also run with ``IPR_MACROS`` and the
 macro models (names ending in ``_macro``).
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Cover point
-     - Seen in
-   * - Held word, M = 256, 1,024 and 2,048
-     - ``combiner``, ``corr_path_sizes``, ``corr_path_reset``,
-       ``corr_path_core_sizes``, ``top_random_modes_1``
-   * - Held word at the last beat of a job
-     - Every unit test with a profile buffer, ``top_latency_long``,
-       ``top_many_windows``, ``top_data_independence``
-   * - Held word before a pause of the writes
-     - ``combiner``, ``corr_path_core_sizes``
-   * - Held word during a reader gap
-     - Every unit test with a profile buffer, ``top_many_windows``,
-       ``top_data_independence``
-   * - Reset with a word held
-     - ``corr_path_reset_held``, which resets in the first clock with a held
-       word after the first 2,000 clocks of the sizes scenario
-
 Transform delay lines
 ---------------------
 
-Every delay-feedback line of 32 words or more becomes an ``ipr_ram_line`` of
-H/2 rows of 304 bits, three ``fakeram_256x128`` wide and one deep for every
-H up to 512 (two deep for H = 1,024). The stage writes position a and reads
-position a + 1 at every advance. In the new line an advance at an even
-position reads and an advance at an odd position writes, so the port sees at
-most one access a clock whatever the pattern of advances. The row fetched at
-position e holds the words e + 2 and e + 3, which are needed at the advances
-e + 1 and e + 2. Word e + 3 was last written at position e + 3 of the previous
-lap, H - 3 advances before the fetch, and this lap writes that row only at
-position e + 3, after both uses. The core restarts the position at 0 only
-with an empty pipeline, which is also when a job of another size enters and
-after a reset, so a row pairs the words of one lap. The output register is
-loaded at each advance from the macro output in the clock after a fetch and
-from the row register otherwise, so the line keeps its latency.
+Every delay-feedback line of 32 words or more is an ``ipr_ram_line``
+(:doc:`units/fft`, section Memories). Its rows of 304 bits are three
+``fakeram_256x128`` wide, one deep for every H up to 512 and two deep for
+H = 1,024. The forward core has six lines (H = 1,024 to 32) and takes 21
+macros. The inverse core has four (H = 256 to 32) and takes 12.
+``ipr_fft_sdf_stage`` passes the core's ``rst_n`` to the line. A stage with
+a line in registers leaves the reset unused.
 
-The forward core has six lines (H = 1,024 to 32) and takes 21 macros. The
-inverse core has four (H = 256 to 32) and takes 12. Lines of 256 words and
-less fill half or less of their macros' depth, so the lines take about
-28,000 um2 more than on the present register files. ``ipr_fft_sdf_stage`` replaces its ``ipr_ram_dp`` with
-``ipr_ram_line`` and takes the core's ``rst_n`` for it. A stage with a line
-in registers leaves the reset unused.
+Control tables
+--------------
 
-Context table
--------------
+The stores of the control path, their rows and read latencies and the header
+ports of the context table are described in :doc:`units/ctrl`, sections
+Sizes and Report buffer.
 
-The header copies hold the whole 371-bit header for each of five readers.
-Each reader uses a few fields only.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 52 20
-
-   * - Reader (port)
-     - Fields
-     - Bits
-   * - ``ipr_band_extract`` (0)
-     - ``ARM_T``, ``NCO``, ``DEC``, ``FFT_LOG2``, ``NREP``, ``SMASK``
-     - 82
-   * - ``ipr_cp_window`` (1)
-     - ``FFT_LOG2``, ``NREP``, ``SMASK``
-     - 16
-   * - ``ipr_sc_extract`` (2)
-     - ``BIN0`` to ``BIN7``, ``FDM_LOG2``, ``LCODE``, ``SMASK``
-     - 116
-   * - ``ipr_correlator`` (3)
-     - ``BIN0`` to ``BIN7``, ``FDM_LOG2``, ``FFT_LOG2``, ``IFFT_LOG2``,
-       ``LCODE``, ``NROOT``, ``SMASK``
-     - 131
-   * - ``ipr_detector`` (4)
-     - ``DEC``, ``FFT_LOG2``, ``LCODE``, ``NPRE``, ``NROOT``, plus alpha
-       and beta from the arm-time registers
-     - 22
-
-No reader uses the other fields (``SCS``, ``WIDE``, ``LONG``, ``SFN``,
-``SUBFRAME``, ``NSLOT``, ``LSYM``, ``NT``, ``COOKIE``, ``DINDEX``,
-``SEQ_T``, ``LAST_T``, ``BOUND``, ``KEPT``). Every reader gets its own read
-port that carries only its fields. The union of the fields is 208 bits, and
-16 contexts of it are 3,328 bits, so the table keeps one register array of
-the union with a registered read multiplexer per port. Copies per reader
-would hold 5,872 bits for the same multiplexers. The read keeps its latency
-of one clock after ``rd_tag``. A write in the clock of a read of the same
-context returns the new header (write first), and a slip mark whose context
-is allocated in its read clock or the clock before is dropped. Before, port 0
-returned the old header in that clock, so a slip of the old occasion matched
-its old window and marked the new occasion of the same tag bad. The 30 header macros go, and the write data fans out
-to 16 rows of registers instead of 30 macros.
-
-``rd_hdr`` of ``ipr_ctx_table`` becomes five narrow ports, one per reader,
-and each reader takes its fields from its own port. The header format and
-the admission side do not change.
-
-The root and preamble tables are each an ``ipr_ram_pair`` addressed by
-context tag and slot. Admission writes the entries of a context in slot
-order from slot 0. When the count is odd, it asserts ``wr_flush`` in the
-clock after the last write, so no half row is left in the write buffer for
-the next context to overwrite. A context is read only after it is armed,
-long after its writes.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 30 30 20
-
-   * - Table
-     - Rows
-     - Macros
-     - ``READ_LAT``
-   * - Root
-     - 512 rows of 32 bits
-     - two ``fakeram7_256x32``
-     - 2
-   * - Preamble
-     - 512 rows of 128 bits
-     - two ``fakeram_256x128``
-     - 3
-
-Root generation reads one entry at random, and ``req_ready`` is low in the
-two clocks after a request, so reads are at least three clocks apart. The
-inverse starts in the clock the table data arrives, one clock later than
-with the dual-port table. The preparation walk of the detector reads one
-entry a clock from any slot and is built with ``PT_LAT`` of 3. The walk
-comes before the pass of its profile, so the two added clocks are budgeted
+In the root and preamble tables, the flush after an odd count of entries
+keeps a half row from waiting in the write buffer for the next context to
+overwrite. A context is read only after it is armed, long after its writes. Root generation reads one entry at
+random, and ``req_ready`` is low in the two clocks after a request, so its
+reads are at least three clocks apart. The preparation walk of the detector
+reads one entry a clock from any slot and is built with ``PT_LAT`` of 3. The
+walk comes before the pass of its profile, so its read latency counts
 against the profile interval (one walk per pass of M/4 + 4 clocks, whose
 walk must finish within the pass), not against ``T_DL``.
 
-Report buffer
--------------
-
-The even and odd banks become one ``ipr_ram_pair`` of 512 beats of 128 bits
-(256 rows of 256 bits on two ``fakeram_256x128``). The writer keeps the
-result of an even preamble and writes the beat with the odd one, one beat
-every second clock at most. For an odd NPRE the writer completes the last
-beat with a zero odd entry, and a row left half full is written with
-``wr_flush``. Record generation reads the beats of a
-slot in order, one a clock, from a slot base that is a multiple of 32.
-``READ_LAT`` is 2, one more than now. The writer and the reader work on
-different slots. The ports do not change.
-
-Descriptor buffer
------------------
-
-The 128 x 128 buffer stays on two ``fakeregfile_128x64``. It is a true
-one-write-one-read queue at one beat a clock on both sides. The one-port
-version needs two ``fakeram_256x128`` at a quarter of their depth, the same
-count at five times the area (2,809 against 562 um2). It is the one
-exception to the rule of one-port macros made for area alone. It was kept
-because the unit had routed clean with these two macros, which the present
-netlist no longer does (:doc:`known_issues`), so the buffer is due to move to
-``ipr_ram_pair``.
+The descriptor buffer is written and read at one beat a clock on both sides,
+on two ``fakeregfile_128x64``. An ``ipr_ram_pair`` would need two
+``fakeram_256x128`` at a quarter of their depth, the same count at five
+times the area (2,809 against 562 um2).
 
 Detector
 --------
 
-The detector keeps its stores in RAM already. Its flip-flop arrays hold
-about 25 kbit: the boundary bitmaps (12,288 bits), the best peaks
-(2 x 3,904 bits in registers by the 4,096-bit rule), the record registers of
-``ipr_detector`` (2,040 bits) and small rings and heads. The rest of its
-68,211 registers in synthesis (``make synth-units``) are pipeline stages of the scan, window and
-divider paths. None of the flip-flop arrays moves to RAM.
-
-* The boundary bitmaps are cleared a set at a time in one clock and read as
-  nine 64-bit groups a clock (start and end for four lanes, one lookup).
-  Split by quarter, each set and kind is 512 bits, under the register limit.
-* The best peaks are two arrays of 3,904 bits.
-
-The detector's RAMs are remapped by set and parity, so that each stage
-reaches only its own bank.
+The detector's stores are described in :doc:`units/det`, section Storage.
+They are banked by set, parity or profile, so that each stage reaches only
+its own bank.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 22 36 20
+   :widths: 20 22 38 20
 
    * - Store
      - Banks
@@ -948,49 +758,37 @@ reaches only its own bank.
      - The lane writes the parity being scanned, the window phase reads the
        other.
      - 8 ``fakeram_256x128``
-   * - Peak store
-     - 3 banks, 256 x 80
-     - Peaks of the profile in the window phase in, the mask reads the
+   * - Token store
+     - 3 banks, 256 x 100
+     - Tokens of the profile in the window phase go in, the mask reads the
        bank of an older profile.
      - 3 ``fakeram_256x128``
-   * - Result store
-     - 2 parities, 64 x 64
-     - Results go to the frequency occasion being sent and the next one,
-       so a bank can see a write and a read in one clock. The detect flag
-       joins the ``written_reg`` bitmaps, so each bank is 4,096 bits and is
-       held in registers, which take both.
-     - none
+   * - Back maps
+     - 3 sets, 2,048 x 29
+     - Preparation writes its set, the window phase reads its own.
+     - 3 ``fakeram7_2048x39``
    * - End maps
      - 3 sets, 256 x 64 with byte enables
      - Preparation reads and writes the same set at random bins in one
-       clock, so this is a true two-port array. Eight bins a word with byte
-       enables replace the 64-bit words that hold one 8-bit owner each.
-       These macros have 0.144 um pins, so a layout trial of the detector
-       decides them. If it does not route clean, the end maps need a
-       one-port organization.
+       clock, so this is a true two-port array, eight bins a word with one
+       byte enable a bin.
      - 6 ``fakeregfile_128x64``
-   * - Back maps
-     - 3 sets, 2048 x 29
-     - Preparation writes its set, the window phase reads its own.
-     - 3 ``fakeram7_2048x39``
 
-The sets rotate through preparation, scan and window phase, the parities
-alternate between scan and window phase, and the peak store banks rotate
-through window phase and mask. A reset returns every set
+The owner maps are exactly 4,096 bits each, which ``AUTO`` would keep in
+registers, so ``SHAPE`` places them on macros. The register files of the
+end maps have 0.144 um pins, and the layout of the detector is given in
+:doc:`units/pnr`. The sets rotate through preparation, scan and
+window phase, the parities alternate between scan and window phase, and the
+token banks rotate through window phase and mask. A reset returns every set
 and parity pointer to its start with the stages idle, and a change of
-profile size changes only the addresses inside a set. The bank arrays are
-placed in ``ipr_det_marks``, ``ipr_det_scan``, ``ipr_det_peak`` and
-``ipr_det_emit`` with the set or parity as the bank select instead of the top
-address bit. The unit checkers gain one assertion a bank that no bank sees a
-read and a write in one clock. The detector's ports do not change. Its
-macros drop from 170 to 35. The back maps (178,176 bits) have no
-counterpart in the present tiling and take three of them.
+profile size changes only the addresses inside a set. The set or parity is
+the bank select, not the top address bit.
 
 Canceller
 ---------
 
-The canceller (:doc:`units/canc`) keeps two buffers, both register-file
-macros because each is written and read in the same clock.
+The canceller (:doc:`units/canc`) keeps two buffers, both on register files
+because each is written and read in the same clock.
 
 .. list-table::
    :header-rows: 1
@@ -1007,33 +805,14 @@ macros because each is written and read in the same clock.
        its frequency occasion.
      - 12 ``fakeregfile_128x64``
    * - Residual buffer
-     - 2 sides x 289 x 148
+     - 578 x 148, two sides of 289 words
      - The updated words of one stream are written while the words of the
        stream before are read back for the store, because the store's
        stream banks have one port.
      - 15 ``fakeregfile_128x64``
 
-The detector's part of cancellation keeps its selection fields
-(2 x 64 x 37 bits) and the peak places (2 x 64 x 31 bits) in banks of at most
-4,096 bits, and the kept slots of eight frequency occasions (8 x 4 x 139 bits)
-in registers, so its macros do not change.
-
-Band extraction
----------------
-
-The 37,888 bits of filter partial sums (16 rows of NACC x 32 bits in each of
-``d3``, ``hbs`` and ``hb``, NACC = 30, 10 and 34) stay in registers. Each
-input reads the four rows of its stream pair, adds NACC products to every
-accumulator, shifts the row and writes it back in the same clock. A row is
-1,088 bits wide and four rows deep per lane and component. A one-port RAM
-would need a read and a write of 4,352 bits a clock, and a macro of that
-shape would be all pins and almost no depth.
-
 Checks
 ------
-
-The new organization is checked by assertions in the bound checkers, in the
-same way as the present bank maps.
 
 .. list-table::
    :header-rows: 1
@@ -1045,9 +824,9 @@ same way as the present bank maps.
        (``ipr_ram_dp_chk``)
      - Every enabled access has an address below ``DEPTH``.
    * - ``ipr_ram_pair`` (``ipr_ram_pair_chk``)
-     - The access rules above, addresses below ``DEPTH`` on both ports, no
-       completed row waiting while the next row completes, and every read
-       returning the last value written.
+     - The access rules of the `Two-word wrapper`_, addresses below
+       ``DEPTH`` on both ports, no completed row waiting while the next row
+       completes, and every read returning the last value written.
    * - ``ipr_ram_line`` (``ipr_ram_line_chk``)
      - The position steps by one at every advance or restarts at 0, the
        fetch flag is low in the clock after a reset, and every word written
@@ -1056,149 +835,41 @@ same way as the present bank maps.
      - Reads and final writes change bank every clock, a held word is
        written in the next clock, no bank sees two accesses in a clock and
        every read returns the last word written to its address.
-   * - ``ipr_detector``
-     - No owner map, back map, list, piece or peak bank sees a read and a
-       write in one clock.
-
-Totals
-------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 26 12 14 14 18 16
-
-   * - Array
-     - Bits
-     - Macros now
-     - Macros new
-     - New shape
-     - New area (um2)
-   * - Input ring
-     - 3,932,160
-     - 480
-     - 120
-     - ``2048x39``
-     - 406,437
-   * - Spectrum store
-     - 1,944,576
-     - 512
-     - 64
-     - ``2048x39``
-     - 216,767
-   * - Profile buffer
-     - 524,288
-     - 64
-     - 16
-     - ``256x128``
-     - 22,472
-   * - Forward delay lines
-     - 306,432
-     - 51
-     - 21
-     - ``256x128``
-     - 29,494
-   * - Inverse delay lines
-     - 72,960
-     - 15
-     - 12
-     - ``256x128``
-     - 16,854
-   * - Context headers
-     - 29,680 (3,328 new)
-     - 30 (13 at the top)
-     - 0
-     - registers
-     - 0
-   * - Root table
-     - 16,384
-     - 8
-     - 2
-     - ``256x32``
-     - 702
-   * - Preamble table
-     - 65,536
-     - 8
-     - 2
-     - ``256x128``
-     - 2,809
-   * - Report buffer
-     - 65,536
-     - 8
-     - 2
-     - ``256x128``
-     - 2,809
-   * - Descriptor buffer
-     - 16,384
-     - 2
-     - 2
-     - ``fakeregfile_128x64``
-     - 562
-   * - Detector
-     - 646,272
-     - 170
-     - 35
-     - see `Detector`_
-     - 32,211
-   * - Canceller
-     - 159,528
-     - 
-     - 27
-     - ``fakeregfile_128x64``
-     - 7,587
-   * - Total
-     - 7,779,736
-     - 1,348 (1,331 at the top)
-     - 303
-     -
-     - 738,703
-
-The macro outline is 446,344 um2 now and 731,116 um2 in the new
-organization without the canceller, 64% more. The canceller's buffers add
-7,587 um2. The growth comes from macros that are only partly
-filled: the ring (237,899 um2 more, half the depth and 160 of 195 bits
-used), the spectrum store (36,994 um2 more) and the delay lines (28,370 um2
-more). The final profiles fill their macros but take 2,247 um2 more than on
-register files. With the shared ring the total would be 527,898 um2. The detector saves
-15,541 um2, after 10,161 um2 for the back maps. The result store (8,320 bits) and the context headers (3,328
-bits) move into flip-flops.
+   * - ``ipr_detector`` (``ipr_det_bank_chk``)
+     - No bank of the owner maps, back maps, window list, piece banks or
+       token store is written and read in one clock.
 
 Latency
 -------
 
-The ring, the delay lines and the detector banks keep their read latency.
-The changes that add clocks are listed below against the constants of
-:doc:`timing`.
+The read latencies below enter the constants of :doc:`timing`, whose bound
+is checked by ``top_latency_short`` and ``top_latency_long``.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 16 54
 
    * - Read
-     - Added clocks
+     - Clocks
      - Constant
    * - Running sums
-     - 0
-     - ``T_CL`` unchanged, the address is given one stage earlier.
+     - 2
+     - ``T_CL``. The address is given from ``c0``, two clocks ahead of its
+       use.
    * - Final profiles (``pb_rd``)
-     - 0
-     - ``T_CL``, ``C`` and ``C_D`` unchanged. A write reaches its bank at
-       most one clock late, before the profile is announced.
+     - 2
+     - ``T_CL``, ``C`` and ``C_D``. A write reaches its bank at most one
+       clock late, before the profile is announced.
    * - Root table
-     - 1 a root
-     - ``C`` unchanged if root generation still runs ahead of the
-       correlator, which the correlator and latency tests must confirm.
+     - 2
+     - ``C``.
    * - Preamble table
-     - 2 a walk
-     - Profile interval: the walk of a profile must still finish within
-       the M/4 + 4 clocks of the pass before it. ``T_DL`` is unchanged.
-   * - Report buffer
-     - 1 a record
-     - ``T_REC`` grows from 48 to 49.
-   * - Spectrum store
      - 3
-     - ``T_CS`` unchanged at 112, measured 102 at worst. The store's
-       request and data stages for its layout (:doc:`units/corr`) take the
-       read latency from two to five clocks.
-
-The latency bound in :doc:`timing` is checked by ``top_latency_short`` and
-``top_latency_long``, which must be rerun on the new RTL.
+     - Profile interval, not ``T_DL``.
+   * - Report buffer
+     - 2
+     - ``T_REC``.
+   * - Spectrum store
+     - 5
+     - ``T_CS``. The request and data stages of the store are given in
+       :doc:`units/corr`.

@@ -1073,10 +1073,9 @@ one.
 Units with macros
 ~~~~~~~~~~~~~~~~~
 
-The memory organization (:doc:`../memory`) replaces most of the
-``fakeregfile`` macros by one-port macros with sparse pins. ``ipr_ram_line``
-at its default size places three ``fakeram_256x128`` and ``ipr_ram_pair``
-places 32 ``fakeram7_256x32``, and both route clean (see `Results`_), which
+The memory organization (:doc:`../memory`) places most arrays on one-port
+macros with sparse pins. ``ipr_ram_line`` at its default size places three
+``fakeram_256x128`` and ``ipr_ram_pair`` places 32 ``fakeram7_256x32``, and both route clean (see `Results`_), which
 is the first layout of the 256x128 shape. ``ipr_report_writer`` holds its
 buffer on two ``fakeram_256x128`` and ``ipr_ctx_table`` its root and
 preamble tables on two ``fakeram7_256x32`` and two ``fakeram_256x128``, and

@@ -38,8 +38,8 @@ one 491.52 MHz clock on ASAP7.
   again, with the cancelled entries flagged in the record.
 - Record times that follow the descriptors alone, never the samples, within
   a bound that admission computes for every occasion.
-- Memories on one-port macros in their largest usable shapes, with the plan
-  and its bank maps in `doc/memory.rst`.
+- Memories on one-port macros in their largest usable shapes, with the
+  organization and its bank maps in `doc/memory.rst`.
 - Shadow settings switched at slot starts, soft reset that drains the AXI
   master, interrupt with enables and counters. The register header for
   software is `include/ipr_regs.h`.
