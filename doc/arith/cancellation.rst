@@ -15,7 +15,7 @@ Selection
 Selection takes the decisions of the first search of one frequency occasion
 f. For a detected preamble p, P_w is the power of its strongest kept peak
 in its profile's units, e_p the exponent of that profile, noise_p the
-profile's noise floor (see `Noise floor and threshold`_), b_w and x256 the
+profile's noise floor (see `Noise floor and threshold`_), b_p and x256 the
 peak's bin and refined position (see `Interpolation`_), and P_rep its record
 power ``P_w >> (E - e_p)`` with the first search's record exponent E of f.
 Preamble p is a candidate when all three hold:
@@ -37,7 +37,7 @@ r_j of p and its position
     x_j = x256 mod 2^(m + 8)
 
 the refined position in 1/256 of a bin taken modulo the profile
-(x256 = 256·b_w + q_c is negative at b_w = 0 when q_c is).
+(x256 = 256·b_p + q_c is negative at b_p = 0 when q_c is).
 
 Phase ramp
 ~~~~~~~~~~

@@ -265,8 +265,12 @@ after a late one, keeps one request with the new T and the older start.
 Its new interval starts between the older start and the round after the
 previous T, so the one compare marks the same windows as two would.
 
-One slipping stream a clock, lowest first, is compared with all sixteen
-windows in parallel, and the matches are set in the pending mask. Pending
+Slips are compared in the order of their requests, one stream a clock, with
+all sixteen windows in parallel, and the matches are set in the pending
+mask. A request that a new slip joins keeps its place, and of two requests
+made in one clock the lower stream goes first. At most eight requests wait,
+one a stream, so a request has at most seven ahead of it however the slips
+of the other streams follow each other. Pending
 tags are drained lowest first, one a clock. The tag's header is read back
 through ``ctx_rd_tag``, and the mark is issued on ``bad_set`` in the next
 clock if the header's arm time still equals A. A context that was freed and
