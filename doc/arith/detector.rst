@@ -113,32 +113,22 @@ one sample at 1.25 kHz subcarrier spacing.
 Peaks
 ~~~~~
 
-A bin b is a local maximum if P[b] > P[b - 1] and P[b] ≥ P[b + 1], compared
-with its neighbours whether or not they lie in the window. A plateau of equal
-bins holds a local maximum only at its first bin.
+For every window the maximum of its bins is found, at bin b_w, the first
+bin in window order that holds it. The peak bin b_p is
 
-The candidates of a window are
+- b_s - 1, if b_w = b_s, bin b_s - 1 is uncovered and P[b_s - 1] ≥ P[b_s],
+- otherwise the end bin b_e, if N < L, b_w + 1 = b_e, b_e is uncovered and
+  P[b_e] > P[b_w],
+- otherwise b_w.
 
-- its bins that are local maxima,
-- b_s, if bin b_s - 1 is uncovered and a local maximum and
-  P[b_s - 1] ≥ P[b_s] (a step back),
-- its bin b with b + 1 = b_e, if N < L and the end bin b_e is uncovered and a
-  local maximum and P[b_e] > P[b] (a step forward).
+P_w = P[b_p] is the window's maximum. The window gives a peak if both hold:
 
-The window's maximum is taken over its candidates, at bin b_w, the first
-candidate in window order that holds it. A window without a candidate gives
-no peak. The peak bin b_p is b_s - 1 after a step back, b_e after a step
-forward and b_w otherwise, so every peak bin is a local maximum.
-P_w = P[b_p] is the window's maximum, and the window gives a peak if
-P_w > T_β.
+1. P_w > T_β.
+2. P_w > P[b_p - 1] and P_w ≥ P[b_p + 1] (a local maximum, compared with the
+   neighbours whether or not they are in the window).
 
-A candidate is ranked by the power of its own bin, also when its peak steps.
-Bins that are no local maximum are passed over, because the main lobe of a
-stronger preamble whose peak lies just outside the window reaches into the
-window's edge bins. At L = 139 the bin next to an undelayed peak holds
-G(1) = 0.337 of its power, which would otherwise hide a preamble of the
-window that is only 5 dB weaker. The sidelobes of stronger preambles that
-remain candidates are removed by the leakage mask.
+A plateau of equal bins therefore gives a peak only at its first bin, and
+two windows that meet at a plateau give one peak between them.
 
 Interpolation
 ~~~~~~~~~~~~~

@@ -268,7 +268,9 @@ previous T, so the one compare marks the same windows as two would.
 Slips are compared in the order of their requests, one stream a clock, with
 all sixteen windows in parallel, and the matches are set in the pending
 mask. A request that a new slip joins keeps its place, and of two requests
-made in one clock the lower stream goes first. At most eight requests wait,
+made in one clock the lower stream goes first. A slip whose lane comes in
+the clock in which its stream's request is compared makes a new request.
+At most eight requests wait,
 one a stream, so a request has at most seven ahead of it however the slips
 of the other streams follow each other. Pending
 tags are drained lowest first, one a clock. The tag's header is read back
