@@ -59,6 +59,10 @@ module ipr_bx_slip (
   reg [TIME_W-1:0] slip_time_reg[0:NS-1];
   reg [TIME_W-1:0] slip_start_reg[0:NS-1];
 
+  // request order, oldest first
+  reg [SID_W-1:0] order_reg[0:NS-1];
+  reg [SID_W:0] order_count_reg;
+
   // compare stage
   reg cmp_valid_reg;
   reg [NS-1:0] cmp_stream_reg;
@@ -85,9 +89,16 @@ module ipr_bx_slip (
   reg [NS-1:0] lane_bad;
   reg [NS-1:0] capture;
   reg [NS-1:0] slip_req_next;
-  reg [NS-1:0] slip_fresh;
+  reg [NS-1:0] slip_new;
+  reg push_even;
+  reg push_odd;
+  reg pick_valid;
   reg [NS-1:0] pick_stream;
   reg [SID_W-1:0] pick_sid;
+  reg [SID_W:0] order_even;
+  reg [SID_W:0] order_odd;
+  reg [SID_W:0] order_count_next;
+  reg [SID_W-1:0] order_next[0:NS-1];
   reg [NC-1:0] match;
   reg [NC-1:0] pick_onehot;
   reg [TW-1:0] pick_tag;
@@ -147,44 +158,73 @@ module ipr_bx_slip (
   end
 
   // A slip pulse comes one clock ahead of the round it belongs to, so it
-  // is taken with the stream's own lane of that round.
+  // is taken with the stream's own lane of that round. A slip taken in the
+  // clock that compares its stream's request makes a new request.
   always @(*) begin
+    pick_valid = order_count_reg != {SID_W + 1{1'b0}};
+    pick_sid = order_reg[0];
     pick_stream = {NS{1'b0}};
-    pick_sid = {SID_W{1'b0}};
-    for (k = NS - 1; k >= 0; k = k - 1) begin
-      if (slip_req_reg[k]) begin
-        pick_stream = {NS{1'b0}};
-        pick_stream[k] = 1'b1;
-        pick_sid = k[SID_W-1:0];
+    pick_stream[pick_sid] = pick_valid;
+    slip_new = capture & (~slip_req_reg | pick_stream);
+    slip_req_next = (slip_req_reg & ~pick_stream) | capture;
+  end
+
+  // Only the stream pair of one lane is taken in a clock, and its lower
+  // stream is queued first.
+  always @(*) begin
+    push_even = 1'b0;
+    push_odd  = 1'b0;
+    for (k = 0; k < NS; k = k + 2) begin
+      push_even = push_even | slip_new[k];
+      push_odd  = push_odd | slip_new[k+1];
+    end
+    order_even = order_count_reg - {{SID_W{1'b0}}, pick_valid};
+    order_odd = order_even + {{SID_W{1'b0}}, push_even};
+    order_count_next = order_odd + {{SID_W{1'b0}}, push_odd};
+    for (k = 0; k < NS - 1; k = k + 1) begin
+      order_next[k] = pick_valid ? order_reg[k+1] : order_reg[k];
+    end
+    order_next[NS-1] = order_reg[NS-1];
+    for (k = 0; k < NS; k = k + 1) begin
+      if (push_even & (order_even == k[SID_W:0])) begin
+        order_next[k] = {ing_phase, 1'b0};
+      end else if (push_odd & (order_odd == k[SID_W:0])) begin
+        order_next[k] = {ing_phase, 1'b1};
       end
     end
-    slip_req_next = (slip_req_reg & ~pick_stream) | capture;
-    slip_fresh = ~slip_req_reg | pick_stream;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      slip_seen_reg <= {NS{1'b0}};
-      slip_req_reg  <= {NS{1'b0}};
-      cmp_valid_reg <= 1'b0;
+      slip_seen_reg   <= {NS{1'b0}};
+      slip_req_reg    <= {NS{1'b0}};
+      order_count_reg <= {SID_W + 1{1'b0}};
+      cmp_valid_reg   <= 1'b0;
     end else begin
-      slip_seen_reg <= (slip_seen_reg & ~capture) | ing_slip;
-      slip_req_reg  <= slip_req_next;
-      cmp_valid_reg <= |slip_req_reg;
+      slip_seen_reg   <= (slip_seen_reg & ~capture) | ing_slip;
+      slip_req_reg    <= slip_req_next;
+      order_count_reg <= order_count_next;
+      cmp_valid_reg   <= pick_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < NS; k = k + 1) begin
+      order_reg[k] <= order_next[k];
     end
   end
 
   // The interval start is taken at the capture, because the check round of
   // a late slip moves in the next round, before a busy queue reaches it. A
   // slip taken while the stream's previous one still waits begins no later
-  // than the round after it, so the request keeps the older start and
-  // covers both.
+  // than the round after it, so the request keeps its place and the older
+  // start and covers both.
   always @(posedge clk) begin
     for (k = 0; k < NS; k = k + 1) begin
       if (capture[k]) begin
         slip_time_reg[k] <= ing_time;
       end
-      if (capture[k] & slip_fresh[k]) begin
+      if (slip_new[k]) begin
         slip_start_reg[k] <= good_reg[k] ? check_time_reg[k] : ing_time;
       end
     end

@@ -249,6 +249,9 @@ after a late one.
      - 8
      - T, the start of the interval and a request flag, set by the stream's
        own lane of round T.
+   * - Request order
+     - 8
+     - Stream numbers of the waiting requests, oldest first, and their count.
    * - Windows
      - 16, by tag
      - Mask, A, E, open flag and age. Written at the arm round, E at the
