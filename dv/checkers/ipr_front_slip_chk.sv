@@ -13,6 +13,7 @@ module ipr_front_slip_chk (
     input logic [31:0] slip_time_reg  [8],
     input logic [31:0] slip_start_reg [8],
     input logic        cmp_valid_reg,
+    input logic [ 7:0] cmp_stream_reg,
     input logic [31:0] cmp_time_reg,
     input logic [31:0] cmp_start_reg,
     input logic [15:0] entry_valid_reg,
@@ -43,8 +44,10 @@ module ipr_front_slip_chk (
   a_slip_from_good :
   assert property (@(posedge clk) disable iff (!rst_n) (capture & ~good_reg & ~slipped_reg) == 0);
 
+  // Streams 6 and 7 have their lane in the last clock of a round, so the
+  // pulse of the next round can arrive in the clock of their capture.
   a_slip_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) (ing_slip & slip_seen_reg) == 0);
+  assert property (@(posedge clk) disable iff (!rst_n) (ing_slip & slip_seen_reg & ~capture) == 0);
 
   // A slip taken while the stream's previous one waits is merged into it,
   // which marks the same windows only if the two intervals meet.
@@ -64,6 +67,52 @@ module ipr_front_slip_chk (
     end
   endgenerate
 
+  // A request is dated in its first clock. One that goes on past a clock
+  // without a pick keeps its date, also when a new slip joins it.
+  logic [31:0] clock_count;
+  logic [ 7:0] carried_reg;
+  logic [ 7:0] fresh;
+  logic [31:0] born_reg [8];
+  logic [31:0] born     [8];
+  logic [ 7:0] passed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clock_count <= '0;
+      carried_reg <= '0;
+    end else begin
+      clock_count <= clock_count + 1;
+      carried_reg <= slip_req_reg & ~pick_stream;
+    end
+  end
+
+  assign fresh = slip_req_reg & ~carried_reg;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < 8; k++) if (fresh[k]) born_reg[k] <= clock_count;
+  end
+
+  always_comb begin
+    for (int k = 0; k < 8; k++) born[k] = fresh[k] ? clock_count : born_reg[k];
+    for (int k = 0; k < 8; k++) begin
+      passed[k] = 1'b0;
+      for (int j = 0; j < 8; j++) begin
+        if (j != k && slip_req_reg[j] && (born[j] < born[k] || (born[j] == born[k] && j < k)))
+          passed[k] = 1'b1;
+      end
+    end
+  end
+
+  // compares go oldest request first, the lower stream first within a clock
+  genvar o;
+  generate
+    for (o = 0; o < 8; o++) begin : g_order
+      a_slip_order :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pick_stream[o] |-> slip_req_reg[o] && !passed[o] && $onehot(pick_stream));
+    end
+  endgenerate
+
   // compared intervals run forward
   logic signed [31:0] cmp_span;
   assign cmp_span = cmp_time_reg - cmp_start_reg;
@@ -75,14 +124,20 @@ module ipr_front_slip_chk (
   a_port_yield :
   assert property (@(posedge clk) disable iff (!rst_n) port_busy |=> !chk_valid_reg);
 
-  // every slip is compared within eight clocks and every mark leaves
-  // within 48
+  // Every slip is compared within eight clocks and every mark leaves within
+  // 48. A slip taken in the clock that compares its stream's request makes a
+  // new request, so the flag can stay set across two requests, and each
+  // request is followed to its compare instead.
   genvar s, e;
   generate
     for (s = 0; s < 8; s++) begin : g_stream
       a_slip_served :
       assert property (@(posedge clk) disable iff (!rst_n)
-          slip_req_reg[s] |-> ##[1:8] !slip_req_reg[s]);
+          slip_req_reg[s] |-> ##[1:8] cmp_valid_reg && cmp_stream_reg[s]);
+
+      a_slip_cleared :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pick_stream[s] && !capture[s] |=> !slip_req_reg[s]);
     end
     for (e = 0; e < 16; e++) begin : g_entry
       a_mark_served :
