@@ -17,8 +17,17 @@ module tb_bx_slip;
   localparam int S9 = FIRST_SLOT + 9 * SLOT;
   localparam int S10 = FIRST_SLOT + 10 * SLOT;
   localparam int S11 = FIRST_SLOT + 11 * SLOT;
-  localparam int MAX_OCC = 64;
-  localparam int MAX_SLIP = 48;
+  localparam int S12 = FIRST_SLOT + 12 * SLOT;
+  localparam int S13 = FIRST_SLOT + 13 * SLOT;
+  localparam int S14 = FIRST_SLOT + 14 * SLOT;
+  localparam int S15 = FIRST_SLOT + 15 * SLOT;
+  localparam int S16 = FIRST_SLOT + 16 * SLOT;
+  localparam int S17 = FIRST_SLOT + 17 * SLOT;
+  localparam int S18 = FIRST_SLOT + 18 * SLOT;
+  localparam int S19 = FIRST_SLOT + 19 * SLOT;
+  localparam int S20 = FIRST_SLOT + 20 * SLOT;
+  localparam int MAX_OCC = 128;
+  localparam int MAX_SLIP = 96;
 
   logic clk = 0;
   logic rst_n = 0;
@@ -53,6 +62,7 @@ module tb_bx_slip;
   int occ_n = 0;
   int occ_arm[MAX_OCC];
   int occ_end[MAX_OCC];
+  int occ_last[MAX_OCC];
   int occ_mask[MAX_OCC];
   int occ_tag[MAX_OCC];
   int occ_admit[MAX_OCC];
@@ -91,6 +101,7 @@ module tb_bx_slip;
     occ_n++;
     occ_arm[o] = arm;
     occ_end[o] = last + support(mode);
+    occ_last[o] = last;
     occ_mask[o] = mask;
     occ_tag[o] = tag;
     occ_admit[o] = admit;
@@ -104,6 +115,15 @@ module tb_bx_slip;
     hdr[`IPR_CX_SEQ_T] = arm + lead(mode);
     hdr[`IPR_CX_LAST_T] = last;
     occ_hdr[o] = hdr;
+  endtask
+
+  // outcome a case is written for, checked against the rule before the run
+  int planned[$];
+  bit planned_bad[$];
+  task automatic add_planned(int arm, int mask, int tag, int admit, bit bad);
+    add_occasion(0, 6, arm, mask, tag, admit);
+    planned.push_back(occ_n - 1);
+    planned_bad.push_back(bad);
   endtask
 
   // an early slip is realigned at the next slot start, a late one a slot on
@@ -298,7 +318,58 @@ module tb_bx_slip;
     add_slip(1, S11 + 1);
     add_slip(4, S11 + 1);
     add_slip(5, S11 + 1);
-    n_rounds = S11 + 4000;
+
+    // streams 6 and 7 take their lanes in the last clock of a round, so the
+    // pulse of an early slip in the round after their late slip comes in the
+    // clock that captures the late one
+    add_planned(S12 - 448, 8'b0100_0000, 2, S12 - 3000, 0);  // ends one before the check
+    add_planned(S12 + 20000, 8'b0011_1111, 4, S12 - 3000, 0);
+    add_planned(S13 - 697, 8'b1000_0000, 0, S12 - 3000, 1);  // closed before the slips
+    add_planned(S13 - 100, 8'b1000_0000, 3, S12 - 3000, 1);  // open at the slips
+    add_planned(S14 - 1000, 8'b0100_0000, 5, S12 - 3000, 1);  // early sample held
+    add_planned(S14 + 3000, 8'b1100_0000, 6, S14, 0);  // realigned
+    add_late_slip(6, S13);
+    add_late_slip(7, S13);
+    add_slip(6, S13 + 1);
+    add_slip(7, S13 + 1);
+
+    // every stream slips late and streams 0 to 5 early in the next round,
+    // so stream 7 is compared last
+    add_planned(S15 - 448, 8'b0010_0000, 9, S15 - 3000, 0);  // ends one before the check
+    add_planned(S15 + 1000, 8'b0100_0000, 11, S15 - 3000, 1);
+    add_planned(S15 + 20000, 8'b0011_1111, 12, S15 - 3000, 1);
+    add_planned(S16 - 697, 8'b1000_0000, 8, S15 - 3000, 1);  // closed before the slips
+    add_planned(S16 + 1, 8'b0001_0000, 13, S15 - 3000, 1);  // arms at the early slips
+    add_planned(S16 + 3000, 8'b0000_0001, 14, S15 - 3000, 1);  // early sample held
+    for (int k = 0; k < 8; k++) add_late_slip(k, S16);
+    for (int k = 0; k < 6; k++) add_slip(k, S16 + 1);
+
+    // streams 0 to 5, realigned at the slot start, slip early again in the
+    // round after it while the late slips of streams 6 and 7 wait
+    add_planned(S16 + 1000, 8'b1000_0000, 1, S15 + 30000, 1);  // after the previous slip
+    add_planned(S17 - 697, 8'b1000_0000, 0, S15 + 30000, 1);  // closed before the slips
+    add_planned(S17 + 1, 8'b0010_0000, 4, S15 + 30000, 1);  // arms at the early slips
+    add_planned(S17 + 3000, 8'b1100_0000, 2, S15 + 30000, 0);  // realigned
+    add_planned(S17 + 4000, 8'b0000_0001, 3, S15 + 30000, 1);  // early sample held
+    add_late_slip(6, S17);
+    add_late_slip(7, S17);
+    for (int k = 0; k < 6; k++) add_slip(k, S17 + 1);
+
+    // every stream slips late and then early in the next round
+    add_planned(S18 - 447, 8'b1000_0000, 10, S18 - 3000, 1);  // ends at the check
+    add_planned(S18 + 1000, 8'b0000_1000, 13, S18 - 3000, 1);
+    add_planned(S19 - 697, 8'b1000_0000, 8, S18 - 3000, 1);  // closed before the slips
+    add_planned(S19 + 1, 8'b0000_0001, 11, S18 - 3000, 1);  // arms at the early slips
+    add_planned(S20 + 2000, 8'hff, 12, S19 + 5000, 0);  // realigned
+    for (int k = 0; k < 8; k++) add_late_slip(k, S19);
+    for (int k = 0; k < 8; k++) add_slip(k, S19 + 1);
+    n_rounds = S20 + 4000;
+
+    // no arm inside another window
+    for (int o = 0; o < occ_n; o++)
+    for (int p = o + 1; p < occ_n; p++)
+    if (occ_arm[p] <= occ_last[o] && occ_arm[o] <= occ_last[p])
+      $fatal(1, "occasions %0d and %0d arm in one window", o, p);
     expect_marks();
     foreach (good_cases[i]) begin
       if (occ_expect_bad[good_cases[i]]) $fatal(1, "occasion %0d is not good", good_cases[i]);
@@ -327,6 +398,10 @@ module tb_bx_slip;
     foreach (every_late_bad[i]) begin
       if (!occ_expect_bad[every_late_bad[i]])
         $fatal(1, "occasion %0d is not bad", every_late_bad[i]);
+    end
+    foreach (planned[i]) begin
+      if (occ_expect_bad[planned[i]] != planned_bad[i])
+        $fatal(1, "occasion %0d is not %s", planned[i], planned_bad[i] ? "bad" : "good");
     end
 
     for (int t = 0; t < 16; t++) tag_owner[t] = 0;
