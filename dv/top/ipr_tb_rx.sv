@@ -34,6 +34,8 @@ module ipr_tb_rx
   int inj_slot[NSTREAM];
   int inj_sample[NSTREAM];
   int inj_count[NSTREAM];
+  int flag_slot[NSTREAM];
+  int flag_sample[NSTREAM];
 
   // stream state
   int cur_slot[NSTREAM];
@@ -56,6 +58,7 @@ module ipr_tb_rx
     for (int s = 0; s < NSTREAM; s++) begin
       skew[s] = 0;
       inj_kind[s] = INJ_NONE;
+      flag_slot[s] = -2;
       loaded[s] = 0;
       dropped[s] = 0;
       sent[s] = 0;
@@ -101,6 +104,12 @@ module ipr_tb_rx
     inj_slot[s] = k;
     inj_sample[s] = n;
     inj_count[s] = count;
+  endfunction
+
+  // one more first-of-slot flag, on sample n of slot k, beside any injection
+  function automatic void flag_extra(int s, int k, int n);
+    flag_slot[s] = k;
+    flag_sample[s] = n;
   endfunction
 
   function automatic int slot_len(int k);
@@ -244,6 +253,10 @@ module ipr_tb_rx
           if (inj_kind[s] == INJ_SLIP && k == inj_slot[s] && n == inj_sample[s]) begin
             first = 1;
             inj_kind[s] = INJ_NONE;
+          end
+          if (k == flag_slot[s] && n == flag_sample[s]) begin
+            first = 1;
+            flag_slot[s] = -2;
           end
           tvalid[s] <= 1'b1;
           tuser[s] <= first;

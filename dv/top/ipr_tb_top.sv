@@ -56,6 +56,7 @@ module ipr_tb_top
   `include "ipr_t_slot_slip.svh"
   `include "ipr_t_slip_freed.svh"
   `include "ipr_t_slip_all_late.svh"
+  `include "ipr_t_slip_late_early.svh"
   `include "ipr_t_qreset_offer.svh"
 
   // the runner names the test in +IPR_TEST
@@ -308,6 +309,9 @@ module ipr_tb_top
   end
   if (ONLY == "" || ONLY == "top_slip_all_late") begin : g_top_slip_all_late
     initial if (selected("top_slip_all_late")) test_slip_all_late();
+  end
+  if (ONLY == "" || ONLY == "top_slip_late_early") begin : g_top_slip_late_early
+    initial if (selected("top_slip_late_early")) test_slip_late_early();
   end
   if (ONLY == "" || ONLY == "top_qreset_offer") begin : g_top_qreset_offer
     initial if (selected("top_qreset_offer")) test_qreset_offer();
