@@ -67,6 +67,13 @@ its own index, and every record acknowledged within the bound of
        the previous slot on stream 0 alone and on stream 7 alone whose
        records are still unwritten at the slip, and a valid occasion on
        every stream after it.
+   * - ``top_slip_late_early``
+     - Late slips followed by early slips in the next round, first on
+       streams 6 and 7, whose lanes come last in a round, then late on every
+       stream and early on streams 0 to 5. Occasions whose windows closed
+       before the slips, occasions on streams that held and dropped their
+       early sample, on streams that slipped late only and after the
+       realignment, the slip count and the interrupt.
    * - ``top_first_slot``, ``top_first_slot_early``, ``top_first_slot_late``,
        ``top_first_slot_running``, ``top_first_slot_soft_reset``
      - An occasion in the slot announced by the first strobe after ``rst_n``

@@ -306,19 +306,24 @@ Tests
    * - ``bx_damage``
      - Damaged samples of masked and unmasked streams inside the window.
    * - ``bx_slip``
-     - Slips of one, two and all eight streams over eleven slots, early and
+     - Slips of one, two and all eight streams over twenty slots, early and
        late, against windows that end at C or one round before it, open or
        closed windows, windows that arm one or two rounds after T, masks
        without the slipped stream, and contexts taken by a new descriptor
        before the slip or in the clock of the match. Late slips realigned at
-       T, one followed by an early slip in the next round and one by a
-       second late slip a slot later, with windows that end at the next C.
-       An early slip one round before a slot start, with a window that ends
-       one round before the next C. Late slips of all eight streams at one
-       slot start, once alone and once followed by early slips of streams
-       0, 1, 4 and 5 in the next round, with windows of streams 7 and 4
-       that end at C, between C and T or one round before C. Marks are also
-       made to wait for a damage mark and for an arm's header read. Every
+       T, one followed by an early slip in the next round and one by a second
+       late slip a slot later, with windows that end at the next C. An early
+       slip one round before a slot start, with a window that ends one round
+       before the next C. Late slips of all eight streams at one slot start,
+       once alone and once followed by early slips of streams 0, 1, 4 and 5
+       in the next round, with windows of streams 7 and 4 that end at C,
+       between C and T or one round before C. Late slips of streams 6 and 7,
+       whose lanes come in the last clock of a round, followed by early slips
+       in the next round. Late slips of all eight streams followed by early
+       slips of streams 0 to 5, which slip early again in the round after the
+       next slot start beside late slips of streams 6 and 7, and late slips
+       of all eight followed by early slips of all eight. Marks are also made
+       to wait for a damage mark and for an arm's header read. Every
        occasion's outcome is compared with the rule computed from the
        schedule.
    * - ``tm_jump``
