@@ -167,20 +167,6 @@ Weaknesses
        lands on the last bin of the weak one's window, which then holds no
        local maximum. The reference model and the RTL agree, and
        ``det_gap_near_far`` fails on these 15 cases (``dv/known_failing.list``).
-   * - Slip checker on a late and an early slip in consecutive rounds
-     - The assertion ``a_slip_taken`` of ``ipr_front_slip_chk`` requires
-       that no slip pulse of a stream arrives while its previous one waits
-       for its lane. When stream 6 or 7 slips late and then early in the next
-       round, the second pulse comes in the clock of the first capture, which
-       the slip unit handles, and the assertion fires. No test of the suite
-       drives this order.
-   * - Slip compare order under many slips
-     - Slips are compared one a clock, lowest stream first, so when every
-       stream slips late and six streams slip early in the next round,
-       stream 7 waits nine clocks for its compare. The marks still reach
-       their occasions well inside the 64 clocks of the Slip row, but the
-       assertion ``a_slip_served`` and the front-end chapter give eight
-       clocks. No test of the suite drives this load.
    * - Strobe off its period during an occasion
      - The specification lets a strobe off its period realign the streams
        at the announced slot or at the next one, and the testbench accepts
