@@ -249,6 +249,9 @@ after a late one.
      - 8
      - T, the start of the interval and a request flag, set by the stream's
        own lane of round T.
+   * - Request order
+     - 8
+     - Stream numbers of the waiting requests, oldest first, and their count.
    * - Windows
      - 16, by tag
      - Mask, A, E, open flag and age. Written at the arm round, E at the
@@ -265,8 +268,14 @@ after a late one, keeps one request with the new T and the older start.
 Its new interval starts between the older start and the round after the
 previous T, so the one compare marks the same windows as two would.
 
-One slipping stream a clock, lowest first, is compared with all sixteen
-windows in parallel, and the matches are set in the pending mask. Pending
+Slips are compared in the order of their requests, one stream a clock, with
+all sixteen windows in parallel, and the matches are set in the pending
+mask. A request that a new slip joins keeps its place, and of two requests
+made in one clock the lower stream goes first. A slip whose lane comes in
+the clock in which its stream's request is compared makes a new request.
+At most eight requests wait,
+one a stream, so a request has at most seven ahead of it however the slips
+of the other streams follow each other. Pending
 tags are drained lowest first, one a clock. The tag's header is read back
 through ``ctx_rd_tag``, and the mark is issued on ``bad_set`` in the next
 clock if the header's arm time still equals A. A context that was freed and
@@ -302,19 +311,24 @@ Tests
    * - ``bx_damage``
      - Damaged samples of masked and unmasked streams inside the window.
    * - ``bx_slip``
-     - Slips of one, two and all eight streams over eleven slots, early and
+     - Slips of one, two and all eight streams over twenty slots, early and
        late, against windows that end at C or one round before it, open or
        closed windows, windows that arm one or two rounds after T, masks
        without the slipped stream, and contexts taken by a new descriptor
        before the slip or in the clock of the match. Late slips realigned at
-       T, one followed by an early slip in the next round and one by a
-       second late slip a slot later, with windows that end at the next C.
-       An early slip one round before a slot start, with a window that ends
-       one round before the next C. Late slips of all eight streams at one
-       slot start, once alone and once followed by early slips of streams
-       0, 1, 4 and 5 in the next round, with windows of streams 7 and 4
-       that end at C, between C and T or one round before C. Marks are also
-       made to wait for a damage mark and for an arm's header read. Every
+       T, one followed by an early slip in the next round and one by a second
+       late slip a slot later, with windows that end at the next C. An early
+       slip one round before a slot start, with a window that ends one round
+       before the next C. Late slips of all eight streams at one slot start,
+       once alone and once followed by early slips of streams 0, 1, 4 and 5
+       in the next round, with windows of streams 7 and 4 that end at C,
+       between C and T or one round before C. Late slips of streams 6 and 7,
+       whose lanes come in the last clock of a round, followed by early slips
+       in the next round. Late slips of all eight streams followed by early
+       slips of streams 0 to 5, which slip early again in the round after the
+       next slot start beside late slips of streams 6 and 7, and late slips
+       of all eight followed by early slips of all eight. Marks are also made
+       to wait for a damage mark and for an arm's header read. Every
        occasion's outcome is compared with the rule computed from the
        schedule.
    * - ``tm_jump``
