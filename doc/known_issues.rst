@@ -167,6 +167,18 @@ Weaknesses
        lands on the last bin of the weak one's window, which then holds no
        local maximum. The reference model and the RTL agree, and
        ``det_gap_near_far`` fails on these 15 cases (``dv/known_failing.list``).
+   * - Weak preamble on a neighbouring shift of a strong one
+     - A window gives one peak, its highest bin. When a preamble 6 to 20 dB
+       weaker lies on the shift next to a strong one, that bin is often the
+       strong preamble's main lobe at the window's edge, which is no local
+       maximum, the strong preamble's own peak, which moves to its own
+       window, or one of its sidelobes, which the leakage mask removes, and
+       the weaker preamble is missed. ``det_near_shift`` fails 1,186 of its
+       checks against what was sent, among them all 24 mid-zone pairs at
+       L = 139 and 30 kHz, while the RTL and ``det_ref.c`` agree in every
+       record (``dv/known_failing.list``). Finding these
+       preambles needs more than one candidate a window or the masking set
+       during the pass.
    * - Slip checker on a late and an early slip in consecutive rounds
      - The assertion ``a_slip_taken`` of ``ipr_front_slip_chk`` requires
        that no slip pulse of a stream arrives while its previous one waits

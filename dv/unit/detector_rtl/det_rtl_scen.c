@@ -13,6 +13,7 @@
 #define MAX_SRC 4
 #define TRUTH_ABSENT (-1)
 #define TRUTH_UNSCORED (-2)
+#define TRUTH_FREE (-3)
 
 /* gap cases: modes, N_cs of each mode, occasions of each N_cs, and the alias cases */
 #define GAP_MODES 5
@@ -21,6 +22,13 @@
 #define GAP_SWEEP (GAP_MODES * GAP_NCS * GAP_PARTS)
 #define GAP_ALIAS 2
 #define GAP_PAIR_PART 2
+
+/* near-shift cases: occasions of each mode and N_cs, then shaped, random and mid-zone occasions */
+#define NEAR_SIDES 8
+#define NEAR_SWEEP (GAP_MODES * GAP_NCS * NEAR_SIDES)
+#define NEAR_SHAPED 4
+#define NEAR_RANDOM 12
+#define NEAR_MID_ZONE 3
 
 typedef struct {
     double shift; /* cyclic shift plus delay, sequence samples */
@@ -62,6 +70,8 @@ typedef struct {
     /* gap cases: the delay (1/16 sample) of every preamble sent, or TRUTH_UNSCORED, and
        TRUTH_ABSENT for the others */
     int truth[MAX_FO][DET_MAX_PRE];
+    /* the largest delay error of each truth, 1/16 sample */
+    int tolerance[MAX_FO][DET_MAX_PRE];
     /* bin of the strongest kept peak of each preamble in the reference */
     int peak_bin[MAX_FO][DET_MAX_PRE];
     /* gap edge cases: the uncovered bin the reference must take the peak on, and its preamble */
@@ -220,7 +230,8 @@ enum {
     SC_GAP = SC_EDGE + 9,        /* SC_GAP + c: shifts after lags of no window, run by the gap test */
     SC_NEAR_FAR = SC_GAP + GAP_SWEEP + GAP_ALIAS, /* SC_NEAR_FAR + mode: run by the near-far gap test */
     SC_GAP_EDGES = SC_NEAR_FAR + GAP_MODES, /* SC_GAP_EDGES + c: gaps at quarter starts and bin 0 */
-    SC_END = SC_GAP_EDGES + 16
+    SC_NEAR_SHIFT = SC_GAP_EDGES + 16, /* SC_NEAR_SHIFT + c: neighbouring shifts and shaped peaks */
+    SC_END = SC_NEAR_SHIFT + NEAR_SWEEP + NEAR_SHAPED + NEAR_RANDOM + NEAR_MID_ZONE
 };
 
 /* descriptors of the timing test and the kinds of data run on each */
@@ -243,7 +254,9 @@ int tb_gap_count(void) { return SC_NEAR_FAR - SC_GAP; }
 int tb_near_far_first(void) { return SC_NEAR_FAR; }
 int tb_near_far_count(void) { return SC_GAP_EDGES - SC_NEAR_FAR; }
 int tb_gap_edges_first(void) { return SC_GAP_EDGES; }
-int tb_gap_edges_count(void) { return SC_END - SC_GAP_EDGES; }
+int tb_gap_edges_count(void) { return SC_NEAR_SHIFT - SC_GAP_EDGES; }
+int tb_near_shift_first(void) { return SC_NEAR_SHIFT; }
+int tb_near_shift_count(void) { return SC_END - SC_NEAR_SHIFT; }
 
 static const char *names[SC_ALL] = {
     "shift 0", "shift 13", "shift 26", "shift 39", "shift 52", "shift 65", "shift 78",
@@ -288,7 +301,7 @@ static const char *edge_names[SC_GAP - SC_EDGE] = {
     "L 139 at 15 kHz, preambles 1, 2 and 5, 5.2 to 7.5 samples before the zone end",
     "L 139 at 30 kHz, preambles 1, 2 and 5, 5.2 to 7.5 samples before the zone end"};
 
-static const char *gap_edge_names[SC_END - SC_GAP_EDGES] = {
+static const char *gap_edge_names[SC_NEAR_SHIFT - SC_GAP_EDGES] = {
     "L 139 at 30 kHz, N_cs 34, C_v 102 undelayed",
     "L 139 at 30 kHz, N_cs 34, C_v 102 1 sample late",
     "L 139 at 30 kHz, N_cs 34, C_v 102 2.5 samples late",
@@ -307,10 +320,15 @@ static const char *gap_edge_names[SC_END - SC_GAP_EDGES] = {
     "L 139 at 30 kHz, a window of N = L cut by a window of N_cs 30"};
 
 static void gap_name(int c, char *text, size_t size);
+static void near_name(int c, char *text, size_t size);
 
 const char *tb_scenario_name(int s)
 {
-    static char text[96];
+    static char text[160];
+    if (s >= SC_NEAR_SHIFT) {
+        near_name(s - SC_NEAR_SHIFT, text, sizeof text);
+        return text;
+    }
     if (s >= SC_GAP_EDGES)
         return gap_edge_names[s - SC_GAP_EDGES];
     if (s >= SC_GAP) {
@@ -1061,8 +1079,10 @@ static double bin_samples(void) { return (double)(occ.dec << occ.fft_log2) / (1 
 
 static void gap_clear(int f)
 {
-    for (int p = 0; p < DET_MAX_PRE; p++)
+    for (int p = 0; p < DET_MAX_PRE; p++) {
         occ.truth[f][p] = TRUTH_ABSENT;
+        occ.tolerance[f][p] = 32;
+    }
 }
 
 /* a path of preamble p through window kind at delay samples, kept as the truth of its profile */
@@ -1179,6 +1199,7 @@ static void gap_keep(const int *keep, int n)
         memcpy(occ.bins[i][0], occ.bins[f][0], sizeof occ.bins[f][0]);
         memcpy(occ.res[i], occ.res[f], sizeof occ.res[f]);
         memcpy(occ.truth[i], occ.truth[f], sizeof occ.truth[f]);
+        memcpy(occ.tolerance[i], occ.tolerance[f], sizeof occ.tolerance[f]);
         occ.noise[i] = occ.noise[f];
         occ.fo_exp[i] = occ.fo_exp[f];
     }
@@ -1397,11 +1418,446 @@ static void edges_build(int c)
     }
 }
 
+/* Neighbouring shifts on one root, for every unrestricted N_cs of the gap cases. A strong
+   preamble is undelayed or 4 samples before the end of its zone. A weaker one, 6, 15 or 20 dB
+   down at eight delays across its own zone, sits on the shift whose window ends where the
+   strong zone starts or on the shift whose window follows that zone. Across the lags of no
+   window the pair is C_v = 0 and the last shift, elsewhere the strong shift steps through the
+   table from one profile to the next. */
+static const double near_levels[3] = {6.0, 15.0, 20.0};
+
+/* mid-zone pairs at L = 139 and 30 kHz: N_cs, strong and weak shift, the weak delay in samples
+   and its level in dB below the strong one */
+static const int near_mid_zone_ncs[NEAR_MID_ZONE] = {69, 34, 23};
+static const double near_mid_zone_pairs[NEAR_MID_ZONE][8][4] = {
+    {{0, 69, 740, 15}, {0, 69, 820, 15}, {0, 69, 900, 15}, {0, 69, 980, 15},
+     {0, 69, 740, 20}, {0, 69, 980, 20}, {0, 69, 740, 6}, {0, 69, 980, 6}},
+    {{0, 34, 330, 15}, {0, 34, 430, 15}, {0, 34, 330, 6}, {0, 34, 430, 6},
+     {34, 68, 390, 20}, {34, 68, 440, 20}, {34, 68, 390, 15}, {34, 68, 440, 6}},
+    {{46, 69, 230, 15}, {46, 69, 250, 15}, {46, 69, 270, 15}, {46, 69, 230, 20},
+     {46, 69, 270, 20}, {46, 69, 230, 6}, {46, 69, 270, 6}, {46, 69, 250, 20}}};
+
+static const char *near_shaped_names[NEAR_SHAPED] = {
+    "near L 139 at 30 kHz, N_cs 34, local maxima at quarter edges beside a higher bin that is none",
+    "near L 139 at 30 kHz, N_cs 34, steps to bins of no window, plateaus where windows meet and ties",
+    "near L 139 at 30 kHz, N_cs 69, bin M - 1 next to bin 0 and a one-bin gap",
+    "near L 139 at 30 kHz, a window of N = L"};
+
+static void near_name(int c, char *text, size_t size)
+{
+    if (c >= NEAR_SWEEP + NEAR_SHAPED + NEAR_RANDOM) {
+        int r = c - NEAR_SWEEP - NEAR_SHAPED - NEAR_RANDOM;
+        snprintf(text, size, "near L 139 at 30 kHz, N_cs %d, the weaker preamble mid-zone on the next shift",
+                 near_mid_zone_ncs[r]);
+        return;
+    }
+    if (c >= NEAR_SWEEP + NEAR_SHAPED) {
+        int r = c - NEAR_SWEEP - NEAR_SHAPED;
+        snprintf(text, size, "near %s, random tables and profiles of few levels, set %d",
+                 r < 8 ? gap_modes[0] : gap_modes[2], r);
+        return;
+    }
+    if (c >= NEAR_SWEEP) {
+        snprintf(text, size, "%s", near_shaped_names[c - NEAR_SWEEP]);
+        return;
+    }
+    int config = c / NEAR_SIDES;
+    int side = c % NEAR_SIDES;
+    int mode = config / GAP_NCS;
+    snprintf(text, size, "near %s, N_cs %d, the strong preamble %s, the weaker in the window %s%s",
+             gap_modes[mode], gap_ncs[mode][config % GAP_NCS],
+             side & 2 ? "at the end of its zone" : "undelayed",
+             side & 4 ? "after its zone" : "ending at its zone",
+             side & 1 ? ", across lags of no window" : "");
+}
+
+static source_t near_sources[MAX_FO][2];
+static int near_strong[MAX_FO];
+static int near_weak[MAX_FO];
+
+static int local_max(const uint32_t *bins, int b)
+{
+    int size = 1 << occ.log2m;
+    uint32_t c = bins[b & (size - 1)];
+    return c > bins[(b - 1) & (size - 1)] && c >= bins[(b + 1) & (size - 1)];
+}
+
+/* the highest local maximum within one bin of a source's position, other than skip, or -1 */
+static int source_peak(const uint32_t *bins, const source_t *src, int skip)
+{
+    int size = 1 << occ.log2m;
+    double lag = fmod(-src->shift + 4.0 * occ.len, (double)occ.len);
+    int centre = (int)floor(lag * size / occ.len + 0.5);
+    int best = -1;
+    for (int d = -1; d <= 1; d++) {
+        int b = (centre + d) & (size - 1);
+        if (b != skip && local_max(bins, b) && (best < 0 || bins[b] > bins[best]))
+            best = b;
+    }
+    return best;
+}
+
+/* The weaker preamble must be detected at its own index wherever its peak lies above T_beta
+   and outside the leakage mask of the stronger one, within half a bin of its delay. Two
+   samples are asked for from 4 T_beta up and where the stronger preamble's sidelobe envelope
+   P/(pi x)^2 lies 30 dB below the weaker peak, because a sidelobe nearer than that moves the
+   interpolated position by more than two samples at 1.25 kHz. Peaks less than two lags apart
+   share a main lobe, and neither preamble is then scored. */
+static void near_truth(int f)
+{
+    const source_t *src = near_sources[f];
+    int strong = near_strong[f];
+    int weak = near_weak[f];
+    const uint32_t *bins = occ.bins[f][0];
+    int size = 1 << occ.log2m;
+    uint64_t t_beta = ((uint64_t)occ.beta * occ.noise[f]) >> 8;
+    int top = source_peak(bins, &src[0], -1);
+    int low = source_peak(bins, &src[1], top);
+    int x = 0;
+    if (top >= 0 && low >= 0) {
+        int dist = abs(low - top);
+        if (size - dist < dist)
+            dist = size - dist;
+        x = (int)(((int64_t)dist * occ.len) >> occ.log2m);
+    }
+    if (x < 2) {
+        occ.truth[f][strong] = TRUTH_FREE;
+        occ.truth[f][weak] = TRUTH_FREE;
+        return;
+    }
+    uint64_t level = ((uint64_t)bins[top] * (uint64_t)det_mask(x)) >> 16;
+    double envelope = bins[top] / ((M_PI * x) * (M_PI * x));
+    if (bins[low] <= t_beta || bins[low] < level)
+        occ.truth[f][weak] = TRUTH_FREE;
+    else if (bins[low] < 4 * t_beta || bins[low] < 1000.0 * envelope)
+        occ.tolerance[f][weak] = (int)(8.0 * bin_samples() * 16.0);
+}
+
+/* preambles strong and weak of profile f, sent strong_delay and weak_delay samples late */
+static void near_profile(int f, int strong, double strong_delay, int weak, double weak_delay, double down)
+{
+    source_t src[2];
+    gap_clear(f);
+    src[0] = gap_source(f, strong, 0, strong_delay, 1.0e9);
+    src[1] = gap_source(f, weak, 0, weak_delay, 1.0e9 * pow(10.0, -down / 10.0));
+    set_profile(f, 0, f % 3 - 1, src, 2, 1.0e4);
+    near_sources[f][0] = src[0];
+    near_sources[f][1] = src[1];
+    near_strong[f] = strong;
+    near_weak[f] = weak;
+}
+
+static void near_pair(int c)
+{
+    int config = c / NEAR_SIDES;
+    int side = c % NEAR_SIDES;
+    int mode = config / GAP_NCS;
+    int ncs = gap_ncs[mode][config % GAP_NCS];
+    setup(gap_lcode[mode], gap_fft_log2[mode], gap_dec[mode], 8, 1);
+    int count = occ.len / ncs < DET_MAX_PRE ? occ.len / ncs : DET_MAX_PRE;
+    standard_set(0, count, ncs);
+    int after = side & 4;
+    double zone = ncs * sequence_samples();
+    for (int f = 0; f < 8; f++) {
+        int strong = after ? 0 : count - 1;
+        if (!(side & 1))
+            strong = (after ? 1 : 0) + f * (count - 1) / 8;
+        int weak = after ? (strong + count - 1) % count : (strong + 1) % count;
+        near_profile(f, strong, side & 2 ? zone - 4.0 : 0.0, weak, zone * (f + 0.5) / 8,
+                     near_levels[f % 3]);
+    }
+    evaluate();
+    for (int f = 0; f < 8; f++)
+        near_truth(f);
+    occ.intent = 1;
+}
+
+static void near_mid_zone(int r)
+{
+    int ncs = near_mid_zone_ncs[r];
+    setup(0, 11, 2, 8, 1);
+    standard_set(0, occ.len / ncs, ncs);
+    for (int f = 0; f < 8; f++) {
+        const double *pair = near_mid_zone_pairs[r][f];
+        near_profile(f, (int)pair[0] / ncs, 0.0, (int)pair[1] / ncs, pair[2], pair[3]);
+    }
+    evaluate();
+    for (int f = 0; f < 8; f++)
+        near_truth(f);
+    occ.intent = 1;
+}
+
+/* shaped profiles: a floor of 1000 with the listed bins set */
+static void shape(int f, const int *list)
+{
+    int size = 1 << occ.log2m;
+    uint32_t *bins = occ.bins[f][0];
+    for (int b = 0; b < size; b++)
+        bins[b] = 1000;
+    for (int i = 0; list[i] >= 0; i += 2)
+        bins[list[i]] = (uint32_t)list[i + 1];
+    occ.exp[f][0] = f % 3 - 1;
+    occ.sum[f][0] = 0;
+    for (int b = 0; b < size; b++)
+        occ.sum[f][0] += bins[b];
+}
+
+/* the reference must detect preamble p with its strongest peak on bin, or not detect p when
+   bin is negative; p negative asks for some preamble with its peak on bin */
+#define NEAR_EXPECT 3
+static int expect_pre[MAX_FO][NEAR_EXPECT];
+static int expect_bin[MAX_FO][NEAR_EXPECT];
+
+static void expect(int f, int p, int bin)
+{
+    for (int i = 0; i < NEAR_EXPECT; i++) {
+        if (expect_bin[f][i] == -2) {
+            expect_pre[f][i] = p;
+            expect_bin[f][i] = bin;
+            return;
+        }
+    }
+}
+
+static int expectations_met(void)
+{
+    int met = 1;
+    for (int f = 0; f < occ.nfo; f++) {
+        for (int i = 0; i < NEAR_EXPECT && expect_bin[f][i] != -2; i++) {
+            int p = expect_pre[f][i], bin = expect_bin[f][i];
+            if (p < 0) {
+                int held = 0;
+                for (int q = 0; q < occ.npre; q++)
+                    held |= occ.res[f][q].detect && occ.peak_bin[f][q] == bin;
+                met &= held;
+            } else if (bin < 0) {
+                met &= !occ.res[f][p].detect;
+            } else {
+                met &= occ.res[f][p].detect && occ.peak_bin[f][p] == bin;
+            }
+        }
+    }
+    return met;
+}
+
+/* bin, power pairs of each shaped profile, ended by -1 */
+static const int shaped_34[8][40] = {
+    /* local maximum on 127, the last bin of quarter 1, below a slope into the next window */
+    {126, 100000, 127, 400000, 128, 200000, 129, 300000, 130, 600000, 131, 1000000, 132, 600000, -1},
+    /* local maximum on 128, the first bin of quarter 2 */
+    {127, 200000, 128, 500000, 129, 300000, 130, 600000, 131, 1000000, 132, 600000, -1},
+    /* local maximum on 191 equal to bin 192, below a slope into the next window */
+    {190, 100000, 191, 500000, 192, 500000, 193, 600000, 194, 1000000, 195, 600000, -1},
+    /* bin 192 one above bin 191 */
+    {190, 100000, 191, 500000, 192, 500001, 193, 200000, 194, 1000000, 195, 600000, -1},
+    /* plateau of bins 255 and 0 */
+    {254, 100000, 255, 800000, 0, 800000, 1, 100000, -1},
+    /* bin 255 on the main lobe of bin 0, local maximum on 220 */
+    {220, 100000, 254, 100000, 255, 400000, 0, 1000000, 1, 400000, -1},
+    /* end bin 63 below bin 64 */
+    {62, 300000, 63, 500000, 64, 1000000, 65, 200000, 30, 200000, 58, 2000, 59, 10000, 60, 50000,
+     61, 100000, -1},
+    /* bin 68 below bin 67 */
+    {66, 200000, 67, 1000000, 68, 500000, 69, 300000, 70, 100000, 71, 10000, 100, 200000, -1}};
+
+static const int shaped_steps[8][40] = {
+    /* C_v 0 rises to its end bin 63, the last bin of quarter 0 */
+    {58, 2000, 59, 4000, 60, 10000, 61, 30000, 62, 100000, 63, 1000000, 64, 200000, -1},
+    /* C_v 102 falls from its first bin, after a peak on bin 68 */
+    {67, 200000, 68, 1000000, 69, 100000, 70, 30000, 71, 10000, 72, 4000, 73, 2000, -1},
+    /* bins 68 and 69 equal */
+    {67, 200000, 68, 1000000, 69, 1000000, 70, 200000, -1},
+    /* bins 62 and 63 equal */
+    {61, 200000, 62, 1000000, 63, 1000000, 64, 200000, -1},
+    /* plateau of bins 193 and 194, where C_v 68 ends and C_v 34 starts */
+    {192, 200000, 193, 1000000, 194, 1000000, 195, 200000, -1},
+    /* plateau of bins 191 to 193 across a quarter edge */
+    {190, 200000, 191, 1000000, 192, 1000000, 193, 1000000, 194, 200000, -1},
+    /* equal maxima on bins 140 and 192 of C_v 68 */
+    {140, 500000, 192, 500000, -1},
+    /* plateau of bins 128 and 129 */
+    {127, 200000, 128, 1000000, 129, 1000000, 130, 200000, -1}};
+
+static const int shaped_69[8][40] = {
+    /* bin 0 on top, bin 255 on its main lobe, local maximum on 180 */
+    {180, 100000, 253, 1000, 254, 100000, 255, 400000, 0, 1000000, 1, 400000, -1},
+    /* bin 255 on top, bin 0 lower */
+    {254, 200000, 255, 1000000, 0, 500000, 1, 100000, -1},
+    /* peak on bin 128 between the windows */
+    {127, 300000, 128, 1000000, 129, 300000, -1},
+    /* the same with a smaller local maximum in each window */
+    {60, 100000, 200, 100000, 127, 300000, 128, 1000000, 129, 300000, -1},
+    /* bin 128 on the main lobe of bin 129, the first bin of C_v 69 */
+    {127, 200000, 128, 500000, 129, 1000000, 130, 300000, 70, 100000, -1},
+    /* bins 127 and 128 rising to bin 129 */
+    {126, 100000, 127, 300000, 128, 500000, 129, 1000000, 130, 200000, 40, 100000, -1},
+    /* bins 127 and 128 equal */
+    {126, 100000, 127, 1000000, 128, 1000000, 129, 100000, -1},
+    /* bins 128 and 129 equal */
+    {127, 100000, 128, 1000000, 129, 1000000, 130, 100000, -1}};
+
+static const int shaped_whole[4][40] = {
+    /* plateau of bins 255 and 0 across the window's first bin */
+    {254, 200000, 255, 1000000, 0, 1000000, 1, 200000, -1},
+    {100, 1000000, 200, 300000, -1},
+    {62, 200000, 63, 1000000, 64, 1000000, 65, 200000, -1},
+    {191, 999999, 192, 1000000, 193, 200000, -1}};
+
+/* The expected peaks follow from the rule of Detection, Peaks: a window whose highest bin,
+   after a step to a bin of no window, is no local maximum gives no peak. */
+static void near_shaped(int c)
+{
+    setup(0, 11, 2, 8, 1);
+    for (int f = 0; f < MAX_FO; f++)
+        for (int i = 0; i < NEAR_EXPECT; i++)
+            expect_bin[f][i] = -2;
+    switch (c) {
+    case 0:
+        /* C_v 0 in bins 0 to 62, lags 34 to 36 in bins 63 to 68 of no window, C_v 102 in 69 to
+           130, C_v 68 in 131 to 193 and C_v 34 in 194 to 255 */
+        standard_set(0, 4, 34);
+        for (int f = 0; f < 8; f++)
+            shape(f, shaped_34[f]);
+        expect(0, 3, -1);
+        expect(0, 2, 131);
+        expect(1, 3, -1);
+        expect(2, 2, -1);
+        expect(2, 1, 194);
+        expect(3, 2, 192);
+        expect(4, 1, 255);
+        expect(4, 0, -1);
+        expect(5, 1, -1);
+        expect(5, 0, 0);
+        expect(6, 0, -1);
+        expect(7, 3, -1);
+        break;
+    case 1:
+        standard_set(0, 4, 34);
+        for (int f = 0; f < 8; f++)
+            shape(f, shaped_steps[f]);
+        expect(0, 0, 63);
+        expect(1, 3, 68);
+        expect(2, 3, 68);
+        expect(3, 0, 62);
+        expect(4, 1, 193);
+        expect(4, 2, -1);
+        expect(5, 2, 191);
+        expect(5, 1, -1);
+        expect(6, 2, 140);
+        expect(7, 3, 128);
+        break;
+    case 2:
+        /* C_v 0 in bins 0 to 127, lag 69 alone in bin 128, C_v 69 in bins 129 to 255 */
+        standard_set(0, 2, 69);
+        for (int f = 0; f < 8; f++)
+            shape(f, shaped_69[f]);
+        expect(0, 0, 0);
+        expect(0, 1, -1);
+        expect(1, 1, 255);
+        expect(1, 0, -1);
+        expect(2, -1, 128);
+        expect(3, -1, 128);
+        expect(4, 0, -1);
+        expect(4, 1, 129);
+        expect(5, 0, -1);
+        expect(5, 1, 129);
+        expect(6, 0, 127);
+        expect(6, 1, -1);
+        expect(7, -1, 128);
+        break;
+    default:
+        add_pre(0, 0, 0, 0, 0, 0);
+        occ.nfo = 4;
+        for (int f = 0; f < 4; f++)
+            shape(f, shaped_whole[f]);
+        expect(0, 0, -1);
+        expect(1, 0, 100);
+        expect(2, 0, 63);
+        expect(3, 0, 192);
+        break;
+    }
+    evaluate();
+    for (int f = 0; f < occ.nfo; f++)
+        for (int p = 0; p < DET_MAX_PRE; p++)
+            occ.truth[f][p] = TRUTH_FREE;
+    occ.intent = expectations_met();
+}
+
+/* Random tables of one N_cs with some shifts left out, and profiles whose bins take a few
+   levels, so that plateaus and equal neighbours are frequent. Half of the shapes sit on a
+   first bin, an end bin or a quarter edge. */
+static void near_random(int r)
+{
+    static const uint32_t levels[6] = {50000, 100000, 100000, 300000, 1000000, 1000000};
+    int mode = r < 8 ? 0 : 2;
+    setup(gap_lcode[mode], gap_fft_log2[mode], gap_dec[mode], 8, 1);
+    int ncs = gap_ncs[mode][(int)(uniform() * GAP_NCS)];
+    int count = occ.len / ncs < DET_MAX_PRE ? occ.len / ncs : DET_MAX_PRE;
+    for (int v = 0; v < count; v++)
+        if (v == 0 || uniform() < 0.75)
+            add_pre(0, ncs * v, ncs, 0, 0, 0);
+
+    int size = 1 << occ.log2m;
+    int edges[2 * DET_MAX_PRE + 8];
+    int nedge = 0;
+    for (int p = 0; p < occ.npre; p++) {
+        int first, bins;
+        window_bins(p, &first, &bins);
+        edges[nedge++] = first;
+        edges[nedge++] = (first + bins) & (size - 1);
+    }
+    for (int q = 0; q < 4; q++) {
+        edges[nedge++] = q * size / 4;
+        edges[nedge++] = (q * size / 4 - 1) & (size - 1);
+    }
+
+    for (int f = 0; f < 8; f++) {
+        uint32_t *bins = occ.bins[f][0];
+        for (int b = 0; b < size; b++)
+            bins[b] = uniform() < 0.8 ? 1000 : 2000;
+        for (int i = 0; i < 24; i++) {
+            int centre = i % 2 ? (int)(uniform() * size) : edges[(int)(uniform() * nedge)];
+            centre += (int)(uniform() * 3) - 1;
+            for (int d = -1; d <= 1; d++)
+                if (uniform() < 0.8)
+                    bins[(centre + d) & (size - 1)] = levels[(int)(uniform() * 6)];
+        }
+        occ.exp[f][0] = f % 3 - 1;
+        occ.sum[f][0] = 0;
+        for (int b = 0; b < size; b++)
+            occ.sum[f][0] += bins[b];
+    }
+    evaluate();
+    for (int f = 0; f < occ.nfo; f++)
+        for (int p = 0; p < DET_MAX_PRE; p++)
+            occ.truth[f][p] = TRUTH_FREE;
+    occ.intent = 1;
+}
+
+static void near_build(int c)
+{
+    if (c < NEAR_SWEEP)
+        near_pair(c);
+    else if (c < NEAR_SWEEP + NEAR_SHAPED)
+        near_shaped(c - NEAR_SWEEP);
+    else if (c < NEAR_SWEEP + NEAR_SHAPED + NEAR_RANDOM)
+        near_random(c - NEAR_SWEEP - NEAR_SHAPED);
+    else
+        near_mid_zone(c - NEAR_SWEEP - NEAR_SHAPED - NEAR_RANDOM);
+}
+
 int tb_truth(int fo, int p)
 {
     if (fo < 0 || fo >= MAX_FO || p < 0 || p >= DET_MAX_PRE)
         return TRUTH_ABSENT;
     return occ.truth[fo][p];
+}
+
+int tb_truth_tolerance(int fo, int p)
+{
+    if (fo < 0 || fo >= MAX_FO || p < 0 || p >= DET_MAX_PRE)
+        return 32;
+    return occ.tolerance[fo][p];
 }
 
 int tb_truth_pre(int fo) { return occ.truth_pre[fo]; }
@@ -1412,6 +1868,10 @@ void tb_build(int s, int seed)
     rng_state = 12345u + 7919u * (uint32_t)seed + 104729u * (uint32_t)s;
     occ.k = 0;
     occ.pass = 0;
+    if (s >= SC_NEAR_SHIFT) {
+        near_build(s - SC_NEAR_SHIFT);
+        return;
+    }
     if (s >= SC_GAP_EDGES) {
         edges_build(s - SC_GAP_EDGES);
         return;

@@ -12,6 +12,7 @@ module tb_det_rtl #(
     parameter bit GAP = 1'b0,
     parameter bit NEAR_FAR = 1'b0,
     parameter bit GAP_EDGES = 1'b0,
+    parameter bit NEAR_SHIFT = 1'b0,
     parameter int PT_LAT = 1
 );
 
@@ -70,9 +71,13 @@ module tb_det_rtl #(
   import "DPI-C" function int tb_truth(input int fo, input int p);
   import "DPI-C" function int tb_gap_edges_first();
   import "DPI-C" function int tb_gap_edges_count();
+  import "DPI-C" function int tb_near_shift_first();
+  import "DPI-C" function int tb_near_shift_count();
+  import "DPI-C" function int tb_truth_tolerance(input int fo, input int p);
 
-  // the gap sweep runs 377 occasions, about 610,000 cycles
-  localparam int WATCHDOG = GAP ? 1000000 : 400000;
+  // the gap sweep runs 377 occasions, about 610,000 cycles, and the near-shift test 619
+  // occasions, about 980,000 cycles
+  localparam int WATCHDOG = NEAR_SHIFT ? 2000000 : GAP ? 1000000 : 400000;
   localparam int SLOTS = 8;
   // profiles before the steady state
   localparam int SETTLE = 2;
@@ -338,40 +343,45 @@ module tb_det_rtl #(
     end
   end
 
-  // gap cases: every preamble sent is detected within two samples of its delay, and no other
+  // gap and near-shift cases: every preamble sent is detected within its tolerance of its delay,
+  // and no other
   localparam int TRUTH_ABSENT = -1;
   localparam int TRUTH_UNSCORED = -2;
+  localparam int TRUTH_FREE = -3;
 
-  function automatic bit truth_met(int want, bit detect, int delay);
+  function automatic bit truth_met(int want, int tolerance, bit detect, int delay);
+    if (want == TRUTH_FREE) return 1'b1;
     if (want == TRUTH_ABSENT) return !detect;
     if (want == TRUTH_UNSCORED) return detect;
-    return detect && delay <= want + 32 && delay + 32 >= want;
+    return detect && delay <= want + tolerance && delay + tolerance >= want;
   endfunction
 
-  function automatic string truth_text(int want);
+  function automatic string truth_text(int want, int tolerance);
     if (want == TRUTH_ABSENT) return "not sent";
     if (want == TRUTH_UNSCORED) return "sent less than 6 dB above the threshold";
-    return $sformatf("sent at %0d/16", want);
+    return $sformatf("sent at %0d/16, within %0d/16", want, tolerance);
   endfunction
 
   int gap_scenario = 0;
   always @(posedge clk) begin
     if (GAP && rst_n && expecting && dr_valid) begin
       automatic int want = tb_truth(int'(dr_fo), int'(dr_pre));
-      if (!truth_met(want, dr_detect, int'(dr_delay)))
+      automatic int tolerance = tb_truth_tolerance(int'(dr_fo), int'(dr_pre));
+      if (!truth_met(want, tolerance, dr_detect, int'(dr_delay)))
         fail($sformatf("%s, fo %0d pre %0d: detector gives det %0d delay %0d/16, %s",
                        tb_scenario_name(gap_scenario), dr_fo, dr_pre, dr_detect, dr_delay,
-                       truth_text(want)));
+                       truth_text(want, tolerance)));
     end
   end
 
   task automatic check_reference_truth(int s);
     for (int f = 0; f < tb_nfo(); f++)
       for (int p = 0; p < tb_npre(); p++)
-        if (!truth_met(tb_truth(f, p), tb_want_detect(f, p) != 0, tb_want_delay(f, p)))
+        if (!truth_met(tb_truth(f, p), tb_truth_tolerance(f, p), tb_want_detect(f, p) != 0,
+                       tb_want_delay(f, p)))
           fail($sformatf("%s, fo %0d pre %0d: reference gives det %0d delay %0d/16, %s",
                          tb_scenario_name(s), f, p, tb_want_detect(f, p), tb_want_delay(f, p),
-                         truth_text(tb_truth(f, p))));
+                         truth_text(tb_truth(f, p), tb_truth_tolerance(f, p))));
   endtask
 
   // profile driver
@@ -1078,12 +1088,17 @@ module tb_det_rtl #(
                  compared, errors);
       end
     end else if (GAP) begin
-      automatic int first = NEAR_FAR ? tb_near_far_first() : tb_gap_first();
-      automatic int count = NEAR_FAR ? tb_near_far_count() : tb_gap_count();
+      automatic int first = NEAR_SHIFT ? tb_near_shift_first() :
+                            NEAR_FAR ? tb_near_far_first() : tb_gap_first();
+      automatic int count = NEAR_SHIFT ? tb_near_shift_count() :
+                            NEAR_FAR ? tb_near_far_count() : tb_gap_count();
       for (int c = 0; c < count; c++) begin
         gap_scenario = first + c;
         run(gap_scenario, c % 16, 1'b0);
         check_reference_truth(gap_scenario);
+        if (NEAR_SHIFT && !tb_intent())
+          fail($sformatf("%s: the reference model does not give the case the scenario was built for",
+                         tb_scenario_name(gap_scenario)));
         $display("scenario %s done, %0d comparisons, %0d errors", tb_scenario_name(gap_scenario),
                  compared, errors);
       end
