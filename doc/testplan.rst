@@ -199,6 +199,11 @@ Units
        of one bin, each given by the reference with the peak on the intended
        bin and, where it has a delay, detected alone at its own index within
        ±2 samples.
+   * - ``det_near_shift``
+     - A strong and a weaker preamble on neighbouring shifts for every
+       unrestricted N_cs, compared with the reference and with what was sent
+       (a known failure), and shaped and random profiles at quarter edges,
+       window edges and bins of no window.
    * - ``det_timing``, ``det_margins``
      - Detector timing that does not follow the data, and the pass interval
        and start against ``C_D`` and ``T_DS`` for tables of many windows.

@@ -698,6 +698,79 @@ detect one preamble in every frequency occasion and take its peak on the
 bin the case was built for. Where a case gives a delay, the preamble must
 be detected alone at its own index within 2 samples of it.
 
+``det_near_shift`` uses the same testbench on two preambles on neighbouring
+shifts of one root, for every unrestricted N_cs of the modes of ``det_gap``.
+The strong preamble is undelayed or 4 samples before the end of its zone.
+The weaker one lies 6, 15 or 20 dB below it at eight delays across its own
+zone, either on the shift whose window ends where the strong zone starts or
+on the shift whose window follows that zone. Each mode and N_cs runs eight
+occasions of eight profiles, which take both strong delays and both sides
+once with the pair across the lags of no window between C_v = 0 and the last
+shift, and once with the strong shift stepped through the table from one
+profile to the next. Three occasions at L = 139 and 30 kHz put the weaker
+preamble mid-zone on the next shift (C_v = 0 and 69 with N_cs = 69, C_v = 0
+and 34 or 34 and 68 with N_cs = 34, C_v = 46 and 69 with N_cs = 23).
+
+Besides the comparison with ``det_ref.c``, the records of the reference and
+of the RTL are checked against what was sent, with the peak of each preamble
+taken as the highest local maximum of the profile within a bin of its
+position:
+
+- The strong preamble must be detected at its own index within 2 samples.
+- The weaker preamble must be detected at its own index wherever its peak
+  lies above T_β and is kept by the leakage mask of the strong one, within
+  half a bin of its delay. From 4·T_β up, and where the strong preamble's
+  sidelobe envelope P/(π·x)^2 lies 30 dB below the weaker peak, it must be
+  within 2 samples. A closer sidelobe moves the interpolated position by more
+  than 2 samples at 1.25 kHz.
+- No other preamble may be detected.
+- Peaks less than two lags apart share a main lobe, and such a pair is only
+  compared with the reference.
+
+Four occasions at L = 139 and 30 kHz carry shaped profiles, a floor of 1000
+with a few bins set, at the places where the pass splits its work: local
+maxima on the first and the last bin of a quarter next to a higher bin that
+is no local maximum, a local maximum whose right neighbour is the equal or
+higher first bin of the next quarter, steps to an end bin and to the bin
+before a first bin that are and are not local maxima, windows that only a
+step gives a peak, plateaus where two windows meet and across a quarter
+edge, equal maxima in two quarters of one window, bins M - 1 and 0, a gap of
+one bin, and a window of N = L with a plateau across its first bin. The
+reference must give each profile the peak bins, or the missing peaks, that
+:doc:`../arithmetic` (Detection, Peaks) requires. Twelve occasions of
+random tables with shifts left out, on profiles of a few power levels with
+half of their shapes on first bins, end bins and quarter edges, are
+compared with the reference only. The 619 occasions take about 11 s.
+
+The RTL agrees with the reference in every record (88,504 comparisons).
+Against what was sent, ``det_near_shift`` fails 1,186 checks, and it is a
+known failure:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Check against what was sent
+     - Failures
+   * - Weaker preamble missed, its window's highest bin lying on the strong
+       preamble's main lobe and being no local maximum
+     - 480
+   * - Weaker preamble missed, the strong preamble's peak bin lying in its
+       window and moving to the strong preamble's window
+     - 476
+   * - Weaker preamble missed, a sidelobe of the strong preamble in its
+       window being at least as high as its own peak
+     - 168
+   * - Another preamble detected
+     - 34
+   * - Strong preamble missed or more than 2 samples off, beside a weaker one
+       6 or 15 dB down
+     - 14
+   * - Weaker preamble 2.1 to 2.6 samples off at 1.25 kHz
+     - 14
+
+The 24 mid-zone profiles all miss the weaker preamble.
+
 ``det_rate`` uses the same testbench with back-to-back profiles of every
 length, compares the results in the same way, and fails when the mean
 interval between accepted profiles after the first two exceeds M/4 + 4.
