@@ -160,13 +160,23 @@ Weaknesses
      - The release times of the store halves stay valid through a
        realignment because the count runs on, but no test runs a strobe off
        its period during an occasion with ``K`` above zero.
-   * - Weak preamble beside a strong one across lag 0, N_cs = floor(L/2)
-     - With two preambles on a root (N_cs of 69 at L = 139 or 419 at
-       L = 839), a preamble 20 dB weaker on the second shift is missed when
-       the strong one is on C_v = 0, because the strong one's main lobe
-       lands on the last bin of the weak one's window, which then holds no
-       local maximum. The reference model and the RTL agree, and
-       ``det_gap_near_far`` fails on these 15 cases (``dv/known_failing.list``).
+   * - Weak preamble on a neighbouring shift of a strong one, K = 0
+     - A window gives one peak, the highest of its own bins. When a preamble
+       6 to 20 dB weaker lies on the shift next to a strong one, that bin is
+       often the strong preamble's main lobe at the window's edge, which is
+       no local maximum, the strong preamble's own peak, which moves to the
+       strong preamble's window, or one of its sidelobes, which the leakage
+       mask removes, and the weaker preamble is missed. A sidelobe of a
+       strong preamble that is itself missed this way can be reported as a
+       preamble that was not sent. ``det_near_shift`` fails 1,186 of its
+       checks against what was sent (1,127 missed, 25 off by more than
+       2 samples, 34 not sent), among them all 24 mid-zone pairs at L = 139
+       and 30 kHz, and ``det_gap_near_far`` fails its 15 cases of
+       N_cs = floor(L/2). The RTL, ``det_ref.c`` and the reference model
+       agree in every record. Taking the highest local maximum of a window
+       instead finds only the pairs 6 dB apart and adds false detections,
+       so it was not built. Finding these preambles needs more than one
+       candidate a window, or the masking set during the pass.
    * - Strobe off its period during an occasion
      - The specification lets a strobe off its period realign the streams
        at the announced slot or at the next one, and the testbench accepts
