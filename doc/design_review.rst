@@ -713,3 +713,78 @@ The rule was changed as rows R8 and R9 give before the design was changed.
      - Corrected.
      - Review of the text
 
+
+Review of the local-maximum peak and the slip order
+----------------------------------------------------
+
+Two changes were reviewed before they were built, by a reviewer who had no
+part in them, on an implementation of the arithmetic chapter of its own:
+a window's peak taken as its highest local maximum (with the steps to an
+uncovered bin kept as candidates), for a weaker preamble on the shift next
+to a strong one with ``K`` = 0, and slips compared in the order of their
+requests. The peak rule was swept over every unrestricted N_cs of 38.211 at
+L = 139 (15 and 30 kHz) and L = 839 (1.25 and 5 kHz), with single
+preambles at 19 delays on every shift, pairs 0 to 20 dB apart and random
+sets of one to four preambles, about 80,000 profiles. The slip order was
+checked over 30,002 legal sequences of late and early slips. The peak rule
+was not built (rows R11 to R13). The slip order was built with the wording
+of row R15.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Change
+     - Covered by
+   * - R11
+     - The strong preamble's own peak bin lies on the last bin of the weaker
+       preamble's window, becomes that window's peak and moves forward to
+       the strong preamble's window, so the weaker preamble is lost under
+       both rules (L = 139 at 30 kHz, N_cs = 34, C_v = 34 undelayed,
+       C_v = 68 20 dB weaker at 390 to 440 samples, 20 of 20 seeds).
+     - high
+     - Rule not built. A window needs a candidate that stays besides one
+       that moves, or candidates selected after assignment (listed in
+       :doc:`known_issues`).
+     - ``det_near_shift``, ``top_near_shift`` (known failures)
+   * - R12
+     - A sidelobe of the strong preamble inside the window outranks a
+       preamble 15 dB or more weaker and is then removed by the leakage
+       mask, so the window gives nothing under both rules (L = 139 at
+       30 kHz, N_cs = 69, C_v = 0 undelayed, C_v = 69 15 dB weaker at 740
+       to 980 samples, bin 253 with G = 0.0323).
+     - high
+     - Rule not built. The mask must be known when a window's candidates
+       are ranked (listed in :doc:`known_issues`).
+     - ``det_near_shift``, ``top_near_shift``, ``det_gap_near_far`` (known
+       failures)
+   * - R13
+     - Where row R11 loses a strong preamble, its sidelobe in the next
+       window is not masked and is reported as a preamble that was not sent
+       under the local-maximum rule, where the present rule gives no peak
+       (L = 139 at 30 kHz, N_cs = 2, C_v = 32 and 34 at equal power,
+       C_v = 36 reported at 25.9 samples).
+     - medium
+     - Rule not built.
+     - ``det_near_shift`` (known failure)
+   * - R14
+     - With N_cs = 0, a delay within 8 samples of the whole sequence is
+       reported as delay 0, because a negative rel is clamped (L = 139 at
+       30 kHz, 4,088 to 4,093 of 4,096 samples). Cyclically such a delay is
+       3 to 8 samples from delay 0.
+     - low
+     - None. Listed in :doc:`known_issues`.
+     - No test
+   * - R15
+     - The text did not say what a slip does whose lane comes in the clock
+       in which its stream's request is compared. All eight streams late at
+       round R and streams 0 to 5 early at R + 1 give stream 5 its early
+       lane in the clock of its late compare, and the worst wait is then
+       exactly eight clocks.
+     - wording
+     - Such a slip makes a new request, and the front-end chapter says so.
+       The checker follows each request to its compare.
+     - ``bx_slip``, ``top_slip_late_early``

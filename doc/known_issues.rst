@@ -177,6 +177,13 @@ Weaknesses
        instead finds only the pairs 6 dB apart and adds false detections,
        so it was not built. Finding these preambles needs more than one
        candidate a window, or the masking set during the pass.
+   * - Delay near the whole sequence with N_cs = 0
+     - With N_cs = 0 the window is the whole profile, and a preamble delayed
+       to within 8 samples of the whole sequence (L = 139 at 30 kHz, 4,088
+       to 4,093 of 4,096 samples) is reported at delay 0, because a negative
+       position in the window is clamped to zero. Cyclically that delay lies
+       3 to 8 samples from 0, outside the ±2 samples of the delay target. No
+       test drives it.
    * - Strobe off its period during an occasion
      - The specification lets a strobe off its period realign the streams
        at the announced slot or at the next one, and the testbench accepts
