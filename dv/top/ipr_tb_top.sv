@@ -27,6 +27,7 @@ module ipr_tb_top
   `include "ipr_t_gap_shift.svh"
   `include "ipr_t_ncs_zero.svh"
   `include "ipr_t_near_far.svh"
+  `include "ipr_t_near_shift.svh"
   `include "ipr_t_full_scale.svh"
   `include "ipr_t_desc_change.svh"
   `include "ipr_t_alias.svh"
@@ -158,6 +159,9 @@ module ipr_tb_top
   end
   if (ONLY == "" || ONLY == "top_near_far") begin : g_top_near_far
     initial if (selected("top_near_far")) test_near_far();
+  end
+  if (ONLY == "" || ONLY == "top_near_shift") begin : g_top_near_shift
+    initial if (selected("top_near_shift")) test_near_shift();
   end
   if (ONLY == "" || ONLY == "top_full_scale") begin : g_top_full_scale
     initial if (selected("top_full_scale")) test_full_scale();
