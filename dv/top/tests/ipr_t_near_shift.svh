@@ -11,16 +11,17 @@ task automatic near_shift_occasion(int slot, int l0, int cookie, int ncs, int np
   env.add_ue(desc, 0, strong_pre, 0.0, NEAR_SHIFT_STRONG, 8'h0F);
   env.add_ue(desc, 0, weak_pre, delay, NEAR_SHIFT_STRONG - below, 8'h0F);
   env.push(desc, occ);
+  if (occ.reason != R_ACCEPT) env.fail($sformatf("occasion %0d not accepted", occ.dindex));
   occ.delay_tol = 2.0;
   env.expect_detection(occ, 0, strong_pre, 0.0);
   env.expect_detection(occ, 0, weak_pre, delay);
 endtask
 
-// two occasions a slot, at symbols 2 and 8
+// three occasions a slot, at symbols 2, 6 and 10
 task automatic near_shift_next(ref int index, input int ncs, input int npre, input int k,
                                input int strong_pre, input int weak_pre, input real below,
                                input real delay);
-  near_shift_occasion(index / 2, index % 2 ? 8 : 2, 'h4A00 + index, ncs, npre, k, strong_pre,
+  near_shift_occasion(index / 3, 2 + 4 * (index % 3), 'h4A00 + index, ncs, npre, k, strong_pre,
                       weak_pre, below, delay);
   index++;
 endtask
@@ -34,7 +35,7 @@ task automatic test_near_shift();
   int index = 0;
 
   env.test_name = "near_shift";
-  env.watchdog_cycles = 5_000_000;
+  env.watchdog_cycles = 4_000_000;
   env.bring_up();
 
   // 5 LSB rms in I and in Q
@@ -67,7 +68,7 @@ task automatic test_near_shift();
   near_shift_next(index, 23, 6, 1, 2, 3, 15.0, 250.0);
   env.publish();
 
-  // thirteen slots of occasions take longer than the default drain
+  // nine slots of occasions take longer than the default drain
   env.drain(4_000_000);
   env.report_end();
 endtask
