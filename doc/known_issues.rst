@@ -167,6 +167,20 @@ Weaknesses
        lands on the last bin of the weak one's window, which then holds no
        local maximum. The reference model and the RTL agree, and
        ``det_gap_near_far`` fails on these 15 cases (``dv/known_failing.list``).
+   * - Weak preamble beside a strong undelayed one on the neighbouring shift
+     - A window gives at most one peak, so on one root at L = 139 a preamble
+       whose window lies just below the lag of a strong undelayed preamble
+       is missed at 6 to 20 dB below it. With the strong one on C_v = 0
+       (N_cs = 69 and 34) its main lobe reaches the window's last bin, which
+       is then the window's maximum and no local maximum. With the strong one
+       on C_v = 34 (N_cs = 34) or 46 (N_cs = 23) its own highest bin lies on
+       that window's last bin and moves forward to its own window. A rule
+       that passes over bins that are no local maximum mends only the 6 dB
+       cases, because further down the strong one's first sidelobe in the
+       window (14.9 dB below it) outranks the weaker preamble and is then
+       removed by the leakage mask. With K = 1 both are detected. The
+       reference model and the RTL agree, and ``top_near_shift`` fails on 18
+       of its 26 occasions (``dv/known_failing.list``).
    * - Slip checker on a late and an early slip in consecutive rounds
      - The assertion ``a_slip_taken`` of ``ipr_front_slip_chk`` requires
        that no slip pulse of a stream arrives while its previous one waits

@@ -48,6 +48,15 @@ its own index, and every record acknowledged within the bound of
        whose lags before its window lie in no zone (L = 139 at 30 kHz,
        N_cs = 34, C_v = 102, four streams). It must be detected at its own
        index within ±2 samples of its delay, and no other preamble may be.
+   * - ``top_near_shift``
+     - A preamble with no delay and a weaker one on the neighbouring shift
+       of one root, whose window edge the strong main lobe reaches
+       (L = 139 at 30 kHz, N_cs = 69, 34 and 23, 6 to 20 dB apart, four
+       streams), and controls on shifts that are not neighbours and with
+       K = 1. Both must be detected at their own index, the weaker one within
+       ±2 samples of its delay, and no other preamble may be. The weaker one
+       is missed under the detection rule in 18 of the 26 occasions (a known
+       failure).
    * - ``top_reject``, ``top_desc_error``, ``top_write_error``
      - Every reject reason, a descriptor read error with halt and queue
        reset, a record write error.
