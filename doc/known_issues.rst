@@ -171,9 +171,12 @@ Weaknesses
        preamble that was not sent. ``det_near_shift`` fails 1,186 of its
        checks against what was sent (1,127 missed, 25 off by more than
        2 samples, 34 not sent), among them all 24 mid-zone pairs at L = 139
-       and 30 kHz, and ``det_gap_near_far`` fails its 15 cases of
+       and 30 kHz. ``top_near_shift`` misses the weaker preamble in 18 of its
+       26 occasions (all pairs 6 to 20 dB apart at N_cs = 69, 34 and 23 with
+       the strong one undelayed) and finds it in the controls and with
+       K = 1, and ``det_gap_near_far`` fails its 15 cases of
        N_cs = floor(L/2). The RTL, ``det_ref.c`` and the reference model
-       agree in every record. Taking the highest local maximum of a window
+       agree in every record (``dv/known_failing.list``). Taking the highest local maximum of a window
        instead finds only the pairs 6 dB apart and adds false detections,
        so it was not built. Finding these preambles needs more than one
        candidate a window, or the masking set during the pass.
