@@ -742,34 +742,9 @@ random tables with shifts left out, on profiles of a few power levels with
 half of their shapes on first bins, end bins and quarter edges, are
 compared with the reference only. The 619 occasions take about 11 s.
 
-The RTL agrees with the reference in every record (88,504 comparisons).
-Against what was sent, ``det_near_shift`` fails 1,186 checks, and it is a
-known failure:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 70 30
-
-   * - Check against what was sent
-     - Failures
-   * - Weaker preamble missed, its window's highest bin lying on the strong
-       preamble's main lobe and being no local maximum
-     - 480
-   * - Weaker preamble missed, the strong preamble's peak bin lying in its
-       window and moving to the strong preamble's window
-     - 476
-   * - Weaker preamble missed, a sidelobe of the strong preamble in its
-       window being at least as high as its own peak
-     - 168
-   * - Another preamble detected
-     - 34
-   * - Strong preamble missed or more than 2 samples off, beside a weaker one
-       6 or 15 dB down
-     - 14
-   * - Weaker preamble 2.1 to 2.6 samples off at 1.25 kHz
-     - 14
-
-The 24 mid-zone profiles all miss the weaker preamble.
+The RTL agrees with the reference in every record. Against what was sent
+the test fails, and it is a known failure (:doc:`../known_issues`, Weak
+preamble on a neighbouring shift of a strong one).
 
 ``det_rate`` uses the same testbench with back-to-back profiles of every
 length, compares the results in the same way, and fails when the mean
