@@ -273,10 +273,10 @@ all sixteen windows in parallel, and the matches are set in the pending
 mask. A request that a new slip joins keeps its place, and of two requests
 made in one clock the lower stream goes first. A slip whose lane comes in
 the clock in which its stream's request is compared makes a new request.
-At most eight requests wait,
-one a stream, so a request has at most seven ahead of it however the slips
-of the other streams follow each other. Pending
-tags are drained lowest first, one a clock. The tag's header is read back
+At most eight requests wait, one a stream, so a request has at most seven
+ahead of it however the slips of the other streams follow each other.
+
+Pending tags are drained lowest first, one a clock. The tag's header is read back
 through ``ctx_rd_tag``, and the mark is issued on ``bad_set`` in the next
 clock if the header's arm time still equals A. A context that was freed and
 taken by a new descriptor holds another arm time, so its mark is dropped.
