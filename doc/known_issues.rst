@@ -67,10 +67,11 @@ Weaknesses
      - The requirements aim CI at half an hour. The run of release 1.1 took
        2,638 s (44.0 minutes) on 8 cores beside two gate-level simulations,
        and 2,116 s (35.3 minutes) with them for its first 20 minutes only,
-       against 1,494 s on an idle machine before cancellation. The present
-       suite takes 2,308 s (38.5 minutes) on an idle machine. Its coverage
-       step runs 189 tests in 2,301 s, and ``top_data_independence_long``
-       alone takes 1,075 s there.
+       against 1,494 s on an idle machine before cancellation. The suite
+       before the slip order change took 2,308 s (38.5 minutes) on an idle
+       machine. Its coverage step ran 189 tests in 2,301 s, 1,075 s of them
+       in ``top_data_independence_long``. A run beside other simulations at
+       a load of 15 to 22 ran past the time limits of three tests.
    * - Simulator runs in CI
      - CI takes the verdict of every simulation test from the Verilator
        coverage build. The simulator runs them under ``make test`` and
