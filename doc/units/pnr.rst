@@ -460,7 +460,7 @@ Most units ran two at a time, as
 ``make pnr PNR_UNITS="..." PNR_JOBS=2 PNR_CORES=3``, and took from 30 s to
 12 minutes of wall time each with the proof (``ipr_correlator`` 10 minutes,
 ``ipr_fft`` 12). ``ipr_band_extract`` ran alone, as
-``make pnr PNR_UNITS=ipr_band_extract PNR_JOBS=1 PNR_CORES=3``, in 707 s,
+``make pnr PNR_UNITS=ipr_band_extract PNR_JOBS=1 PNR_CORES=4``, in 940 s,
 and ``ipr_detector`` with ``ipr_det_lane``, as
 ``make pnr PNR_UNITS="ipr_detector ipr_det_lane" PNR_JOBS=1 PNR_CORES=4``,
 in 11 minutes, each with the proof. Cells are the standard cells without
@@ -682,15 +682,15 @@ by the router and those found by the rule check of the final layout.
      - yes
      - pass
    * - ``ipr_band_extract``
-     - 233,560
+     - 236,662
      - 0
-     - 34,145
-     - 738
+     - 34,305
+     - 627
      - 0
-     - 149.4
-     - 25.9
-     - 299.4
-     - 7.1
+     - 139.5
+     - 22.5
+     - 302.4
+     - 7.7
      - 0
      - yes
      - pass
@@ -979,7 +979,7 @@ The filter rows and the data stages hold no reset, so the checker leaves
 them free after the reset, and a pass says that the netlist behaves as the
 RTL from every state that a reset of 16 clocks leaves. The proof of the
 release layout took 35 minutes on two threads, and that of the present
-layout 413 s on three, with a peak of 2.5 GB (``make pnr``). Because the
+layout 490 s on four (``make pnr``). Because the
 whole unit is proved, its submodules were not proved one by one.
 ``ipr_bx_fir`` is laid out and proved alone as well.
 
