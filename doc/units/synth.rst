@@ -70,11 +70,11 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - Macros
      - Unbuffered (ps)
    * - ``ipr_top``
-     - 13
-     - 1,129,148
-     - 897,341
+     - 83
+     - 1,130,987
+     - 897,582
      - 303
-     - -1001
+     - -1008
    * - ``ipr_csr``
      - 23
      - 4,463
@@ -112,11 +112,11 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 0
      - -68
    * - ``ipr_band_extract``
-     - 7
-     - 219,587
-     - 32,701
+     - 20
+     - 221,611
+     - 32,918
      - 0
-     - -316
+     - -226
    * - ``ipr_cp_window``
      - 28
      - 37,759
@@ -214,9 +214,9 @@ confirms is decided by ``make pnr`` (:doc:`pnr`), not here.
      - 0
      - 281
 
-The top contains 232,423 registers. Its macros take 731,743 um2 of its area
+The top contains 232,449 registers. Its macros take 731,743 um2 of its area
 by their Liberty views, and the standard cells take the remaining
-165,599 um2.
+165,839 um2.
 
 .. list-table::
    :header-rows: 1
