@@ -51,7 +51,7 @@ Results
 
 The top row is from ``make synth`` and the unit rows from
 ``make synth-units``, both on the present RTL under the port budgets. The
-top meets the clock with 28 ps of estimated slack.
+top meets the clock with 83 ps of estimated slack.
 
 The slack of a few picoseconds is expected, because synthesis trades every
 spare picosecond for area. The unbuffered figure is negative in several
