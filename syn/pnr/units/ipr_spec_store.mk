@@ -1,4 +1,5 @@
-# timing-driven global placement pulled the request registers away from the
-# banks under the port budgets (-3.2 ns during placement, -1,318 ps at WC
-# after routing), so the store is placed by wire length alone
-export GPL_TIMING_DRIVEN = 0
+# banks placed by hand, with their pins facing the channels of their registers
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 524 724
+export CORE_AREA = 2 2 522 722
+export MACRO_PLACEMENT_TCL = $(PNR_HOME)units/ipr_spec_store_macros.tcl
