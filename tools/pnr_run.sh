@@ -27,13 +27,13 @@ for unit in "$@"; do
 done
 echo "units $#, failed $failed" | tee -a "$table"
 
-# gate-level checks of the synthesized netlist, only on request
+# gate-level checks of the synthesized netlist
 gls_rc=0
-if [ "${PNR_GLS_RUN:-0}" = 1 ]; then
+if [ "${PNR_GLS_RUN:-1}" = 1 ]; then
   $PNR_GLS_CMD
   gls_rc=$?
 else
-  echo "gate-level checks not run (PNR_GLS_RUN=1 runs them)"
+  echo "gate-level checks not run (PNR_GLS_RUN=0)"
 fi
 
 [ "$failed" -eq 0 ] && [ "$gls_rc" -eq 0 ]
