@@ -28,20 +28,15 @@ Targets and checks not met
        precision). With eight streams only formats 0 to 2 (bound 2.59) and
        L = 139 at 15 kHz (1.30) still miss. Decisions agree on 100 % of
        52,928.
-   * - Layout of the top (``make pnr``)
-     - Every unit of ``syn/pnr/units.list`` is laid out, and the logic of
-       ``ipr_top`` and ``ipr_corr_path`` that joins the units is not. The
-       whole top is far past what one run of the flow takes on the machines
-       of the project.
-   * - Layout of ``ipr_spec_store`` under the port budgets (``make pnr``)
-     - Misses setup after two attempts. The first, with the default
-       placement, missed by 1,318 ps at WC and 296 ps at BC, the second,
-       with placement by wire length (the present setting), by 1,652 ps at
-       WC and 370 ps at BC, in both from the write
-       request register to the address registers of the banks, after the
-       repair following placement inserted 67,382 buffers. Its layout under
-       the former port delays of 600 ps met every check. The cause was not
-       found (:doc:`units/pnr`, Results).
+   * - Layout of the assembled block (``make pnr``)
+     - The block is laid out unit by unit, as the requirements allow past
+       40,000 cells. The 27 units of ``syn/pnr/units.list`` hold every
+       register and macro, which ``make pnr-budgets`` checks. The
+       combinational logic of ``ipr_top`` and ``ipr_corr_path`` that joins
+       them is timed only by the budgets' allowance of 40 ps a cell, and the
+       assembled block, with its clock tree and the wires between the units,
+       is neither laid out nor timed. The whole top is far past what one run
+       of the flow takes on the machines of the project.
    * - Port budgets and unequal clock trees
      - The port delays of the layout count from one register of each unit,
        so the budgets add up only where the top's clock tree balances the

@@ -21,9 +21,10 @@ and lays out no unit if they do not add up. It then runs every unit of
 synthesis, layout, timing and equivalence runs in ``build/pnr/<unit>/`` and
 one line in ``build/pnr/summary.txt``. ``PNR_UNITS`` names other units. With
 ``PNR_KEEP_LAYOUT=1`` a unit that has a final layout keeps it, and only the
-checks, the timing and the equivalence run are redone. The gate-level checks
-of the top (see `Gate-level simulation`_) run after the units only with
-``PNR_GLS_RUN=1``, and ``make pnr-gls`` runs them alone.
+checks, the timing and the equivalence run are redone. After the units it
+runs the gate-level checks of the top (see `Gate-level simulation`_), which
+``PNR_GLS_RUN=0`` leaves out and ``make pnr-gls`` runs alone. The step
+fails if any unit fails or either gate-level check fails.
 
 A unit starts only when enough memory is free, so that units run side by
 side cannot take the same memory. Every unit reserves ``PNR_MEM_GB``
@@ -344,11 +345,16 @@ module can be laid out at parameters of its own.
        proof of the first layout had no answer after 35 minutes. With them
        the proof of the present layout passed.
    * - ``ipr_spec_store``
-     - Global placement by wire length alone (``GPL_TIMING_DRIVEN = 0``)
-     - The first layout under the port budgets missed setup by 1,318 ps at
-       WC on the paths from the request registers to the banks, after
-       timing-driven placement had ended at -3.2 ns. The second, with this
-       setting, missed by 1,652 ps (see `Results`_).
+     - Die of 524 by 724 um (``DIE_AREA``, ``CORE_AREA``) and the banks
+       placed by ``syn/pnr/units/ipr_spec_store_macros.tcl``
+       (``MACRO_PLACEMENT_TCL``)
+     - The 64 banks stand in eight columns of two groups. Each column pairs
+       a mirrored and an unmirrored macro around a 20 um channel that their
+       pins face and that holds the bank and group registers, and a 40 um
+       channel runs across the middle. Placed by the macro placer on a die
+       sized by utilization, the banks of a group stood apart, many with
+       their pins against the back of a neighbour, and the layout missed
+       setup by 1,652 ps at WC on paths through up to 150 repeaters.
    * - ``ipr_band_extract``
      - Equivalence from the end of a reset (``EQUIVALENCE_RESET``)
      - The filter rows and data stages hold no reset, so the routed netlist
@@ -389,7 +395,9 @@ Every module of ``rtl/ipr.f`` is laid out at least once. The table gives,
 for each unit, the modules that it places and that are not units of their
 own. ``ipr_top`` and ``ipr_corr_path`` are covered through their units,
 since every module that they place is a unit of the list. Their own logic,
-which joins the units, is not laid out. No unit is taken at reduced
+which joins the units, is not laid out. It holds no register and no macro,
+because the budget check fails on any cell of the top that is neither a
+unit of the list nor combinational. No unit is taken at reduced
 parameters. ``ipr_bx_fir``, ``ipr_corr_cmul``, ``ipr_det_lane``,
 ``ipr_ram_pair`` and ``ipr_ram_line`` are laid out alone at their default
 parameters as well as inside their parents. For ``ipr_bx_fir`` these are the
@@ -1092,8 +1100,8 @@ registers every request at its ports, again at each bank, and the read word
 at each group of four banks before the output, so no path crosses the core
 in one clock (:doc:`corr`). With these stages its layout under the former
 port delays passed, with the macros in rows by sub-bank and the banks of a
-group side by side. Under the port budgets it misses setup (see
-`Results`_).
+group side by side. Under the port budgets it passes with the banks placed
+by hand around the channels of their registers (see the settings table).
 
 ``ipr_cp_window`` places its 120 ring banks in a core of about 955 um. Its
 first layout missed setup by 343 ps at WC, from the output queue's read
@@ -1135,8 +1143,8 @@ with the via blockage, passes.
 Gate-level simulation
 ---------------------
 
-``make pnr-gls``, which ``make pnr`` runs after the units when
-``PNR_GLS_RUN=1`` is given, synthesizes
+``make pnr-gls``, which ``make pnr`` runs after the units unless
+``PNR_GLS_RUN=0`` is given, synthesizes
 ``ipr_top`` by the same script as ``make synth`` (or takes the netlist named
 by ``PNR_GLS_NETLIST``) and runs two simulations on that netlist: a reset
 check and one top-level test. The step fails unless both pass. Both start

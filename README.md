@@ -56,7 +56,7 @@ one 491.52 MHz clock on ASAP7.
 | `make formal` | Proofs of the control invariants |
 | `make coverage` | Line and branch coverage with Verilator, and the cover points |
 | `make synth`, `make synth-units` | Synthesis of the block and of each unit |
-| `make pnr` | Layout of each unit with its checks and equivalence proof; with `PNR_GLS_RUN=1` also the checks of `make pnr-gls` |
+| `make pnr` | Layout of each unit with its checks and equivalence proof, then the checks of `make pnr-gls` (`PNR_GLS_RUN=0` leaves them out) |
 | `make pnr-gls` | Gate-level reset check and one top-level test on the synthesized netlist |
 | `make pnr-gls-fault` | The same top-level test on a copy of the netlist with one planted fault, which must fail |
 | `make model-test`, `make model-check`, `make model-accuracy` | Reference model checks, NumPy cross-checks and the accuracy run |
