@@ -463,19 +463,18 @@ Results
 -------
 
 Every unit of the list was laid out under the port budgets and the drive
-and load of `Constraints`_, with the settings above, on the present RTL.
-Most units ran two at a time, as
-``make pnr PNR_UNITS="..." PNR_JOBS=2 PNR_CORES=3``, and took from 30 s to
-12 minutes of wall time each with the proof (``ipr_correlator`` 10 minutes,
-``ipr_fft`` 12). ``ipr_band_extract`` ran alone, as
-``make pnr PNR_UNITS=ipr_band_extract PNR_JOBS=1 PNR_CORES=4``, in 940 s,
-and ``ipr_detector`` with ``ipr_det_lane``, as
-``make pnr PNR_UNITS="ipr_detector ipr_det_lane" PNR_JOBS=1 PNR_CORES=4``,
-in 11 minutes, each with the proof. Cells are the standard cells without
-fillers and taps, including the buffers of timing repair, and the area
-counts these cells and the macros. Hold buffers are those of every hold repair. The four timing columns
-give the worst slack in picoseconds, and the router faults are those left
-by the router and those found by the rule check of the final layout.
+and load of `Constraints`_, with the settings above, by one ``make pnr`` on
+a clean checkout of the present RTL and settings, after ``make synth``
+(5.7 minutes), on 8 cores. The units ran two at a time on four cores each,
+the defaults, and all 27 took 48.7 minutes. That run left out the
+gate-level checks, which then ran only on request. They ran beside it as
+``make pnr-gls`` on the netlist of the same ``make synth`` (see
+`Gate-level simulation`_). Cells are the standard cells without fillers and taps,
+including the buffers of timing repair, and the area counts these cells and
+the macros. Hold buffers are those of every hold repair. The four timing
+columns give the worst slack in picoseconds, and the router faults are
+those left by the router and those found by the rule check of the final
+layout.
 
 .. list-table::
    :header-rows: 1
@@ -556,6 +555,19 @@ by the router and those found by the rule check of the final layout.
      - 17.7
      - 86.0
      - 6.6
+     - 0
+     - yes
+     - pass
+   * - ``ipr_stream_ingest``
+     - 36,898
+     - 0
+     - 5,287
+     - 193
+     - 0
+     - 207.7
+     - 33.2
+     - 286.6
+     - 12.5
      - 0
      - yes
      - pass
@@ -676,19 +688,6 @@ by the router and those found by the rule check of the final layout.
      - 0
      - yes
      - pass
-   * - ``ipr_stream_ingest``
-     - 36,898
-     - 0
-     - 5,287
-     - 193
-     - 0
-     - 207.7
-     - 33.2
-     - 286.6
-     - 12.5
-     - 0
-     - yes
-     - pass
    * - ``ipr_band_extract``
      - 236,662
      - 0
@@ -699,19 +698,6 @@ by the router and those found by the rule check of the final layout.
      - 22.5
      - 302.4
      - 7.7
-     - 0
-     - yes
-     - pass
-   * - ``ipr_detector``
-     - 305,950
-     - 35
-     - 76,861
-     - 6,435
-     - 0
-     - 51.6
-     - 30.7
-     - 140.5
-     - 12.6
      - 0
      - yes
      - pass
@@ -794,18 +780,18 @@ by the router and those found by the rule check of the final layout.
      - yes
      - pass
    * - ``ipr_spec_store``
-     - 58,861
+     - 14,147
      - 64
-     - 224,155
-     - 607
+     - 219,993
+     - 1,764
      - 0
-     - -1652.4
-     - 26.5
-     - -369.9
-     - 7.9
+     - 502.0
+     - 16.8
+     - 640.6
+     - 7.8
      - 0
      - yes
-     - fail
+     - pass
    * - ``ipr_fft``
      - 211,598
      - 21
@@ -816,6 +802,19 @@ by the router and those found by the rule check of the final layout.
      - 23.3
      - 228.4
      - 11.0
+     - 0
+     - yes
+     - pass
+   * - ``ipr_detector``
+     - 305,950
+     - 35
+     - 76,861
+     - 6,435
+     - 0
+     - 51.6
+     - 30.7
+     - 140.5
+     - 12.6
      - 0
      - yes
      - pass
@@ -846,29 +845,13 @@ by the router and those found by the rule check of the final layout.
      - yes
      - pass
 
-A first run of every unit timed the maximum port delays from the ideal edge
-and could not time nine units at BC, because the constraints that the flow
-writes name the driving cell by its WC library. Sign-off now drops the
-library name at each corner (``syn/pnr/signoff_timing.tcl``), and the table
-is of the second run, under the constraints as they stand.
-
-``ipr_root_gen`` missed hold in the second run by 6.2 ps at WC and 15.1 ps
-at BC on its feed-through from ``req_root`` to ``rt_rd_addr``, which has
-80 ps of setup share and could not also hold its output 25 ps past the
-clock. The root address is now taken by ``ipr_ctx_table`` as changing
-at the clock (minimum delays of 0 ps on both ports), and both units were
-laid out once more. Their rows are of that run.
-
-``ipr_spec_store`` misses setup at both corners and is recorded as a miss.
-Its first layout under the budgets missed by 1,317.9 ps at WC and 295.5 ps
-at BC, with one pin over the slew limit at each corner, and the second, with
-placement by wire length (see the settings table), by 1,652.4 ps at WC and
-369.9 ps at BC, with no limit exceeded. Both worst paths run from the write
-request register ``cx_wr_stream_reg`` to the address registers of the
-banks. After placement the repair of slew and capacitance found 8,727 and
-6,851 violations and inserted 67,382 buffers, where the release layout had
-20,263 cells in all. The cause was not found in the time of the run. Both
-layouts route clean and are proved equal to the RTL.
+Sign-off drops the library name from the driving cells of the
+constraints that the flow writes, so that each corner drives the inputs
+with the same cell of its own library (``syn/pnr/signoff_timing.tcl``).
+``ipr_ctx_table`` takes the root address from ``ipr_root_gen`` as changing
+at the clock, with minimum delays of 0 ps on both ports, because the
+feed-through of ``ipr_root_gen`` from ``req_root`` to ``rt_rd_addr`` has
+80 ps of setup share and cannot also hold its output 25 ps past the clock.
 
 The clock trees of the units reach their registers in the times below,
 from the sign-off timing of their layouts during the release work.
@@ -1197,6 +1180,16 @@ this size. Both grew past 8 GB, and the Verilator build was stopped after
      - Cycles
      - Wall time
      - Result
+   * - Reset check, present RTL
+     - 1,130,987 cells, 303 macros
+     - 80
+     - 6 s
+     - pass, 95 checks
+   * - ``top_main_path``, present RTL
+     - 1,130,987 cells, 303 macros
+     - not printed
+     - 65 min
+     - pass, 2 records compared
    * - Reset check, release 1.1
      - 1,105,585 cells, 300 macros
      - 80
@@ -1219,11 +1212,12 @@ this size. Both grew past 8 GB, and the Verilator build was stopped after
      - pass, 2 records compared
 
 Each netlist in the table is the one of ``make synth`` on the RTL its row
-names, given to the step by ``PNR_GLS_NETLIST``. The release 1.0
-netlist (970,423 cells, 272 macros) passed the same two checks, the test in
-63 minutes. On the netlist the test compares
-both records word by word with the model and measures the same worst
-latency as on the RTL, 2,086 clocks.
+names, given to the step by ``PNR_GLS_NETLIST``. The present netlist ran
+beside the unit layouts of `Results`_. The release 1.0 netlist (970,423
+cells, 272 macros) passed the same two checks, the test in 63 minutes. On
+the netlist the test compares both records word by word with the model.
+On the present netlist it measures the same worst latency as on the
+present RTL, 2,057 clocks.
 
 Planted fault
 ~~~~~~~~~~~~~

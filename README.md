@@ -76,9 +76,18 @@ and the tool versions, are in `tools/README.rst`.
 
 Every figure comes from the make target named with it. Missed targets,
 failing tests kept in the suite and open weaknesses are listed in
-`doc/known_issues.rst`. The block is laid out unit by unit, and the ports
-of the units have budgets that add up along every net between units
-(`syn/port_budgets.tsv`). The assembled block is not timed as a whole.
+`doc/known_issues.rst`.
+
+The block is past 40,000 cells, so `make pnr` lays it out unit by unit, at
+full size. Each of the 27 units of `syn/pnr/units.list` is synthesized
+alone and placed and routed as a block of its own, all from one layout
+configuration (`syn/pnr/config.mk`, with the settings of single units in
+`syn/pnr/units/`) and one SDC (`syn/ipr_layout.sdc`). The units hold every
+register and macro of the block, and the ports of the units have budgets
+that add up along every net between units (`syn/port_budgets.tsv`), both
+checked by `make pnr-budgets` before any layout. The combinational logic
+of `ipr_top` and `ipr_corr_path` between the units is not laid out, and the
+assembled block is not timed as a whole (`doc/units/pnr.rst`).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -99,8 +108,8 @@ of the units have budgets that add up along every net between units
 | CI run on 8 cores | 30 minutes | 55.7 minutes (3,344 s), 240 passed, 0 failed, beside one other simulation process (load about 8); 38.5 minutes (2,308 s) on an idle machine before the slip order change and the three tests added with it; 49.4 minutes beside one or two unit layouts before the latest slip and detector changes; 24.9 minutes idle before cancellation; on 2 cores 79.5 minutes on the release RTL | `bash .ci/run` |
 | Synthesis at the slow corner, 2,035 ps | met | 83 ps estimated slack; cells, area and macros of every unit in `doc/units/synth.rst` | `make synth` |
 | Port budgets of the units: output and input delay of every net between units add up to the period | every net | 357 nets and 54 feed-throughs add up; 600 ps on every port fails 292 of them | `make pnr-budgets` |
-| Layout, unit by unit, both corners, with slew, capacitance and fanout limits, under the port budgets | clean | 26 of the 27 units pass every check and are proven equal to their RTL, on the present RTL; `ipr_spec_store` misses setup after two attempts (best -1,318 ps at WC, `doc/known_issues.rst`) | `make pnr` |
-| Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check (95 checks) and `top_main_path` (2 records equal to the model) pass on the netlist of release 1.1, and the same test fails on a copy with one planted fault | `make pnr-gls`, `make pnr-gls-fault` |
+| Layout, unit by unit, both corners, with slew, capacitance and fanout limits, under the port budgets | clean | all 27 units pass every check and are proven equal to their RTL, on the present RTL; worst setup slack 23.8 ps at WC (`ipr_rg_share`), worst hold slack 3.7 ps at BC (`ipr_div_pipe`); 48.7 minutes on 8 cores after `make synth` | `make pnr` |
+| Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check (95 checks) and `top_main_path` (2 records equal to the model) pass on the netlist of the present RTL, and the same test fails on a copy of the release 1.1 netlist with one planted fault | `make pnr-gls` (part of `make pnr`), `make pnr-gls-fault` |
 
 ## Release 1.1
 
