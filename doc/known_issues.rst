@@ -59,18 +59,13 @@ Weaknesses
    * - Item
      - Reason
    * - CI time
-     - The requirements aim CI at half an hour. The run of release 1.1 took
-       2,638 s (44.0 minutes) on 8 cores beside two gate-level simulations,
-       and 2,116 s (35.3 minutes) with them for its first 20 minutes only,
-       against 1,494 s on an idle machine before cancellation. The suite
-       before the slip order change took 2,308 s (38.5 minutes) on an idle
-       machine. Its coverage step ran 189 tests in 2,301 s, 1,075 s of them
-       in ``top_data_independence_long``. The present suite took 3,344 s
-       (55.7 minutes) beside one other simulation process, at a load of
-       about 8. Its coverage step ran 192 tests in 3,333 s, 1,518 s of them
-       in ``top_data_independence_long`` and 290 s in ``top_near_shift``. A
-       run beside other simulations at a load of 15 to 22 ran past the time
-       limits of three jobs.
+     - The requirements aim CI at half an hour. The present suite took
+       2,531 s (42.2 minutes) on 8 cores on an idle machine. Its coverage
+       step ran 192 tests in 2,522 s, 1,154 s of them in
+       ``top_data_independence_long``, whose run sets the step's wall time.
+       The suite before successive cancellation took 1,494 s on an idle
+       machine. A run beside other simulations at a load of 15 to 22
+       ran past the time limits of three jobs.
    * - Simulator runs in CI
      - CI takes the verdict of every simulation test from the Verilator
        coverage build. The simulator runs them under ``make test`` and

@@ -105,10 +105,10 @@ assembled block is not timed as a whole (`doc/units/pnr.rst`).
 | Line and branch coverage of the RTL | 90% | 99.4% and 99.7%, 39 of 39 cover points | `make coverage` |
 | Formal proofs | | 7 jobs pass: FIFO, context table, arm queue, queue of ends and descriptor fetch proven; report writer record order and releases proven with 4 tokens and checked to 44 cycles with 32 | `make formal` |
 | Mutants (deliberate test bugs) | 30 | 33 rows: 29 killed, 3 proven equivalent, 1 waived; the draw for the canceller added four rows, all killed, and M16 left the table because its line no longer exists | `make mutants` |
-| CI run on 8 cores | 30 minutes | 55.7 minutes (3,344 s), 240 passed, 0 failed, beside one other simulation process (load about 8); 38.5 minutes (2,308 s) on an idle machine before the slip order change and the three tests added with it; 49.4 minutes beside one or two unit layouts before the latest slip and detector changes; 24.9 minutes idle before cancellation; on 2 cores 79.5 minutes on the release RTL | `bash .ci/run` |
+| CI run on 8 cores | 30 minutes | 42.2 minutes (2,531 s), 240 passed, 0 failed, on an idle machine; 24.9 minutes idle before cancellation; on 2 cores 79.5 minutes on the release RTL | `bash .ci/run` |
 | Synthesis at the slow corner, 2,035 ps | met | 83 ps estimated slack; cells, area and macros of every unit in `doc/units/synth.rst` | `make synth` |
 | Port budgets of the units: output and input delay of every net between units add up to the period | every net | 357 nets and 54 feed-throughs add up; 600 ps on every port fails 292 of them | `make pnr-budgets` |
-| Layout, unit by unit, both corners, with slew, capacitance and fanout limits, under the port budgets | clean | all 27 units pass every check and are proven equal to their RTL, on the present RTL; worst setup slack 23.8 ps at WC (`ipr_rg_share`), worst hold slack 3.7 ps at BC (`ipr_div_pipe`); 48.7 minutes on 8 cores after `make synth` | `make pnr` |
+| Layout, unit by unit, both corners, with slew, capacitance and fanout limits, under the port budgets | clean | all 27 units pass every check and are proven equal to their RTL, on the present RTL; worst setup slack 23.8 ps at WC (`ipr_rg_share`), worst hold slack 3.7 ps at BC (`ipr_div_pipe`); the units in 48.7 minutes on 8 cores after `make synth` (5.7 minutes), beside the gate-level checks (65.6 minutes, see the next row) | `make pnr` |
 | Synthesized netlist of the top, from unknown state | reset and one top-level test | reset check (95 checks) and `top_main_path` (2 records equal to the model) pass on the netlist of the present RTL, and the same test fails on a copy of the release 1.1 netlist with one planted fault | `make pnr-gls` (part of `make pnr`), `make pnr-gls-fault` |
 
 ## Release 1.1
